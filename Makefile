@@ -1,0 +1,263 @@
+# Sawfish-LSU build, lint, test and elaboration
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD ?= build
+NPROC := $(shell nproc 2>/dev/null || echo 1)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+
+# Design file lists
+TOP := sfl_lsu
+DESIGN_LIST := rtl/sfl_lsu.f
+COMMON_LIST := rtl/common/common.f
+PKG := rtl/sfl_pkg.sv
+MACRO_SIM_LIST := rtl/common/macros/macros_sim.f
+BUILD_LISTS := $(sort $(wildcard rtl/builds/*.f))
+UNIT_LISTS := $(sort $(wildcard rtl/*/sfl_*.f))
+COMMON_TOPS := $(sort $(basename $(notdir $(wildcard rtl/common/sfl_*.sv))))
+ELAB_LISTS := rtl/builds/default.f rtl/builds/min.f
+WAIVERS := lint/verilator_waivers.vlt
+
+# Verilator flags
+LINT_FLAGS := --lint-only -Wall $(WAIVERS)
+SLANG_FLAGS := -q --error-limit=100 -Werror
+SIM_JOBS ?= $(NPROC)
+SIM_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+             -CFLAGS -O2 -j $(SIM_JOBS) $(WAIVERS)
+
+# Tests
+TESTS :=
+include dv/tests.mk
+KNOWN_FAILING := dv/known_failing.txt
+ONLY ?=
+RUN_TESTS := $(if $(ONLY),$(ONLY),$(TESTS))
+
+.PHONY: all help lint test elab model mutants format clean tools FORCE
+FORCE:
+
+all: lint test elab
+
+help:
+	@echo "Targets:"
+	@echo "  lint     Verilator -Wall and slang on every build and unit file list"
+	@echo "  test     every test in dv/tests.mk (ONLY=<names> runs a subset)"
+	@echo "  elab     Yosys elaboration of the default and min builds with structural checks"
+	@echo "  model    protocol models (mk/model.mk)"
+	@echo "  mutants  mutant runs for the units in dv/mutants/enabled_units.txt"
+	@echo "  format   Verible formatting in place (FORMAT_FILES=<files> for a subset)"
+	@echo "  clean    remove $(BUILD)"
+	@echo "Outputs go under BUILD=$(BUILD)."
+
+# Tool check
+tools:
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) timeout shuf; do \
+	  if ! command -v $$tool >/dev/null; then \
+	    echo "tools: $$tool is not installed, so the checks cannot run" >&2; exit 1; \
+	  fi; \
+	done
+	@if ! $(VERILATOR) --version | grep -qE "^Verilator 5\."; then \
+	  echo "tools: Verilator 5 is needed, found $$($(VERILATOR) --version)" >&2; exit 1; \
+	fi
+	@if ! $(YOSYS) -q -p "help read_slang" >/dev/null 2>&1; then \
+	  echo "tools: $(YOSYS) has no read_slang command" >&2; exit 1; \
+	fi
+	@echo "tools: $$($(VERILATOR) --version)"
+	@echo "tools: $$($(SLANG) --version)"
+	@echo "tools: $$($(YOSYS) -V)"
+
+# ---------------------------------------------------------------------------
+# Lint
+# ---------------------------------------------------------------------------
+
+# One job per file list and tool. A job records PASS or FAIL and never
+# stops make, so that every list is reported before lint fails.
+LINT_DIR := $(BUILD)/lint
+lint_name = $(basename $(notdir $(1)))
+
+define lint_build
+$(LINT_DIR)/build-$(call lint_name,$(1)).verilator: FORCE | tools
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: verilator $(1)"
+	@if $(VERILATOR) $(LINT_FLAGS) -F $(MACRO_SIM_LIST) -F $(1) --top $(TOP) \
+	    > $$@.log 2>&1; then echo PASS > $$@; else echo FAIL > $$@; fi
+$(LINT_DIR)/build-$(call lint_name,$(1)).slang: FORCE | tools
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: slang $(1)"
+	@if $(SLANG) $(SLANG_FLAGS) -F $(MACRO_SIM_LIST) -F $(1) --top $(TOP) \
+	    > $$@.log 2>&1; then echo PASS > $$@; else echo FAIL > $$@; fi
+LINT_JOBS += $(LINT_DIR)/build-$(call lint_name,$(1)).verilator
+LINT_JOBS += $(LINT_DIR)/build-$(call lint_name,$(1)).slang
+endef
+
+# A unit list names only the unit's own files, so the shared files go first
+define lint_unit
+$(LINT_DIR)/unit-$(call lint_name,$(1)).verilator: FORCE | tools
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: verilator $(1)"
+	@if $(VERILATOR) $(LINT_FLAGS) -F $(COMMON_LIST) $(PKG) -F $(MACRO_SIM_LIST) -F $(1) \
+	    --top $(call lint_name,$(1)) > $$@.log 2>&1; then echo PASS > $$@; else echo FAIL > $$@; fi
+$(LINT_DIR)/unit-$(call lint_name,$(1)).slang: FORCE | tools
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: slang $(1)"
+	@if $(SLANG) $(SLANG_FLAGS) -F $(COMMON_LIST) $(PKG) -F $(MACRO_SIM_LIST) -F $(1) \
+	    --top $(call lint_name,$(1)) > $$@.log 2>&1; then echo PASS > $$@; else echo FAIL > $$@; fi
+LINT_JOBS += $(LINT_DIR)/unit-$(call lint_name,$(1)).verilator
+LINT_JOBS += $(LINT_DIR)/unit-$(call lint_name,$(1)).slang
+endef
+
+# Each shared primitive alone, at its default parameters
+define lint_common
+$(LINT_DIR)/common-$(1).verilator: FORCE | tools
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: verilator $(1)"
+	@if $(VERILATOR) $(LINT_FLAGS) -F $(COMMON_LIST) -F $(MACRO_SIM_LIST) --top $(1) \
+	    > $$@.log 2>&1; then echo PASS > $$@; else echo FAIL > $$@; fi
+$(LINT_DIR)/common-$(1).slang: FORCE | tools
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: slang $(1)"
+	@if $(SLANG) $(SLANG_FLAGS) -F $(COMMON_LIST) -F $(MACRO_SIM_LIST) --top $(1) \
+	    > $$@.log 2>&1; then echo PASS > $$@; else echo FAIL > $$@; fi
+LINT_JOBS += $(LINT_DIR)/common-$(1).verilator
+LINT_JOBS += $(LINT_DIR)/common-$(1).slang
+endef
+
+LINT_JOBS :=
+$(foreach list,$(BUILD_LISTS),$(eval $(call lint_build,$(list))))
+$(foreach list,$(UNIT_LISTS),$(eval $(call lint_unit,$(list))))
+$(foreach top,$(COMMON_TOPS),$(eval $(call lint_common,$(top))))
+
+lint: $(LINT_JOBS)
+	@if [ ! -f $(DESIGN_LIST) ]; then \
+	  echo "lint: FAILED, $(DESIGN_LIST) is missing, so the design cannot be linted" >&2; exit 1; \
+	fi
+	@if [ -z "$(BUILD_LISTS)" ]; then \
+	  echo "lint: FAILED, no build lists in rtl/builds" >&2; exit 1; \
+	fi
+	@failed=0; \
+	for job in $(LINT_JOBS); do \
+	  result=$$(cat $$job); \
+	  echo "lint: $$result $$(basename $$job)"; \
+	  if [ "$$result" != PASS ]; then \
+	    failed=$$((failed + 1)); \
+	    awk '/%(Warning|Error)|error:|warning:/ && shown++ < 20 { print "  " $$0 }' $$job.log; \
+	    echo "  full log: $$job.log"; \
+	  fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "lint: FAILED, $$failed of $(words $(LINT_JOBS)) jobs" >&2; exit 1; fi; \
+	echo "lint: all $(words $(LINT_JOBS)) jobs passed"
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+
+TEST_DIR := $(BUILD)/tests
+SIM_DIR := $(BUILD)/sim
+
+# Settings of one test, with their defaults
+test_bench = $(or $(BENCH_$(1)),$(firstword $(wildcard dv/unit/$(1) dv/tests/$(1))),dv/unit/$(1))
+test_top = $(or $(TOP_$(1)),tb_$(notdir $(call test_bench,$(1))))
+test_binary_key = $(if $(VFLAGS_$(1)),$(1),$(notdir $(call test_bench,$(1))))
+test_seed = $(or $(SEED_$(1)),1)
+test_timeout = $(or $(TIMEOUT_$(1)),600)
+
+# One binary per bench, or per test when the test has its own build flags
+define sim_binary
+$(SIM_DIR)/$(1)/build.status: FORCE | tools
+	@mkdir -p $(SIM_DIR)/$(1)
+	@echo "build: $(1) from $(2)/tb.f, top $(3)"
+	@rm -f $$@
+	@if [ ! -f $(2)/tb.f ]; then \
+	  echo "build: $(1) FAILED, $(2)/tb.f is missing" | tee $(SIM_DIR)/$(1)/build.log; \
+	  echo failed > $$@; \
+	elif $(VERILATOR) $(SIM_FLAGS) $(4) -Mdir $(SIM_DIR)/$(1) -o V$(3) --top $(3) -F $(2)/tb.f \
+	    > $(SIM_DIR)/$(1)/build.log 2>&1; then \
+	  echo ok > $$@; echo "build: $(1) done"; \
+	else \
+	  echo failed > $$@; echo "build: $(1) FAILED, see $(SIM_DIR)/$(1)/build.log"; \
+	  awk '/%Error/ && shown++ < 10 { print "  " $$$$0 }' $(SIM_DIR)/$(1)/build.log; \
+	fi
+endef
+
+define sim_test
+$(TEST_DIR)/$(1).result: $(SIM_DIR)/$(call test_binary_key,$(1))/build.status FORCE
+	@scripts/run_test.sh $(1) $(SIM_DIR)/$(call test_binary_key,$(1))/V$(call test_top,$(1)) \
+	  $(SIM_DIR)/$(call test_binary_key,$(1))/build.status $$@ $(call test_seed,$(1)) \
+	  $(call test_timeout,$(1)) $(ARGS_$(1))
+endef
+
+BINARY_KEYS := $(sort $(foreach t,$(RUN_TESTS),$(call test_binary_key,$(t))))
+$(foreach t,$(RUN_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
+$(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call test_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))))))
+$(foreach t,$(RUN_TESTS),$(eval $(call sim_test,$(t))))
+
+test: $(foreach t,$(RUN_TESTS),$(TEST_DIR)/$(t).result)
+	@if [ -z "$(strip $(RUN_TESTS))" ]; then echo "test: FAILED, no tests listed" >&2; exit 1; fi
+	@echo "test: summary"
+	@ALL_TESTS="$(TESTS)" scripts/test_summary.sh $(KNOWN_FAILING) $(TEST_DIR) $(RUN_TESTS)
+
+# ---------------------------------------------------------------------------
+# Elaboration
+# ---------------------------------------------------------------------------
+
+ELAB_DIR := $(BUILD)/elab
+ELAB_JOBS := $(foreach list,$(ELAB_LISTS),$(ELAB_DIR)/$(call lint_name,$(list)).status)
+
+$(ELAB_DIR)/%.status: FORCE | tools
+	@mkdir -p $(ELAB_DIR)/$*
+	@if scripts/elab.sh rtl/builds/$*.f $(TOP) $(ELAB_DIR)/$* 2>&1 | tee $(ELAB_DIR)/$*/elab.log; \
+	then echo PASS > $@; else echo FAIL > $@; fi
+
+elab: $(ELAB_JOBS)
+	@if [ ! -f $(DESIGN_LIST) ]; then \
+	  echo "elab: FAILED, $(DESIGN_LIST) is missing, so the design cannot be elaborated" >&2; exit 1; \
+	fi
+	@failed=0; \
+	for job in $(ELAB_JOBS); do \
+	  echo "elab: $$(cat $$job) $$(basename $$job .status)"; \
+	  [ "$$(cat $$job)" = PASS ] || failed=$$((failed + 1)); \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "elab: FAILED, $$failed of $(words $(ELAB_JOBS)) builds" >&2; exit 1; fi; \
+	echo "elab: all $(words $(ELAB_JOBS)) builds passed"
+
+# ---------------------------------------------------------------------------
+# Protocol models
+# ---------------------------------------------------------------------------
+
+ifneq ($(wildcard mk/model.mk),)
+include mk/model.mk
+else
+model:
+	@echo "model: FAILED, mk/model.mk is missing, so no protocol model can run" >&2
+	@exit 1
+endif
+
+# ---------------------------------------------------------------------------
+# Mutants
+# ---------------------------------------------------------------------------
+
+mutants: | tools
+	@BUILD=$(BUILD) scripts/run_mutants.sh
+
+# ---------------------------------------------------------------------------
+# Formatting
+# ---------------------------------------------------------------------------
+
+FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
+                --named_port_indentation=indent --named_parameter_indentation=indent
+FORMAT_FILES ?= $(shell find rtl dv -name '*.sv')
+
+format:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "format: $(VERIBLE_FORMAT) not found" >&2; exit 1; }
+	@for file in $(FORMAT_FILES); do \
+	  echo "format: $$file"; \
+	  $(VERIBLE_FORMAT) $(FORMAT_FLAGS) --inplace $$file; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,174 @@
+Design review record
+====================
+
+The plan was reviewed before any RTL by reviewers who had no part in it. They
+worked concrete cases through it and reported only faults they could show. A
+second reading of the plan against the requirements added the rows marked
+SR. Each row gives the failing case, its severity, the change made, and the
+test or run that covers it. A test marked *not yet run* is planned and named
+but does not exist yet, or exists but cannot pass until the unit it needs
+lands. The status column is updated whenever the test suite runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 27 18 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - DR-01
+     - TSO to RVWMO with a store to X waiting for ReadUnique and a flag store
+       to Y owned in the SB. The switch only closed an epoch, so the flag
+       drained first and another hart saw the flag with old data.
+     - high
+     - Every memory-model change waits until the LQ, SQ and SB are empty.
+     - ``litmus_mp_mode_switch`` (multi-hart MP with switches between the
+       data and flag stores)
+     - not yet run
+   * - DR-02
+     - A load issued 0 to 2 cycles after an overlapping store searched the SQ
+       before the store's address was written, and the store's CAM saw only
+       performed loads. The same hole let a load in E2 or E3 escape a snoop,
+       relaxing MP in TSO.
+     - high
+     - Every CAM against loads also checks loads in E2 to E4 of both pipes.
+     - ``dr02_store_load_gap``, ``dr02_snoop_stage``
+     - not yet run
+   * - DR-03
+     - SB entry B owned line Y, a snoop took Y while the head waited, and B
+       never asked again. A miss could also evict the draining entry's line.
+     - high
+     - Owned bit per SB entry, cleared by snoop or eviction and requested
+       again at the drain point. Victim selection and the flush engine skip
+       lines with a live MSHR, the draining SB entry or an AMO lock.
+     - ``dr03_snoop_sb_nonhead``, ``dr03_thrash_during_drain``
+     - not yet run
+   * - DR-04
+     - ``amoadd.d`` then ``ld`` of the same word. The load forwarded rs2 from
+       the AMO's SQ entry, or missed it because it had no address.
+     - high
+     - AMO and SC entries take their address from the load pipe, run the
+       store-address CAM and never forward. Overlapping younger loads wait.
+     - ``dr04_amo_then_load``
+     - not yet run (atomics not built)
+   * - DR-05
+     - A load missing on a line another hart writes every 35 cycles was woken
+       after the fill, but a SnpToInvalid right after the last beat took the
+       line first, forever.
+     - high
+     - A just-filled line holds snoops until its merged loads have replayed
+       once, at most 16 cycles. Merged loads replay first.
+     - ``dr05_reader_writer`` with the cycle watchdog
+     - not yet run
+   * - DR-06
+     - A replay re-entering at E2 used the tag row read for another load in
+       E1 and hit a wrong way, and the two collided in E2.
+     - high
+     - Replays take the E1 slot with the stored VA, and issue ready drops in
+       that cycle.
+     - ``dr06_replay_storm``
+     - not yet run
+   * - DR-07
+     - Disabling a fully dirty way with four WriteBacks outstanding and a
+       30-cycle acknowledge took about 1,024 cycles against 600.
+     - high
+     - Writeback buffer entries free at the last beat, a 16-entry tracker
+       holds addresses until acknowledged, and the L2 reserves 16 per L1.
+     - ``way_disable_dirty`` (measures against 600 cycles)
+     - not yet run
+   * - DR-08
+     - E2 chained the DTLB CAM, PMP compares, tag compare and macro setup,
+       about 2.5 to 2.9 ns against 2.604 ns.
+     - high
+     - PMP and PMA results are kept per DTLB entry. Tag compare and
+       arbitration move to E3 and the data read to E4.
+     - ``make synth`` timing report; DTLB tests with PMP regions splitting a
+       superpage
+     - not yet run (translation not built, synthesis not run)
+   * - DR-09
+     - SB data and the SSIT need more read ports than any macro has.
+     - medium
+     - SB data in flops. SSIT as three 1R1W register-file copies with valid
+       bits in flops.
+     - synthesis macro list; predictor unit test
+     - not yet run (predictor not built)
+   * - DR-10
+     - A PTE store sat in the SB while the walker read the old PTE after
+       SFENCE.VMA.
+     - high
+     - SFENCE.VMA closes the SB epoch, and it is not accepted until the
+       stores committed before it have drained.
+     - ``dr10_remap_after_sfence``
+     - not yet run (translation not built)
+   * - DR-11
+     - A split load's first part forwarded from a younger store and the
+       older store to its second part resolved late. The exclusion for
+       forwarded loads skipped the replay.
+     - high
+     - The LQ keeps address, mask, forwarding source and performed bit per
+       part, and every CAM checks each part on its own.
+     - ``dr11_split_late_store``, ``split_forward_page_fault``
+     - not yet run
+   * - DR-12
+     - The flush engine evicted an S line with an Upgrade outstanding, and a
+       reservation survived its line's writeback.
+     - high
+     - The flush engine waits at any line with a live MSHR, and a
+       reservation is cleared whenever its line leaves the cache.
+     - ``dr12_flush_during_upgrade``, protocol model ``make model``
+     - not yet run
+   * - SR-1
+     - Line X, dirty, waits in the writeback buffer. A load of X finds no
+       MSHR and sends ReadShared, which can reach the L2 before the
+       WriteBack and return stale data. Or X is refilled before the
+       acknowledge and a snoop that matches the tracker drops the new store.
+     - high
+     - A miss or ownership request to a line in the writeback buffer or the
+       tracker is held until the L2 acknowledges that line's WriteBack or
+       Evict.
+     - ``sr1_refetch_during_writeback``, protocol model ``make model``
+     - not yet run
+   * - SR-2
+     - A tag read for a load in E1 returned the evicted line A. In E3 the
+       state flop already held B's fill state, and the load hit B's data.
+     - high
+     - The new tag is written at MSHR allocation, when the victim becomes I,
+       and the state becomes valid only after the last fill beat.
+     - ``sr2_stale_tag_fill``
+     - not yet run
+   * - SR-3
+     - RVWMO: a younger load performed, a snoop invalidated the line, and an
+       older load to the same address had no address yet, so no replay
+       happened and CoRR was broken.
+     - high
+     - In RVWMO an older load, or load part, without an address counts as a
+       match when deciding whether to replay a marked load.
+     - ``sr3_corr_unresolved``
+     - not yet run
+   * - SR-4
+     - RVWMO: loads after an SC.aqrl performed before it, and loads after a
+       FENCE W,R did not wait for the store buffer.
+     - high
+     - Younger loads wait behind an SC with aq until it has performed or
+       failed, and a fence with a successor read waits for the store buffer
+       to drain in both modes.
+     - ``sr4_sc_aq_sb``, ``litmus_sb_fence``
+     - not yet run (atomics not built; the fence rule is in the SQ)
+   * - SR-5
+     - A superpage split into 4 KiB pieces by a PMP boundary kept a stale
+       piece after SFENCE.VMA by address.
+     - high
+     - Each DTLB entry keeps its leaf's page size for SFENCE.VMA matching.
+     - ``sr5_sfence_split_superpage``
+     - not yet run (translation not built)
+   * - SR-6
+     - A wrong-path store set the D bit through an A/D update and was then
+       killed.
+     - high
+     - The top has ``rob_head_i``. A store, AMO or SC that needs D set sends
+       its update only when it is the ROB head.
+     - ``sr6_speculative_dirty``
+     - not yet run (translation not built)

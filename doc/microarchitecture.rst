@@ -1,0 +1,328 @@
+Microarchitecture
+=================
+
+This document describes how the units of Sawfish-LSU connect inside the top
+level (``sfl_lsu``). The ports seen by the core, the walker and the L2 are
+specified in the interface specification. Every type named here is declared
+in ``sfl_pkg``. A unit owns the pipeline register that holds its own result, so
+the top contains instances and wires only.
+
+Cycle names
+-----------
+
+An address operation accepted on an issue port in cycle *t* is in E1 in cycle
+*t*, E2 in *t+1*, E3 in *t+2* and E4 in *t+3*. The load writeback register is
+loaded at the end of E4 and its output is valid in *t+4*.
+
+.. list-table:: Pipeline registers
+   :header-rows: 1
+
+   * - register
+     - owner
+     - loaded at the end of
+     - content
+   * - ``pipe_e2``
+     - ``sfl_agu``
+     - E1
+     - ``pipe_e2_t`` for the two load pipes and the store pipe (index 2)
+   * - ``pipe_e3``
+     - ``sfl_dtlb``
+     - E2
+     - ``pipe_e3_t``: the E2 payload plus physical address and translation result
+   * - E4 registers
+     - ``sfl_dcache``, ``sfl_sq``, ``sfl_sb``
+     - E3
+     - hit way and macro selection; forwarding results ``fwd_result_t``
+   * - writeback
+     - ``sfl_dcache``
+     - E4
+     - ``ld_wb_o`` to the core
+
+Every stage drops an operation whose ROB index is covered by a kill in the
+cycle the kill is presented. A kill covers ROB index *r* when *r* is younger
+than ``kill_i.rob``, or equal to it with ``kill_i.inclusive`` set. Results
+that appear on the core ports in the kill cycle itself may still name a killed
+operation, and the core ignores them. From the next cycle on, no result names a
+killed operation.
+
+Wake rule
+---------
+
+Loads that cannot complete report a wait reason in E4 and sleep in the LQ
+until a matching event. To avoid lost wake-ups, every event is presented in the
+first cycle in which the E3 search sees the new state. A producer whose state
+changes at the end of cycle *k* therefore presents the event in cycle *k+1*. A
+load whose E3 search ran in cycle *k* reports its wait in *k+1*, the same cycle
+as the event, and the LQ treats a wait and its event in one cycle as already
+woken.
+
+.. list-table:: Wake events
+   :header-rows: 1
+
+   * - event
+     - producer
+     - presented in the cycle after
+     - wakes loads waiting on
+   * - ``sq_data_evt``
+     - ``sfl_sq``
+     - store data written into the entry
+     - ``LD_WAIT_SQ_DATA`` with the same ``sq_ptr``
+   * - ``sq_addr_evt``
+     - ``sfl_sq``
+     - address of a half written into the entry
+     - predicted dependence on that store
+   * - ``sq_drain_evt``
+     - ``sfl_sq``
+     - the entry left the SQ (moved to the SB, or a fence or CBO retired)
+     - ``LD_WAIT_SQ_DRAIN`` with the same ``sq_ptr``
+   * - ``sb_release_evt``
+     - ``sfl_sb``
+     - the entry stopped being visible to forwarding searches
+     - ``LD_WAIT_SB_DRAIN`` with the same ``sb_idx``
+   * - ``fill_done``
+     - ``sfl_mshr``
+     - the installed state became visible to E3 tag compares
+     - ``LD_WAIT_FILL`` with the same ``mshr_id``
+   * - ``mshr_free``
+     - ``sfl_mshr``
+     - an MSHR or a writeback tracker entry was freed
+     - ``LD_WAIT_MSHR_FREE``
+   * - ``walk_done``
+     - ``sfl_dtlb``
+     - a walk fill was written (or dropped after SFENCE.VMA)
+     - ``LD_WAIT_WALK`` with the same ``walk_id``
+   * - ``sq_order_block``
+     - ``sfl_sq``
+     - level, not an event: the oldest SQ entry that holds younger loads
+     - ``LD_WAIT_ORDER`` once the entry no longer holds the load
+
+An MSHR stays allocated, and accepts merges, in the cycle in which it presents
+``fill_done``. A load whose tag compare ran before the install was visible can
+therefore still merge, and sees ``fill_done`` in the same cycle.
+
+Dispatch
+--------
+
+``sfl_agu`` drives ``dispatch_ready_o`` from registered values only: the
+active limits and the occupancy counts ``lq_count`` and ``sq_count``, which the
+queues update at the end of every cycle. The count is
+min(3, LQ limit minus LQ count, SQ limit minus SQ count), saturating at zero,
+because any slot may need one entry of each queue. It is zero while
+``dispatch_stop`` is asserted, in a kill cycle and in the cycle after it, and
+during and one cycle after reset. Slot *i* is accepted when it is valid and
+*i* is below the count. Accepted slots appear on ``disp_valid``/``disp_uop`` in
+the same cycle, and the LQ, SQ and predictor write their entries at the end of
+it.
+
+.. list-table:: Queue slots by micro-op type
+   :header-rows: 1
+
+   * - type
+     - LQ entry
+     - SQ entry
+     - address issued on
+   * - ``MOP_LOAD``, ``MOP_PREFETCH``
+     - own
+     - none (``sq_ptr`` is the SQ tail)
+     - a load pipe
+   * - ``MOP_STORE``, ``MOP_CBO``
+     - none (``lq_ptr`` is the LQ tail)
+     - own
+     - the store pipe
+   * - ``MOP_AMO``, ``MOP_LR``, ``MOP_SC``
+     - own
+     - own
+     - a load pipe
+   * - ``MOP_FENCE``, ``MOP_FENCE_TSO``
+     - none
+     - own
+     - none
+
+The core allocates slots in order, and each queue asserts that an allocated
+pointer equals its tail. An entry is older than a load when its SQ position is
+older than the load's ``sq_ptr``. A load is younger than a store when its LQ
+position is not older than the store's ``lq_ptr``.
+
+E1: address generation
+----------------------
+
+A pipe takes its replay input (``lq_replay`` for a load pipe, ``sq_replay``
+for the store pipe) in preference to the issue port, and the issue ready of
+that pipe is low in any cycle with a replay. Replay inputs are registered in
+their queue. ``pipe_replay_t.va`` is always the original virtual address of the
+access, and ``half`` selects the part to run.
+
+``sfl_agu`` reads the queue entry through the info port (``lq_info_idx``
+returns ``lq_info`` combinationally; likewise ``sq_info``), adds base and
+sign-extended immediate, and splits any access that crosses an 8-byte
+boundary. Part 0 covers the bytes from the address to the end of its 8-byte
+word, part 1 the rest from the start of the next word. A new issue always runs
+part 0, and the owning queue replays part 1. ``pipe_e2_t.mask`` holds the bytes
+of the part within its 8-byte word and ``va`` the address of the part. AMO, LR
+and SC are never split: a misaligned one gets a misaligned fault (LR as a load,
+AMO and SC as a store). A replay with ``bus_error`` set gets a load access
+fault. ``tag_rd_index`` is VA[11:6] of the part and goes to the load pipe's
+own tag copy.
+
+E2: translation and checks
+--------------------------
+
+``sfl_dtlb`` translates the three pipes and registers ``pipe_e3``. It performs
+the canonical-address check, because it knows the translation mode. It checks
+PMA and PMP and combines faults with the priority misaligned, page fault,
+access fault. A DTLB miss sets ``tlb_miss`` and ``walk_id``, and the queue
+replays the part after ``walk_done``. ``cacheable`` is cleared for a region
+without the cacheable attribute, which raises an access fault because the L2
+port carries only line transfers.
+
+The SQ and SB start their page-offset match on ``pipe_e2`` in E2.
+
+E3: tags, arbitration and forwarding
+------------------------------------
+
+``sfl_dcache`` compares the tags of both candidate sets, chosen by PA[12], with
+the MESI state flops and finds the hit way. A way whose state is I never hits,
+so the tag that an MSHR writes at allocation is never matched before the
+install. It then arbitrates the data macros (one macro per bank, PA[4:3], and
+way).
+
+.. list-table:: Data macro priority, highest first
+   :header-rows: 1
+
+   * - requester
+     - loser
+   * - fill beat
+     - waits never; others on the same macro lose
+   * - coherence port read (snoop, eviction, flush)
+     - stalls at the coherence port
+   * - SB drain write or its merge read
+     - ``drain_ready`` low
+   * - load, older first
+     - ``LD_REPLAY``
+
+Two loads to the same macro and row share the read. The SQ and the SB finish
+their searches (``fwd_result_t``, registered into E4). A miss becomes a
+request to the MSHRs in E4.
+
+E4: data and outcome
+--------------------
+
+``sfl_dcache`` sends the miss request on ``miss_req`` and gets the answer on
+``miss_rsp`` combinationally in the same cycle. It picks the outcome in this
+order: fault (``LD_FAULT``, written back with the fault), walk (``LD_WAIT_WALK``),
+ordering (``LD_WAIT_ORDER`` when ``order_wait`` is set), SQ search
+(``LD_WAIT_SQ_DATA``, ``LD_WAIT_SQ_DRAIN``, or forwarded data), SB search
+(``LD_WAIT_SB_DRAIN`` or forwarded data), macro conflict (``LD_REPLAY``),
+miss (``LD_WAIT_FILL`` with the MSHR, or ``LD_WAIT_MSHR_FREE``), hit
+(``LD_DONE``). A prefetch always reports ``LD_DONE``, writes back zero and never
+faults; its miss allocates an MSHR only while two are free under the active
+limit.
+
+For part 0 of a split load, ``LD_DONE`` carries the 8-byte word in
+``ld_result.data`` (bytes at their word positions) and nothing is written
+back. The LQ keeps it and returns it on ``split_data`` when part 1 is in E3.
+Part 1 merges both words, aligns and extends the value and writes it back.
+``tval`` is the virtual address of the faulting part.
+
+Load queue
+----------
+
+Each entry keeps, per part: the physical address and mask, the performed bit,
+the wait reason with its tag, and the SQ position of the store it forwarded
+from. The LQ selects up to two entries a cycle that are ready to replay,
+oldest first, one per load pipe, and registers them on ``lq_replay``. It frees
+entries older than ``retire_ptr_i``.
+
+The LQ compares every store address (store pipe in E3, and AMO and SC
+addresses from the load pipes in E3) with younger loads that have performed or
+that are in E2 to E4 of a load pipe. A load part that took all its bytes from a
+store younger than the incoming store is excluded. The oldest match is held on
+``violation_valid_o``/``violation_rob_o`` until a kill covers it, and an older
+match replaces it. The match also drives ``mdp_train_*``.
+
+``line_lost`` events (snoop invalidation and eviction) mark performed load
+parts of the line, and loads in E2 to E4 (E2 matches on VA[11:6]). In TSO a
+marked load is replayed when some older load has not performed. In RVWMO it is
+replayed when an older load to the same line has not performed, or an older
+load has no address yet. A load that retires in the cycle of the event is not
+replayed.
+
+``order_wait`` in ``lq_info`` is set while ``sq_order_block`` names an SQ entry
+older than the load, or while a predicted store dependence has no address.
+
+Store queue
+-----------
+
+The SQ writes the address of each part from the store pipe in E3 and replays
+part 1 of a split store, and any part after its walk, on ``sq_replay``. It
+reports each store on ``st_done`` once every part has an address, or at its
+first fault. It takes data from the store-data port in any cycle after reset,
+and up to two commits a cycle.
+
+Committed entries move to the SB in order, one part a cycle, on ``sb_write``
+(``pa`` is the 8-byte word address of the part, ``mask`` and ``data`` are in
+word lanes). A FENCE or FENCE.TSO moves as an ``epoch_close`` entry with an
+empty mask. A split store, AMO, SC or CBO never forwards, and a load that
+overlaps it gets ``FWD_WAIT_DRAIN``. So does any overlap when the load's
+``fwd_disable`` is set.
+
+``sq_order_block`` names the oldest FENCE, FENCE.TSO, or AMO, LR or SC with
+aq (every AMO in TSO), that has not completed. A fence completes when it has
+committed, reached the head and every older store has drained from the SB.
+
+Store buffer
+------------
+
+An entry asks for ownership with ``COH_OWN_CHECK`` as soon as it is allocated.
+On ``M`` or ``E`` it is owned and keeps the way. Otherwise it sends
+``MISS_OWN`` (``have_shared`` and ``way`` set for a line in S) and checks again
+after the MSHR's ``fill_done``. A ``line_lost`` event clears the owned bit of
+every entry of that line. The draining entry presents its line on
+``busy_line``, and the coherence port holds snoops to that line until the entry
+is released. Each drained word is a ``drain_write_t``, and the data cache
+performs the read and merge for a partial mask.
+
+Data cache and coherence port
+-----------------------------
+
+The coherence port serves one ``coh_req_t`` at a time from its clients, in the
+priority snoop, victim, SB, flush, AMO, and answers on ``coh_rsp`` with the
+client's code. It uses the third tag copy.
+
+.. list-table:: Coherence operations
+   :header-rows: 1
+
+   * - operation
+     - action
+   * - ``COH_SNOOP_SHARED``
+     - M or E becomes S; data returned from M
+   * - ``COH_SNOOP_INVALID``
+     - any state becomes I; data returned from M; ``line_lost``
+   * - ``COH_OWN_CHECK``
+     - state and way only
+   * - ``COH_EVICT``
+     - the line (by address, or by set and way) is read if M, invalidated and
+       reported on ``line_lost``; with ``new_tag_valid`` the new tag is written
+       to all three tag copies
+   * - ``COH_CLEAN``
+     - M becomes E with data returned
+   * - ``COH_LOOKUP``
+     - state and way only
+
+A snoop to the SB's or the AMO unit's busy line gets ``retry`` and the MSHR
+presents it again. ``victim_way`` picks, for ``victim_set``, an invalid enabled
+way first, then the pseudo-LRU way, among enabled ways that are not in
+``victim_exclude`` and do not hold a busy line.
+
+MSHRs
+-----
+
+A miss request merges into a live MSHR of the same line, or allocates one
+while fewer than the active limit are in use and the line is in neither the
+writeback buffer nor the tracker. Two requests for one line in one cycle share
+one MSHR. At allocation the MSHR obtains a victim way, sends ``COH_EVICT`` with
+the new tag, queues a WriteBack (M) or an Evict (E or S), and then sends
+ReadShared, ReadUnique or Upgrade. Fill beats are written as they arrive, and
+the last beat is followed by ``install`` and then ``fill_done``. A read
+response with the error flag installs nothing and presents ``fill_done`` with
+``fill_error``.

@@ -1,0 +1,1 @@
+-F ../sfl_lsu.f

@@ -1,0 +1,2 @@
+-F ../sfl_lsu.f
+-GMSHR_COUNT=4

@@ -1,0 +1,2 @@
+-F ../sfl_lsu.f
+-GSQ_DEPTH=12

@@ -1,0 +1,138 @@
+#!/usr/bin/env bash
+# Run the mutant rows of the enabled units, each on its own copy of the tree
+set -uo pipefail
+
+root=$(pwd)
+build=${BUILD:-build}
+case "$build" in /*) ;; *) build="$root/$build" ;; esac
+out="$build/mutants"
+table=dv/mutants/mutants.tsv
+enabled_file=dv/mutants/enabled_units.txt
+waived_file=dv/mutants/waived.txt
+jobs=${MUTANT_JOBS:-$(( ($(nproc) + 3) / 4 ))}
+max_waived=2
+
+for file in "$table" "$enabled_file" "$waived_file"; do
+  [ -f "$file" ] || { echo "mutants: FAILED, $file is missing" >&2; exit 1; }
+done
+
+# Read the enabled units and the waivers
+mapfile -t enabled < <(grep -vE '^[[:space:]]*(#|$)' "$enabled_file" | awk '{ print $1 }')
+declare -A waived=()
+while read -r id reason; do
+  [ -n "$reason" ] || { echo "mutants: FAILED, waiver of $id has no reason" >&2; exit 1; }
+  waived[$id]=$reason
+done < <(grep -vE '^[[:space:]]*(#|$)' "$waived_file")
+if [ ${#waived[@]} -gt $max_waived ]; then
+  echo "mutants: FAILED, ${#waived[@]} waivers, at most $max_waived allowed" >&2
+  exit 1
+fi
+
+# Check every row and pick those of enabled units
+rows=()
+line_number=0
+while IFS= read -r row || [ -n "$row" ]; do
+  line_number=$((line_number + 1))
+  [ "$line_number" -eq 1 ] && continue
+  case "$row" in ''|'#'*) continue ;; esac
+  fields=$(awk -F'\t' '{ print NF }' <<< "$row")
+  if [ "$fields" -ne 8 ]; then
+    echo "mutants: FAILED, $table line $line_number has $fields fields, not 8" >&2
+    exit 1
+  fi
+  unit=$(cut -f2 <<< "$row")
+  for name in "${enabled[@]}"; do
+    [ "$name" = "$unit" ] && rows+=("$row")
+  done
+done < "$table"
+
+if [ ${#enabled[@]} -eq 0 ]; then
+  echo "mutants: no unit has joined the mutant run ($enabled_file lists none)"
+fi
+if [ ${#rows[@]} -eq 0 ]; then
+  echo "mutants: the table holds no rows of an enabled unit, so nothing ran"
+  echo "mutants: passed only because there is nothing to run"
+  exit 0
+fi
+echo "mutants: ${#rows[@]} rows of units ${enabled[*]}, $jobs at a time"
+mkdir -p "$out"
+
+# Copy the product tree without build outputs or git state
+copy_tree() {
+  mkdir -p "$1"
+  tar -C "$root" --exclude=./build --exclude=./.git --exclude="./${build#"$root"/}" -cf - . \
+    | tar -C "$1" -xf -
+}
+
+# Every catching test must pass on the unmutated tree first
+mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u)
+for test_name in "${tests[@]}"; do
+  echo "mutants: baseline run of $test_name"
+  rm -rf "$out/baseline"
+  make -C "$root" test ONLY="$test_name" BUILD="$out/baseline" > "$out/baseline-$test_name.log" 2>&1 || true
+  read -r result _ < "$out/baseline/tests/$test_name.result" 2>/dev/null || result=MISSING
+  if [ "$result" != PASS ]; then
+    echo "mutants: FAILED, $test_name does not pass without a mutant ($result), see $out/baseline-$test_name.log" >&2
+    exit 1
+  fi
+done
+
+# Apply one row to its own copy and run its test
+run_one() {
+  local row=$1 id unit file line kind old new test_name dir current indent result
+  IFS=$'\t' read -r id unit file line kind old new test_name <<< "$row"
+  dir="$out/$id"
+  rm -rf "$dir"
+  copy_tree "$dir/tree"
+  current=$(sed -n "${line}p" "$dir/tree/$file" 2>/dev/null)
+  if [ "$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<< "$current")" != "$old" ]; then
+    echo "line-gone" > "$dir/outcome"
+  else
+    indent=${current%%[![:space:]]*}
+    awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' \
+      "$dir/tree/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/tree/$file"
+    make -C "$dir/tree" test ONLY="$test_name" BUILD="$dir/build" SIM_JOBS=2 > "$dir/run.log" 2>&1
+    read -r result _ < "$dir/build/tests/$test_name.result" 2>/dev/null || result=MISSING
+    case "$result" in
+      PASS) echo "survived" > "$dir/outcome" ;;
+      FAIL) echo "killed" > "$dir/outcome" ;;
+      BUILD-ERROR) echo "build-error" > "$dir/outcome" ;;
+      TIMEOUT) echo "timeout" > "$dir/outcome" ;;
+      *) echo "no-result" > "$dir/outcome" ;;
+    esac
+  fi
+  rm -rf "$dir/tree" "$dir/build/sim"
+  echo "mutants: $id $unit $file:$line $(cat "$dir/outcome")"
+}
+
+for row in "${rows[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$row" &
+done
+wait
+
+# Summarize; only a kill by the test counts
+killed=0
+bad=0
+printf '%s\n' "id	unit	file	line	outcome	test" > "$out/results.tsv"
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id unit file line _ _ _ test_name <<< "$row"
+  outcome=$(cat "$out/$id/outcome" 2>/dev/null || echo no-result)
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$outcome" "$test_name" >> "$out/results.tsv"
+  if [ "$outcome" = killed ]; then
+    killed=$((killed + 1))
+  elif [ "$outcome" = survived ] && [ -n "${waived[$id]+set}" ]; then
+    echo "mutants: $id survived, waived: ${waived[$id]}"
+  else
+    echo "mutants: $id $outcome ($file:$line, test $test_name)" >&2
+    bad=$((bad + 1))
+  fi
+done
+echo "mutants: $killed killed of ${#rows[@]}, results in $out/results.tsv"
+if [ "$bad" -ne 0 ]; then
+  echo "mutants: FAILED, $bad rows neither killed nor waived" >&2
+  exit 1
+fi
+echo "mutants: passed"

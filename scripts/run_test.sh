@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Run one simulation test and record its result
+set -uo pipefail
+
+if [ $# -lt 6 ]; then
+  echo "usage: $0 <name> <binary> <build status> <result file> <seed> <timeout> [plusargs...]" >&2
+  exit 2
+fi
+name=$1
+binary=$2
+build_status=$3
+result=$4
+seed=$5
+timeout_s=$6
+shift 6
+log="${result%.result}.log"
+mkdir -p "$(dirname "$result")"
+
+record() {
+  echo "$1 $2" > "$result"
+  echo "test: $name $1 ($2)"
+}
+
+# Refuse to run without a fresh binary
+if [ ! -f "$build_status" ] || [ "$(cat "$build_status")" != "ok" ]; then
+  record BUILD-ERROR "no binary, see $(dirname "$build_status")/build.log"
+  exit 0
+fi
+if [ ! -x "$binary" ]; then
+  record BUILD-ERROR "binary $binary is missing"
+  exit 0
+fi
+
+# Run with random initial state and a fixed seed
+echo "test: $name running, seed $seed"
+rc=0
+timeout "$timeout_s" "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
+  "$@" > "$log" 2>&1 || rc=$?
+
+if [ "$rc" -eq 124 ]; then
+  record TIMEOUT "wall-clock limit of ${timeout_s} s, see $log"
+elif grep -q "WATCHDOG" "$log"; then
+  record FAIL "cycle watchdog fired, see $log"
+elif [ "$rc" -ne 0 ]; then
+  record FAIL "exit code $rc, see $log"
+elif grep -qE "TEST FAILED|%Error|%Fatal" "$log"; then
+  record FAIL "error reported, see $log"
+elif ! grep -qx "TEST PASSED" "$log"; then
+  record FAIL "no TEST PASSED line, see $log"
+else
+  record PASS "$log"
+fi
+exit 0
