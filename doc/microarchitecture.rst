@@ -218,6 +218,13 @@ miss (``LD_WAIT_FILL`` with the MSHR, or ``LD_WAIT_MSHR_FREE``), hit
 faults; its miss allocates an MSHR only while two are free under the active
 limit.
 
+``ld_result.forwarded`` is set only when every byte of the part came from the
+SQ store at ``fwd_sq_ptr``. It is clear for SB forwarding and for cache data,
+because every SB store is older than every store still in the SQ. AMO, LR and
+SC report ``LD_FAULT``, ``LD_WAIT_WALK`` or ``LD_DONE`` on ``ld_result`` but
+are never written back on ``ld_wb``, because ``sfl_amo`` reports their results
+and faults.
+
 For part 0 of a split load, ``LD_DONE`` carries the 8-byte word in
 ``ld_result.data`` (bytes at their word positions) and nothing is written
 back. The LQ keeps it and returns it on ``split_data`` when part 1 is in E3.
@@ -240,12 +247,18 @@ store younger than the incoming store is excluded. The oldest match is held on
 ``violation_valid_o``/``violation_rob_o`` until a kill covers it, and an older
 match replaces it. The match also drives ``mdp_train_*``.
 
-``line_lost`` events (snoop invalidation and eviction) mark performed load
+``line_lost`` events (snoop invalidation, a SnpToShared that downgrades E or
+M, and eviction) mark performed load
 parts of the line, and loads in E2 to E4 (E2 matches on VA[11:6]). In TSO a
 marked load is replayed when some older load has not performed. In RVWMO it is
 replayed when an older load to the same line has not performed, or an older
 load has no address yet. A load that retires in the cycle of the event is not
 replayed.
+
+A violation found for a load that reports ``LD_DONE`` in E4 is registered in
+that cycle, so it reaches ``violation_valid_o`` in the cycle in which the
+load's writeback reaches the core. The core never retires a load in a cycle in
+which the violation output names it, and the LQ never names a retired load.
 
 ``order_wait`` in ``lq_info`` is set while ``sq_order_block`` names an SQ entry
 older than the load, or while a predicted store dependence has no address.
@@ -258,6 +271,9 @@ part 1 of a split store, and any part after its walk, on ``sq_replay``. It
 reports each store on ``st_done`` once every part has an address, or at its
 first fault. It takes data from the store-data port in any cycle after reset,
 and up to two commits a cycle.
+
+``sq_drain_evt`` is presented for every entry that leaves the SQ, whatever its
+type, because the LQ tracks the SQ head from these events.
 
 Committed entries move to the SB in order, one part a cycle, on ``sb_write``
 (``pa`` is the 8-byte word address of the part, ``mask`` and ``data`` are in
@@ -309,8 +325,16 @@ client's code. It uses the third tag copy.
    * - ``COH_LOOKUP``
      - state and way only
 
-A snoop to the SB's or the AMO unit's busy line gets ``retry`` and the MSHR
-presents it again. ``victim_way`` picks, for ``victim_set``, an invalid enabled
+``coh_rsp`` reports the state and dirty bit as found before the operation.
+Data is returned exactly when that state is M and the operation is a snoop,
+``COH_EVICT`` or ``COH_CLEAN``. A snoop, ``COH_EVICT`` or ``COH_CLEAN`` on a
+present line gets ``retry`` when the line is the SB's busy line, the AMO
+unit's busy line (except for the AMO client itself), or a partial drain word
+still waiting for its merge write. A ``COH_EVICT`` by way from the flush
+client also gets ``retry`` while a live MSHR targets that set and way. The
+client presents the request again. A SnpToShared that downgrades E or M is
+reported on ``line_lost``, so every SB entry of the line gives up ownership.
+``drain_ready`` is low while the drained line is not in E or M. ``victim_way`` picks, for ``victim_set``, an invalid enabled
 way first, then the pseudo-LRU way, among enabled ways that are not in
 ``victim_exclude`` and do not hold a busy line.
 

@@ -458,6 +458,13 @@ package sfl_pkg;
 
   localparam int unsigned CTRL_FWD_DISABLE_BIT = 0;
   localparam int unsigned CTRL_MDP_DISABLE_BIT = 1;
+  localparam int unsigned STATUS_BUSY_BIT = 0;
+  localparam int unsigned STATUS_REJECTED_BIT = 1;
+  localparam int unsigned BUILD_LQ_DEPTH_LSB = 0;
+  localparam int unsigned BUILD_SQ_DEPTH_LSB = 8;
+  localparam int unsigned BUILD_MSHR_COUNT_LSB = 16;
+  localparam int unsigned BUILD_NUM_WAYS_LSB = 24;
+  localparam int unsigned BUILD_FIELD_W = 8;
 
   typedef struct packed {
     logic                  write;

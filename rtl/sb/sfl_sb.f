@@ -1,0 +1,2 @@
+sfl_sb_fwd.sv
+sfl_sb.sv

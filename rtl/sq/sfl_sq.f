@@ -1,0 +1,2 @@
+sfl_sq_fwd.sv
+sfl_sq.sv
