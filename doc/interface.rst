@@ -136,7 +136,8 @@ Dispatch
      - number of slots accepted this cycle, 0 to 3
 
 Slot *i* is accepted when it is valid and *i* is below ``dispatch_ready_o``.
-The count depends only on registered state and never on this cycle's inputs.
+The count depends only on registered state and on ``kill_valid_i``, never on
+the dispatch inputs.
 It is at most the free space of each queue under its active limit, because a
 slot may need an entry of both queues. It is zero during reset and in the first
 cycle after it, in a cycle with ``kill_valid_i`` and in the cycle after it, and
