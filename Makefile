@@ -38,7 +38,7 @@ KNOWN_FAILING := dv/known_failing.txt
 ONLY ?=
 RUN_TESTS := $(if $(ONLY),$(ONLY),$(TESTS))
 
-.PHONY: all help lint test elab model mutants format clean tools FORCE
+.PHONY: all help lint test elab model synth programs mutants format clean tools FORCE
 FORCE:
 
 all: lint test elab
@@ -49,6 +49,8 @@ help:
 	@echo "  test     every test in dv/tests.mk (ONLY=<names> runs a subset)"
 	@echo "  elab     Yosys elaboration of the default and min builds with structural checks"
 	@echo "  model    protocol models (mk/model.mk)"
+	@echo "  synth    synthesis and timing of the default build (mk/synth.mk)"
+	@echo "  programs RV64 programs and their memory traces (mk/programs.mk)"
 	@echo "  mutants  mutant runs for the units in dv/mutants/enabled_units.txt"
 	@echo "  format   Verible formatting in place (FORMAT_FILES=<files> for a subset)"
 	@echo "  clean    remove $(BUILD)"
@@ -234,6 +236,26 @@ include mk/model.mk
 else
 model:
 	@echo "model: FAILED, mk/model.mk is missing, so no protocol model can run" >&2
+	@exit 1
+endif
+
+# ---------------------------------------------------------------------------
+# Synthesis and programs, outside CI
+# ---------------------------------------------------------------------------
+
+ifneq ($(wildcard mk/synth.mk),)
+include mk/synth.mk
+else
+synth:
+	@echo "synth: FAILED, mk/synth.mk is missing, so synthesis cannot run" >&2
+	@exit 1
+endif
+
+ifneq ($(wildcard mk/programs.mk),)
+include mk/programs.mk
+else
+programs:
+	@echo "programs: FAILED, mk/programs.mk is missing, so no program can be built" >&2
 	@exit 1
 endif
 

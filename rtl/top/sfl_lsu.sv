@@ -90,7 +90,6 @@ module sfl_lsu
 );
 
   localparam int unsigned ADDR_PIPES = LOAD_PIPES + 1;
-  localparam int unsigned STORE_PIPE = LOAD_PIPES;
 
   // Configuration and dispatch
   lsu_cfg_t                            active_cfg;
