@@ -1,0 +1,319 @@
+// L1 data cache
+module sfl_dcache
+  import sfl_pkg::*;
+#(
+  parameter int unsigned NUM_WAYS = 8
+) (
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+  input  lsu_cfg_t                                       active_cfg_i,
+  input  logic                                           kill_valid_i,
+  input  kill_t                                          kill_i,
+  input  logic          [ LOAD_PIPES-1:0]                tag_rd_valid_i,
+  input  logic          [ LOAD_PIPES-1:0][TAG_ROW_W-1:0] tag_rd_index_i,
+  input  pipe_e3_t      [   LOAD_PIPES:0]                e3_i,
+  input  fwd_result_t   [ LOAD_PIPES-1:0]                sq_fwd_i,
+  input  fwd_result_t   [ LOAD_PIPES-1:0]                sb_fwd_i,
+  input  xdata_t        [ LOAD_PIPES-1:0]                split_data_i,
+  output logic          [ LOAD_PIPES-1:0]                miss_valid_o,
+  output miss_req_t     [ LOAD_PIPES-1:0]                miss_req_o,
+  input  miss_rsp_t     [ LOAD_PIPES-1:0]                miss_rsp_i,
+  output ld_result_t    [ LOAD_PIPES-1:0]                ld_result_o,
+  output logic          [ LOAD_PIPES-1:0]                ld_wb_valid_o,
+  output load_wb_t      [ LOAD_PIPES-1:0]                ld_wb_o,
+  input  logic                                           drain_valid_i,
+  output logic                                           drain_ready_o,
+  input  drain_write_t                                   drain_i,
+  input  logic                                           fill_wr_valid_i,
+  input  fill_write_t                                    fill_wr_i,
+  input  logic                                           install_valid_i,
+  input  line_install_t                                  install_i,
+  input  set_idx_t                                       victim_set_i,
+  input  way_mask_t                                      victim_exclude_i,
+  output way_t                                           victim_way_o,
+  output logic                                           victim_found_o,
+  input  line_event_t                                    sb_busy_line_i,
+  input  line_event_t                                    amo_busy_line_i,
+  input  logic          [COH_CLIENTS-1:0]                coh_req_valid_i,
+  output logic          [COH_CLIENTS-1:0]                coh_req_ready_o,
+  input  coh_req_t      [COH_CLIENTS-1:0]                coh_req_i,
+  output logic                                           coh_rsp_valid_o,
+  output coh_rsp_t                                       coh_rsp_o,
+  output line_event_t   [ LOAD_PIPES-1:0]                line_lost_o
+);
+
+  `include "sfl_assert.svh"
+
+  localparam int unsigned TreeWays = 1 << $clog2(NUM_WAYS);
+  localparam int unsigned LruBits = TreeWays - 1;
+  localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
+
+  // Port opening after reset
+  logic                                       active_q;
+
+  // Tag writes to all three copies
+  logic                                       tag_write_valid;
+  set_idx_t                                   tag_write_set;
+  way_t                                       tag_write_way;
+  tag_t                                       tag_write_tag;
+
+  // Load pipes
+  set_idx_t    [LOAD_PIPES-1:0]               lookup_set;
+  logic        [LOAD_PIPES-1:0][NUM_WAYS-1:0] lookup_valid;
+  logic        [LOAD_PIPES-1:0]               load_read;
+  logic        [LOAD_PIPES-1:0][NUM_WAYS-1:0] load_way;
+  bank_idx_t   [LOAD_PIPES-1:0]               load_bank;
+  bank_row_t   [LOAD_PIPES-1:0]               load_row;
+  logic        [LOAD_PIPES-1:0]               load_conflict;
+  logic                                       load0_older;
+  logic        [LOAD_PIPES-1:0]               touch_valid;
+  set_idx_t    [LOAD_PIPES-1:0]               touch_set;
+  way_t        [LOAD_PIPES-1:0]               touch_way;
+
+  // Data banks
+  xdata_t      [     BANKS-1:0][NUM_WAYS-1:0] rdata;
+  logic                                       drain_owned;
+  logic                                       drain_blocked;
+  logic                                       drain_fire;
+  line_event_t                                merge_line;
+  way_t                                       merge_way;
+
+  // Coherence port
+  logic                                       coh_lookup_active;
+  set_idx_t                                   coh_lookup_set;
+  mesi_e       [  NUM_WAYS-1:0]               coh_state;
+  logic        [  NUM_WAYS-1:0]               coh_dirty;
+  logic                                       coh_update_valid;
+  set_idx_t                                   coh_update_set;
+  way_t                                       coh_update_way;
+  mesi_e                                      coh_update_state;
+  logic                                       coh_read;
+  way_t                                       coh_read_way;
+  bank_row_t                                  coh_read_row;
+  logic                                       coh_read_go;
+  line_event_t                                coh_line_lost;
+
+  // Victim select
+  logic        [  NUM_WAYS-1:0]               victim_invalid;
+  logic        [   LruBits-1:0]               victim_lru;
+  logic        [  NUM_WAYS-1:0]               victim_busy;
+  logic        [  NUM_WAYS-1:0]               victim_eligible;
+
+  // Ways of the lines that a drain or an AMO holds
+  logic                                       sb_track_valid_q;
+  line_addr_t                                 sb_track_line_q;
+  way_t                                       sb_track_way_q;
+  logic                                       amo_track_valid_q;
+  line_addr_t                                 amo_track_line_q;
+  way_t                                       amo_track_way_q;
+
+  // Open the ready outputs one cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
+    sfl_dcache_load_pipe #(
+      .NUM_WAYS(NUM_WAYS)
+    ) u_pipe (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .kill_valid_i     (kill_valid_i),
+      .kill_i           (kill_i),
+      .tag_read_valid_i (tag_rd_valid_i[pipe]),
+      .tag_read_row_i   (tag_rd_index_i[pipe]),
+      .tag_write_valid_i(tag_write_valid),
+      .tag_write_set_i  (tag_write_set),
+      .tag_write_way_i  (tag_write_way),
+      .tag_write_tag_i  (tag_write_tag),
+      .e3_i             (e3_i[pipe]),
+      .lookup_set_o     (lookup_set[pipe]),
+      .way_valid_i      (lookup_valid[pipe]),
+      .read_o           (load_read[pipe]),
+      .read_way_o       (load_way[pipe]),
+      .read_bank_o      (load_bank[pipe]),
+      .read_row_o       (load_row[pipe]),
+      .conflict_i       (load_conflict[pipe]),
+      .touch_valid_o    (touch_valid[pipe]),
+      .touch_set_o      (touch_set[pipe]),
+      .touch_way_o      (touch_way[pipe]),
+      .rdata_i          (rdata),
+      .sq_fwd_i         (sq_fwd_i[pipe]),
+      .sb_fwd_i         (sb_fwd_i[pipe]),
+      .split_data_i     (split_data_i[pipe]),
+      .miss_valid_o     (miss_valid_o[pipe]),
+      .miss_req_o       (miss_req_o[pipe]),
+      .miss_rsp_i       (miss_rsp_i[pipe]),
+      .ld_result_o      (ld_result_o[pipe]),
+      .ld_wb_valid_o    (ld_wb_valid_o[pipe]),
+      .ld_wb_o          (ld_wb_o[pipe])
+    );
+  end
+
+  // Give the older load by LQ position the shared macro
+  assign load0_older = lq_ptr_older(e3_i[0].req.lq_ptr, e3_i[1].req.lq_ptr);
+
+  // Hold drains off a set while the coherence port decides on it
+  assign drain_blocked = coh_lookup_active && (drain_i.line[SET_W-1:0] == coh_lookup_set);
+  assign drain_fire    = drain_valid_i && drain_ready_o;
+
+  sfl_dcache_data #(
+    .NUM_WAYS(NUM_WAYS)
+  ) u_data (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .active_i       (active_q),
+    .fill_valid_i   (fill_wr_valid_i),
+    .fill_i         (fill_wr_i),
+    .coh_read_i     (coh_read),
+    .coh_way_i      (coh_read_way),
+    .coh_row_i      (coh_read_row),
+    .coh_read_go_o  (coh_read_go),
+    .drain_valid_i  (drain_valid_i),
+    .drain_ready_o  (drain_ready_o),
+    .drain_i        (drain_i),
+    .drain_owned_i  (drain_owned),
+    .drain_blocked_i(drain_blocked),
+    .merge_line_o   (merge_line),
+    .merge_way_o    (merge_way),
+    .load_read_i    (load_read),
+    .load_way_i     (load_way),
+    .load_bank_i    (load_bank),
+    .load_row_i     (load_row),
+    .load0_older_i  (load0_older),
+    .load_conflict_o(load_conflict),
+    .rdata_o        (rdata)
+  );
+
+  sfl_dcache_state #(
+    .NUM_WAYS(NUM_WAYS)
+  ) u_state (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .load_set_i        (lookup_set),
+    .load_valid_o      (lookup_valid),
+    .coh_set_i         (coh_lookup_set),
+    .coh_state_o       (coh_state),
+    .coh_dirty_o       (coh_dirty),
+    .coh_update_i      (coh_update_valid),
+    .coh_update_set_i  (coh_update_set),
+    .coh_update_way_i  (coh_update_way),
+    .coh_update_state_i(coh_update_state),
+    .fill_valid_i      (fill_wr_valid_i),
+    .fill_i            (fill_wr_i),
+    .install_valid_i   (install_valid_i),
+    .install_i         (install_i),
+    .drain_set_i       (drain_i.line[SET_W-1:0]),
+    .drain_way_i       (drain_i.way),
+    .drain_owned_o     (drain_owned),
+    .drain_write_i     (drain_fire),
+    .touch_valid_i     (touch_valid),
+    .touch_set_i       (touch_set),
+    .touch_way_i       (touch_way),
+    .victim_set_i      (victim_set_i),
+    .victim_invalid_o  (victim_invalid),
+    .victim_lru_o      (victim_lru)
+  );
+
+  sfl_dcache_coh #(
+    .NUM_WAYS(NUM_WAYS)
+  ) u_coh (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .active_i         (active_q),
+    .req_valid_i      (coh_req_valid_i),
+    .req_ready_o      (coh_req_ready_o),
+    .req_i            (coh_req_i),
+    .rsp_valid_o      (coh_rsp_valid_o),
+    .rsp_o            (coh_rsp_o),
+    .sb_busy_line_i   (sb_busy_line_i),
+    .amo_busy_line_i  (amo_busy_line_i),
+    .merge_line_i     (merge_line),
+    .lookup_active_o  (coh_lookup_active),
+    .lookup_set_o     (coh_lookup_set),
+    .state_i          (coh_state),
+    .dirty_i          (coh_dirty),
+    .update_valid_o   (coh_update_valid),
+    .update_set_o     (coh_update_set),
+    .update_way_o     (coh_update_way),
+    .update_state_o   (coh_update_state),
+    .tag_write_valid_o(tag_write_valid),
+    .tag_write_set_o  (tag_write_set),
+    .tag_write_way_o  (tag_write_way),
+    .tag_write_tag_o  (tag_write_tag),
+    .read_o           (coh_read),
+    .read_way_o       (coh_read_way),
+    .read_row_o       (coh_read_row),
+    .read_go_i        (coh_read_go),
+    .rdata_i          (rdata),
+    .line_lost_o      (coh_line_lost)
+  );
+
+  // Only the coherence port loses lines, so the second event slot stays idle
+  assign line_lost_o[0] = coh_line_lost;
+  assign line_lost_o[1] = '0;
+
+  // Remember the way of the draining line and of the line the AMO holds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_track_valid_q  <= 1'b0;
+      sb_track_line_q   <= '0;
+      sb_track_way_q    <= '0;
+      amo_track_valid_q <= 1'b0;
+      amo_track_line_q  <= '0;
+      amo_track_way_q   <= '0;
+    end else begin
+      if (drain_fire) begin
+        sb_track_valid_q <= 1'b1;
+        sb_track_line_q  <= drain_i.line;
+        sb_track_way_q   <= drain_i.way;
+      end
+      if (coh_rsp_valid_o && (coh_rsp_o.client == COH_CLIENT_AMO) && coh_rsp_o.hit
+          && !coh_rsp_o.retry) begin
+        amo_track_valid_q <= 1'b1;
+        amo_track_line_q  <= coh_rsp_o.line;
+        amo_track_way_q   <= coh_rsp_o.way;
+      end
+    end
+  end
+
+  // Keep busy lines out of victim selection
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_busy
+    assign victim_busy[way] =
+        (sb_busy_line_i.valid && sb_track_valid_q && (sb_track_line_q == sb_busy_line_i.line)
+         && (sb_track_line_q[SET_W-1:0] == victim_set_i) && (sb_track_way_q == way_t'(way)))
+        || (amo_busy_line_i.valid && amo_track_valid_q
+            && (amo_track_line_q == amo_busy_line_i.line)
+            && (amo_track_line_q[SET_W-1:0] == victim_set_i) && (amo_track_way_q == way_t'(way)))
+        || (merge_line.valid && (merge_line.line[SET_W-1:0] == victim_set_i)
+            && (merge_way == way_t'(way)));
+  end
+
+  assign victim_eligible = active_cfg_i.way_enable[NUM_WAYS-1:0] & ~victim_exclude_i[NUM_WAYS-1:0]
+                           & ~victim_busy;
+
+  sfl_dcache_victim #(
+    .NUM_WAYS(NUM_WAYS)
+  ) u_victim (
+    .eligible_i(victim_eligible),
+    .invalid_i (victim_invalid),
+    .lru_i     (victim_lru),
+    .way_o     (victim_way_o),
+    .found_o   (victim_found_o)
+  );
+
+  // Inputs that the cache does not use
+  logic unused_inputs;
+  assign unused_inputs = ^{active_cfg_i, victim_exclude_i, e3_i[LOAD_PIPES]};
+
+  // Checks
+  `SFL_ASSERT_INIT(a_ways_in_range, (NUM_WAYS >= 2) && (NUM_WAYS <= WAYS_MAX))
+  `SFL_ASSERT(a_no_ready_in_reset_exit, !active_q |-> (!drain_ready_o && (coh_req_ready_o == '0)))
+  `SFL_ASSERT(a_victim_in_mask, victim_found_o |-> victim_eligible[victim_way_o[WayIdxW-1:0]])
+  `SFL_ASSERT(a_line_lost_one_slot, !line_lost_o[1].valid)
+
+endmodule

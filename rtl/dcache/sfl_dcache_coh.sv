@@ -1,0 +1,330 @@
+// Data cache coherence port
+module sfl_dcache_coh
+  import sfl_pkg::*;
+#(
+  parameter  int unsigned NUM_WAYS = 8,
+  localparam int unsigned RowSets  = SETS / TAG_ROWS
+) (
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  logic                                        active_i,
+  input  logic        [COH_CLIENTS-1:0]               req_valid_i,
+  output logic        [COH_CLIENTS-1:0]               req_ready_o,
+  input  coh_req_t    [COH_CLIENTS-1:0]               req_i,
+  output logic                                        rsp_valid_o,
+  output coh_rsp_t                                    rsp_o,
+  input  line_event_t                                 sb_busy_line_i,
+  input  line_event_t                                 amo_busy_line_i,
+  input  line_event_t                                 merge_line_i,
+  output logic                                        lookup_active_o,
+  output set_idx_t                                    lookup_set_o,
+  input  mesi_e       [   NUM_WAYS-1:0]               state_i,
+  input  logic        [   NUM_WAYS-1:0]               dirty_i,
+  output logic                                        update_valid_o,
+  output set_idx_t                                    update_set_o,
+  output way_t                                        update_way_o,
+  output mesi_e                                       update_state_o,
+  output logic                                        tag_write_valid_o,
+  output set_idx_t                                    tag_write_set_o,
+  output way_t                                        tag_write_way_o,
+  output tag_t                                        tag_write_tag_o,
+  output logic                                        read_o,
+  output way_t                                        read_way_o,
+  output bank_row_t                                   read_row_o,
+  input  logic                                        read_go_i,
+  input  xdata_t      [      BANKS-1:0][NUM_WAYS-1:0] rdata_i,
+  output line_event_t                                 line_lost_o
+);
+
+  `include "sfl_assert.svh"
+
+  localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
+
+  typedef enum logic [1:0] {
+    CohIdle   = 2'd0,
+    CohLookup = 2'd1,
+    CohRead   = 2'd2,
+    CohFinish = 2'd3
+  } coh_fsm_e;
+
+  typedef struct packed {
+    coh_client_e client;
+    logic        hit;
+    logic        retry;
+    way_t        way;
+    mesi_e       state;
+    logic        dirty;
+    line_addr_t  line;
+  } response_t;
+
+  coh_fsm_e                                    fsm_q;
+  coh_fsm_e                                    fsm_d;
+
+  // Arbitration
+  logic        [COH_CLIENTS-1:0]               grant;
+  logic                                        accept;
+  coh_req_t                                    granted_req;
+  coh_client_e                                 granted_client;
+  set_idx_t                                    granted_set;
+
+  // Request held through the operation
+  coh_req_t                                    req_q;
+  coh_client_e                                 client_q;
+  set_idx_t                                    set_q;
+
+  // Lookup
+  tag_t        [    RowSets-1:0][NUM_WAYS-1:0] row_tags;
+  tag_t        [   NUM_WAYS-1:0]               set_tags;
+  logic        [   NUM_WAYS-1:0]               match;
+  way_t                                        match_way;
+  way_t                                        found_way;
+  logic                                        found;
+  mesi_e                                       found_state;
+  logic                                        found_dirty;
+  line_addr_t                                  found_line;
+  logic                                        busy;
+  logic                                        changes_state;
+  logic                                        retry;
+  logic                                        act;
+  logic                                        needs_data;
+  logic                                        loses_line;
+  mesi_e                                       next_state;
+
+  // Line read and response
+  logic                                        read_half_q;
+  logic                                        capture_q;
+  logic                                        capture_half_q;
+  logic                                        rsp_valid_q;
+  response_t                                   rsp_q;
+  line_data_t                                  data_q;
+  line_event_t                                 line_lost_q;
+
+  // Grant the lowest client number: snoop, victim, SB, flush, AMO
+  always_comb begin
+    grant          = '0;
+    granted_client = COH_CLIENT_SNOOP;
+    for (int client = COH_CLIENTS - 1; client >= 0; client--) begin
+      if (req_valid_i[client]) begin
+        grant          = '0;
+        grant[client]  = 1'b1;
+        granted_client = coh_client_e'(client);
+      end
+    end
+  end
+
+  assign req_ready_o = (active_i && (fsm_q == CohIdle)) ? grant : '0;
+  assign accept      = req_ready_o != '0;
+  assign granted_req = req_i[granted_client];
+  assign granted_set = granted_req.by_way ? granted_req.set : granted_req.line[SET_W-1:0];
+
+  sfl_dcache_tag_copy #(
+    .NUM_WAYS(NUM_WAYS)
+  ) u_tags (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .read_valid_i (accept),
+    .read_row_i   (granted_set[TAG_ROW_W-1:0]),
+    .read_tags_o  (row_tags),
+    .write_valid_i(tag_write_valid_o),
+    .write_set_i  (tag_write_set_o),
+    .write_way_i  (tag_write_way_o),
+    .write_tag_i  (tag_write_tag_o)
+  );
+
+  // Compare the tags of the addressed set
+  assign lookup_active_o = fsm_q == CohLookup;
+  assign lookup_set_o    = set_q;
+  assign set_tags        = row_tags[set_q[SET_W-1:TAG_ROW_W]];
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_match
+    assign match[way] = (state_i[way] != MESI_I)
+                        && (set_tags[way] == req_q.line[LINE_ADDR_W-1:SET_W]);
+  end
+
+  always_comb begin
+    match_way = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (match[way]) begin
+        match_way = way_t'(way);
+      end
+    end
+  end
+
+  // Pick the line by address or by set and way
+  always_comb begin
+    if (req_q.by_way) begin
+      found_way  = req_q.way;
+      found      = state_i[req_q.way] != MESI_I;
+      found_line = {set_tags[req_q.way], set_q};
+    end else begin
+      found_way  = match_way;
+      found      = match != '0;
+      found_line = req_q.line;
+    end
+    found_state = found ? state_i[found_way] : MESI_I;
+    found_dirty = found && dirty_i[found_way[WayIdxW-1:0]];
+  end
+
+  // Retry a state change on a line that a drain or an AMO is writing
+  assign busy = (sb_busy_line_i.valid && (sb_busy_line_i.line == found_line))
+                || (amo_busy_line_i.valid && (amo_busy_line_i.line == found_line)
+                    && (client_q != COH_CLIENT_AMO))
+                || (merge_line_i.valid && (merge_line_i.line == found_line));
+  assign changes_state = req_q.op inside {COH_SNOOP_SHARED, COH_SNOOP_INVALID, COH_EVICT,
+                                          COH_CLEAN};
+  assign retry = (fsm_q == CohLookup) && found && busy && changes_state;
+  assign act = (fsm_q == CohLookup) && found && !retry;
+
+  // Work out the new state. A downgrade to S is reported as a lost line as
+  // well, because SB entries that counted the line as owned must ask again.
+  always_comb begin
+    next_state = found_state;
+    needs_data = 1'b0;
+    loses_line = 1'b0;
+    unique case (req_q.op)
+      COH_SNOOP_SHARED: begin
+        if (found_state inside {MESI_E, MESI_M}) begin
+          next_state = MESI_S;
+          loses_line = 1'b1;
+        end
+        needs_data = found_state == MESI_M;
+      end
+      COH_SNOOP_INVALID, COH_EVICT: begin
+        next_state = MESI_I;
+        needs_data = found_state == MESI_M;
+        loses_line = 1'b1;
+      end
+      COH_CLEAN: begin
+        if (found_state == MESI_M) begin
+          next_state = MESI_E;
+        end
+        needs_data = found_state == MESI_M;
+      end
+      default: begin
+        next_state = found_state;
+      end
+    endcase
+  end
+
+  assign update_valid_o = act && changes_state && ((next_state != found_state) || found_dirty);
+  assign update_set_o = set_q;
+  assign update_way_o = found_way;
+  assign update_state_o = next_state;
+
+  // Write the new tag when an eviction makes room for a fill
+  assign tag_write_valid_o = (fsm_q == CohLookup) && (req_q.op == COH_EVICT) && req_q.new_tag_valid
+                             && req_q.by_way && !retry;
+  assign tag_write_set_o = set_q;
+  assign tag_write_way_o = req_q.way;
+  assign tag_write_tag_o = req_q.new_tag;
+
+  // Read the line one row of four words a cycle
+  assign read_o = fsm_q == CohRead;
+  assign read_way_o = rsp_q.way;
+  assign read_row_o = {set_q, read_half_q};
+
+  always_comb begin
+    fsm_d = fsm_q;
+    unique case (fsm_q)
+      CohIdle: begin
+        if (accept) begin
+          fsm_d = CohLookup;
+        end
+      end
+      CohLookup: begin
+        fsm_d = (act && needs_data) ? CohRead : CohIdle;
+      end
+      CohRead: begin
+        if (read_go_i && read_half_q) begin
+          fsm_d = CohFinish;
+        end
+      end
+      default: begin
+        fsm_d = CohIdle;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fsm_q          <= CohIdle;
+      req_q          <= '0;
+      client_q       <= COH_CLIENT_SNOOP;
+      set_q          <= '0;
+      read_half_q    <= 1'b0;
+      capture_q      <= 1'b0;
+      capture_half_q <= 1'b0;
+      rsp_valid_q    <= 1'b0;
+      rsp_q          <= '0;
+      line_lost_q    <= '0;
+    end else begin
+      fsm_q             <= fsm_d;
+      rsp_valid_q       <= ((fsm_q == CohLookup) && (fsm_d == CohIdle)) || (fsm_q == CohFinish);
+      capture_q         <= read_o && read_go_i;
+      capture_half_q    <= read_half_q;
+      line_lost_q.valid <= act && loses_line;
+      line_lost_q.line  <= found_line;
+      if (accept) begin
+        req_q       <= granted_req;
+        client_q    <= granted_client;
+        set_q       <= granted_set;
+        read_half_q <= 1'b0;
+      end
+      if (read_o && read_go_i) begin
+        read_half_q <= 1'b1;
+      end
+      if (fsm_q == CohLookup) begin
+        rsp_q.client <= client_q;
+        rsp_q.hit    <= found;
+        rsp_q.retry  <= retry;
+        rsp_q.way    <= found_way;
+        rsp_q.state  <= found_state;
+        rsp_q.dirty  <= found_dirty;
+        rsp_q.line   <= (found || !req_q.by_way) ? found_line : '0;
+      end
+    end
+  end
+
+  // Capture each row in the cycle after its read
+  always_ff @(posedge clk_i) begin
+    if (capture_q) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        data_q[(32'(capture_half_q)*BANKS+bank)*XLEN+:XLEN] <= rdata_i[bank][rsp_q.way];
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  always_comb begin
+    rsp_o.client = rsp_q.client;
+    rsp_o.hit    = rsp_q.hit;
+    rsp_o.retry  = rsp_q.retry;
+    rsp_o.way    = rsp_q.way;
+    rsp_o.state  = rsp_q.state;
+    rsp_o.dirty  = rsp_q.dirty;
+    rsp_o.line   = rsp_q.line;
+    rsp_o.data   = data_q;
+  end
+  assign line_lost_o = line_lost_q;
+
+  // The set of a request is held in set_q, which also covers lookups by address
+  logic unused_request;
+  assign unused_request = ^req_q.set;
+
+  // Checks
+  `SFL_ASSERT_ONEHOT0(a_one_grant, req_ready_o)
+  `SFL_ASSERT(a_ready_when_valid, (req_ready_o & ~req_valid_i) == '0)
+  `SFL_ASSERT(a_accept_when_idle, accept |-> (fsm_q == CohIdle))
+  `SFL_ASSERT(a_lookup_follows_accept, accept |=> (fsm_q == CohLookup))
+  `SFL_ASSERT(a_response_ends_operation, rsp_valid_o |-> (fsm_q == CohIdle))
+  `SFL_ASSERT(a_response_once, rsp_valid_o |=> !rsp_valid_o)
+  `SFL_ASSERT(a_read_needs_modified, read_o |-> (rsp_q.state == MESI_M))
+  `SFL_ASSERT(
+      a_new_tag_by_way,
+      (fsm_q == CohLookup) && (req_q.op == COH_EVICT) && req_q.new_tag_valid |-> req_q.by_way)
+  `SFL_ASSERT(a_way_in_range, (fsm_q == CohLookup) && req_q.by_way |-> (32'(req_q.way) < NUM_WAYS))
+  `SFL_ASSERT_ONEHOT0(a_one_match, match & {NUM_WAYS{fsm_q == CohLookup}})
+  `SFL_ASSERT_KNOWN(a_fsm_known, fsm_q)
+  `SFL_ASSERT_KNOWN(a_grant_known, req_ready_o)
+
+endmodule

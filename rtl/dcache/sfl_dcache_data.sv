@@ -1,0 +1,246 @@
+// Data cache data banks and macro arbiter
+module sfl_dcache_data
+  import sfl_pkg::*;
+#(
+  parameter int unsigned NUM_WAYS = 8
+) (
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  logic                                        active_i,
+  input  logic                                        fill_valid_i,
+  input  fill_write_t                                 fill_i,
+  input  logic                                        coh_read_i,
+  input  way_t                                        coh_way_i,
+  input  bank_row_t                                   coh_row_i,
+  output logic                                        coh_read_go_o,
+  input  logic                                        drain_valid_i,
+  output logic                                        drain_ready_o,
+  input  drain_write_t                                drain_i,
+  input  logic                                        drain_owned_i,
+  input  logic                                        drain_blocked_i,
+  output line_event_t                                 merge_line_o,
+  output way_t                                        merge_way_o,
+  input  logic         [LOAD_PIPES-1:0]               load_read_i,
+  input  logic         [LOAD_PIPES-1:0][NUM_WAYS-1:0] load_way_i,
+  input  bank_idx_t    [LOAD_PIPES-1:0]               load_bank_i,
+  input  bank_row_t    [LOAD_PIPES-1:0]               load_row_i,
+  input  logic                                        load0_older_i,
+  output logic         [LOAD_PIPES-1:0]               load_conflict_o,
+  output xdata_t       [     BANKS-1:0][NUM_WAYS-1:0] rdata_o
+);
+
+  `include "sfl_assert.svh"
+
+  localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
+  localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
+
+  // Drain request fields
+  bank_idx_t                                                 drain_bank;
+  bank_row_t                                                 drain_row;
+  logic                                                      drain_full;
+  logic                                                      drain_fire;
+  logic       [  NUM_WAYS-1:0]                               fill_on_way;
+  logic       [  NUM_WAYS-1:0]                               coh_on_way;
+
+  // Merge stage of a partial drain
+  logic       [   WayIdxW-1:0]                               drain_way_index;
+  logic       [   WayIdxW-1:0]                               merge_way_index;
+  logic                                                      merge_valid_q;
+  logic                                                      merge_first_q;
+  line_addr_t                                                merge_line_q;
+  way_t                                                      merge_way_q;
+  bank_idx_t                                                 merge_bank_q;
+  bank_row_t                                                 merge_row_q;
+  byte_mask_t                                                merge_mask_q;
+  xdata_t                                                    merge_data_q;
+  xdata_t                                                    merge_held_q;
+  xdata_t                                                    merge_bit_mask;
+  xdata_t                                                    merge_read;
+  xdata_t                                                    merged;
+  logic                                                      merge_go;
+  logic                                                      merge_same_macro;
+
+  // Macro ownership
+  logic       [     BANKS-1:0][NUM_WAYS-1:0]                 taken;
+  logic       [     BANKS-1:0][NUM_WAYS-1:0]                 merge_here;
+  logic       [     BANKS-1:0][NUM_WAYS-1:0]                 drain_here;
+  logic       [     BANKS-1:0][NUM_WAYS-1:0][LOAD_PIPES-1:0] load_here;
+  logic       [LOAD_PIPES-1:0]                               load_lost_high;
+  logic       [LOAD_PIPES-1:0]                               load_lost_load;
+  logic       [LOAD_PIPES-1:0]                               load_go;
+  logic                                                      load_same_macro;
+
+  assign drain_bank = drain_i.word[BANK_W-1:0];
+  assign drain_way_index = drain_i.way[WayIdxW-1:0];
+  assign merge_way_index = merge_way_q[WayIdxW-1:0];
+  assign drain_row = {drain_i.line[SET_W-1:0], drain_i.word[WordIdxW-1]};
+  assign drain_full = drain_i.mask == '1;
+
+  // Mark the ways that a fill beat or a coherence read takes whole
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way_use
+    assign fill_on_way[way] = fill_valid_i && (fill_i.way == way_t'(way));
+    assign coh_on_way[way]  = coh_read_go_o && (coh_way_i == way_t'(way));
+  end
+
+  assign coh_read_go_o = coh_read_i && !(fill_valid_i && (fill_i.way == coh_way_i));
+
+  // Write the held merge once its macro is free of fills and coherence reads
+  assign merge_go = merge_valid_q && !fill_on_way[merge_way_index] && !coh_on_way[merge_way_index];
+  assign merge_same_macro = (merge_bank_q == drain_bank) && (merge_way_q == drain_i.way);
+
+  // Accept a drain only into an owned line and onto a free macro
+  assign drain_ready_o = active_i && drain_owned_i && !drain_blocked_i
+                         && !fill_on_way[drain_way_index] && !coh_on_way[drain_way_index]
+                         && (!merge_valid_q || (merge_go && !merge_same_macro));
+  assign drain_fire = drain_valid_i && drain_ready_o;
+
+  // Merge the store bytes into the word read in the cycle before
+  for (genvar byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin : g_merge_mask
+    assign merge_bit_mask[byte_index*8+:8] = {8{merge_mask_q[byte_index]}};
+  end
+  assign merge_read = rdata_o[merge_bank_q][merge_way_q];
+  assign merged = merge_first_q ? ((merge_read & ~merge_bit_mask) | (merge_data_q & merge_bit_mask))
+                                : merge_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_valid_q <= 1'b0;
+      merge_first_q <= 1'b0;
+      merge_line_q  <= '0;
+      merge_way_q   <= '0;
+      merge_bank_q  <= '0;
+      merge_row_q   <= '0;
+      merge_mask_q  <= '0;
+    end else if (drain_fire && !drain_full) begin
+      merge_valid_q <= 1'b1;
+      merge_first_q <= 1'b1;
+      merge_line_q  <= drain_i.line;
+      merge_way_q   <= drain_i.way;
+      merge_bank_q  <= drain_bank;
+      merge_row_q   <= drain_row;
+      merge_mask_q  <= drain_i.mask;
+    end else if (merge_go) begin
+      merge_valid_q <= 1'b0;
+      merge_first_q <= 1'b0;
+    end else begin
+      merge_first_q <= 1'b0;
+    end
+  end
+
+  // Hold the store data, and the merged word while the write waits
+  always_ff @(posedge clk_i) begin
+    if (drain_fire && !drain_full) begin
+      merge_data_q <= drain_i.data;
+    end
+    if (merge_valid_q && !merge_go) begin
+      merge_held_q <= merged;
+    end
+  end
+
+  assign merge_line_o.valid = merge_valid_q;
+  assign merge_line_o.line  = merge_line_q;
+  assign merge_way_o        = merge_way_q;
+
+  // Mark the macros taken by requesters above the loads
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_taken_bank
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_taken_way
+      assign merge_here[bank][way] = merge_go && (merge_bank_q == bank_idx_t'(bank))
+                                     && (merge_way_q == way_t'(way));
+      assign drain_here[bank][way] = drain_fire && (drain_bank == bank_idx_t'(bank))
+                                     && (drain_i.way == way_t'(way));
+      assign taken[bank][way] = fill_on_way[way] || coh_on_way[way] || merge_here[bank][way]
+                                || drain_here[bank][way];
+    end
+  end
+
+  // Replay a load whose macro is taken, or the younger of two loads that
+  // need one macro at different rows
+  assign load_same_macro = load_read_i[0] && load_read_i[1] && (load_bank_i[0] == load_bank_i[1])
+                           && ((load_way_i[0] & load_way_i[1]) != '0);
+  assign load_lost_load[0] = load_same_macro && (load_row_i[0] != load_row_i[1]) && !load0_older_i;
+  assign load_lost_load[1] = load_same_macro && (load_row_i[0] != load_row_i[1]) && load0_older_i;
+
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load
+    assign load_lost_high[pipe] = (load_way_i[pipe] & taken[load_bank_i[pipe]]) != '0;
+    assign load_conflict_o[pipe] = load_read_i[pipe]
+                                   && (load_lost_high[pipe] || load_lost_load[pipe]);
+    assign load_go[pipe] = load_read_i[pipe] && !load_conflict_o[pipe];
+  end
+
+  // Drive each macro from its highest requester
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+      logic      enable;
+      logic      write;
+      bank_row_t address;
+      xdata_t    write_data;
+
+      for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load_here
+        assign load_here[bank][way][pipe] = load_go[pipe] && load_way_i[pipe][way]
+                                            && (load_bank_i[pipe] == bank_idx_t'(bank));
+      end
+
+      assign enable = taken[bank][way] || (load_here[bank][way] != '0);
+      assign write = fill_on_way[way] || merge_here[bank][way]
+                     || (drain_here[bank][way] && drain_full);
+
+      always_comb begin
+        if (fill_on_way[way]) begin
+          address = {fill_i.set, fill_i.beat};
+        end else if (coh_on_way[way]) begin
+          address = coh_row_i;
+        end else if (merge_here[bank][way]) begin
+          address = merge_row_q;
+        end else if (drain_here[bank][way]) begin
+          address = drain_row;
+        end else if (load_here[bank][way][0]) begin
+          address = load_row_i[0];
+        end else begin
+          address = load_row_i[1];
+        end
+      end
+
+      always_comb begin
+        if (fill_on_way[way]) begin
+          write_data = fill_i.data[bank*XLEN+:XLEN];
+        end else if (merge_here[bank][way]) begin
+          write_data = merged;
+        end else begin
+          write_data = drain_i.data;
+        end
+      end
+
+      sfl_ram_1p #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH(XLEN)
+      ) u_macro (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .ce_i   (enable),
+        .we_i   (write),
+        .addr_i (address),
+        .wdata_i(write_data),
+        .rdata_o(rdata_o[bank][way])
+      );
+
+      // Check one owner per macro, so a fill is never refused
+      `SFL_ASSERT_ONEHOT0(
+          a_one_owner, {
+          fill_on_way[way], coh_on_way[way], merge_here[bank][way], drain_here[bank][way]})
+      `SFL_ASSERT(a_loads_yield, taken[bank][way] |-> (load_here[bank][way] == '0))
+      `SFL_ASSERT(a_shared_read_one_row,
+                  (load_here[bank][way] == '1) |-> (load_row_i[0] == load_row_i[1]))
+    end
+  end
+
+  // Checks
+  `SFL_ASSERT_INIT(a_two_load_pipes, LOAD_PIPES == 2)
+  `SFL_ASSERT_INIT(a_beat_covers_banks, BEAT_WORDS == BANKS)
+  `SFL_ASSERT(a_fill_way_in_range, fill_valid_i |-> (32'(fill_i.way) < NUM_WAYS))
+  `SFL_ASSERT(a_drain_way_in_range, drain_valid_i |-> (32'(drain_i.way) < NUM_WAYS))
+  `SFL_ASSERT(a_coh_way_in_range, coh_read_i |-> (32'(coh_way_i) < NUM_WAYS))
+  `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_0, load_way_i[0])
+  `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_1, load_way_i[1])
+  `SFL_ASSERT_KNOWN(a_drain_ready_known, drain_ready_o)
+
+endmodule
