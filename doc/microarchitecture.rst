@@ -325,7 +325,9 @@ client's code. It uses the third tag copy.
    * - ``COH_LOOKUP``
      - state and way only
 
-``coh_rsp`` reports the state and dirty bit as found before the operation.
+``coh_rsp`` reports the state and dirty bit as found before the operation,
+and ``released`` when a ``COH_EVICT`` from any client dropped a valid line, so
+that the MSHRs send its WriteBack or Evict.
 Data is returned exactly when that state is M and the operation is a snoop,
 ``COH_EVICT`` or ``COH_CLEAN``. A snoop, ``COH_EVICT`` or ``COH_CLEAN`` on a
 present line gets ``retry`` when the line is the SB's busy line, the AMO
@@ -340,6 +342,10 @@ way first, then the pseudo-LRU way, among enabled ways that are not in
 
 MSHRs
 -----
+
+The MSHRs hold ``victim_set`` and ``victim_exclude`` for two cycles and sample
+``victim_way`` and ``victim_found`` in the second, so the data cache may pick
+the victim combinationally or register it once.
 
 A miss request merges into a live MSHR of the same line, or allocates one
 while fewer than the active limit are in use and the line is in neither the

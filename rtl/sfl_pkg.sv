@@ -661,6 +661,7 @@ package sfl_pkg;
     coh_client_e client;
     logic        hit;
     logic        retry;
+    logic        released;
     way_t        way;
     mesi_e       state;
     logic        dirty;

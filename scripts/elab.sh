@@ -16,7 +16,9 @@ command -v yosys >/dev/null || { echo "elab: yosys not found" >&2; exit 1; }
 [ -f "${stubs[0]}" ] || { echo "elab: no macro stubs in rtl/common/macros/synth_stubs" >&2; exit 1; }
 mkdir -p "$out"
 
-# Read, flatten, and check structure
+# Read, flatten, and check structure. Loops are searched bit by bit, because
+# a multi-bit cell that feeds one field of a struct back into another makes a
+# cell-level cycle that no signal follows.
 echo "elab: $list, top $top"
 status=0
 yosys -q -l "$out/yosys.log" -p "
@@ -28,6 +30,9 @@ yosys -q -l "$out/yosys.log" -p "
   flatten
   write_rtlil $out/design.il
   tee -o $out/check.txt check -assert
+  opt_clean
+  splitcells
+  splitnets -driver
   tee -o $out/scc.txt scc -expect 0
   stat
 " >/dev/null 2>&1 || status=$?

@@ -10,16 +10,19 @@ module sfl_oldest_pick #(
 
   `include "sfl_assert.svh"
 
-  // Grant a requester that no other requester is older than
-  always_comb begin
-    for (int i = 0; i < N; i++) begin
-      grant_o[i] = req_i[i];
-      for (int j = 0; j < N; j++) begin
-        if ((j != i) && req_i[j] && older_i[j][i]) begin
-          grant_o[i] = 1'b0;
-        end
+  // Grant a requester that no other requester is older than. Generate loops
+  // keep the N * N terms out of the procedural unroll limit of the Yosys
+  // slang frontend, which a 64-entry picker exceeds.
+  for (genvar i = 0; i < N; i++) begin : g_grant
+    logic [N-1:0] older_requester;
+    for (genvar j = 0; j < N; j++) begin : g_other
+      if (j == i) begin : g_self
+        assign older_requester[j] = 1'b0;
+      end else begin : g_pair
+        assign older_requester[j] = req_i[j] && older_i[j][i];
       end
     end
+    assign grant_o[i] = req_i[i] && (older_requester == '0);
   end
 
   assign grant_valid_o = (grant_o != '0);

@@ -51,6 +51,7 @@ module sfl_dcache_coh
     coh_client_e client;
     logic        hit;
     logic        retry;
+    logic        released;
     way_t        way;
     mesi_e       state;
     logic        dirty;
@@ -278,6 +279,8 @@ module sfl_dcache_coh
         rsp_q.hit    <= found;
         rsp_q.retry  <= retry;
         rsp_q.way    <= found_way;
+        // Report a dropped line so that the MSHRs send its WriteBack or Evict
+        rsp_q.released <= found && !retry && (req_q.op == COH_EVICT);
         rsp_q.state  <= found_state;
         rsp_q.dirty  <= found_dirty;
         rsp_q.line   <= (found || !req_q.by_way) ? found_line : '0;
@@ -299,6 +302,7 @@ module sfl_dcache_coh
     rsp_o.client = rsp_q.client;
     rsp_o.hit    = rsp_q.hit;
     rsp_o.retry  = rsp_q.retry;
+    rsp_o.released = rsp_q.released;
     rsp_o.way    = rsp_q.way;
     rsp_o.state  = rsp_q.state;
     rsp_o.dirty  = rsp_q.dirty;
