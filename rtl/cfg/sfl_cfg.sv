@@ -27,7 +27,8 @@ module sfl_cfg
   input  logic                             flush_req_ready_i,
   output coh_req_t                         flush_req_o,
   input  logic                             coh_rsp_valid_i,
-  input  coh_rsp_t                         coh_rsp_i
+  input  coh_rsp_t                         coh_rsp_i,
+  input  logic                             release_space_i
 );
 
   `include "sfl_assert.svh"
@@ -253,6 +254,7 @@ module sfl_cfg
   logic         flush_rsp;
   logic         flush_finished;
   logic         flush_issue;
+  logic         flush_presented_q;
 
   // Find the lowest way still to go
   function automatic way_t lowest_way(way_mask_t ways);
@@ -293,8 +295,13 @@ module sfl_cfg
 
   // Present the next request in the cycle of the answer, so a line costs only
   // the port latency. The answered request no longer counts as in flight.
-  assign flush_issue = (flush_state_q == FLUSH_REQ) ||
-                       ((flush_state_q == FLUSH_RSP) && flush_rsp && !flush_finished);
+  // Wait for writeback and tracker space before an eviction, because the
+  // MSHRs cannot refuse a line that the coherence port has already dropped.
+  // A request already presented stays up until it is taken.
+  assign flush_issue = ((flush_state_q == FLUSH_REQ) &&
+                        (release_space_i || flush_presented_q)) ||
+                       ((flush_state_q == FLUSH_RSP) && flush_rsp && !flush_finished &&
+                        release_space_i);
 
   always_comb begin
     flush_state_d = flush_state_q;
@@ -317,9 +324,20 @@ module sfl_cfg
           flush_state_d = FLUSH_IDLE;
         end else if (flush_issue) begin
           flush_state_d = flush_req_ready_i ? FLUSH_RSP : FLUSH_REQ;
+        end else if ((flush_state_q == FLUSH_RSP) && flush_rsp) begin
+          flush_state_d = FLUSH_REQ;
         end
       end
     endcase
+  end
+
+  // Remember a request that is up but not yet taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_presented_q <= 1'b0;
+    end else begin
+      flush_presented_q <= flush_req_valid_o && !flush_req_ready_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -409,6 +427,7 @@ module sfl_cfg
     coh_rsp_i.way,
     coh_rsp_i.state,
     coh_rsp_i.dirty,
+    coh_rsp_i.released,
     coh_rsp_i.line,
     coh_rsp_i.data
   };

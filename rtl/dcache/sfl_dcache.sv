@@ -39,7 +39,9 @@ module sfl_dcache
   input  coh_req_t      [COH_CLIENTS-1:0]                coh_req_i,
   output logic                                           coh_rsp_valid_o,
   output coh_rsp_t                                       coh_rsp_o,
-  output line_event_t   [ LOAD_PIPES-1:0]                line_lost_o
+  output line_event_t   [ LOAD_PIPES-1:0]                line_lost_o,
+  output set_idx_t                                      mshr_busy_set_o,
+  input  way_mask_t                                     mshr_busy_ways_i
 );
 
   `include "sfl_assert.svh"
@@ -233,6 +235,7 @@ module sfl_dcache
     .sb_busy_line_i   (sb_busy_line_i),
     .amo_busy_line_i  (amo_busy_line_i),
     .merge_line_i     (merge_line),
+    .mshr_busy_ways_i (mshr_busy_ways_i),
     .lookup_active_o  (coh_lookup_active),
     .lookup_set_o     (coh_lookup_set),
     .state_i          (coh_state),
@@ -252,6 +255,8 @@ module sfl_dcache
     .rdata_i          (rdata),
     .line_lost_o      (coh_line_lost)
   );
+
+  assign mshr_busy_set_o = coh_lookup_set;
 
   // Only the coherence port loses lines, so the second event slot stays idle
   assign line_lost_o[0] = coh_line_lost;

@@ -16,6 +16,7 @@ module sfl_dcache_coh
   input  line_event_t                                 sb_busy_line_i,
   input  line_event_t                                 amo_busy_line_i,
   input  line_event_t                                 merge_line_i,
+  input  way_mask_t                                   mshr_busy_ways_i,
   output logic                                        lookup_active_o,
   output set_idx_t                                    lookup_set_o,
   input  mesi_e       [   NUM_WAYS-1:0]               state_i,
@@ -86,6 +87,7 @@ module sfl_dcache_coh
   logic                                        busy;
   logic                                        changes_state;
   logic                                        retry;
+  logic                                        flush_blocked;
   logic                                        act;
   logic                                        needs_data;
   logic                                        loses_line;
@@ -173,7 +175,11 @@ module sfl_dcache_coh
                 || (merge_line_i.valid && (merge_line_i.line == found_line));
   assign changes_state = req_q.op inside {COH_SNOOP_SHARED, COH_SNOOP_INVALID, COH_EVICT,
                                           COH_CLEAN};
-  assign retry = (fsm_q == CohLookup) && found && busy && changes_state;
+  // Hold a flush of a way that a live MSHR will fill or upgrade, because the
+  // fill would otherwise land in the way after the flush has passed it
+  assign flush_blocked = (client_q == COH_CLIENT_FLUSH) && req_q.by_way &&
+                         mshr_busy_ways_i[req_q.way];
+  assign retry = (fsm_q == CohLookup) && ((found && busy && changes_state) || flush_blocked);
   assign act = (fsm_q == CohLookup) && found && !retry;
 
   // Work out the new state. A downgrade to S is reported as a lost line as

@@ -518,7 +518,7 @@ module sfl_sb
   // Sink unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{active_cfg_i, e2_i[STORE_PIPE], e3_i[STORE_PIPE], write_i.pa[WORD_OFF_W-1:0],
-                           coh_rsp_i.hit, coh_rsp_i.dirty, coh_rsp_i.line, coh_rsp_i.data, check_count,
+                           coh_rsp_i.hit, coh_rsp_i.dirty, coh_rsp_i.released, coh_rsp_i.line, coh_rsp_i.data, check_count,
                            head_ctrl.have_shared, head_ctrl.lost_in_check, head_ctrl.closed,
                            head_ctrl.epoch};
 

@@ -163,6 +163,9 @@ module sfl_lsu
   logic                                install_valid;
   line_install_t                       install;
   set_idx_t                            victim_set;
+  set_idx_t                            mshr_busy_set;
+  way_mask_t                           mshr_busy_ways;
+  logic                                release_space;
   way_mask_t                           victim_exclude;
   way_t                                victim_way;
   logic                                victim_found;
@@ -207,7 +210,8 @@ module sfl_lsu
     .flush_req_ready_i(coh_req_ready[COH_CLIENT_FLUSH]),
     .flush_req_o      (coh_req[COH_CLIENT_FLUSH]),
     .coh_rsp_valid_i  (coh_rsp_valid),
-    .coh_rsp_i        (coh_rsp)
+    .coh_rsp_i        (coh_rsp),
+    .release_space_i  (release_space)
   );
 
   sfl_agu #(
@@ -417,7 +421,9 @@ module sfl_lsu
     .coh_req_i       (coh_req),
     .coh_rsp_valid_o (coh_rsp_valid),
     .coh_rsp_o       (coh_rsp),
-    .line_lost_o     (line_lost)
+    .line_lost_o     (line_lost),
+    .mshr_busy_set_o (mshr_busy_set),
+    .mshr_busy_ways_i(mshr_busy_ways)
   );
 
   sfl_mshr #(
@@ -469,7 +475,10 @@ module sfl_lsu
     .l2_snp_rsp_ready_i(l2_snp_rsp_ready_i),
     .l2_snp_rsp_o      (l2_snp_rsp_o),
     .bus_err_valid_o   (bus_err_valid_o),
-    .bus_err_line_o    (bus_err_line_o)
+    .bus_err_line_o    (bus_err_line_o),
+    .busy_set_i        (mshr_busy_set),
+    .busy_ways_o       (mshr_busy_ways),
+    .release_space_o   (release_space)
   );
 
   sfl_amo u_amo (

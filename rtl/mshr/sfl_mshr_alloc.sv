@@ -1,0 +1,215 @@
+// MSHR allocation and merging
+module sfl_mshr_alloc
+  import sfl_pkg::*;
+  import sfl_mshr_pkg::*;
+#(
+  parameter int unsigned MSHR_COUNT = 12
+) (
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  logic                             alive_i,
+  input  logic        [  MSHR_LIMIT_W-1:0] limit_i,
+  input  logic        [    REQUESTERS-1:0] req_valid_i,
+  input  miss_req_t   [    REQUESTERS-1:0] req_i,
+  input  mshr_entry_t [    MSHR_COUNT-1:0] entries_i,
+  input  logic        [WB_TRACK_DEPTH-1:0] track_valid_i,
+  input  line_addr_t  [WB_TRACK_DEPTH-1:0] track_line_i,
+  output miss_rsp_t   [    REQUESTERS-1:0] rsp_o,
+  output logic        [    MSHR_COUNT-1:0] alloc_o,
+  output mshr_entry_t [    MSHR_COUNT-1:0] alloc_entry_o,
+  output logic        [    MSHR_COUNT-1:0] merge_load_o,
+  output logic        [    MSHR_COUNT-1:0] merge_own_o
+);
+
+  `include "sfl_assert.svh"
+
+  localparam logic [MSHR_LIMIT_W-1:0] Capacity = MSHR_LIMIT_W'(MSHR_COUNT);
+  localparam logic [MSHR_LIMIT_W-1:0] PrefetchRoom = MSHR_LIMIT_W'(2);
+
+  logic     [  REQUESTERS-1:0][  MSHR_COUNT-1:0] hit_vector;
+  logic     [  REQUESTERS-1:0]                   hit;
+  mshr_id_t [  REQUESTERS-1:0]                   hit_id;
+  logic     [  REQUESTERS-1:0]                   track_hit;
+  logic     [  REQUESTERS-1:0]                   want;
+  logic     [  REQUESTERS-1:0][  REQUESTERS-1:0] same_line;
+  logic     [  REQUESTERS-1:0]                   leader;
+  logic     [  REQUESTERS-1:0][  REQUESTERS-1:0] member;
+  logic     [  REQUESTERS-1:0]                   group_read;
+  logic     [  REQUESTERS-1:0]                   group_own;
+  logic     [  REQUESTERS-1:0]                   group_demand;
+  logic     [  MSHR_COUNT-1:0]                   free;
+  logic     [  MSHR_COUNT-1:0][MSHR_LIMIT_W-1:0] free_rank;
+  logic     [MSHR_LIMIT_W-1:0]                   in_use;
+  logic     [MSHR_LIMIT_W-1:0]                   cap;
+  logic     [MSHR_LIMIT_W-1:0]                   avail;
+  logic     [  REQUESTERS-1:0]                   leader_ok;
+  logic     [  REQUESTERS-1:0][MSHR_LIMIT_W-1:0] leader_rank;
+  logic     [  REQUESTERS-1:0][  MSHR_COUNT-1:0] slot_vector;
+  mshr_id_t [  REQUESTERS-1:0]                   slot_id;
+
+  // Compare each request with the MSHRs and the tracker
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      hit_id[r] = '0;
+      track_hit[r] = 1'b0;
+      for (int i = 0; i < MSHR_COUNT; i++) begin
+        hit_vector[r][i] = entries_i[i].valid && (entries_i[i].line == req_i[r].line);
+        if (hit_vector[r][i]) begin
+          hit_id[r] = hit_id[r] | mshr_id_t'(i);
+        end
+      end
+      for (int t = 0; t < WB_TRACK_DEPTH; t++) begin
+        if (track_valid_i[t] && (track_line_i[t] == req_i[r].line)) begin
+          track_hit[r] = 1'b1;
+        end
+      end
+      hit[r]  = alive_i && req_valid_i[r] && (hit_vector[r] != '0);
+      want[r] = alive_i && req_valid_i[r] && !hit[r] && !track_hit[r];
+    end
+  end
+
+  // Group same-line requests behind the first one
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      for (int j = 0; j < REQUESTERS; j++) begin
+        same_line[r][j] = (req_i[r].line == req_i[j].line);
+      end
+    end
+    for (int r = 0; r < REQUESTERS; r++) begin
+      leader[r] = want[r];
+      for (int j = 0; j < r; j++) begin
+        if (want[j] && same_line[r][j]) begin
+          leader[r] = 1'b0;
+        end
+      end
+    end
+    for (int r = 0; r < REQUESTERS; r++) begin
+      group_read[r]   = 1'b0;
+      group_own[r]    = 1'b0;
+      group_demand[r] = 1'b0;
+      for (int j = 0; j < REQUESTERS; j++) begin
+        member[r][j] = leader[r] && want[j] && same_line[r][j];
+        if (member[r][j]) begin
+          group_read[r] = group_read[r] || (req_i[j].kind == MISS_READ);
+          group_own[r] = group_own[r] || (req_i[j].kind == MISS_OWN);
+          group_demand[r] = group_demand[r] || (req_i[j].kind != MISS_PREFETCH);
+        end
+      end
+    end
+  end
+
+  // Count free entries under the active limit
+  always_comb begin
+    in_use = '0;
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      free[i] = !entries_i[i].valid;
+      free_rank[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        free_rank[i] = free_rank[i] + MSHR_LIMIT_W'(!entries_i[j].valid);
+      end
+      in_use = in_use + MSHR_LIMIT_W'(entries_i[i].valid);
+    end
+    cap   = (limit_i < Capacity) ? limit_i : Capacity;
+    avail = (cap > in_use) ? cap - in_use : '0;
+  end
+
+  // Grant free entries to leaders in priority order
+  always_comb begin
+    logic [MSHR_LIMIT_W-1:0] granted;
+    logic [MSHR_LIMIT_W-1:0] room;
+    granted = '0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      room = avail - granted;
+      leader_ok[r] = leader[r] && (room != '0) && (group_demand[r] || (room >= PrefetchRoom));
+      leader_rank[r] = granted;
+      if (leader_ok[r]) begin
+        granted = granted + MSHR_LIMIT_W'(1);
+      end
+    end
+  end
+
+  // Pick the entry of each granted leader
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      slot_id[r] = '0;
+      for (int i = 0; i < MSHR_COUNT; i++) begin
+        slot_vector[r][i] = leader_ok[r] && free[i] && (free_rank[i] == leader_rank[r]);
+        if (slot_vector[r][i]) begin
+          slot_id[r] = slot_id[r] | mshr_id_t'(i);
+        end
+      end
+    end
+  end
+
+  // Build new entries
+  always_comb begin
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      alloc_o[i] = 1'b0;
+      alloc_entry_o[i] = '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (slot_vector[r][i]) begin
+          alloc_o[i] = 1'b1;
+          alloc_entry_o[i].valid = 1'b1;
+          alloc_entry_o[i].phase = MSHR_VICTIM;
+          alloc_entry_o[i].line = req_i[r].line;
+          alloc_entry_o[i].op = group_own[r] ? L2_READ_UNIQUE : L2_READ_SHARED;
+          alloc_entry_o[i].lookup = group_own[r];
+          alloc_entry_o[i].loads_waiting = group_read[r];
+          alloc_entry_o[i].own_waiting = group_own[r];
+        end
+      end
+    end
+  end
+
+  // Merge into live entries
+  always_comb begin
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      merge_load_o[i] = 1'b0;
+      merge_own_o[i]  = 1'b0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (hit[r] && hit_vector[r][i]) begin
+          merge_load_o[i] = merge_load_o[i] || (req_i[r].kind == MISS_READ);
+          merge_own_o[i]  = merge_own_o[i] || (req_i[r].kind == MISS_OWN);
+        end
+      end
+    end
+  end
+
+  // Answer every requester
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      rsp_o[r] = '0;
+      if (hit[r]) begin
+        rsp_o[r].accepted = 1'b1;
+        rsp_o[r].mshr_id  = hit_id[r];
+      end else if (want[r]) begin
+        for (int l = 0; l < REQUESTERS; l++) begin
+          if (member[l][r]) begin
+            rsp_o[r].accepted = leader_ok[l];
+            rsp_o[r].mshr_id  = slot_id[l];
+          end
+        end
+      end
+    end
+  end
+
+  // The S hint and way of an ownership request are not used. The victim
+  // engine looks the line up again, because the requester's view may be
+  // stale by the time the request is accepted.
+  logic unused_hint;
+  always_comb begin
+    unused_hint = 1'b0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      unused_hint = unused_hint ^ req_i[r].have_shared ^ (^req_i[r].way);
+    end
+  end
+
+  // Checks
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_checks
+    `SFL_ASSERT_ONEHOT0(a_one_entry_per_line, hit_vector[r])
+    `SFL_ASSERT(a_merge_not_tracked, hit[r] |-> !track_hit[r] || entries_i[hit_id[r]].release_wait)
+  end
+  `SFL_ASSERT(a_alloc_free_only, (alloc_o & ~free) == '0)
+  `SFL_ASSERT(a_alloc_under_limit, $countones(alloc_o) <= avail)
+
+endmodule

@@ -1,0 +1,403 @@
+// Snoop sequencing
+module sfl_mshr_snoop
+  import sfl_pkg::*;
+  import sfl_mshr_pkg::*;
+#(
+  parameter int unsigned MSHR_COUNT = 12
+) (
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  logic                             alive_i,
+  input  logic                             l2_snp_valid_i,
+  output logic                             l2_snp_ready_o,
+  input  l2_snp_t                          l2_snp_i,
+  output logic                             l2_snp_rsp_valid_o,
+  input  logic                             l2_snp_rsp_ready_i,
+  output l2_snp_rsp_t                      l2_snp_rsp_o,
+  output logic                             snoop_req_valid_o,
+  input  logic                             snoop_req_ready_i,
+  output coh_req_t                         snoop_req_o,
+  input  logic                             coh_rsp_valid_i,
+  input  coh_rsp_t                         coh_rsp_i,
+  input  mshr_entry_t [    MSHR_COUNT-1:0] entries_i,
+  input  logic        [WB_TRACK_DEPTH-1:0] track_valid_i,
+  input  line_addr_t  [WB_TRACK_DEPTH-1:0] track_line_i,
+  input  logic                             done_loads_i,
+  input  mshr_id_t                         done_id_i,
+  output logic        [     SNOOP_MAX-1:0] hold_valid_o,
+  output line_addr_t  [     SNOOP_MAX-1:0] hold_line_o
+);
+
+  `include "sfl_assert.svh"
+
+  localparam int unsigned SlotW = $clog2(SNOOP_MAX);
+  localparam logic [SNOOP_AGE_W-1:0] AgeMax = '1;
+  localparam logic [HOLD_W-1:0] HoldMax = '1;
+  localparam logic [HOLD_W-1:0] WindowHold = HOLD_W'(FILL_HOLD_WINDOW);
+  localparam logic [WINDOW_W-1:0] WindowStart = WINDOW_W'(FILL_HOLD_WINDOW);
+  localparam logic [WINDOW_W-1:0] WindowOne = WINDOW_W'(1);
+
+  localparam int unsigned FlightMax = 2;
+  localparam int unsigned FlightW = $clog2(FlightMax + 1);
+  localparam logic [FlightW-1:0] FlightOne = FlightW'(1);
+
+  typedef logic [SlotW-1:0] slot_t;
+
+  // Snoop slots
+  snoop_phase_e [  SNOOP_MAX-1:0]                  phase_q;
+  snoop_phase_e [  SNOOP_MAX-1:0]                  phase_d;
+  l2_snp_op_e   [  SNOOP_MAX-1:0]                  op_q;
+  line_addr_t   [  SNOOP_MAX-1:0]                  line_q;
+  snoop_id_t    [  SNOOP_MAX-1:0]                  id_q;
+  logic         [  SNOOP_MAX-1:0][SNOOP_AGE_W-1:0] age_q;
+  logic         [  SNOOP_MAX-1:0][     HOLD_W-1:0] held_q;
+  mesi_e        [  SNOOP_MAX-1:0]                  after_q;
+  logic         [  SNOOP_MAX-1:0]                  has_data_q;
+  line_data_t                                      data_q             [SNOOP_MAX];
+
+  // Recently filled lines with loads that have not replayed yet
+  logic         [ MSHR_COUNT-1:0]                  recent_valid_q;
+  line_addr_t   [ MSHR_COUNT-1:0]                  recent_line_q;
+  logic         [ MSHR_COUNT-1:0][   WINDOW_W-1:0] recent_count_q;
+
+  logic         [  SNOOP_MAX-1:0]                  free;
+  slot_t                                           free_slot;
+  logic                                            accept;
+  logic         [SNOOP_AGE_W-1:0]                  input_wait_q;
+  logic         [  SNOOP_MAX-1:0]                  track_match;
+  logic         [  SNOOP_MAX-1:0]                  fill_match;
+  logic         [  SNOOP_MAX-1:0]                  recent_match;
+  logic         [  SNOOP_MAX-1:0]                  eligible;
+  logic         [  SNOOP_MAX-1:0]                  lookup_grant;
+  logic                                            lookup_grant_valid;
+  slot_t                                           lookup_slot;
+  logic                                            lookup_pick;
+  logic         [  SNOOP_MAX-1:0][  SNOOP_MAX-1:0] older;
+  logic         [    FlightW-1:0]                  flight_count_q;
+  slot_t        [  FlightMax-1:0]                  flight_slot_q;
+  slot_t                                           lookup_slot_q;
+  logic                                            req_valid_q;
+  coh_req_t                                        req_q;
+  logic                                            lookup_done;
+  logic         [  SNOOP_MAX-1:0]                  ready_to_send;
+  logic         [  SNOOP_MAX-1:0]                  send_grant;
+  logic                                            send_grant_valid;
+  slot_t                                           send_slot;
+  logic                                            out_load;
+  logic                                            out_next_beat;
+  logic                                            out_new;
+  logic                                            out_valid_q;
+  l2_snp_rsp_t                                     out_q;
+  slot_t                                           out_slot_q;
+  logic                                            out_stall;
+  logic                                            out_finish;
+  mesi_e                                           found_after;
+  logic                                            found_data;
+
+  // Accept a snoop into a free slot
+  always_comb begin
+    free_slot = '0;
+    for (int s = SNOOP_MAX - 1; s >= 0; s--) begin
+      free[s] = (phase_q[s] == SNP_FREE);
+      if (free[s]) begin
+        free_slot = slot_t'(s);
+      end
+    end
+  end
+
+  assign l2_snp_ready_o = alive_i && (free != '0);
+  assign accept         = l2_snp_valid_i && l2_snp_ready_o;
+
+  // Check each waiting snoop against the tracker, fills and recent fills
+  always_comb begin
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      track_match[s]  = 1'b0;
+      fill_match[s]   = 1'b0;
+      recent_match[s] = 1'b0;
+      for (int t = 0; t < WB_TRACK_DEPTH; t++) begin
+        if (track_valid_i[t] && (track_line_i[t] == line_q[s])) begin
+          track_match[s] = 1'b1;
+        end
+      end
+      for (int i = 0; i < MSHR_COUNT; i++) begin
+        if (entries_i[i].valid && phase_filling(
+                entries_i[i].phase
+            ) && (entries_i[i].line == line_q[s])) begin
+          fill_match[s] = 1'b1;
+        end
+        if (recent_valid_q[i] && (recent_line_q[i] == line_q[s])) begin
+          recent_match[s] = 1'b1;
+        end
+      end
+      eligible[s] = (phase_q[s] == SNP_CHECK) && !track_match[s] && !fill_match[s]
+                    && !(recent_match[s] && (held_q[s] < WindowHold));
+    end
+  end
+
+  // Age order of the slots, oldest first
+  always_comb begin
+    for (int j = 0; j < SNOOP_MAX; j++) begin
+      for (int i = 0; i < SNOOP_MAX; i++) begin
+        older[j][i] = (age_q[j] > age_q[i]) || ((age_q[j] == age_q[i]) && (j < i));
+      end
+    end
+  end
+
+  // Present snoops to the coherence port, oldest first. A second one may wait
+  // in the request register while the first is served, so the port never idles
+  // between snoops.
+  sfl_oldest_pick #(
+    .N(SNOOP_MAX)
+  ) u_lookup_pick (
+    .req_i        (eligible),
+    .older_i      (older),
+    .grant_o      (lookup_grant),
+    .grant_valid_o(lookup_grant_valid)
+  );
+
+  always_comb begin
+    lookup_slot = '0;
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      if (lookup_grant[s]) begin
+        lookup_slot = lookup_slot | slot_t'(s);
+      end
+    end
+  end
+
+  assign lookup_done = coh_rsp_valid_i && (coh_rsp_i.client == COH_CLIENT_SNOOP);
+  assign lookup_slot_q = flight_slot_q[0];
+  assign lookup_pick = lookup_grant_valid && (!req_valid_q || snoop_req_ready_i)
+                       && ((flight_count_q < FlightW'(FlightMax)) || lookup_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_count_q <= '0;
+      flight_slot_q  <= '0;
+      req_valid_q    <= 1'b0;
+      req_q          <= '0;
+    end else begin
+      if (lookup_done && lookup_pick) begin
+        flight_slot_q[0] <= (flight_count_q == FlightOne) ? lookup_slot : flight_slot_q[1];
+        flight_slot_q[1] <= lookup_slot;
+      end else if (lookup_done) begin
+        flight_slot_q[0] <= flight_slot_q[1];
+        flight_count_q   <= flight_count_q - 1'b1;
+      end else if (lookup_pick) begin
+        flight_slot_q[flight_count_q[0]] <= lookup_slot;
+        flight_count_q <= flight_count_q + 1'b1;
+      end
+      if (lookup_pick) begin
+        req_valid_q <= 1'b1;
+        req_q       <= '0;
+        req_q.op    <= (op_q[lookup_slot] == SNP_TO_SHARED) ? COH_SNOOP_SHARED : COH_SNOOP_INVALID;
+        req_q.line  <= line_q[lookup_slot];
+        req_q.set   <= line_set(line_q[lookup_slot]);
+      end else if (snoop_req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign snoop_req_valid_o = req_valid_q;
+  assign snoop_req_o       = req_q;
+
+  // State after the snoop, and data only from M
+  always_comb begin
+    found_after = MESI_I;
+    if ((op_q[lookup_slot_q] == SNP_TO_SHARED) && (coh_rsp_i.state != MESI_I)) begin
+      found_after = MESI_S;
+    end
+    found_data = (coh_rsp_i.state == MESI_M);
+  end
+
+  // Send finished snoops to the L2, two beats with data
+  always_comb begin
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      ready_to_send[s] = (phase_q[s] == SNP_RESP);
+    end
+  end
+
+  sfl_oldest_pick #(
+    .N(SNOOP_MAX)
+  ) u_send_pick (
+    .req_i        (ready_to_send),
+    .older_i      (older),
+    .grant_o      (send_grant),
+    .grant_valid_o(send_grant_valid)
+  );
+
+  always_comb begin
+    send_slot = '0;
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      if (send_grant[s]) begin
+        send_slot = send_slot | slot_t'(s);
+      end
+    end
+  end
+
+  assign out_load      = !out_valid_q || l2_snp_rsp_ready_i;
+  assign out_next_beat = out_load && out_valid_q && !out_q.last;
+  assign out_new       = out_load && !out_next_beat && send_grant_valid;
+  assign out_finish    = out_valid_q && l2_snp_rsp_ready_i && out_q.last;
+  assign out_stall     = out_valid_q && !l2_snp_rsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q       <= '0;
+      out_slot_q  <= '0;
+    end else if (out_next_beat) begin
+      out_q.beat <= 1'b1;
+      out_q.last <= 1'b1;
+      out_q.data <= data_q[out_slot_q][2*BEAT_W-1:BEAT_W];
+    end else if (out_new) begin
+      out_valid_q    <= 1'b1;
+      out_slot_q     <= send_slot;
+      out_q.id       <= id_q[send_slot];
+      out_q.state    <= after_q[send_slot];
+      out_q.has_data <= has_data_q[send_slot];
+      out_q.beat     <= 1'b0;
+      out_q.last     <= !has_data_q[send_slot];
+      out_q.data     <= has_data_q[send_slot] ? data_q[send_slot][BEAT_W-1:0] : '0;
+    end else if (out_load) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign l2_snp_rsp_valid_o = out_valid_q;
+  assign l2_snp_rsp_o       = out_q;
+
+  // Slot progress
+  always_comb begin
+    phase_d = phase_q;
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      if ((phase_q[s] == SNP_CHECK) && track_match[s]) begin
+        phase_d[s] = SNP_RESP;
+      end
+    end
+    if (lookup_pick) begin
+      phase_d[lookup_slot] = SNP_LOOKUP;
+    end
+    if (lookup_done) begin
+      phase_d[lookup_slot_q] = coh_rsp_i.retry ? SNP_CHECK : SNP_RESP;
+    end
+    if (out_finish) begin
+      phase_d[out_slot_q] = SNP_FREE;
+    end
+    if (out_new) begin
+      phase_d[send_slot] = SNP_SEND;
+    end
+    if (accept) begin
+      phase_d[free_slot] = SNP_CHECK;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q      <= '{default: SNP_FREE};
+      op_q         <= '0;
+      line_q       <= '0;
+      id_q         <= '0;
+      age_q        <= '0;
+      held_q       <= '0;
+      after_q      <= '{default: MESI_I};
+      has_data_q   <= '0;
+      input_wait_q <= '0;
+    end else begin
+      phase_q <= phase_d;
+
+      // Count the cycles a presented snoop waits at the input
+      if (accept || !l2_snp_valid_i) begin
+        input_wait_q <= '0;
+      end else if (input_wait_q != AgeMax) begin
+        input_wait_q <= input_wait_q + 1'b1;
+      end
+
+      for (int s = 0; s < SNOOP_MAX; s++) begin
+        if ((phase_q[s] != SNP_FREE) && !out_stall && (age_q[s] != AgeMax)) begin
+          age_q[s] <= age_q[s] + 1'b1;
+        end
+        if ((phase_q[s] == SNP_CHECK) && (held_q[s] != HoldMax)) begin
+          held_q[s] <= held_q[s] + 1'b1;
+        end
+        if ((phase_q[s] == SNP_CHECK) && track_match[s]) begin
+          after_q[s]    <= MESI_I;
+          has_data_q[s] <= 1'b0;
+        end
+      end
+
+      if (lookup_done && !coh_rsp_i.retry) begin
+        after_q[lookup_slot_q]    <= found_after;
+        has_data_q[lookup_slot_q] <= found_data;
+      end
+
+      if (accept) begin
+        op_q[free_slot]   <= l2_snp_i.op;
+        line_q[free_slot] <= l2_snp_i.addr;
+        id_q[free_slot]   <= l2_snp_i.id;
+        age_q[free_slot]  <= input_wait_q;
+        held_q[free_slot] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_done && !coh_rsp_i.retry) begin
+      data_q[lookup_slot_q] <= coh_rsp_i.data;
+    end
+  end
+
+  // Open a hold window when a fill with waiting loads is reported
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= '0;
+      recent_line_q  <= '0;
+      recent_count_q <= '0;
+    end else begin
+      for (int i = 0; i < MSHR_COUNT; i++) begin
+        if (done_loads_i && (done_id_i == mshr_id_t'(i))) begin
+          recent_valid_q[i] <= 1'b1;
+          recent_line_q[i]  <= entries_i[i].line;
+          recent_count_q[i] <= WindowStart;
+        end else if (recent_valid_q[i]) begin
+          recent_count_q[i] <= recent_count_q[i] - 1'b1;
+          if (recent_count_q[i] == WindowOne) begin
+            recent_valid_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Lines whose snoop answer is decided but not yet sent hold back releases
+  always_comb begin
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      hold_valid_o[s] = phase_q[s] inside {SNP_LOOKUP, SNP_RESP, SNP_SEND};
+      hold_line_o[s]  = line_q[s];
+    end
+  end
+
+  // Data comes back exactly when the line was found in M
+  logic unused_coh_fields;
+  assign unused_coh_fields = ^{coh_rsp_i.hit, coh_rsp_i.way, coh_rsp_i.line, coh_rsp_i.dirty, coh_rsp_i.released};
+
+  // Checks
+  for (genvar s = 0; s < SNOOP_MAX; s++) begin : g_slot_checks
+    `SFL_ASSERT(a_snoop_bound, (phase_q[s] != SNP_FREE) |-> (32'(age_q[s]) < SNOOP_BOUND))
+    `SFL_ASSERT(a_snoop_id_unique,
+                accept |-> !((phase_q[s] != SNP_FREE) && (id_q[s] == l2_snp_i.id)))
+  end
+  `SFL_ASSERT(a_at_most_four_snoops, l2_snp_valid_i |-> (free != '0))
+  `SFL_ASSERT(a_response_stable,
+              l2_snp_rsp_valid_o && !l2_snp_rsp_ready_i |=> l2_snp_rsp_valid_o && $stable
+              (l2_snp_rsp_o))
+  `SFL_ASSERT(a_request_stable,
+              snoop_req_valid_o && !snoop_req_ready_i |=> snoop_req_valid_o && $stable(snoop_req_o))
+  `SFL_ASSERT(a_lookup_response_expected,
+              lookup_done |-> (flight_count_q > (req_valid_q ? FlightOne : '0)))
+  `SFL_ASSERT(a_lookup_slot_waiting,
+              (flight_count_q != '0) |-> (phase_q[lookup_slot_q] == SNP_LOOKUP))
+  `SFL_ASSERT(a_flight_in_range, flight_count_q <= FlightW'(FlightMax))
+  `SFL_ASSERT(a_send_slot_owned, out_valid_q |-> (phase_q[out_slot_q] == SNP_SEND))
+
+endmodule
