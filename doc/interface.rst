@@ -436,7 +436,12 @@ The L1 obeys these:
   acknowledged is held until the acknowledge.
 * A snoop is answered within 40 cycles of being presented. The response gives
   the state after the snoop (S or I). It carries two beats of data when the
-  line was M, and otherwise is one transfer with ``last`` set.
+  line was M, or E for SnpToInvalid, and otherwise is one transfer with
+  ``last`` set. Clean E data is returned so that an answer of I without data
+  always means that a WriteBack or Evict of the line is in flight.
+* A WriteBack or Evict of a line is sent only after the L2 has accepted the
+  L1's snoop response for that line, and the L2 applies a snoop response
+  before any request that it accepts later.
 * A snoop to a line whose WriteBack or Evict is outstanding is answered I
   without data. The directory takes the data from the WriteBack.
 
@@ -451,7 +456,7 @@ The L1 obeys these:
      - I, data
    * - E
      - S
-     - I
+     - I, data
    * - S
      - S
      - I

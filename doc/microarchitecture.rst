@@ -313,7 +313,7 @@ client's code. It uses the third tag copy.
    * - ``COH_SNOOP_SHARED``
      - M or E becomes S; data returned from M
    * - ``COH_SNOOP_INVALID``
-     - any state becomes I; data returned from M; ``line_lost``
+     - any state becomes I; data returned from M or E; ``line_lost``
    * - ``COH_OWN_CHECK``
      - state and way only
    * - ``COH_EVICT``
@@ -328,8 +328,9 @@ client's code. It uses the third tag copy.
 ``coh_rsp`` reports the state and dirty bit as found before the operation,
 and ``released`` when a ``COH_EVICT`` from any client dropped a valid line, so
 that the MSHRs send its WriteBack or Evict.
-Data is returned exactly when that state is M and the operation is a snoop,
-``COH_EVICT`` or ``COH_CLEAN``. A snoop, ``COH_EVICT`` or ``COH_CLEAN`` on a
+Data is returned when that state is M and the operation is a snoop,
+``COH_EVICT`` or ``COH_CLEAN``, and when it is E and the operation is
+``COH_SNOOP_INVALID``. A snoop, ``COH_EVICT`` or ``COH_CLEAN`` on a
 present line gets ``retry`` when the line is the SB's busy line, the AMO
 unit's busy line (except for the AMO client itself), or a partial drain word
 still waiting for its merge write. A ``COH_EVICT`` by way from the flush

@@ -196,7 +196,13 @@ module sfl_dcache_coh
         end
         needs_data = found_state == MESI_M;
       end
-      COH_SNOOP_INVALID, COH_EVICT: begin
+      // Return clean E data too, so the L2 can tell it from a release in flight
+      COH_SNOOP_INVALID: begin
+        next_state = MESI_I;
+        needs_data = found_state inside {MESI_E, MESI_M};
+        loses_line = 1'b1;
+      end
+      COH_EVICT: begin
         next_state = MESI_I;
         needs_data = found_state == MESI_M;
         loses_line = 1'b1;
@@ -328,7 +334,8 @@ module sfl_dcache_coh
   `SFL_ASSERT(a_lookup_follows_accept, accept |=> (fsm_q == CohLookup))
   `SFL_ASSERT(a_response_ends_operation, rsp_valid_o |-> (fsm_q == CohIdle))
   `SFL_ASSERT(a_response_once, rsp_valid_o |=> !rsp_valid_o)
-  `SFL_ASSERT(a_read_needs_modified, read_o |-> (rsp_q.state == MESI_M))
+  `SFL_ASSERT(a_read_needs_data_state, read_o |-> ((rsp_q.state == MESI_M) ||
+      ((req_q.op == COH_SNOOP_INVALID) && (rsp_q.state == MESI_E))))
   `SFL_ASSERT(
       a_new_tag_by_way,
       (fsm_q == CohLookup) && (req_q.op == COH_EVICT) && req_q.new_tag_valid |-> req_q.by_way)

@@ -201,13 +201,15 @@ module sfl_mshr_snoop
   assign snoop_req_valid_o = req_valid_q;
   assign snoop_req_o       = req_q;
 
-  // State after the snoop, and data only from M
+  // State after the snoop. Data comes from M, and from clean E on SnpToInvalid
+  // so that an answer of I without data always means a release is in flight.
   always_comb begin
     found_after = MESI_I;
     if ((op_q[lookup_slot_q] == SNP_TO_SHARED) && (coh_rsp_i.state != MESI_I)) begin
       found_after = MESI_S;
     end
-    found_data = (coh_rsp_i.state == MESI_M);
+    found_data = (coh_rsp_i.state == MESI_M) ||
+                 ((op_q[lookup_slot_q] == SNP_TO_INVALID) && (coh_rsp_i.state == MESI_E));
   end
 
   // Send finished snoops to the L2, two beats with data

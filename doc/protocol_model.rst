@@ -1,0 +1,469 @@
+Protocol models
+===============
+
+The L1-L2 coherence protocol and the L1 pipeline that reads and writes its
+state are checked with two Murphi models before the sfl_mshr RTL is
+written. The Rumur model checker explores every reachable state of each
+model. Both models are in ``dv/protocol``:
+
+* ``sfl_l2_messages.m`` models the messages between several L1s and one
+  directory. It checks the protocol itself.
+* ``sfl_l1_pipeline.m`` models one L1 cycle by cycle, with its tables,
+  against an abstract L2 and one other agent. It checks the stalls and
+  bypasses that the L1 uses to resolve snoops that cross fills, upgrades,
+  writebacks, store-buffer writes and reservations.
+
+Both models treat a message that arrives in a state that does not expect
+it as an error. They also use the rules in "Rules settled by the models"
+below, which you must carry into the specification and the RTL.
+
+Running the models
+------------------
+
+Install Rumur (Debian package ``rumur``) and run::
+
+    make model
+
+The target is defined in ``mk/model.mk`` and runs outside CI. For each run
+it writes a sized copy of the model into ``build/model``, generates the
+verifier, compiles it with ``cc -O2 -mcx16`` and runs it with a limit of
+five minutes. It prints one line for each step and the state count of each
+run, and keeps the verifier output in ``build/model/<run>.log``. A run
+fails on a missing tool or model file, a constant that cannot be sized, an
+invariant or assertion failure, an unexpected message, a deadlock, a cover
+point that was never hit, a verifier crash or the time limit.
+
+The runs and the figures measured by ``make model`` on the 8-core build
+machine, while other jobs were loading it, are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - model and size
+     - states
+     - rules fired
+     - time
+   * - l2_messages_3x1
+     - messages, three L1s, one line, error responses
+     - 66,600
+     - 264,818
+     - 1 s
+   * - l2_messages_2x2
+     - messages, two L1s, two lines, no error responses
+     - 3,964,155
+     - 17,914,153
+     - 73 s
+   * - l1_pipeline_tso
+     - pipeline, TSO drain, two snoops outstanding
+     - 1,936,666
+     - 31,344,492
+     - 133 s
+   * - l1_pipeline_rvwmo
+     - pipeline, RVWMO drain, one snoop outstanding
+     - 821,064
+     - 12,269,208
+     - 40 s
+
+All four runs report no error.
+
+Message model
+-------------
+
+Each L1 keeps, for every line, its MESI state, the data value, one MSHR
+(free, held, or request sent) and its writeback progress (free, in the
+writeback buffer, or sent and tracked until the acknowledge). Each pair of
+L1 and line has one slot per channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - direction
+     - content
+   * - read request
+     - L1 to L2
+     - ReadShared, ReadUnique or Upgrade
+   * - release
+     - L1 to L2
+     - WriteBack with data, or Evict
+   * - response
+     - L2 to L1
+     - grant state (S or E), data flag and data, error flag
+   * - acknowledge
+     - L2 to L1
+     - end of a WriteBack or Evict
+   * - snoop
+     - L2 to L1
+     - SnpToShared or SnpToInvalid
+   * - snoop response
+     - L1 to L2
+     - resulting state (S or I), data flag and data
+
+The directory takes messages from the slots in any order, so requests and
+releases of one L1 can overtake each other. It serves one read transaction
+per line at a time: it snoops the owner, and for ReadUnique and Upgrade
+every sharer, waits for every snoop response, and then answers the
+requester. ReadShared gets E when no other L1 holds the line and S
+otherwise. ReadUnique gets E with data. Upgrade gets E without data while
+the directory still records the requester as a sharer, and E with data
+after a snoop has taken its copy. The directory accepts WriteBack and Evict
+at any time, whatever transaction the line has open. It sends a snoop to an
+L1 only when the response slot of that L1 and line is empty, which models
+the rule that the snoop follows the last beat of an earlier response.
+
+The L1 side has these actions: a load miss in I sends ReadShared, an
+ownership request sends Upgrade from S or ReadUnique from I, a store in E
+or M writes a new value (the complement of the current one) and sets M,
+and an eviction of a line without a live MSHR sends WriteBack from M and
+Evict from E or S. A miss or ownership request to a line in the writeback
+buffer or tracker stays held until the acknowledge. The writeback data
+buffer and the tracker have the depths given per run. Error responses
+install nothing. A ghost variable keeps the last written value of each
+line.
+
+The model checks these properties:
+
+* Single writer: while one L1 holds a line in E or M, every other L1 holds
+  it in I.
+* Data: every valid copy holds the last written value, so every load
+  returns it.
+* Deadlock: from any state the L1s may stop starting new work. Every rule
+  that is still enabled then retires a message, so Rumur's deadlock check
+  reports any state from which the system cannot reach quiescence.
+* Message checks: a response without a request, a grant that does not fit
+  the request, an Upgrade grant without data for an invalidated copy, an
+  acknowledge without a release, a read from the recorded owner or a
+  recorded sharer, a WriteBack that the directory does not expect, a snoop
+  response without a snoop, and a line kept after SnpToInvalid are errors.
+
+Cover points prove that each crossing of the architecture's snoop table is
+reached: a snoop while a request is outstanding without response,
+SnpToInvalid taking an S copy under an Upgrade, the Upgrade response
+bringing data afterwards, a snoop to a line in the writeback buffer and to
+a line in the tracker, a WriteBack completing a snoop that was answered
+invalid, a request held behind a writeback, an Evict of a copy that a snoop
+had already invalidated, and an error response.
+
+Pipeline model
+--------------
+
+One rule fires once per clock cycle of the L1. It copies the L1 state at
+the start of the cycle and computes the next state from that copy only, so
+two actions in one cycle see the same registered state, as they do in the
+RTL. Where the RTL must compare against a decision made in the same cycle,
+the model reads the next state, and the rule is written down below. The
+rule's parameters choose one core event a cycle (store commit, load, LR,
+SC, reservation expiry, way disable, way enable) and the line it uses.
+
+The L1 has one set with one way and two lines, so every miss needs a
+victim. Its tables are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - size in the model
+     - fields
+   * - way
+     - one
+     - tag, MESI state, data, enable, flush in progress
+   * - MSHR
+     - one (with one way no second MSHR can be live)
+     - line, request, phase (pending, sent, first beat, array write, merged-load hold), merged load, hold count, grant and data
+   * - writeback buffer
+     - one
+     - line, WriteBack or Evict, data
+   * - tracker
+     - one flag per line
+     - released line waiting for the acknowledge
+   * - store buffer
+     - two entries, in order
+     - line, sequence bit, owned bit, draining bit
+   * - reservation
+     - one
+     - line
+   * - snoop registers
+     - one per line
+     - snoop kind, cycles waited
+   * - request and snoop response outputs
+     - one each (one snoop response per line)
+     - valid/ready registers taken by the L2
+
+In each cycle the model does the following, from the state at the start of
+the cycle:
+
+#. The MSHR in its array-write phase writes the line and its state. An E
+   grant sets the owned bit of every store-buffer entry of the line. With a
+   merged load the MSHR moves to the merged-load hold.
+#. In the hold, the merged loads replay in this cycle or a later one, and
+   at the latest after ``HOLD_MAX`` cycles. The replay must hit.
+#. A response beat is taken. The last beat moves the MSHR to its
+   array-write phase.
+#. The oldest snoop that nothing holds is served on the coherence port.
+   A snoop waits while its line's fill is written or its merged loads have
+   not replayed, while a store-buffer entry of its line is draining, and
+   while the reservation holds its line and the snoop has waited less than
+   ``RESERVATION_RELEASE`` cycles. A line in the writeback buffer or the
+   tracker is answered invalid without data. Any other snoop is answered
+   from the current state, which covers an outstanding request and an
+   Upgrade in flight. Taking E or M clears the owned bits of the line, and
+   SnpToInvalid clears the reservation.
+#. The draining store-buffer entry writes its line and leaves the buffer.
+   The drain stage then selects the next entry: the head under TSO, or the
+   oldest owned entry with no older entry for its line under RVWMO. It
+   selects only an owned entry whose line has no snoop waiting.
+#. An acknowledge clears the tracker flag of its line.
+#. The request output sends the writeback buffer first (only after the
+   snoop response for its line was taken), and otherwise the MSHR request
+   unless its line is in the writeback buffer or tracker.
+#. If the coherence port is free, the flush engine evicts the line of a
+   disabled way, waiting while the line has a live MSHR, a draining entry
+   or the reservation.
+#. If the coherence port is free, the store-buffer entry at the drain
+   point requests ownership again when its owned bit is clear.
+#. The core event runs. A store commit takes a new entry and requests
+   ownership at once if the port is free. A load hits, merges into the
+   MSHR or allocates it. LR sets the reservation on an owned line or
+   requests ownership. SC writes the reserved line when it is owned and
+   the store buffer is empty.
+
+Allocation picks the victim and writes the new tag with state I. It skips a
+victim line that is draining, reserved, taken by the drain stage or served
+by a snoop in the same cycle, and it waits while the writeback buffer is
+full or the way is disabled.
+
+The abstract L2 takes requests and releases, answers with two beats with
+any gap, and acknowledges releases. It snoops the L1 for the other agent,
+which reads (SnpToShared when the L1 owns the line) or writes
+(SnpToInvalid when the L1 holds the line). It keeps at most
+``SNOOP_LIMIT`` snoops outstanding to the L1 and snoops a line only after
+the L1 has taken the last beat of that line's response. When the owner
+answers invalid without data, the L2 waits for the WriteBack or Evict. The
+other agent writes its line back at once after its store, so it only ever
+keeps a line in S.
+
+Data copies are marked fresh or stale instead of carrying values. A write
+marks every other copy of the line stale (cache, MSHR, writeback buffer,
+request, snoop response, response beat, directory and memory), so a stale
+copy can never look current again. Each store-buffer entry carries a
+sequence bit per line.
+
+The model checks these properties:
+
+* Ownership: the drain writes only a line that is present in E or M and
+  whose entry has its owned bit set. SC writes only an owned line.
+* Single writer: while the L1 holds a line in E or M, the other agent holds
+  it in I.
+* Data: every valid line in the L1 is fresh, the other agent never reads
+  stale memory, and a merged load replays on a line that is still valid
+  (the reader-starvation case of the design review).
+* No store lost or written twice, and order: each entry's sequence bit
+  follows the last written store of its line, so a store that is skipped,
+  lost or written twice fails. An invariant checks that every committed
+  store that has not been written is in the store buffer in commit order.
+  Under TSO the drain takes only the head.
+* Snoop wait: a snoop that is still held after ``SNOOP_BUDGET`` cycles is
+  an error.
+* Deadlock: as in the message model, the core and the other agent may stop
+  starting work, after which every reachable state must reach quiescence.
+* Message checks as in the message model, including a response without an
+  MSHR, a first or last beat out of order, and a WriteBack that the L2 does
+  not expect.
+
+Cover points prove that each stall is reached: a snoop waiting for a fill
+write, for merged loads, for a store-buffer write and for the reservation,
+SnpToInvalid taking S under an Upgrade, snoops to the writeback buffer and
+to the tracker, a snoop while a request is outstanding, a request held
+behind a writeback, victim selection skipping a busy line, the flush engine
+waiting at a busy line, ownership requested again at the drain point, and a
+snoop taking a line from a waiting store.
+
+The bounds are scaled down to keep the state count small. The table gives
+the constants of the model and the figure each one stands for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - model
+     - specification
+   * - ``HOLD_MAX``
+     - 1 (loads replay within 2 cycles of the fill write)
+     - 16 cycles
+   * - ``RESERVATION_RELEASE``
+     - 2 cycles
+     - 24 cycles
+   * - ``SNOOP_BUDGET``
+     - 4 cycles (fill write, merged-load hold, one cycle behind the other snoop)
+     - 24 cycles of holds within 40 cycles
+   * - ``SNOOP_LIMIT``
+     - 2 (TSO run), 1 (RVWMO run)
+     - 4
+   * - ``SB_DEPTH``
+     - 2
+     - 16
+
+Rules settled by the models
+---------------------------
+
+The architecture did not fix the rules below, and the models failed
+without them or needed them to be decided. Each is the smallest change
+that made the model pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - reason
+   * - An L1 sends the WriteBack or Evict of a line only after the L2 has
+       accepted its snoop response for that line, and the L2 applies a
+       snoop response before any request it accepts later.
+     - Without it the L2 can take the Evict before the snoop response S,
+       record the L1 as a sharer of a line it has dropped, and then see a
+       ReadShared from a recorded sharer (case MSG-1).
+   * - An L1 that holds a line in E answers SnpToInvalid with its clean
+       data. An owner that answers invalid without data therefore always
+       has a WriteBack or Evict on its way, and the L2 waits for it.
+     - Without it a clean E line and a line in the tracker give the same
+       answer, and the L2 waits forever for a WriteBack that never comes
+       (case MSG-2).
+   * - Victim selection and the flush engine treat the store-buffer entry
+       that the drain stage selects in the same cycle as draining.
+     - Without it a miss evicts the line in the cycle its entry is
+       selected, and the entry then writes a line it no longer owns (case
+       PIPE-1).
+   * - Victim selection skips the line of the snoop served in the same
+       cycle.
+     - Without it the victim copy of an M line goes to the writeback
+       buffer while the snoop answers with the data, and the L2 gets a
+       WriteBack for a line it no longer records (case PIPE-2).
+   * - Ready snoops are served oldest first, and the snoop time outside the
+       holds must cover waiting behind the other outstanding snoops (up to
+       three) for the coherence port and the response channel.
+     - With any other order a snoop that has used its hold budget can lose
+       the port to a younger snoop (case PIPE-3).
+   * - The drain stage does not select an entry whose line has a snoop
+       waiting.
+     - Decided while writing the model. The snoop has priority on the
+       coherence port, and without this a chain of entries to one line
+       could hold a snoop without bound.
+   * - The L2 accepts WriteBack and Evict whatever transaction the line has
+       open, acknowledges an Evict from an L1 it no longer records as a
+       holder, and treats a WriteBack from an L1 that is neither the owner
+       nor awaited as an error.
+     - Decided while writing the model. The Evict of an S copy can cross
+       the SnpToInvalid that invalidated it.
+   * - An error response to an Upgrade leaves the S copy as it is.
+     - Decided while writing the model. The directory keeps its record, so
+       both sides agree.
+   * - When an owned bit is set and cleared in the same cycle, the clear
+       wins.
+     - Decided while writing the model. A set from an E grant or an
+       ownership check must not survive an eviction in the same cycle.
+
+The models also use the rules of the specification review as given: a miss
+or ownership request to a line in the writeback buffer or tracker is held
+until the acknowledge, the new tag is written at allocation with state I
+and the state becomes valid only after the last beat, a snoop to a line in
+the writeback buffer or tracker is answered invalid without data, and an LR
+reservation and the merged-load hold after a fill each hold a snoop for a
+bounded time.
+
+Counterexamples and directed tests
+----------------------------------
+
+Each counterexample found while the models were written is a directed test
+for the testbench. Cases MSG-1 to PIPE-3 failed the models before the rule
+above was added. Cases PROBE-1 and PROBE-2 were run on modified copies of
+the models in ``build/model`` (deliberate test changes, never part of the
+models) to confirm that the models catch the loss of a rule the
+specification already has. In the pipeline cases, enable one way of the
+set through the way mask so that the victim is forced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - trace summary
+     - planned test name
+   * - MSG-1
+     - L1 A holds X in E. L1 B sends ReadShared, and the L2 sends
+       SnpToShared to A. A answers S, then evicts X and sends Evict. The L2
+       takes the Evict first, then the response S, and records A as a
+       sharer. A misses on X again, and its ReadShared comes from a
+       recorded sharer.
+     - test_l2_evict_after_snoop_response
+   * - MSG-2
+     - L1 B gets X in E through ReadShared. L1 A sends ReadUnique, and the
+       L2 sends SnpToInvalid to B. B answers invalid without data from
+       clean E. The L2 waits for a WriteBack from B that never comes.
+     - test_l2_snoop_invalid_clean_exclusive
+   * - PIPE-1
+     - A store commits to X and gets E. The drain stage selects its entry.
+       In the same cycle a store commit to Y allocates the MSHR and takes X
+       as victim. In the next cycle the entry writes X, which is no longer
+       present.
+     - test_mshr_victim_vs_drain_select
+   * - PIPE-2
+     - X is in M. SnpToShared to X is served in the cycle a load miss to Y
+       takes X as victim. The snoop response carries the data with state S,
+       and a WriteBack of X follows.
+     - test_mshr_victim_vs_snoop
+   * - PIPE-3
+     - With two snoops outstanding, the snoop to X waits through the fill
+       write and the merged-load hold. In the cycle it could be served, the
+       younger snoop to Y wins the coherence port, and the snoop to X
+       exceeds its budget.
+     - test_snoop_oldest_first_budget
+   * - PROBE-1
+     - Copy without the hold behind a writeback. L1 B holds X in S, evicts
+       it and sends Evict, then misses on X. Its ReadShared reaches the L2
+       before the Evict, from a recorded sharer.
+     - test_mshr_miss_held_behind_writeback
+   * - PROBE-2
+     - Copy without the merged-load hold. A load misses on X. After the
+       last beat and the array write, SnpToInvalid to X is served before
+       the merged load replays, and the replay misses again.
+     - test_mshr_fill_hold_reader_progress
+
+What the models leave out
+-------------------------
+
+The message model has no data beats, no L1 timing and no MSHR merging, and
+it has one MSHR per L1 and line. The three-L1 run has one line, so the
+writeback buffer and tracker are never shared between lines. The two-line
+run has two L1s, a writeback buffer and tracker of one entry each, and no
+error responses. With error responses that run explored 5,919,910 states in
+213 s, too close to the limit on a loaded machine. An earlier form of the
+model with a tracker of two entries took 360 s. Three L1s with two lines
+were not run. The directory is blocking per line, and every data value is
+0 or 1.
+
+The pipeline model leaves out these parts of the L1:
+
+* the load pipes, the load queue and its snoop and eviction CAM, so
+  load-load ordering and the replay on invalidation are not checked;
+* store-buffer combining, fences and epochs (RVWMO runs as one epoch), and
+  the forwarding search;
+* AMOs other than SC, the AMO lock and CBO line operations;
+* error responses, which only the message model checks;
+* more than one way, more than one live MSHR, and set conflicts between
+  fills;
+* reconfiguration other than disabling and enabling the one way, which
+  stands for one pass of the flush engine;
+* the L2's snoop data beats, and a fourth outstanding snoop;
+* an other agent that keeps a line in M (it writes back at once).
+
+The RVWMO run keeps one snoop outstanding and the TSO run keeps two. The
+RVWMO model with two snoops was run once by hand (1,916,050 states, 175 s,
+no error), and ``make model`` keeps one to hold its total time down. The
+bounds are scaled as listed above.
+
+The deadlock check finds states that cannot reach quiescence once new work
+stops. Neither model checks fairness while work keeps arriving. The
+pipeline model reaches a snoop taking a line from a store that is waiting
+to write it. The architecture holds a just-filled line only for merged
+loads, so a store-buffer head whose line is snooped away after each fill
+could wait without bound under a steady writer on another hart. This is
+not checked.

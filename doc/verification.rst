@@ -1,0 +1,315 @@
+Verification
+============
+
+The top-level testbench drives one or four ``sfl_lsu`` instances from
+behavioral models of the core, the coherent L2 and the page-table walker, and
+checks every result against one transaction-level reference model. It is
+written from the interface specification and the shared package only. Expected
+values never come from the design.
+
+Testbench
+---------
+
+The testbench top (``sfl_tb_top``) instantiates ``NUM_HARTS`` LSUs with the
+build parameters, plus four loopback ports without an LSU that the L2 model
+self-check uses. Each LSU sees its ports through one interface
+(``sfl_lsu_if``), which also carries the port assertions listed below. The
+models are plain SystemVerilog classes in ``sfl_tb_pkg``.
+
+Every cycle, each model drives its inputs just after the falling clock edge and
+samples the outputs just before the rising edge, so a transfer is counted when
+valid and ready are both high at that sample. One loop in ``sfl_tb_env`` calls
+the models in a fixed order, which keeps a run deterministic for a seed.
+
+.. list-table:: Models
+   :header-rows: 1
+
+   * - class
+     - role
+   * - ``sfl_tb_core``
+     - Dispatches up to three micro-ops a cycle in program order with ROB index
+       (random gaps), LQ and SQ positions and PC, and respects
+       ``dispatch_ready_o``. Issues load, store-address and store-data ops out
+       of order after random or fixed delays, holding each until accepted.
+       Commits up to two completed stores a cycle in order, moves the load
+       retire pointer, kills on random mispredictions (inclusive or not, then
+       the same or a new path) and, on ``replay_rob_o``, kills from that load
+       and dispatches it again.
+   * - ``sfl_tb_l2``
+     - Directory with MESI state per line for up to four L1s. Serves
+       ReadShared, ReadUnique, Upgrade, WriteBack (two beats) and Evict,
+       snoops owners and sharers with data return, acknowledges WriteBack and
+       Evict, keeps at most four snoops open per L1, and sends a snoop for a
+       line only after the last beat of that line's response was accepted.
+       Latency (30 cycles by default), backpressure on the request and snoop
+       response channels (bounded runs of stalls) and error responses are
+       settable. The snoop injector picks lines that the L1 holds, is
+       filling, is writing back, or does not hold.
+   * - ``sfl_tb_walker``
+     - Sv39 and Sv48 walker over sparse memory, with page mapping and A/D
+       updates. It is connected, but the tests run satp Bare because
+       translation is not built yet.
+   * - ``sfl_tb_memory``
+     - Sparse byte memory whose unwritten words hold a pattern derived from
+       the address.
+   * - ``sfl_tb_refmodel``
+     - The reference model described below.
+   * - ``sfl_tb_l1_agent``
+     - Behavioral L1 used only to check the L2 model.
+
+Reference model
+---------------
+
+Every store is recorded at dispatch in program order, removed by a kill, and
+marked committed in order. The value of a load is fixed at its dispatch: each
+byte comes from the youngest older store of the same hart, or from memory. In
+a single-hart run the writeback must equal that value exactly. In a multi-hart
+run (aligned doublewords with a unique value per store) the load may instead
+return a store of another hart that had committed by the writeback cycle.
+
+Data that leaves an L1 (WriteBack beats and snoop data) is checked byte by byte
+against the committed history of that byte. A value that no committed store
+wrote, or an older version after a newer one was seen, is an error. This is
+the check that no uncommitted store is ever seen by another agent. At the end
+of a test the testbench waits for the L2 channels to go quiet, recalls every
+line with SnpToInvalid, and compares the L2 memory with the last committed
+value of every stored byte, so each committed store must have reached memory.
+
+For multi-hart runs each hart's retired loads and committed stores form a
+per-word trace in program order. The model builds the order these traces
+require (read after read, read after own write, write after read, write after
+write, and the initial value first) and reports a cycle as a word without a
+single coherence order. AMO pairs can be recorded, and a store that falls
+between an AMO's read and write is reported. No test dispatches AMOs yet.
+
+Running the tests
+-----------------
+
+Each bench compiles once and selects the test with ``+TEST=<name>`` and the
+seed with ``+seed=<n>`` (or ``+SEED=<n>``). The benches are ``dv/tests/lsu``
+(one hart, default build), ``dv/tests/lsu4`` (four harts) and
+``dv/tests/lsu_min`` (one hart, LQ 16, SQ 12, 4 MSHRs, 4 ways). ``make test``
+builds them with ``--x-assign unique --x-initial unique`` and runs each test
+with ``+verilator+rand+reset+2`` on its fixed seed. To run a subset, use
+``make test ONLY="lsu_random dr05_reader_writer"``.
+
+A test prints its progress every 5,000 cycles, its measurements on lines that
+begin with ``MEASURE``, and ends with ``TEST PASSED`` or a line that begins
+with ``TEST FAILED``. Each error line names the cycle, the hart, the operation
+with its ROB index and address, the expected value and the value seen. A hart
+that has work left and neither dispatches nor completes anything for 3,000
+cycles (1,000 in ``dr05_reader_writer``) stops the test with a ``WATCHDOG``
+line naming both cycles and the oldest op.
+
+Port assertions
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``a_ready_low_in_reset``
+     - every ready output is low during reset and in the first cycle after it
+   * - ``a_valid_low_in_reset``
+     - no valid output is high during reset and in the first cycle after it
+   * - ``a_std_ready``
+     - ``std_ready_o`` is high from the second cycle after reset
+   * - ``a_rsp_always_ready``
+     - ``l2_rsp_ready_o`` is high from the second cycle after reset
+   * - ``a_dispatch_count``
+     - ``dispatch_ready_o`` is at most 3
+   * - ``a_l2_req_hold``, ``a_snp_rsp_hold``, ``a_walk_req_hold``
+     - an LSU valid stays high with a stable payload until accepted
+   * - ``a_wb_known``
+     - valid outputs are never unknown after reset
+
+The core model also checks that ``dispatch_ready_o`` is zero in a kill cycle
+and the cycle after it, that no result names an op outside the window, that a
+load writes back exactly once and only after its issue, that the replay output
+names an unretired load and is gone in the cycle after its kill, and that
+dispatch is never accepted beyond the queue depths. The L2 model checks the
+request rules: transaction IDs in their ranges and not reused while open, no
+read for a line whose WriteBack or Evict is unacknowledged, no read from the
+recorded owner or a sharer (unless a snoop that took the copy is still open),
+contiguous WriteBack beats, the snoop outcome table, and a snoop answer within
+40 cycles.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 10 20
+
+   * - test
+     - what it checks
+     - review row
+     - status
+   * - ``tb_refmodel_check``
+     - The reference model against hand-written sequences: program order,
+       kills, commit order, uncommitted and stale data at the L2, the final
+       compare, another hart's uncommitted store, coherence order and a store
+       inside an AMO pair.
+     -
+     - passes
+   * - ``tb_l2_check``
+     - The L2 model serving four behavioral L1s on the loopback ports for
+       30,000 cycles with injected snoops: every fill returns the last written
+       data, at most one owner per line, every request type used.
+     -
+     - passes
+   * - ``reset_only``
+     - Reset held for 30 cycles with random valids on every input, then 200
+       idle cycles with no output valid, then a short random run.
+     -
+     - fails, see known issues
+   * - ``reset_first_access``
+     - Dispatch, issue and a snoop presented in the first cycle after reset.
+     -
+     - fails, see known issues
+   * - ``reset_mid_traffic``
+     - Two or three resets of 1 to 12 cycles in random traffic. The L2 drops
+       the hart's lines and the reference model restarts from L2 memory.
+     -
+     - fails, see known issues
+   * - ``lsu_hit_miss``
+     - Misses on 32 lines, then hits on both pipes with every size. Measures
+       load-to-use on a hit against 4 cycles.
+     -
+     - fails, see known issues
+   * - ``lsu_forward``
+     - Forwarding from the SQ (a cold miss ahead keeps the stores
+       uncommitted) with full overlap, a load inside a store, partial overlap,
+       two stores, late store data, and from the SB. Measures load-to-use on a
+       forward against 5 cycles.
+     -
+     - fails, see known issues
+   * - ``lsu_split``
+     - Misaligned loads and stores across words, lines and 4 KiB pages, with
+       forwarding.
+     - DR-11
+     - fails, see known issues
+   * - ``dr02_store_load_gap``
+     - An older store's address issued 4 cycles before to 4 cycles after an
+       overlapping load, eight times per gap. Each gap must be reached.
+     - DR-02
+     - fails, see known issues
+   * - ``lsu_kill``
+     - Random mispredictions (4% of cycles) over misses on 200 lines and
+       split accesses.
+     -
+     - fails, see known issues
+   * - ``lsu_macro_conflict``
+     - 400 load pairs issued together to one bank, at different rows or the
+       same row.
+     -
+     - fails, see known issues
+   * - ``lsu_random``
+     - Random traffic with FENCEs, kills, snoops, ReadShared error responses
+       and backpressure on every port.
+     -
+     - fails, see known issues
+   * - ``lsu_snoop``
+     - Snoop injection at 8% of cycles plus SnpToInvalid right after 20% of
+       fills. Reports the largest snoop response time against 40.
+     -
+     - fails, see known issues
+   * - ``dr03_snoop_sb_nonhead``
+     - Stores to 24 lines committed without delay while the injector snoops
+       lines the hart holds or is filling.
+     - DR-03
+     - fails, see known issues
+   * - ``dr03_thrash_during_drain``
+     - Loads to 16 lines of one set while stores to that set and others
+       drain.
+     - DR-03
+     - fails, see known issues
+   * - ``dr06_replay_storm``
+     - 85% loads over 600 lines with issue every cycle on both pipes, so miss
+       wake-ups meet new issue.
+     - DR-06
+     - fails, see known issues
+   * - ``dr11_split_late_store``
+     - Split loads (some crossing a line) whose older store to either part
+       resolves 11 cycles late, with and without a younger older store
+       forwarding the first part.
+     - DR-11
+     - fails, see known issues
+   * - ``lsu_throughput``
+     - 20,000 cycles of non-aliasing L1-hit traffic (two loads and one store
+       in every group of three), random and sequential addresses reported
+       separately against 90% of the peak.
+     -
+     - fails, see known issues
+   * - ``dr05_reader_writer``
+     - Four-hart build, two harts active. One stores a word every 35 cycles,
+       the other loads it every 12 cycles; the L2 sends the writer's
+       SnpToInvalid in the cycle after the reader's fill. The watchdog bounds
+       the reader at 1,000 cycles. Coherence order is checked at the end.
+     - DR-05
+     - fails, see known issues
+   * - ``mh_random``
+     - Four harts on 12 shared lines with unique store values, kills and
+       snoops; coherence order per word.
+     -
+     - fails, see known issues
+   * - ``lsu_min_random``
+     - ``lsu_random`` on the smallest build.
+     -
+     - fails, see known issues
+
+Measurements
+------------
+
+The tests print these on ``MEASURE`` lines. The figures come from
+``make test`` and are not yet available because the units have not landed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - test
+     - target
+   * - load-to-use on an L1 hit, issue accept to writeback
+     - ``lsu_hit_miss``
+     - 4 cycles
+   * - load-to-use on a forward from the SQ
+     - ``lsu_forward``
+     - 5 cycles
+   * - 2-load 1-store throughput, random and sequential addresses
+     - ``lsu_throughput``
+     - 90% of the peak
+   * - largest snoop response time
+     - every test with snoops
+     - 40 cycles
+
+Known issues and limits
+-----------------------
+
+Every LSU test fails today, because the units are not built and the empty top
+never raises a ready. They are listed in the known-failing list until the units
+land.
+
+The testbench has these limits:
+
+* Translation, PMP and PMA faults, AMOs, LR/SC, CBOs, prefetches, FENCE.TSO and
+  reconfiguration are not exercised. The walker model has only been compiled,
+  not run against the LSU.
+* The memory model is never switched, so every test runs in the reset mode
+  (RVWMO). Preserved program order beyond coherence is not checked, so TSO and
+  MP-style relaxations would pass unnoticed.
+* No test yet lands a snoop on each load stage (``dr02_snoop_stage``).
+* Store error responses (and so ``bus_err_valid_o``) are supported by the L2
+  model but no test enables them.
+* The core model has not been run against a working LSU, so its dispatch,
+  retire and kill paths are checked only by compiling and by running against
+  the empty top.
+* The interface table says an E line answers SnpToInvalid with I and no data,
+  which the directory cannot tell apart from an owner whose WriteBack or
+  Evict is still outstanding. The L2 model waits up to 64 cycles for such a
+  WriteBack or Evict and then takes memory as current. A WriteBack that comes
+  later is reported as an error.
+* A release that overtakes the line's snoop answer is reported as a protocol
+  error, following the protocol model. The interface specification does not
+  state that rule.

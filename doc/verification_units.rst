@@ -1,0 +1,271 @@
+Unit testbenches
+================
+
+Two units have a testbench of their own: the load queue (``sfl_lq``) and the
+committed store buffer (``sfl_sb``). Each bench drives the unit's ports as the
+surrounding units would, and a transaction-level model of the unit, written from
+the interface specification and the microarchitecture document, gives every
+expected value. The benches never look inside the unit. Each one runs its
+directed cases first and then random runs on fixed seeds, prints its progress
+as it goes, and ends with ``TEST PASSED`` or ``TEST FAILED`` and the first
+error. A cycle watchdog stops a hung run.
+
+You run one bench with::
+
+   make test ONLY=lq BUILD=build/unitdv
+   make test ONLY=lq_depth16 BUILD=build/unitdv
+   make test ONLY=sb BUILD=build/unitdv
+
+The seed comes from ``SEED_<name>`` in ``dv/tests.mk`` (default 1). Each random
+run inside a bench derives its own seed from it (seed times 1000 plus the run
+number), and every error line names that seed and the cycle.
+
+.. list-table:: Benches
+   :header-rows: 1
+
+   * - test
+     - bench
+     - unit parameters
+     - random runs
+   * - ``lq``
+     - ``dv/unit/lq`` (``tb_lq``)
+     - ``LQ_DEPTH`` 64, ``SQ_DEPTH`` 48
+     - 4 runs of 12,000 cycles, RVWMO and TSO in turn
+   * - ``lq_depth16``
+     - ``dv/unit/lq`` (``tb_lq``)
+     - ``LQ_DEPTH`` 16, ``SQ_DEPTH`` 48
+     - as ``lq``
+   * - ``sb``
+     - ``dv/unit/sb`` (``tb_sb``)
+     - 16 entries
+     - 3 runs of 10,000 cycles
+
+Load queue bench
+----------------
+
+The bench plays the core (dispatch, the retire pointer, kills), the load pipes
+(E1 to E4 payloads built from the info port, and an outcome in E4 for every
+pass), the store pipe (store addresses in E3 and ``sq_addr_evt`` in the next
+cycle), and the producers of every wake event. A replay on ``replay_o`` takes
+the pipe's E1 slot in its own cycle, and new issue waits. The outcome of a pass
+is fixed when it enters E3, so ``tlb_miss`` in E3 agrees with it.
+
+The model keeps each entry's parts with their state (not issued, in flight,
+sleeping on a reason and tag, ready, performed, faulted), address, mask,
+forwarding source and part-0 data. Every cycle it compares the unit's outputs
+with its state before the cycle's inputs, then applies the inputs in this order:
+address CAMs on the state of the previous cycle and the loads in E2 to E4, E4
+results, wake events (so a wait and its event in one cycle wake the load),
+passes entering E1, retire, kill, dispatch.
+
+Where the specification leaves a choice, the model accepts every reading:
+
+* The replay selection may see a wake-up one or two cycles later. A replay must
+  name a load that was ready in an earlier cycle. A load that has been ready for
+  two cycles (three after an ``sq_order_block`` release) must not be passed over
+  by a younger one, and must be replayed in any cycle with fewer than two
+  replays.
+* A violation must appear within three cycles of the store in E3, the line_lost
+  event, or the E4 result of a matched load in flight, and must name that load
+  or an older one. A load that only some reading matches may be named but need
+  not be. Examples are a matched load whose E4 outcome was not ``LD_DONE``, an
+  older load in its first pass whose address the LQ may not know yet, or an
+  older load that faulted.
+* ``order_wait`` is compared only after ``sq_order_block`` has been stable for
+  three cycles.
+* ``mdp_train_*`` must pulse within three cycles of a store match on a
+  performed load, with the store's SQ index and the PC of a matched load.
+
+All addresses of a random run lie in one 4 KiB page, so the E2 match on
+VA[11:6] and a full line compare give the same answer.
+
+.. list-table:: Load queue cases
+   :header-rows: 1
+   :widths: 20 50 10 20
+
+   * - case
+     - what it checks
+     - design review
+     - status
+   * - reset state
+     - No replay and no violation during reset, ``lq_count_o`` zero after it.
+     -
+     - see results
+   * - dispatch, info and retire
+     - Three-wide dispatch of loads, stores and a fence; every ``info_o`` field
+       and the dispatch-time forwarding disable; ``lq_count_o`` after dispatch
+       and after the retire pointer passes the loads.
+     -
+     - see results
+   * - wake table
+     - Each event (``fill_done``, ``mshr_free``, ``sq_data_evt``,
+       ``sq_drain_evt``, ``sb_release_evt``, ``walk_done``) wakes a load when
+       it comes later, and in the same cycle as the wait. A wrong tag, and an
+       event one cycle before the wait, do not wake it. ``LD_REPLAY`` needs no
+       event.
+     -
+     - see results
+   * - replay order
+     - Seven loads on one MSHR, woken together, come back oldest first, two a
+       cycle, never in the event cycle.
+     - DR-06
+     - see results
+   * - split loads
+     - Part 1 is replayed after part 0 with the original VA; ``split_data_o``
+       returns part 0's bytes while part 1 is in E3; a waiting part 0 is
+       replayed first.
+     - DR-11
+     - see results
+   * - store-address CAM
+     - A younger performed overlapping load is named and trains the predictor;
+       an older load, other bytes and another word are not. Issue gap sweep:
+       the load is performed, in E4, E3 or E2 when the store is in E3, or
+       issued two cycles after the store and forwarded from it. Split load
+       with part 0 forwarded from a younger store is excluded for that part
+       and hit through part 1. A load forwarded from an older store is hit.
+     - DR-02, DR-11
+     - see results
+   * - violation hold
+     - The violation is held for many cycles, is not replaced by a younger
+       match, survives a kill that does not cover it, is replaced by an older
+       match and clears in the cycle after a covering kill.
+     -
+     - see results
+   * - line_lost TSO and RVWMO
+     - Older load unperformed on the same line, on another line (replayed only
+       in TSO), older load without an address, every older load performed, a
+       load retiring in the event cycle, and a younger load in E2, E3 or E4
+       when the event arrives.
+     - DR-02
+     - see results
+   * - kill and lq_count
+     - Kill rollback and ``lq_count_o`` in the next cycle; killed sleepers are
+       never replayed; the slots are dispatched again; a kill in the cycle of
+       the killed load's E4 result.
+     -
+     - see results
+   * - order_wait and sq_order_block
+     - ``order_wait`` for loads younger than the blocking entry only;
+       ``LD_WAIT_ORDER`` sleeps while the block holds and wakes on release,
+       including a release in the cycle of the wait.
+     -
+     - see results
+   * - predicted dependence
+     - A dependence from ``mdp_dep_i`` sets ``order_wait`` until the store's
+       ``sq_addr_evt``, which wakes the load.
+     -
+     - see results
+   * - bus error replay
+     - ``fill_done`` with ``fill_error`` replays the loads of that MSHR with
+       ``bus_error`` set, and not the loads of another MSHR.
+     -
+     - see results
+   * - random runs
+     - Out-of-order issue on both pipes, every outcome, random wake events,
+       line_lost on both ports, fences driving ``sq_order_block``, predicted
+       dependences, violation-driven and random kills, retire in order, and a
+       reset under traffic between runs. The last run drains every load.
+     - DR-02, DR-06, DR-11
+     - see results
+
+Store buffer bench
+------------------
+
+The bench plays the store queue (one write a cycle, held until accepted), the
+coherence port (one SB request at a time, answered one to four cycles later
+from its own line states, plus answers for other clients that the SB must
+ignore), the MSHRs (``own_miss_rsp_i`` in the same cycle, ``fill_done`` later,
+sometimes with ``fill_error``, and ``fill_done`` of MSHRs the SB does not use),
+snoops and evictions on both ``line_lost`` ports, drain backpressure, and loads
+in E2 and E3 of both pipes.
+
+The model builds the expected entries from the writes in program order: a
+write combines into the youngest entry when it has the same line and has not
+presented a drain word, and otherwise opens a new entry. A dropped youngest
+entry still counts as the youngest. Each drained word must belong to the oldest
+entry that holds data, must carry exactly that word's combined mask and bytes
+and the way of the last ownership answer, and may be drained only while the
+line is owned. ``busy_line_o`` must name the line while it drains. The release
+event must follow in the cycle after the entry's last accepted word. A memory
+built from drained words is compared at the end with the program-order
+application of every write whose entry drained.
+
+A forwarding result is compared in the cycle after its E3 search. The model
+accepts the view with and without a write accepted in the search cycle, and a
+dropped entry may answer as present, as waiting for drain, or as absent until
+its release. ``FWD_HIT`` must carry the bytes of the youngest overlapping
+entry when it covers every byte of the load, and ``FWD_WAIT_DRAIN`` is expected
+when it covers only some. The SB index of an entry is learned from the first
+``FWD_HIT`` or release that names it and must not change.
+
+The bench holds back a new write to the youngest entry's line in the cycle in
+which that entry presents its first drain word, because the unit may see the
+start of draining in that cycle or the next.
+
+.. list-table:: Store buffer cases
+   :header-rows: 1
+   :widths: 20 50 10 20
+
+   * - case
+     - what it checks
+     - design review
+     - status
+   * - reset state
+     - ``write_ready_o`` low during reset and in the first cycle after it, and
+       high with ``empty_o`` after that.
+     -
+     - see results
+   * - combining and in-order drain
+     - Writes to one line combine; a write to that line after another line's
+       entry opens a new entry; drain order x, x, y, x; a write to the line of
+       an entry that is draining opens a new entry.
+     -
+     - see results
+   * - ownership before drain
+     - Lines in I and S send ``MISS_OWN`` (with ``have_shared`` and the way for
+       S) and drain only after the check that follows ``fill_done``.
+     - DR-03
+     - see results
+   * - line_lost and re-request
+     - ``line_lost`` on the line of an owned entry that is not at the head;
+       the entry asks for ownership again before it drains.
+     - DR-03
+     - see results
+   * - forwarding and release visibility
+     - Hit, partial overlap, other word, the search in the cycle after the
+       write, two entries of one line, and searches in every cycle around
+       each release.
+     - DR-02
+     - see results
+   * - backpressure when full
+     - Eighteen writes to new lines with ownership held back:
+       ``write_ready_o`` drops at sixteen entries and returns as entries
+       drain.
+     -
+     - see results
+   * - fill_error drops the entry
+     - ``fill_error`` on the entry's ``MISS_OWN`` drops it: it is released and
+       none of its bytes drain; the next entry drains.
+     -
+     - see results
+   * - reset under traffic
+     - Reset with entries live and drains under way, a write presented in the
+       first cycle after reset is not accepted until the second.
+     -
+     - see results
+   * - random runs
+     - Random writes biased to combine, loads on both pipes, ownership,
+       misses, fill errors, line_lost and drain backpressure. The first run
+       ends in a reset under traffic, the others drain and compare memory.
+     - DR-03
+     - see results
+
+Checks not made
+---------------
+
+* The LQ bench drives no AMO, LR, SC or prefetch, so the store-address CAM for
+  AMO and SC addresses from the load pipes is not exercised.
+* The LQ bench uses only untranslated addresses in one page, so the E2 match
+  on VA[11:6] against lines in other pages is not exercised.
+* The SB bench sends no ``epoch_close``, CBO or ``fwd_disable`` traffic.
+* Neither bench measures coverage.
