@@ -38,7 +38,7 @@ KNOWN_FAILING := dv/known_failing.txt
 ONLY ?=
 RUN_TESTS := $(if $(ONLY),$(ONLY),$(TESTS))
 
-.PHONY: all help lint test elab model synth programs mutants format clean tools FORCE
+.PHONY: all help lint test elab model synth programs mutants format clean tools list-tests FORCE
 FORCE:
 
 all: lint test elab
@@ -55,6 +55,10 @@ help:
 	@echo "  format   Verible formatting in place (FORMAT_FILES=<files> for a subset)"
 	@echo "  clean    remove $(BUILD)"
 	@echo "Outputs go under BUILD=$(BUILD)."
+
+# Print the test names, for scripts
+list-tests:
+	@echo $(TESTS)
 
 # Tool check
 tools:

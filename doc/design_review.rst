@@ -172,3 +172,38 @@ lands. The status column is updated whenever the test suite runs.
        its update only when it is the ROB head.
      - ``sr6_speculative_dirty``
      - not yet run (translation not built)
+   * - PM-1
+     - An Evict overtook the L1's snoop response of S for the same line, and
+       the directory recorded a dropped line as shared.
+     - high
+     - A WriteBack or Evict leaves only after the L2 has accepted the snoop
+       response for its line, and the L2 applies a snoop response before
+       any request it accepts later.
+     - ``make model`` (message model); ``test_l2_snoop_then_release``
+     - model passes; test not yet run
+   * - PM-2
+     - An L1 in clean E answered SnpToInvalid with I and no data. The
+       directory could not tell it from a release in flight and waited for a
+       WriteBack that never came.
+     - high
+     - Clean E returns its data on SnpToInvalid.
+     - ``make model`` (message model);
+       ``test_l2_snoop_invalid_clean_exclusive``
+     - model passes; test not yet run
+   * - PM-3
+     - A miss took as victim the line whose SB entry the drain selected in
+       the same cycle, and the entry then wrote a line it no longer owned.
+     - high
+     - Victim selection and the flush engine treat the entry selected for
+       drain in that cycle as draining.
+     - ``make model`` (pipeline model)
+     - model passes; RTL not checked by a directed test
+   * - PM-4
+     - Ready snoops were served out of order, and the 24-cycle hold budget did
+       not cover waiting behind up to three other snoops.
+     - medium
+     - Snoops are served oldest first, and the wait behind other snoops comes
+       out of the remaining 16 cycles.
+     - ``make model`` (pipeline model); ``lsu_snoop`` measures the largest
+       response time
+     - model passes

@@ -316,6 +316,14 @@ module sfl_agu
     `SFL_ASSERT_KNOWN(a_e2_valid_known, e2_o[pipe].valid)
   end
 
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_issue_checks
+    `SFL_ASSERT(a_load_issue_in_range,
+                (ld_issue_valid_i[pipe] && ld_issue_ready_o[pipe]) |->
+                (32'(ld_issue_i[pipe].lq_idx) < LQ_DEPTH))
+  end
+  `SFL_ASSERT(a_store_issue_in_range,
+              (st_issue_valid_i && st_issue_ready_o) |-> (32'(st_issue_i.sq_idx) < SQ_DEPTH))
+
   `SFL_ASSERT_KNOWN(a_ready_known, dispatch_ready_o)
 
 endmodule

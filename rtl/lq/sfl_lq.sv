@@ -628,7 +628,6 @@ module sfl_lq
     `SFL_ASSERT(a_result_tracks_e3,
                 ld_result_i[p].valid |-> e4_op_q[p] && (ld_result_i[p].lq_idx == e4_ptr_q[p].idx))
     `SFL_ASSERT(a_replay_live_entry, replay_valid_o[p] |-> replay_entry_valid[p])
-    `SFL_ASSERT(a_info_idx_in_range, 32'(info_idx_i[p]) < N)
   end
 
   `SFL_ASSERT_INIT(a_depth_range, (N >= 2) && (N <= LQ_DEPTH_MAX))
