@@ -205,7 +205,7 @@ $(foreach t,$(RUN_TESTS),$(eval $(call sim_test,$(t))))
 test: $(foreach t,$(RUN_TESTS),$(TEST_DIR)/$(t).result)
 	@if [ -z "$(strip $(RUN_TESTS))" ]; then echo "test: FAILED, no tests listed" >&2; exit 1; fi
 	@echo "test: summary"
-	@ALL_TESTS="$(TESTS)" scripts/test_summary.sh $(KNOWN_FAILING) $(TEST_DIR) $(RUN_TESTS)
+	@ALL_TESTS="$(TESTS) $(SLOW_TESTS)" scripts/test_summary.sh $(KNOWN_FAILING) $(TEST_DIR) $(RUN_TESTS)
 
 # ---------------------------------------------------------------------------
 # Elaboration

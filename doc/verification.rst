@@ -86,20 +86,46 @@ Running the tests
 -----------------
 
 Each bench compiles once and selects the test with ``+TEST=<name>`` and the
-seed with ``+seed=<n>`` (or ``+SEED=<n>``). The benches are ``dv/tests/lsu``
-(one hart, default build), ``dv/tests/lsu4`` (four harts) and
-``dv/tests/lsu_min`` (one hart, LQ 16, SQ 12, 4 MSHRs, 4 ways). ``make test``
-builds them with ``--x-assign unique --x-initial unique`` and runs each test
-with ``+verilator+rand+reset+2`` on its fixed seed. To run a subset, use
-``make test ONLY="lsu_random dr05_reader_writer"``.
+seed with ``+seed=<n>`` (or ``+SEED=<n>``).
+
+.. list-table:: Benches
+   :header-rows: 1
+
+   * - bench
+     - build
+     - use
+   * - ``dv/tests/lsu``
+     - four LSUs, default parameters
+     - every LSU test; single-hart tests leave harts 1 to 3 idle
+   * - ``dv/tests/lsu_min``
+     - one LSU with LQ 16, SQ 12, 4 MSHRs and 4 ways
+     - ``lsu_min_random``
+   * - ``dv/tests/ideal``
+     - one behavioral LSU (``sfl_tb_ideal_lsu``), no RTL
+     - model self-checks and tests of the testbench itself
+   * - ``dv/tests/ideal4``
+     - four behavioral LSUs sharing one memory
+     - multi-hart tests of the testbench itself
+
+The behavioral LSU performs loads in program order against a single memory,
+forwards from older stores, names a load on ``replay_rob_o`` when an older
+store to its bytes resolves after it performed, and writes memory at commit.
+It exists only to check the core model and the reference model, and the
+``tb_ideal_*`` tests run LSU tests against it.
+
+``make test`` builds the benches with ``--x-assign unique --x-initial unique``
+and runs each test with ``+verilator+rand+reset+2`` on its fixed seed. To run
+a subset, use ``make test ONLY="lsu_random dr05_reader_writer"``.
 
 A test prints its progress every 5,000 cycles, its measurements on lines that
 begin with ``MEASURE``, and ends with ``TEST PASSED`` or a line that begins
 with ``TEST FAILED``. Each error line names the cycle, the hart, the operation
-with its ROB index and address, the expected value and the value seen. A hart
-that has work left and neither dispatches nor completes anything for 3,000
-cycles (1,000 in ``dr05_reader_writer``) stops the test with a ``WATCHDOG``
-line naming both cycles and the oldest op.
+with its ROB index and address, the expected value and the value seen. A load
+may write back a wrong value that the LSU then corrects with a replay, so a
+load value is checked when the load retires. A hart that has work left and
+neither dispatches nor completes anything for 3,000 cycles (1,000 in
+``dr05_reader_writer``) stops the test with a ``WATCHDOG`` line naming both
+cycles and the oldest op, followed by the open L2 transactions.
 
 Port assertions
 ---------------
@@ -138,6 +164,10 @@ contiguous WriteBack beats, the snoop outcome table, and a snoop answer within
 Tests
 -----
 
+The status is that of one run of each test on its fixed seed against the RTL
+of the working tree at the time of writing (``dv/tests/lsu`` built from it),
+and of the self-checks on the behavioral LSU.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 48 10 20
@@ -154,116 +184,125 @@ Tests
      -
      - passes
    * - ``tb_l2_check``
-     - The L2 model serving four behavioral L1s on the loopback ports for
-       30,000 cycles with injected snoops: every fill returns the last written
-       data, at most one owner per line, every request type used.
+     - The L2 model serving four behavioral L1s for 30,000 cycles with
+       injected snoops: every fill returns the last written data, at most one
+       owner per line, every request type used.
      -
      - passes
+   * - ``tb_ideal_random``, ``tb_ideal_store_load_gap``, ``tb_ideal_reset``,
+       ``tb_ideal_mh_random``, ``tb_ideal_reader_writer``
+     - ``lsu_random``, ``dr02_store_load_gap``, ``reset_mid_traffic``,
+       ``mh_random`` and ``dr05_reader_writer`` against the behavioral LSU.
+     -
+     - pass
    * - ``reset_only``
      - Reset held for 30 cycles with random valids on every input, then 200
        idle cycles with no output valid, then a short random run.
      -
-     - fails, see known issues
+     - passes
    * - ``reset_first_access``
      - Dispatch, issue and a snoop presented in the first cycle after reset.
      -
-     - fails, see known issues
+     - passes
    * - ``reset_mid_traffic``
      - Two or three resets of 1 to 12 cycles in random traffic. The L2 drops
        the hart's lines and the reference model restarts from L2 memory.
      -
-     - fails, see known issues
+     - passes
    * - ``lsu_hit_miss``
      - Misses on 32 lines, then hits on both pipes with every size. Measures
        load-to-use on a hit against 4 cycles.
      -
-     - fails, see known issues
+     - passes
    * - ``lsu_forward``
      - Forwarding from the SQ (a cold miss ahead keeps the stores
        uncommitted) with full overlap, a load inside a store, partial overlap,
        two stores, late store data, and from the SB. Measures load-to-use on a
        forward against 5 cycles.
      -
-     - fails, see known issues
+     - passes
    * - ``lsu_split``
      - Misaligned loads and stores across words, lines and 4 KiB pages, with
        forwarding.
      - DR-11
-     - fails, see known issues
+     - passes
    * - ``dr02_store_load_gap``
      - An older store's address issued 4 cycles before to 4 cycles after an
        overlapping load, eight times per gap. Each gap must be reached.
      - DR-02
-     - fails, see known issues
+     - passes
    * - ``lsu_kill``
      - Random mispredictions (4% of cycles) over misses on 200 lines and
        split accesses.
      -
-     - fails, see known issues
+     - passes
    * - ``lsu_macro_conflict``
      - 400 load pairs issued together to one bank, at different rows or the
        same row.
      -
-     - fails, see known issues
+     - passes
    * - ``lsu_random``
      - Random traffic with FENCEs, kills, snoops, ReadShared error responses
        and backpressure on every port.
      -
-     - fails, see known issues
+     - fails: loads retire with wrong values and no replay
    * - ``lsu_snoop``
      - Snoop injection at 8% of cycles plus SnpToInvalid right after 20% of
        fills. Reports the largest snoop response time against 40.
      -
-     - fails, see known issues
-   * - ``dr03_snoop_sb_nonhead``
+     - passes
+   * - ``dr03_snoop_sb_nonhead``, ``dr03_snoop_sb_nonhead_seed2``,
+       ``dr03_snoop_sb_nonhead_seed5``
      - Stores to 24 lines committed without delay while the injector snoops
-       lines the hart holds or is filling.
+       lines the hart holds or is filling, on seeds 1, 2 and 5.
      - DR-03
-     - fails, see known issues
+     - seed 1 fails (dispatch stops with nothing in flight), seed 2 fails (a
+       load never writes back), seed 5 passes
    * - ``dr03_thrash_during_drain``
      - Loads to 16 lines of one set while stores to that set and others
        drain.
      - DR-03
-     - fails, see known issues
+     - passes
    * - ``dr06_replay_storm``
      - 85% loads over 600 lines with issue every cycle on both pipes, so miss
        wake-ups meet new issue.
      - DR-06
-     - fails, see known issues
+     - passes
    * - ``dr11_split_late_store``
      - Split loads (some crossing a line) whose older store to either part
        resolves 11 cycles late, with and without a younger older store
        forwarding the first part.
      - DR-11
-     - fails, see known issues
+     - passes
    * - ``lsu_throughput``
      - 20,000 cycles of non-aliasing L1-hit traffic (two loads and one store
        in every group of three), random and sequential addresses reported
        separately against 90% of the peak.
      -
-     - fails, see known issues
+     - fails: below the target
    * - ``dr05_reader_writer``
-     - Four-hart build, two harts active. One stores a word every 35 cycles,
+     - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's
        SnpToInvalid in the cycle after the reader's fill. The watchdog bounds
        the reader at 1,000 cycles. Coherence order is checked at the end.
      - DR-05
-     - fails, see known issues
+     - passes
    * - ``mh_random``
      - Four harts on 12 shared lines with unique store values, kills and
        snoops; coherence order per word.
      -
-     - fails, see known issues
+     - fails: dispatch of one hart stops with nothing in flight
    * - ``lsu_min_random``
      - ``lsu_random`` on the smallest build.
      -
-     - fails, see known issues
+     - fails: an LQ assertion checks the issue index while issue valid is low
 
 Measurements
 ------------
 
-The tests print these on ``MEASURE`` lines. The figures come from
-``make test`` and are not yet available because the units have not landed.
+The tests print these on ``MEASURE`` lines. The figures below come from one
+run of ``lsu_hit_miss``, ``lsu_forward``, ``lsu_throughput`` and the snoop
+tests on the default build (the runs behind ``make test``).
 
 .. list-table::
    :header-rows: 1
@@ -271,25 +310,35 @@ The tests print these on ``MEASURE`` lines. The figures come from
    * - measurement
      - test
      - target
+     - measured
    * - load-to-use on an L1 hit, issue accept to writeback
      - ``lsu_hit_miss``
+     - 4 cycles
      - 4 cycles
    * - load-to-use on a forward from the SQ
      - ``lsu_forward``
      - 5 cycles
-   * - 2-load 1-store throughput, random and sequential addresses
+     - 4 cycles
+   * - 2-load 1-store throughput, random addresses
      - ``lsu_throughput``
      - 90% of the peak
+     - 50.9%
+   * - 2-load 1-store throughput, sequential addresses
+     - ``lsu_throughput``
+     - 90% of the peak
+     - 69.7%
    * - largest snoop response time
      - every test with snoops
      - 40 cycles
+     - 25 cycles
+
+In the throughput run the LSU accepted fewer dispatch slots than offered in
+19,741 of the 20,000 cycles, and refused 4,504 load issues.
 
 Known issues and limits
 -----------------------
 
-Every LSU test fails today, because the units are not built and the empty top
-never raises a ready. They are listed in the known-failing list until the units
-land.
+The failing tests above are in the known-failing list with their reasons.
 
 The testbench has these limits:
 
@@ -297,14 +346,21 @@ The testbench has these limits:
   reconfiguration are not exercised. The walker model has only been compiled,
   not run against the LSU.
 * The memory model is never switched, so every test runs in the reset mode
-  (RVWMO). Preserved program order beyond coherence is not checked, so TSO and
-  MP-style relaxations would pass unnoticed.
+  (RVWMO). Preserved program order beyond coherence is not checked, so a
+  relaxation that the active model forbids but that keeps one coherence order
+  per word passes unnoticed.
 * No test yet lands a snoop on each load stage (``dr02_snoop_stage``).
 * Store error responses (and so ``bus_err_valid_o``) are supported by the L2
   model but no test enables them.
-* The core model has not been run against a working LSU, so its dispatch,
-  retire and kill paths are checked only by compiling and by running against
-  the empty top.
+* A committed store is checked to reach memory through the final value of each
+  byte and through the order of the versions the L2 sees. A store written
+  twice with the same bytes at its own place in that order cannot be told
+  from one written once.
+* The core model retires a load in the cycle after it sees the load's
+  writeback, even when an older store completed in the same cycle. The
+  interface specification does not say how late a replay may follow the
+  store's ``st_done``, so a replay one cycle later would show as a load
+  retired with a wrong value.
 * The interface table says an E line answers SnpToInvalid with I and no data,
   which the directory cannot tell apart from an owner whose WriteBack or
   Evict is still outstanding. The L2 model waits up to 64 cycles for such a
@@ -313,3 +369,7 @@ The testbench has these limits:
 * A release that overtakes the line's snoop answer is reported as a protocol
   error, following the protocol model. The interface specification does not
   state that rule.
+* The default bench has four LSUs, and Verilator builds it in about 50 minutes
+  on a loaded eight-core machine (the one-LSU build took about 17 minutes and
+  the smallest build 10). The suite therefore does not meet the ten-minute
+  aim for ``make test``.

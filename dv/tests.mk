@@ -25,3 +25,60 @@
 
 # Common primitives
 TESTS += common
+
+# Top-level tests: one binary per build, the test picked by +TEST. Single-hart
+# tests use a one-LSU bench; multi-hart tests use a four-LSU bench whose
+# build takes far longer, so they run only with SLOW=1 (outside CI).
+LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
+             lsu_hit_miss lsu_forward lsu_split dr02_store_load_gap lsu_kill lsu_macro_conflict \
+             lsu_random lsu_snoop dr03_snoop_sb_nonhead dr03_thrash_during_drain dr06_replay_storm \
+             dr11_split_late_store lsu_throughput
+LSU4_TESTS := dr05_reader_writer mh_random
+LSU_MIN_TESTS := lsu_min_random
+TESTS += $(LSU_TESTS) $(LSU_MIN_TESTS)
+SLOW_TESTS += $(LSU4_TESTS)
+$(foreach t,$(LSU_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
+$(foreach t,$(LSU4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
+$(foreach t,$(LSU_MIN_TESTS),$(eval BENCH_$(t) := dv/tests/lsu_min))
+$(foreach t,$(LSU_TESTS) $(LSU4_TESTS) $(LSU_MIN_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# Program trace reader
+TESTS += trace
+
+# Load queue unit, at the default depth and at the smallest supported depth
+TESTS += lq
+TESTS += lq_depth16
+BENCH_lq_depth16 := dv/unit/lq
+VFLAGS_lq_depth16 := -GLQ_DEPTH=16
+
+# Store buffer unit
+TESTS += sb
+
+# Testbench self-checks: the same tests against the behavioral LSU in the testbench
+IDEAL_TESTS := tb_refmodel_check tb_l2_check tb_ideal_random tb_ideal_store_load_gap tb_ideal_reset
+IDEAL4_TESTS := tb_ideal_mh_random tb_ideal_reader_writer
+TESTS += $(IDEAL_TESTS) $(IDEAL4_TESTS)
+$(foreach t,$(IDEAL_TESTS),$(eval BENCH_$(t) := dv/tests/ideal))
+$(foreach t,$(IDEAL4_TESTS),$(eval BENCH_$(t) := dv/tests/ideal4))
+$(foreach t,$(IDEAL_TESTS) $(IDEAL4_TESTS),$(eval TOP_$(t) := sfl_tb_top))
+ARGS_tb_refmodel_check := +TEST=tb_refmodel_check
+ARGS_tb_l2_check := +TEST=tb_l2_check
+ARGS_tb_ideal_random := +TEST=lsu_random
+ARGS_tb_ideal_store_load_gap := +TEST=dr02_store_load_gap
+ARGS_tb_ideal_reset := +TEST=reset_mid_traffic
+ARGS_tb_ideal_mh_random := +TEST=mh_random
+ARGS_tb_ideal_reader_writer := +TEST=dr05_reader_writer
+
+# Seeds on which a test failed once; each stays in the suite
+SEED_CASES := dr03_snoop_sb_nonhead_seed2 dr03_snoop_sb_nonhead_seed5
+TESTS += $(SEED_CASES)
+$(foreach t,$(SEED_CASES),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top))
+ARGS_dr03_snoop_sb_nonhead_seed2 := +TEST=dr03_snoop_sb_nonhead
+SEED_dr03_snoop_sb_nonhead_seed2 := 2
+ARGS_dr03_snoop_sb_nonhead_seed5 := +TEST=dr03_snoop_sb_nonhead
+SEED_dr03_snoop_sb_nonhead_seed5 := 5
+
+# Multi-hart tests join the run with SLOW=1
+ifeq ($(SLOW),1)
+TESTS += $(SLOW_TESTS)
+endif

@@ -1,0 +1,138 @@
+// LSU port bundle
+interface sfl_lsu_if
+  import sfl_pkg::*;
+(
+  input logic clk
+);
+
+  logic                                 rst_n;
+  logic                                 checks_on;
+
+  logic          [DISPATCH_W-1:0]       dispatch_valid;
+  dispatch_uop_t [DISPATCH_W-1:0]       dispatch_uop;
+  logic          [1:0]                  dispatch_ready;
+
+  logic          [LOAD_PIPES-1:0]       ld_issue_valid;
+  logic          [LOAD_PIPES-1:0]       ld_issue_ready;
+  load_issue_t   [LOAD_PIPES-1:0]       ld_issue;
+  logic                                 st_issue_valid;
+  logic                                 st_issue_ready;
+  store_issue_t                         st_issue;
+  logic                                 std_valid;
+  logic                                 std_ready;
+  store_data_t                          std;
+
+  logic          [1:0]                  st_commit_count;
+  lq_ptr_t                              ld_retire_ptr;
+  rob_idx_t                             rob_head;
+  logic                                 kill_valid;
+  kill_t                                kill;
+
+  logic          [LOAD_PIPES-1:0]       ld_wb_valid;
+  load_wb_t      [LOAD_PIPES-1:0]       ld_wb;
+  logic                                 st_done_valid;
+  store_done_t                          st_done;
+  logic                                 amo_done_valid;
+  amo_done_t                            amo_done;
+  logic                                 replay_valid;
+  rob_idx_t                             replay_rob;
+
+  xlate_cfg_t                           xlate_cfg;
+  pmp_cfg_t      [PMP_ENTRIES-1:0]      pmp_cfg;
+  pmp_addr_t     [PMP_ENTRIES-1:0]      pmp_addr;
+  pma_region_t   [PMA_REGIONS-1:0]      pma;
+  logic                                 sfence_valid;
+  logic                                 sfence_ready;
+  sfence_t                              sfence;
+
+  logic                                 walk_req_valid;
+  logic                                 walk_req_ready;
+  walk_req_t                            walk_req;
+  logic                                 walk_fill_valid;
+  logic                                 walk_fill_ready;
+  walk_fill_t                           walk_fill;
+
+  logic                                 l2_req_valid;
+  logic                                 l2_req_ready;
+  l2_req_t                              l2_req;
+  logic                                 l2_rsp_valid;
+  logic                                 l2_rsp_ready;
+  l2_rsp_t                              l2_rsp;
+  logic                                 l2_snp_valid;
+  logic                                 l2_snp_ready;
+  l2_snp_t                              l2_snp;
+  logic                                 l2_snp_rsp_valid;
+  logic                                 l2_snp_rsp_ready;
+  l2_snp_rsp_t                          l2_snp_rsp;
+
+  logic                                 cfg_req_valid;
+  logic                                 cfg_req_ready;
+  cfg_req_t                             cfg_req;
+  logic                                 cfg_rsp_valid;
+  logic          [CFG_DATA_W-1:0]       cfg_rsp_rdata;
+  logic                                 cfg_apply_req;
+  logic                                 cfg_apply_ack;
+  apply_status_e                        cfg_apply_status;
+
+  logic                                 bus_err_valid;
+  line_addr_t                           bus_err_line;
+
+  // Track the first cycle after reset
+  logic                                 reset_seen_q;
+  logic                                 out_of_reset_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q   <= 1'b1;
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= reset_seen_q;
+    end
+  end
+
+  // Check ready outputs during reset and in the first cycle after it
+  property p_ready_low_in_reset;
+    @(posedge clk) disable iff (!checks_on) (!rst_n || !out_of_reset_q) |->
+      (dispatch_ready == 2'd0 && ld_issue_ready == '0 && !st_issue_ready && !std_ready &&
+       !l2_rsp_ready && !l2_snp_ready && !sfence_ready && !walk_fill_ready && !cfg_req_ready);
+  endproperty
+  a_ready_low_in_reset : assert property (p_ready_low_in_reset)
+    else $error("TEST FAILED: a ready output is high during reset or in the first cycle after it");
+
+  // Check that no valid output is high during reset or in the first cycle after it
+  a_valid_low_in_reset : assert property (@(posedge clk) disable iff (!checks_on) (!rst_n || !out_of_reset_q) |->
+    (ld_wb_valid == '0 && !st_done_valid && !amo_done_valid && !replay_valid && !walk_req_valid &&
+     !l2_req_valid && !l2_snp_rsp_valid && !cfg_rsp_valid && !cfg_apply_ack && !bus_err_valid))
+    else $error("TEST FAILED: a valid output is high during reset or in the first cycle after it");
+
+  // Check store data is always accepted after the first cycle
+  a_std_ready : assert property (@(posedge clk) disable iff (!checks_on || !rst_n) out_of_reset_q |-> std_ready)
+    else $error("TEST FAILED: std_ready_o low after the first cycle after reset");
+
+  // Check the dispatch count range
+  a_dispatch_count : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+    dispatch_ready <= 2'd3)
+    else $error("TEST FAILED: dispatch_ready_o above 3");
+
+  // Check the L2 response channel is always ready after the first cycle
+  a_rsp_always_ready : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+    out_of_reset_q |-> l2_rsp_ready)
+    else $error("TEST FAILED: l2_rsp_ready_o low after reset");
+
+  // Check that LSU-driven valids hold with a stable payload until accepted
+  a_l2_req_hold : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+    l2_req_valid && !l2_req_ready |=> l2_req_valid && $stable(l2_req))
+    else $error("TEST FAILED: l2_req_o dropped or changed before it was accepted");
+  a_snp_rsp_hold : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+    l2_snp_rsp_valid && !l2_snp_rsp_ready |=> l2_snp_rsp_valid && $stable(l2_snp_rsp))
+    else $error("TEST FAILED: l2_snp_rsp_o dropped or changed before it was accepted");
+  a_walk_req_hold : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+    walk_req_valid && !walk_req_ready |=> walk_req_valid && $stable(walk_req))
+    else $error("TEST FAILED: walk_req_o dropped or changed before it was accepted");
+
+  // Check that no result output is unknown while valid
+  a_wb_known : assert property (@(posedge clk) disable iff (!checks_on || !rst_n || !out_of_reset_q)
+    !$isunknown(ld_wb_valid) && !$isunknown(st_done_valid) && !$isunknown(replay_valid) &&
+    !$isunknown(l2_req_valid) && !$isunknown(l2_snp_rsp_valid) && !$isunknown(walk_req_valid))
+    else $error("TEST FAILED: a valid output is unknown after reset");
+
+endinterface

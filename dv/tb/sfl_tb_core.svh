@@ -1,0 +1,668 @@
+// Core model: dispatch, out-of-order issue, commit, kill and replay
+
+typedef enum int {
+  TAG_NONE,
+  TAG_HIT,
+  TAG_FORWARD,
+  TAG_MISS,
+  TAG_SPLIT
+} sfl_tb_tag_e;
+
+class sfl_tb_op;
+  longint unsigned order;
+  int unsigned     serial;
+  mop_type_e       mtype;
+  mem_size_e       size;
+  bit              is_unsigned;
+  logic [63:0]     va;
+  logic [63:0]     data;
+  logic [63:0]     pc;
+  sfl_tb_tag_e     tag;
+  int              addr_delay = -1;
+  int              data_delay = -1;
+  longint unsigned dispatch_at;
+  longint unsigned issue_at;
+  int              pair_id = -1;
+
+  // Dispatch state
+  bit              dispatched;
+  rob_idx_t        rob;
+  lq_ptr_t         lq_ptr;
+  sq_ptr_t         sq_ptr;
+  longint unsigned dispatch_cycle;
+  longint unsigned addr_ready_cycle;
+  longint unsigned data_ready_cycle;
+  logic [63:0]     base;
+  logic [11:0]     imm;
+  bit              addr_issued;
+  bit              data_issued;
+  bit              addr_on_port;
+  bit              data_on_port;
+  longint unsigned addr_issue_cycle;
+  longint unsigned data_issue_cycle;
+  bit              done;
+  bit              faulted;
+  bit              killed;
+  longint unsigned done_cycle;
+  logic [63:0]     expected;
+  logic [7:0]      own_mask;
+  logic [63:0]     seen;
+  int unsigned     store_id;
+
+  function sfl_tb_op copy_static();
+    sfl_tb_op twin = new();
+    twin.order = order;
+    twin.mtype = mtype;
+    twin.size = size;
+    twin.is_unsigned = is_unsigned;
+    twin.va = va;
+    twin.data = data;
+    twin.pc = pc;
+    twin.tag = tag;
+    twin.addr_delay = addr_delay;
+    twin.data_delay = data_delay;
+    twin.dispatch_at = dispatch_at;
+    twin.issue_at = issue_at;
+    twin.pair_id = pair_id;
+    return twin;
+  endfunction
+
+  function int unsigned bytes();
+    return 1 << size;
+  endfunction
+
+  function string describe();
+    return $sformatf("%s rob %0d.%0d va %h size %0d order %0d", mtype.name(), rob.wrap, rob.idx, va, bytes(),
+                     order);
+  endfunction
+endclass
+
+// Stimulus source: returns the next op in stream order, or null when done
+virtual class sfl_tb_stimulus;
+  pure virtual function sfl_tb_op next_op(int hart);
+endclass
+
+// Knobs of one core model
+class sfl_tb_core_knobs;
+  int unsigned dispatch_idle_pct = 10;
+  int unsigned issue_delay_max = 6;
+  int unsigned issue_idle_pct = 10;
+  int unsigned commit_idle_pct = 10;
+  int unsigned kill_pct = 0;
+  int unsigned kill_inclusive_pct = 50;
+  int unsigned kill_discard_pct = 50;
+  int unsigned rob_gap_max = 2;
+  int unsigned window = 160;
+  int unsigned oldest_first_pct = 0;
+  bit          full_width = 0;
+endclass
+
+class sfl_tb_core;
+  int hart;
+  virtual sfl_lsu_if vif;
+  sfl_tb_refmodel refmodel;
+  sfl_tb_stimulus stimulus;
+  sfl_tb_core_knobs knobs;
+  int unsigned lq_depth;
+  int unsigned sq_depth;
+
+  sfl_tb_op stream[$];
+  int unsigned dispatched_count;
+  bit stimulus_done;
+  longint unsigned next_order;
+  int unsigned next_serial;
+  logic [8:0] rob_next;
+  lq_ptr_t lq_tail;
+  sq_ptr_t sq_tail;
+  sfl_tb_op by_rob[int];
+
+  // Per-cycle drive state
+  sfl_tb_op dispatch_slots[$];
+  sfl_tb_op load_port[2];
+  sfl_tb_op store_port;
+  sfl_tb_op data_port;
+  bit kill_now;
+  kill_t kill_now_value;
+  bit kill_last;
+  kill_t kill_last_value;
+  bit replay_pending;
+  rob_idx_t replay_pending_rob;
+  longint unsigned replay_seen_cycle;
+  int unsigned commits_now;
+
+  // Progress and statistics
+  longint unsigned last_progress_cycle;
+  int unsigned retired_loads;
+  int unsigned committed_stores;
+  int unsigned kills;
+  int unsigned replays;
+  int unsigned loads_done;
+  int unsigned dispatch_short;
+  int unsigned load_port_stalls;
+  int unsigned store_port_stalls;
+  int unsigned wb_per_pipe[2];
+  int unsigned stores_done;
+  int unsigned latency[sfl_tb_tag_e][int];
+  longint unsigned pair_store_issue[int];
+  longint unsigned pair_load_issue[int];
+  bit fault_allowed_line[logic [41:0]];
+
+  function new(int index, virtual sfl_lsu_if port, sfl_tb_refmodel model, int unsigned lq_size,
+               int unsigned sq_size);
+    hart = index;
+    vif = port;
+    refmodel = model;
+    lq_depth = lq_size;
+    sq_depth = sq_size;
+    knobs = new();
+    restart();
+  endfunction
+
+  // Drop everything in flight, as after a reset
+  function void restart();
+    stream.delete();
+    by_rob.delete();
+    dispatched_count = 0;
+    rob_next = '0;
+    lq_tail = '0;
+    sq_tail = '0;
+    load_port[0] = null;
+    load_port[1] = null;
+    store_port = null;
+    data_port = null;
+    kill_now = 0;
+    kill_last = 0;
+    replay_pending = 0;
+    dispatch_slots.delete();
+    last_progress_cycle = sfl_tb_log::cycle;
+  endfunction
+
+  function bit idle();
+    return (stimulus == null || stimulus_done) && stream.size() == 0;
+  endfunction
+
+  function int unsigned inflight();
+    return dispatched_count;
+  endfunction
+
+  static function lq_ptr_t lq_next(lq_ptr_t ptr, int unsigned depth);
+    if (ptr.idx == lq_idx_t'(depth - 1)) return '{wrap: !ptr.wrap, idx: '0};
+    return '{wrap: ptr.wrap, idx: ptr.idx + 1'b1};
+  endfunction
+
+  static function sq_ptr_t sq_next(sq_ptr_t ptr, int unsigned depth);
+    if (ptr.idx == sq_idx_t'(depth - 1)) return '{wrap: !ptr.wrap, idx: '0};
+    return '{wrap: ptr.wrap, idx: ptr.idx + 1'b1};
+  endfunction
+
+  static function bit covers(kill_t kill, rob_idx_t rob);
+    return rob_older(kill.rob, rob) || (kill.inclusive && kill.rob == rob);
+  endfunction
+
+  // Value a load must write back: bytes placed, then sign or zero extended
+  static function logic [63:0] extend(logic [63:0] raw, mem_size_e size, bit is_unsigned);
+    case (size)
+      SIZE_B: return is_unsigned ? {56'h0, raw[7:0]} : {{56{raw[7]}}, raw[7:0]};
+      SIZE_H: return is_unsigned ? {48'h0, raw[15:0]} : {{48{raw[15]}}, raw[15:0]};
+      SIZE_W: return is_unsigned ? {32'h0, raw[31:0]} : {{32{raw[31]}}, raw[31:0]};
+      default: return raw;
+    endcase
+  endfunction
+
+  // Fill the stream up to the dispatch point
+  function void refill(int unsigned wanted);
+    if (stimulus == null) return;
+    while (!stimulus_done && stream.size() < dispatched_count + wanted) begin
+      sfl_tb_op op = stimulus.next_op(hart);
+      if (op == null) begin
+        stimulus_done = 1;
+        break;
+      end
+      op.order = next_order++;
+      if (op.pc == 0) op.pc = 64'h8000_0000 + 64'(op.order * 4);
+      stream.push_back(op);
+    end
+  endfunction
+
+  function int unsigned lq_used();
+    int unsigned count = 0;
+    for (int i = 0; i < dispatched_count; i++) if (mop_uses_lq(stream[i].mtype)) count++;
+    return count;
+  endfunction
+
+  function int unsigned sq_uncommitted();
+    int unsigned count = 0;
+    for (int i = 0; i < dispatched_count; i++) if (mop_uses_sq(stream[i].mtype)) count++;
+    return count;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Drive phase
+  // -------------------------------------------------------------------------
+
+  function void drive();
+    kill_last = kill_now;
+    kill_last_value = kill_now_value;
+    kill_now = 0;
+    drive_commit();
+    drive_kill();
+    drive_issue();
+    drive_dispatch();
+  endfunction
+
+  // Retire loads and commit up to two stores, in order
+  function void drive_commit();
+    int unsigned stores = 0;
+    int unsigned retired = 0;
+    lq_ptr_t retire_ptr;
+    commits_now = 0;
+    if (!sfl_tb_random::chance(knobs.commit_idle_pct)) begin
+      while (retired < 4 && stream.size() != 0 && dispatched_count != 0) begin
+        sfl_tb_op op = stream[0];
+        bit ready;
+        if (replay_pending && op.rob == replay_pending_rob) break;
+        if (op.mtype == MOP_LOAD) ready = op.done && !op.faulted;
+        else if (op.mtype == MOP_STORE) ready = op.done && op.data_issued && stores < 2;
+        else ready = stores < 2;
+        if (!ready) break;
+        if (mop_uses_sq(op.mtype)) begin
+          stores++;
+          if (op.mtype == MOP_STORE) begin
+            sfl_tb_log::debug($sformatf("core %0d: commit store %0d %s data %h", hart, op.store_id, op.describe(),
+                                        op.data));
+            refmodel.store_commit(hart, op.store_id);
+            committed_stores++;
+          end
+        end else begin
+          check_retiring_load(op);
+          refmodel.load_retire(hart, op.va[47:0], op.seen);
+          retired_loads++;
+        end
+        by_rob.delete(int'(op.rob));
+        void'(stream.pop_front());
+        dispatched_count--;
+        retired++;
+        last_progress_cycle = sfl_tb_log::cycle;
+      end
+    end
+    commits_now = stores;
+    vif.st_commit_count = 2'(stores);
+    retire_ptr = lq_tail;
+    for (int i = 0; i < dispatched_count; i++) begin
+      if (mop_uses_lq(stream[i].mtype)) begin
+        retire_ptr = stream[i].lq_ptr;
+        break;
+      end
+    end
+    vif.ld_retire_ptr = retire_ptr;
+    vif.rob_head = dispatched_count != 0 ? stream[0].rob : rob_idx_t'(rob_next);
+  endfunction
+
+  // Kill on a replay, on a faulted load at the head, or on a random misprediction
+  function void drive_kill();
+    int first = -1;
+    bit discard = 0;
+    if (replay_pending) begin
+      for (int i = 0; i < dispatched_count; i++) begin
+        if (stream[i].rob == replay_pending_rob) first = i;
+      end
+      if (first < 0) begin
+        sfl_tb_log::error($sformatf("core %0d: replay names rob %0d.%0d, which is not in flight", hart,
+                                    replay_pending_rob.wrap, replay_pending_rob.idx));
+        replay_pending = 0;
+      end else begin
+        kill_now_value = '{rob: replay_pending_rob, inclusive: 1'b1};
+        replays++;
+      end
+    end else if (dispatched_count != 0 && stream[0].mtype == MOP_LOAD && stream[0].faulted) begin
+      first = 0;
+      kill_now_value = '{rob: stream[0].rob, inclusive: 1'b1};
+    end else if (knobs.kill_pct != 0 && dispatched_count > 1 && sfl_tb_random::chance(knobs.kill_pct)) begin
+      int point = $urandom_range(dispatched_count - 1);
+      if (sfl_tb_random::chance(knobs.kill_inclusive_pct)) begin
+        first = point;
+        kill_now_value = '{rob: stream[point].rob, inclusive: 1'b1};
+      end else if (point + 1 < dispatched_count) begin
+        first = point + 1;
+        kill_now_value = '{rob: stream[point].rob, inclusive: 1'b0};
+      end
+      discard = sfl_tb_random::chance(knobs.kill_discard_pct);
+      if (first >= 0) kills++;
+    end
+    vif.kill_valid = 1'b0;
+    vif.kill = kill_now_value;
+    if (first < 0) return;
+    kill_now = 1;
+    replay_pending = 0;
+    vif.kill_valid = 1'b1;
+    vif.kill = kill_now_value;
+    refmodel.kill(hart, stream[first].order);
+    rob_next = stream[first].rob;
+    lq_tail = stream[first].lq_ptr;
+    sq_tail = stream[first].sq_ptr;
+    for (int i = first; i < dispatched_count; i++) begin
+      by_rob.delete(int'(stream[i].rob));
+      stream[i].killed = 1;
+      stream[i] = stream[i].copy_static();
+    end
+    dispatched_count = first;
+    if (discard) begin
+      while (stream.size() > first) void'(stream.pop_back());
+    end
+    for (int p = 0; p < 2; p++) if (load_port[p] != null && load_port[p].killed) load_port[p] = null;
+    if (store_port != null && store_port.killed) store_port = null;
+    if (data_port != null && data_port.killed) data_port = null;
+  endfunction
+
+  function sfl_tb_op pick(bit want_load, bit want_data);
+    sfl_tb_op candidates[$];
+    for (int i = 0; i < dispatched_count; i++) begin
+      sfl_tb_op op = stream[i];
+      if (want_load) begin
+        if (op.mtype != MOP_LOAD || op.addr_issued || op.addr_on_port) continue;
+        if (sfl_tb_log::cycle < op.addr_ready_cycle) continue;
+      end else if (!want_data) begin
+        if (op.mtype != MOP_STORE || op.addr_issued || op.addr_on_port) continue;
+        if (sfl_tb_log::cycle < op.addr_ready_cycle) continue;
+      end else begin
+        if (op.mtype != MOP_STORE || op.data_issued || op.data_on_port) continue;
+        if (sfl_tb_log::cycle < op.data_ready_cycle) continue;
+      end
+      if ((want_data ? op.data_delay : op.addr_delay) >= 0 || (!want_data && op.issue_at != 0)) return op;
+      candidates.push_back(op);
+    end
+    if (candidates.size() == 0) return null;
+    if (sfl_tb_random::chance(knobs.oldest_first_pct)) return candidates[0];
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  // Present issue ops, holding each until it is accepted
+  function void drive_issue();
+    for (int p = 0; p < 2; p++) begin
+      if (load_port[p] == null && !sfl_tb_random::chance(knobs.issue_idle_pct)) begin
+        load_port[p] = pick(1, 0);
+        if (load_port[p] != null) load_port[p].addr_on_port = 1;
+      end
+      vif.ld_issue_valid[p] = load_port[p] != null;
+      if (load_port[p] != null)
+        vif.ld_issue[p] = '{lq_idx: load_port[p].lq_ptr.idx, base: load_port[p].base, imm: load_port[p].imm};
+      else
+        vif.ld_issue[p] = '{lq_idx: lq_idx_t'($urandom()), base: sfl_tb_random::word(), imm: imm_t'($urandom())};
+    end
+    if (store_port == null && !sfl_tb_random::chance(knobs.issue_idle_pct)) begin
+      store_port = pick(0, 0);
+      if (store_port != null) store_port.addr_on_port = 1;
+    end
+    vif.st_issue_valid = store_port != null;
+    if (store_port != null)
+      vif.st_issue = '{sq_idx: store_port.sq_ptr.idx, base: store_port.base, imm: store_port.imm};
+    else
+      vif.st_issue = '{sq_idx: sq_idx_t'($urandom()), base: sfl_tb_random::word(), imm: imm_t'($urandom())};
+    if (data_port == null && !sfl_tb_random::chance(knobs.issue_idle_pct)) begin
+      data_port = pick(0, 1);
+      if (data_port != null) data_port.data_on_port = 1;
+    end
+    vif.std_valid = data_port != null;
+    if (data_port != null) vif.std = '{sq_idx: data_port.sq_ptr.idx, data: data_port.data};
+    else vif.std = '{sq_idx: sq_idx_t'($urandom()), data: sfl_tb_random::word()};
+  endfunction
+
+  function logic [8:0] rob_distance();
+    if (dispatched_count == 0) return '0;
+    return rob_next - 9'(stream[0].rob);
+  endfunction
+
+  // Offer up to three ops in stream order
+  function void drive_dispatch();
+    int unsigned wanted;
+    lq_ptr_t lq = lq_tail;
+    sq_ptr_t sq = sq_tail;
+    logic [8:0] rob = rob_next;
+    dispatch_slots.delete();
+    vif.dispatch_valid = '0;
+    for (int s = 0; s < DISPATCH_W; s++) vif.dispatch_uop[s] = dispatch_uop_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    if (kill_now || kill_last) return;
+    if (sfl_tb_random::chance(knobs.dispatch_idle_pct)) return;
+    wanted = knobs.full_width ? DISPATCH_W : $urandom_range(1, DISPATCH_W);
+    refill(wanted);
+    for (int s = 0; s < wanted; s++) begin
+      sfl_tb_op op;
+      dispatch_uop_t uop;
+      if (dispatched_count + s >= stream.size()) break;
+      if (rob_distance() + 9'(4 * (s + 1)) >= 9'(knobs.window)) break;
+      op = stream[dispatched_count + s];
+      if (op.dispatch_at > sfl_tb_log::cycle) break;
+      op.rob = rob_idx_t'(rob);
+      op.lq_ptr = lq;
+      op.sq_ptr = sq;
+      uop = '0;
+      uop.rob = op.rob;
+      uop.mtype = op.mtype;
+      uop.size = op.size;
+      uop.is_unsigned = op.is_unsigned;
+      uop.lq_ptr = lq;
+      uop.sq_ptr = sq;
+      uop.pc = op.pc;
+      if (op.mtype == MOP_FENCE) begin
+        uop.fence_pred = '{i: 1'b1, o: 1'b1, r: 1'b1, w: 1'b1};
+        uop.fence_succ = '{i: 1'b1, o: 1'b1, r: 1'b1, w: 1'b1};
+      end
+      vif.dispatch_uop[s] = uop;
+      vif.dispatch_valid[s] = 1'b1;
+      dispatch_slots.push_back(op);
+      if (mop_uses_lq(op.mtype)) lq = lq_next(lq, lq_depth);
+      if (mop_uses_sq(op.mtype)) sq = sq_next(sq, sq_depth);
+      rob = rob + 9'(1 + $urandom_range(knobs.rob_gap_max));
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Sample phase
+  // -------------------------------------------------------------------------
+
+  function void sample();
+    sample_dispatch();
+    sample_issue();
+    sample_results();
+  endfunction
+
+  function void accept_op(sfl_tb_op op);
+    longint unsigned now = sfl_tb_log::cycle;
+    op.dispatched = 1;
+    op.serial = next_serial++;
+    op.dispatch_cycle = now;
+    op.addr_ready_cycle = now + (op.addr_delay >= 0 ? op.addr_delay : $urandom_range(knobs.issue_delay_max));
+    if (op.issue_at != 0) op.addr_ready_cycle = op.issue_at > now ? op.issue_at : now;
+    op.data_ready_cycle = now + (op.data_delay >= 0 ? op.data_delay : $urandom_range(knobs.issue_delay_max));
+    op.imm = imm_t'($urandom());
+    op.base = op.va - {{52{op.imm[11]}}, op.imm};
+    if (op.mtype == MOP_LOAD) begin
+      logic [63:0] raw;
+      refmodel.load_expect(hart, op.va[47:0], op.bytes(), raw, op.own_mask);
+      op.expected = extend(raw, op.size, op.is_unsigned);
+    end else if (op.mtype == MOP_STORE) begin
+      op.store_id = refmodel.new_store_id();
+      refmodel.store_dispatch(hart, op.store_id, op.order, op.va[47:0], op.bytes(), op.data);
+    end else begin
+      op.done = 1;
+    end
+    by_rob[int'(op.rob)] = op;
+    last_progress_cycle = now;
+    rob_next = op.rob + 9'(1 + $urandom_range(knobs.rob_gap_max));
+    if (mop_uses_lq(op.mtype)) lq_tail = lq_next(op.lq_ptr, lq_depth);
+    else lq_tail = op.lq_ptr;
+    if (mop_uses_sq(op.mtype)) sq_tail = sq_next(op.sq_ptr, sq_depth);
+    else sq_tail = op.sq_ptr;
+    dispatched_count++;
+  endfunction
+
+  function void sample_dispatch();
+    int unsigned count = int'(vif.dispatch_ready);
+    int unsigned accepted;
+    if (!vif.rst_n) return;
+    if ((kill_now || kill_last) && count != 0)
+      sfl_tb_log::error($sformatf("core %0d: dispatch_ready_o is %0d in a kill cycle or the cycle after it", hart,
+                                  count));
+    accepted = count < dispatch_slots.size() ? count : dispatch_slots.size();
+    if (accepted < dispatch_slots.size()) dispatch_short++;
+    for (int s = 0; s < accepted; s++) begin
+      if (lq_used() + (mop_uses_lq(dispatch_slots[s].mtype) ? 1 : 0) > lq_depth)
+        sfl_tb_log::error($sformatf("core %0d: dispatch accepted with all %0d LQ entries in use", hart, lq_depth));
+      if (sq_uncommitted() + (mop_uses_sq(dispatch_slots[s].mtype) ? 1 : 0) > sq_depth)
+        sfl_tb_log::error($sformatf("core %0d: dispatch accepted with all %0d SQ entries uncommitted", hart,
+                                    sq_depth));
+      accept_op(dispatch_slots[s]);
+    end
+  endfunction
+
+  function void sample_issue();
+    for (int p = 0; p < 2; p++) if (load_port[p] != null && !vif.ld_issue_ready[p]) load_port_stalls++;
+    if (store_port != null && !vif.st_issue_ready) store_port_stalls++;
+    for (int p = 0; p < 2; p++) begin
+      if (load_port[p] != null && vif.ld_issue_ready[p]) begin
+        load_port[p].addr_issued = 1;
+        load_port[p].addr_on_port = 0;
+        load_port[p].addr_issue_cycle = sfl_tb_log::cycle;
+        if (load_port[p].pair_id >= 0 && !pair_load_issue.exists(load_port[p].pair_id))
+          pair_load_issue[load_port[p].pair_id] = sfl_tb_log::cycle;
+        load_port[p] = null;
+      end
+    end
+    if (store_port != null && vif.st_issue_ready) begin
+      store_port.addr_issued = 1;
+      store_port.addr_on_port = 0;
+      store_port.addr_issue_cycle = sfl_tb_log::cycle;
+      if (store_port.pair_id >= 0 && !pair_store_issue.exists(store_port.pair_id))
+        pair_store_issue[store_port.pair_id] = sfl_tb_log::cycle;
+      store_port = null;
+    end
+    if (data_port != null && vif.std_ready) begin
+      data_port.data_issued = 1;
+      data_port.data_on_port = 0;
+      data_port.data_issue_cycle = sfl_tb_log::cycle;
+      data_port = null;
+    end
+  endfunction
+
+  // Decide whether a result may name a killed op
+  function bit killed_recently(rob_idx_t rob);
+    return kill_now && covers(kill_now_value, rob);
+  endfunction
+
+  function void sample_results();
+    if (!vif.rst_n) return;
+    for (int p = 0; p < 2; p++) begin
+      if (vif.ld_wb_valid[p] === 1'b1) sample_writeback(p, vif.ld_wb[p]);
+      else if (vif.ld_wb_valid[p] !== 1'b0)
+        sfl_tb_log::error($sformatf("core %0d: ld_wb_valid_o[%0d] is unknown", hart, p));
+    end
+    if (vif.st_done_valid === 1'b1) sample_store_done(vif.st_done);
+    if (vif.replay_valid === 1'b1) sample_replay(vif.replay_rob);
+    if (vif.amo_done_valid === 1'b1)
+      sfl_tb_log::error($sformatf("core %0d: AMO result for rob %0d.%0d, but no AMO was dispatched", hart,
+                                  vif.amo_done.rob.wrap, vif.amo_done.rob.idx));
+  endfunction
+
+  function void sample_writeback(int p, load_wb_t wb);
+    sfl_tb_op op;
+    string why;
+    if (!by_rob.exists(int'(wb.rob))) begin
+      if (!killed_recently(wb.rob))
+        sfl_tb_log::error($sformatf("core %0d: pipe %0d writes back rob %0d.%0d, which is not in flight", hart, p,
+                                    wb.rob.wrap, wb.rob.idx));
+      return;
+    end
+    op = by_rob[int'(wb.rob)];
+    if (op.mtype != MOP_LOAD) begin
+      sfl_tb_log::error($sformatf("core %0d: pipe %0d writes back %s", hart, p, op.describe()));
+      return;
+    end
+    if (!op.addr_issued) begin
+      sfl_tb_log::error($sformatf("core %0d: pipe %0d writes back %s before its issue", hart, p, op.describe()));
+      return;
+    end
+    if (op.done) begin
+      sfl_tb_log::error($sformatf("core %0d: pipe %0d writes back %s a second time", hart, p, op.describe()));
+      return;
+    end
+    op.done = 1;
+    op.done_cycle = sfl_tb_log::cycle;
+    op.seen = wb.data;
+    loads_done++;
+    wb_per_pipe[p]++;
+    last_progress_cycle = sfl_tb_log::cycle;
+    if (wb.fault.valid) begin
+      if (wb.fault.cause == EXC_LOAD_ACCESS && fault_allowed(op)) begin
+        op.faulted = 1;
+        return;
+      end
+      sfl_tb_log::error($sformatf("core %0d: %s faults with cause %0d, tval %h", hart, op.describe(),
+                                  wb.fault.cause, wb.tval));
+      return;
+    end
+    latency[op.tag][int'(op.done_cycle - op.addr_issue_cycle)]++;
+  endfunction
+
+  // A written-back value may be wrong until the load retires, because the LSU corrects it by a replay
+  function void check_retiring_load(sfl_tb_op op);
+    string why;
+    longint unsigned now = sfl_tb_log::cycle;
+    sfl_tb_log::cycle = op.done_cycle;
+    if (!refmodel.check_load(hart, op.va[47:0], op.bytes(), op.expected, op.own_mask, op.seen, why))
+      sfl_tb_log::error($sformatf("core %0d: load %s issued in cycle %0d, written back in cycle %0d, retired in cycle %0d without a replay: %s",
+                                  hart, op.describe(), op.addr_issue_cycle, op.done_cycle, now, why));
+    sfl_tb_log::cycle = now;
+  endfunction
+
+  function bit fault_allowed(sfl_tb_op op);
+    logic [47:0] last = op.va[47:0] + 48'(op.bytes() - 1);
+    return fault_allowed_line.exists(op.va[47:6]) || fault_allowed_line.exists(last[47:6]);
+  endfunction
+
+  function void sample_store_done(store_done_t done);
+    sfl_tb_op op;
+    if (!by_rob.exists(int'(done.rob))) begin
+      if (!killed_recently(done.rob))
+        sfl_tb_log::error($sformatf("core %0d: store completion for rob %0d.%0d, which is not in flight", hart,
+                                    done.rob.wrap, done.rob.idx));
+      return;
+    end
+    op = by_rob[int'(done.rob)];
+    if (op.mtype != MOP_STORE || !op.addr_issued || op.done) begin
+      sfl_tb_log::error($sformatf("core %0d: unexpected store completion for %s (issued %0d, done %0d)", hart,
+                                  op.describe(), op.addr_issued, op.done));
+      return;
+    end
+    if (done.fault.valid)
+      sfl_tb_log::error($sformatf("core %0d: %s faults with cause %0d", hart, op.describe(), done.fault.cause));
+    op.done = 1;
+    op.done_cycle = sfl_tb_log::cycle;
+    stores_done++;
+    last_progress_cycle = sfl_tb_log::cycle;
+  endfunction
+
+  function void sample_replay(rob_idx_t rob);
+    sfl_tb_op op;
+    if (kill_now && covers(kill_now_value, rob)) return;
+    if (kill_last && covers(kill_last_value, rob) && !by_rob.exists(int'(rob))) begin
+      sfl_tb_log::error($sformatf("core %0d: replay still names rob %0d.%0d in the cycle after its kill", hart,
+                                  rob.wrap, rob.idx));
+      return;
+    end
+    if (!by_rob.exists(int'(rob))) begin
+      sfl_tb_log::error($sformatf("core %0d: replay names rob %0d.%0d, which is not in flight (retired or never dispatched)",
+                                  hart, rob.wrap, rob.idx));
+      return;
+    end
+    op = by_rob[int'(rob)];
+    if (op.mtype != MOP_LOAD) begin
+      sfl_tb_log::error($sformatf("core %0d: replay names %s", hart, op.describe()));
+      return;
+    end
+    if (!replay_pending || rob_older(rob, replay_pending_rob)) begin
+      replay_pending = 1;
+      replay_pending_rob = rob;
+      replay_seen_cycle = sfl_tb_log::cycle;
+    end
+  endfunction
+endclass

@@ -1,0 +1,352 @@
+// Behavioral LSU for testbench self-checks
+module sfl_tb_ideal_lsu
+  import sfl_pkg::*;
+  import sfl_tb_pkg::*;
+#(
+  parameter int unsigned LQ_DEPTH = 64,
+  parameter int unsigned SQ_DEPTH = 48
+) (
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  logic          [DISPATCH_W-1:0] dispatch_valid_i,
+  input  dispatch_uop_t [DISPATCH_W-1:0] dispatch_uop_i,
+  output logic          [1:0]            dispatch_ready_o,
+  input  logic          [LOAD_PIPES-1:0] ld_issue_valid_i,
+  output logic          [LOAD_PIPES-1:0] ld_issue_ready_o,
+  input  load_issue_t   [LOAD_PIPES-1:0] ld_issue_i,
+  input  logic                           st_issue_valid_i,
+  output logic                           st_issue_ready_o,
+  input  store_issue_t                   st_issue_i,
+  input  logic                           std_valid_i,
+  output logic                           std_ready_o,
+  input  store_data_t                    std_i,
+  input  logic          [1:0]            st_commit_count_i,
+  input  lq_ptr_t                        ld_retire_ptr_i,
+  input  logic                           kill_valid_i,
+  input  kill_t                          kill_i,
+  output logic          [LOAD_PIPES-1:0] ld_wb_valid_o,
+  output load_wb_t      [LOAD_PIPES-1:0] ld_wb_o,
+  output logic                           st_done_valid_o,
+  output store_done_t                    st_done_o,
+  output logic                           replay_valid_o,
+  output rob_idx_t                       replay_rob_o,
+  output logic                           l2_snp_ready_o,
+  input  logic                           l2_snp_valid_i,
+  input  l2_snp_t                        l2_snp_i,
+  output logic                           l2_snp_rsp_valid_o,
+  input  logic                           l2_snp_rsp_ready_i,
+  output l2_snp_rsp_t                    l2_snp_rsp_o,
+  output logic                           l2_rsp_ready_o
+);
+
+  typedef struct {
+    bit          valid;
+    rob_idx_t    rob;
+    mem_size_e   size;
+    bit          is_unsigned;
+    sq_ptr_t     sq_ptr;
+    bit          issued;
+    bit          performed;
+    bit          waiting;
+    logic [63:0] addr;
+    int          pipe;
+  } load_entry_t;
+
+  typedef struct {
+    bit          valid;
+    rob_idx_t    rob;
+    mop_type_e   mtype;
+    mem_size_e   size;
+    bit          has_addr;
+    bit          has_data;
+    bit          committed;
+    logic [63:0] addr;
+    logic [63:0] data;
+  } store_entry_t;
+
+  typedef struct {
+    longint unsigned due;
+    int              pipe;
+    load_wb_t        wb;
+    int              lq_idx;
+  } pending_wb_t;
+
+  load_entry_t  lq[LQ_DEPTH];
+  store_entry_t sq[SQ_DEPTH];
+  sq_ptr_t      sq_head;
+  lq_ptr_t      lq_head;
+  pending_wb_t  wbs[$];
+  store_done_t  dones[$];
+  longint unsigned done_due[$];
+  longint unsigned cycle;
+  bit           kill_last;
+  bit           first_cycle;
+  bit           replay_held;
+  rob_idx_t     replay_rob;
+  int unsigned  lq_used;
+  int unsigned  sq_used;
+  l2_snp_rsp_t  snoop_answers[$];
+
+  function automatic bit covers(kill_t kill, rob_idx_t rob);
+    return rob_older(kill.rob, rob) || (kill.inclusive && kill.rob == rob);
+  endfunction
+
+  // Number of SQ entries from the head up to a position
+  function automatic int unsigned sq_offset(sq_ptr_t ptr);
+    int unsigned head = sq_head.idx;
+    int unsigned idx = ptr.idx;
+    if (sq_ptr_older(ptr, sq_head)) return 0;
+    if (ptr.wrap == sq_head.wrap) return idx - head;
+    return idx + SQ_DEPTH - head;
+  endfunction
+
+  function automatic int unsigned slot_offset(int s);
+    return (s >= int'(sq_head.idx)) ? s - sq_head.idx : s + SQ_DEPTH - sq_head.idx;
+  endfunction
+
+  // Value of a load from older stores and memory; wait when a covering store has no data
+  function automatic bit read_load(int l, output logic [63:0] value);
+    logic [63:0] raw = '0;
+    int unsigned bytes = 1 << lq[l].size;
+    int unsigned older = sq_offset(lq[l].sq_ptr);
+    for (int b = 0; b < bytes; b++) begin
+      logic [63:0] addr = lq[l].addr + 64'(b);
+      bit found = 0;
+      raw[b*8 +: 8] = sfl_tb_ideal_image::memory.read_byte(addr[47:0]);
+      for (int k = int'(older) - 1; k >= 0 && !found; k--) begin
+        int s = (int'(sq_head.idx) + k) % SQ_DEPTH;
+        if (!sq[s].valid || !sq[s].has_addr || sq[s].mtype != MOP_STORE) continue;
+        if (addr >= sq[s].addr && addr < sq[s].addr + 64'(1 << sq[s].size)) begin
+          found = 1;
+          if (!sq[s].has_data) return 0;
+          raw[b*8 +: 8] = sq[s].data[(addr - sq[s].addr)*8 +: 8];
+        end
+      end
+    end
+    value = sfl_tb_core::extend(raw, lq[l].size, lq[l].is_unsigned);
+    return 1;
+  endfunction
+
+  // Loads perform in program order, which keeps same-address order across harts
+  function automatic bit older_unperformed(int l);
+    int unsigned index = lq_head.idx;
+    while (index != l) begin
+      if (lq[index].valid && !lq[index].performed) return 1;
+      index = (index + 1) % LQ_DEPTH;
+    end
+    return 0;
+  endfunction
+
+  function automatic void perform(int l);
+    logic [63:0] value;
+    pending_wb_t item;
+    if (older_unperformed(l) || !read_load(l, value)) begin
+      lq[l].waiting = 1;
+      return;
+    end
+    lq[l].waiting = 0;
+    lq[l].performed = 1;
+    item.due = cycle + 4;
+    item.pipe = lq[l].pipe;
+    item.lq_idx = l;
+    item.wb = '0;
+    item.wb.rob = lq[l].rob;
+    item.wb.data = value;
+    wbs.push_back(item);
+  endfunction
+
+  // Report the oldest performed younger load that overlaps a resolved store
+  function automatic void store_cam(int s);
+    for (int l = 0; l < LQ_DEPTH; l++) begin
+      if (!lq[l].valid || !lq[l].performed) continue;
+      if (sq_offset(lq[l].sq_ptr) <= slot_offset(s)) continue;
+      if (lq[l].addr + 64'(1 << lq[l].size) <= sq[s].addr || sq[s].addr + 64'(1 << sq[s].size) <= lq[l].addr) continue;
+      if (!replay_held || rob_older(lq[l].rob, replay_rob)) begin
+        replay_held = 1;
+        replay_rob = lq[l].rob;
+      end
+    end
+  endfunction
+
+  // Keep every local automatic by running the cycle in a function
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_state();
+    else clock_step();
+  end
+
+  function automatic void reset_state();
+    begin
+      foreach (lq[l]) lq[l].valid = 0;
+      foreach (sq[s]) sq[s].valid = 0;
+      sq_head = '0;
+      lq_head = '0;
+      if (sfl_tb_ideal_image::memory == null) sfl_tb_ideal_image::memory = new();
+      wbs.delete();
+      dones.delete();
+      done_due.delete();
+      snoop_answers.delete();
+      kill_last = 0;
+      first_cycle = 1;
+      ld_wb_valid_o = '0;
+      ld_wb_o = '0;
+      st_done_valid_o = 1'b0;
+      st_done_o = '0;
+      replay_held = 0;
+      lq_used = 0;
+      sq_used = 0;
+      cycle = 0;
+    end
+  endfunction
+
+  function automatic void clock_step();
+    begin
+      int unsigned accepted;
+      cycle++;
+
+      // Commit and retire
+      for (int c = 0; c < int'(st_commit_count_i); c++) begin
+        int s = sq_head.idx;
+        if (!sq[s].valid) $display("ideal LSU: commit with an empty SQ head");
+        else begin
+          if (sq[s].mtype == MOP_STORE) begin
+            if (!sq[s].has_addr || !sq[s].has_data) $display("ideal LSU: commit of an incomplete store");
+            sfl_tb_ideal_image::memory.write_bytes(sq[s].addr[47:0], 1 << sq[s].size, sq[s].data);
+          end
+          sq[s].valid = 0;
+          sq_used--;
+        end
+        sq_head = sfl_tb_core::sq_next(sq_head, SQ_DEPTH);
+      end
+      while (lq_head != ld_retire_ptr_i && lq_used != 0) begin
+        if (lq[lq_head.idx].valid) begin
+          lq[lq_head.idx].valid = 0;
+          lq_used--;
+        end
+        lq_head = sfl_tb_core::lq_next(lq_head, LQ_DEPTH);
+      end
+      lq_head = ld_retire_ptr_i;
+
+      // Kill
+      if (kill_valid_i) begin
+        foreach (lq[l]) if (lq[l].valid && covers(kill_i, lq[l].rob)) begin
+          lq[l].valid = 0;
+          lq_used--;
+        end
+        foreach (sq[s]) if (sq[s].valid && !sq[s].committed && covers(kill_i, sq[s].rob)) begin
+          sq[s].valid = 0;
+          sq_used--;
+        end
+        begin
+          pending_wb_t keep[$];
+          store_done_t done_keep[$];
+          longint unsigned due_keep[$];
+          foreach (wbs[i]) if (!covers(kill_i, wbs[i].wb.rob)) keep.push_back(wbs[i]);
+          wbs = keep;
+          foreach (dones[i]) begin
+            if (!covers(kill_i, dones[i].rob)) begin
+              done_keep.push_back(dones[i]);
+              due_keep.push_back(done_due[i]);
+            end
+          end
+          dones = done_keep;
+          done_due = due_keep;
+        end
+        if (replay_held && covers(kill_i, replay_rob)) replay_held = 0;
+      end
+
+      // Dispatch
+      accepted = int'(dispatch_ready_o);
+      for (int d = 0; d < DISPATCH_W; d++) begin
+        dispatch_uop_t uop = dispatch_uop_i[d];
+        if (d >= int'(accepted) || !dispatch_valid_i[d]) break;
+        if (mop_uses_lq(uop.mtype)) begin
+          lq[uop.lq_ptr.idx] = '{valid: 1, rob: uop.rob, size: uop.size, is_unsigned: uop.is_unsigned,
+                                 sq_ptr: uop.sq_ptr, issued: 0, performed: 0, waiting: 0, addr: '0, pipe: 0};
+          lq_used++;
+        end
+        if (mop_uses_sq(uop.mtype)) begin
+          sq[uop.sq_ptr.idx] = '{valid: 1, rob: uop.rob, mtype: uop.mtype, size: uop.size, has_addr: 0,
+                                 has_data: 0, committed: 0, addr: '0, data: '0};
+          sq_used++;
+        end
+      end
+
+      // Store data and address
+      if (std_valid_i && std_ready_o && sq[std_i.sq_idx].valid) begin
+        sq[std_i.sq_idx].data = std_i.data;
+        sq[std_i.sq_idx].has_data = 1;
+      end
+      if (st_issue_valid_i && st_issue_ready_o && sq[st_issue_i.sq_idx].valid) begin
+        int s = st_issue_i.sq_idx;
+        sq[s].addr = st_issue_i.base + {{52{st_issue_i.imm[11]}}, st_issue_i.imm};
+        sq[s].has_addr = 1;
+        store_cam(s);
+        dones.push_back('{rob: sq[s].rob, fault: '0, tval: '0});
+        done_due.push_back(cycle + 4);
+      end
+
+      // Waiting loads retry, then new issues
+      for (int k = 0; k < LQ_DEPTH; k++) begin
+        int l = (int'(lq_head.idx) + k) % LQ_DEPTH;
+        if (lq[l].valid && lq[l].waiting) perform(l);
+      end
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (ld_issue_valid_i[p] && ld_issue_ready_o[p] && lq[ld_issue_i[p].lq_idx].valid) begin
+          int l = ld_issue_i[p].lq_idx;
+          lq[l].addr = ld_issue_i[p].base + {{52{ld_issue_i[p].imm[11]}}, ld_issue_i[p].imm};
+          lq[l].issued = 1;
+          lq[l].pipe = p;
+          perform(l);
+        end
+      end
+
+      // Snoops are answered invalid without data
+      if (l2_snp_rsp_valid_o && l2_snp_rsp_ready_i) void'(snoop_answers.pop_front());
+      if (l2_snp_valid_i && l2_snp_ready_o)
+        snoop_answers.push_back('{id: l2_snp_i.id, state: MESI_I, has_data: 1'b0, beat: 1'b0, last: 1'b1, data: '0});
+
+      // Outputs for the next cycle
+      ld_wb_valid_o = '0;
+      ld_wb_o = '0;
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        for (int i = 0; i < wbs.size(); i++) begin
+          if (wbs[i].due <= cycle + 1 && wbs[i].pipe == p) begin
+            ld_wb_valid_o[p] = 1'b1;
+            ld_wb_o[p] = wbs[i].wb;
+            wbs.delete(i);
+            break;
+          end
+        end
+      end
+      st_done_valid_o = done_due.size() != 0 && done_due[0] <= cycle + 1;
+      st_done_o = st_done_valid_o ? dones[0] : '0;
+      if (st_done_valid_o) begin
+        void'(dones.pop_front());
+        void'(done_due.pop_front());
+      end
+      kill_last = kill_valid_i;
+      first_cycle = 0;
+    end
+  endfunction
+
+  // Dispatch count from registered state
+  always_comb begin
+    int unsigned room;
+    room = 3;
+    if (LQ_DEPTH - lq_used < room) room = LQ_DEPTH - lq_used;
+    if (SQ_DEPTH - sq_used < room) room = SQ_DEPTH - sq_used;
+    if (!rst_ni || first_cycle || kill_valid_i || kill_last) room = 0;
+    dispatch_ready_o = 2'(room);
+  end
+
+  assign ld_issue_ready_o = (rst_ni && !first_cycle) ? 2'b11 : 2'b00;
+  assign st_issue_ready_o = rst_ni && !first_cycle;
+  assign std_ready_o = rst_ni && !first_cycle;
+  assign replay_valid_o = rst_ni && replay_held;
+  assign replay_rob_o = replay_rob;
+  assign l2_snp_ready_o = rst_ni && !first_cycle;
+  assign l2_rsp_ready_o = rst_ni && !first_cycle;
+  assign l2_snp_rsp_valid_o = rst_ni && snoop_answers.size() != 0;
+  assign l2_snp_rsp_o = snoop_answers.size() != 0 ? snoop_answers[0] : '0;
+
+endmodule

@@ -1,0 +1,657 @@
+// Coherent L2 and directory model with a snoop injector
+
+class sfl_tb_l2_knobs;
+  int unsigned latency = 30;
+  int unsigned ack_latency = 30;
+  int unsigned req_stall_pct = 10;
+  int unsigned req_stall_max = 8;
+  int unsigned snp_rsp_stall_pct = 10;
+  int unsigned snp_rsp_stall_max = 4;
+  int unsigned read_error_pct = 0;
+  int unsigned unique_error_pct = 0;
+  int unsigned snoop_pct = 0;
+  int unsigned snoop_after_fill_pct = 0;
+  int unsigned snoop_held_weight = 4;
+  int unsigned snoop_filling_weight = 2;
+  int unsigned snoop_writeback_weight = 2;
+  int unsigned snoop_absent_weight = 1;
+  int unsigned grant_modified_pct = 30;
+  int unsigned awaited_limit = 64;
+endclass
+
+typedef enum int {
+  TXN_WAITING,
+  TXN_SNOOPING,
+  TXN_RESPONDING,
+  TXN_DONE
+} sfl_tb_txn_state_e;
+
+class sfl_tb_l2_txn;
+  bit              injected;
+  l2_req_op_e      op;
+  l2_snp_op_e      snoop_op;
+  int              hart;
+  logic [41:0]     line;
+  l2_txn_t         id;
+  longint unsigned arrival;
+  longint unsigned eligible;
+  sfl_tb_txn_state_e state;
+  int unsigned     snoops_open;
+  bit              error;
+endclass
+
+class sfl_tb_dir_line;
+  int owner = -1;
+  bit [3:0] sharers;
+  bit [3:0] awaited;
+  longint unsigned awaited_since[4];
+  bit busy;
+  sfl_tb_l2_txn order[$];
+endclass
+
+typedef struct {
+  l2_rsp_t      beat;
+  sfl_tb_l2_txn txn;
+} sfl_tb_rsp_beat_t;
+
+typedef struct {
+  l2_snp_t         snoop;
+  sfl_tb_l2_txn    txn;
+  longint unsigned presented;
+  bit              answered;
+  logic [255:0]    first_beat;
+  bit              have_first;
+} sfl_tb_snoop_t;
+
+typedef struct {
+  longint unsigned due;
+  l2_txn_t         id;
+} sfl_tb_ack_t;
+
+class sfl_tb_l2_port;
+  int hart;
+  virtual sfl_lsu_if vif;
+
+  // Request side
+  bit           wb_open;
+  l2_req_t      wb_first;
+  int unsigned  stall_run;
+  bit           read_open[int];
+  logic [41:0]  release_line[int];
+
+  // Response side
+  sfl_tb_rsp_beat_t rsp_queue[$];
+  bit               rsp_driven;
+  sfl_tb_ack_t      acks[$];
+
+  // Snoop side
+  sfl_tb_snoop_t snoop_queue[$];
+  sfl_tb_snoop_t snoop_open[int];
+  bit            snoop_driven;
+  int unsigned   rsp_stall_run;
+  bit            snp_rsp_ready;
+
+  function new(int index, virtual sfl_lsu_if port);
+    hart = index;
+    vif = port;
+  endfunction
+
+  function int free_snoop_id();
+    for (int id = 0; id < SNOOP_MAX; id++) if (!snoop_open.exists(id)) return id;
+    return -1;
+  endfunction
+
+  function bit releasing(logic [41:0] line);
+    foreach (release_line[id]) if (release_line[id] == line) return 1;
+    return 0;
+  endfunction
+endclass
+
+class sfl_tb_l2;
+  sfl_tb_l2_knobs knobs;
+  sfl_tb_memory memory;
+  sfl_tb_refmodel refmodel;
+  sfl_tb_core cores[];
+  sfl_tb_l2_port ports[];
+  sfl_tb_dir_line directory[logic [41:0]];
+  sfl_tb_l2_txn pending[$];
+  logic [41:0] line_pool[$];
+  bit error_line[int][logic [41:0]];
+
+  // Statistics
+  int unsigned requests[l2_req_op_e];
+  int unsigned snoops_sent;
+  int unsigned snoops_injected;
+  int unsigned snoop_categories[string];
+  int unsigned errors_sent;
+  int unsigned awaited_expired;
+  int unsigned max_snoop_response;
+  int unsigned snoop_budget = 40;
+  longint unsigned last_request_cycle;
+
+  function new(sfl_tb_ports port_list, bit loopback, sfl_tb_memory image, sfl_tb_refmodel model);
+    int count = loopback ? port_list.loops.size() : port_list.harts.size();
+    knobs = new();
+    memory = image;
+    refmodel = model;
+    ports = new[count];
+    foreach (ports[h]) begin
+      if (loopback) ports[h] = new(h, port_list.loops[h]);
+      else ports[h] = new(h, port_list.harts[h]);
+    end
+  endfunction
+
+  function void dump();
+    foreach (pending[i])
+      $display("  l2 open: %s hart %0d line %h txn %0d state %s, arrived %0d, snoops open %0d, awaited %b",
+               pending[i].injected ? "snoop" : pending[i].op.name(), pending[i].hart, pending[i].line, pending[i].id,
+               pending[i].state.name(), pending[i].arrival, pending[i].snoops_open, dir(pending[i].line).awaited);
+    foreach (ports[h]) begin
+      foreach (ports[h].snoop_open[id])
+        $display("  l2 hart %0d snoop id %0d line %h presented %0d answered %0d", h, id, ports[h].snoop_open[id].snoop.addr,
+                 ports[h].snoop_open[id].presented, ports[h].snoop_open[id].answered);
+      foreach (ports[h].release_line[id])
+        $display("  l2 hart %0d release txn %0d line %h unacknowledged", h, id, ports[h].release_line[id]);
+      $display("  l2 hart %0d: %0d response beats queued, %0d snoops queued", h, ports[h].rsp_queue.size(),
+               ports[h].snoop_queue.size());
+    end
+  endfunction
+
+  function sfl_tb_dir_line dir(logic [41:0] line);
+    if (!directory.exists(line)) directory[line] = new();
+    return directory[line];
+  endfunction
+
+  function bit quiet();
+    if (pending.size() != 0) return 0;
+    foreach (ports[h]) begin
+      if (ports[h].rsp_queue.size() != 0 || ports[h].acks.size() != 0) return 0;
+      if (ports[h].snoop_queue.size() != 0 || ports[h].snoop_open.size() != 0) return 0;
+      if (ports[h].read_open.size() != 0 || ports[h].release_line.size() != 0 || ports[h].wb_open) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Forget every line of a hart that was reset
+  function void hart_reset(int hart);
+    sfl_tb_l2_port port = ports[hart];
+    foreach (directory[line]) begin
+      if (directory[line].owner == hart) directory[line].owner = -1;
+      directory[line].sharers[hart] = 0;
+      directory[line].awaited[hart] = 0;
+    end
+    foreach (pending[i]) begin
+      if (pending[i].hart == hart && pending[i].state != TXN_DONE) begin
+        sfl_tb_dir_line entry = dir(pending[i].line);
+        if (pending[i].state != TXN_WAITING) entry.busy = 0;
+        pending[i].state = TXN_DONE;
+      end
+    end
+    foreach (port.snoop_open[id]) begin
+      if (port.snoop_open[id].txn.snoops_open != 0) port.snoop_open[id].txn.snoops_open--;
+    end
+    foreach (port.snoop_queue[i]) begin
+      if (port.snoop_queue[i].txn.snoops_open != 0) port.snoop_queue[i].txn.snoops_open--;
+    end
+    port.snoop_open.delete();
+    port.snoop_queue.delete();
+    port.rsp_queue.delete();
+    port.acks.delete();
+    port.read_open.delete();
+    port.release_line.delete();
+    port.wb_open = 0;
+    error_line[hart].delete();
+    retire_done();
+  endfunction
+
+  function void retire_done();
+    sfl_tb_l2_txn keep[$];
+    foreach (pending[i]) if (pending[i].state != TXN_DONE) keep.push_back(pending[i]);
+    pending = keep;
+    foreach (directory[line]) begin
+      sfl_tb_l2_txn order[$];
+      foreach (directory[line].order[i]) if (directory[line].order[i].state != TXN_DONE)
+        order.push_back(directory[line].order[i]);
+      directory[line].order = order;
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Drive phase
+  // -------------------------------------------------------------------------
+
+  function void drive();
+    inject_snoop();
+    advance();
+    foreach (ports[h]) drive_port(ports[h]);
+  endfunction
+
+  function void queue_snoop(int target, sfl_tb_l2_txn txn, l2_snp_op_e op, logic [41:0] line);
+    sfl_tb_snoop_t snoop;
+    snoop.snoop = '{op: op, addr: line, id: '0};
+    snoop.txn = txn;
+    snoop.answered = 0;
+    snoop.have_first = 0;
+    ports[target].snoop_queue.push_back(snoop);
+    txn.snoops_open++;
+    snoops_sent++;
+  endfunction
+
+  // Start, snoop and answer transactions in line order
+  function void advance();
+    bit changed = 0;
+    foreach (pending[i]) begin
+      sfl_tb_l2_txn txn = pending[i];
+      sfl_tb_dir_line entry = dir(txn.line);
+      // An owner that answered I without data either dropped a clean E copy or has a WriteBack on its way
+      for (int h = 0; h < 4; h++) begin
+        if (entry.awaited[h] && sfl_tb_log::cycle - entry.awaited_since[h] > knobs.awaited_limit) begin
+          entry.awaited[h] = 0;
+          awaited_expired++;
+        end
+      end
+      if (txn.state == TXN_WAITING) begin
+        if (entry.busy || sfl_tb_log::cycle < txn.eligible) continue;
+        if (entry.order.size() == 0 || entry.order[0] != txn) continue;
+        entry.busy = 1;
+        txn.state = TXN_SNOOPING;
+        start(txn, entry);
+      end
+      if (txn.state == TXN_SNOOPING && txn.snoops_open == 0 && entry.awaited == 0) begin
+        if (txn.injected) begin
+          txn.state = TXN_DONE;
+          entry.busy = 0;
+          void'(entry.order.pop_front());
+          changed = 1;
+        end else begin
+          respond(txn, entry);
+        end
+      end
+    end
+    if (changed) retire_done();
+  endfunction
+
+  function void start(sfl_tb_l2_txn txn, sfl_tb_dir_line entry);
+    if (txn.injected) begin
+      queue_snoop(txn.hart, txn, txn.snoop_op, txn.line);
+      return;
+    end
+    if (txn.op == L2_READ_SHARED) begin
+      if (entry.owner >= 0 && entry.owner != txn.hart) queue_snoop(entry.owner, txn, SNP_TO_SHARED, txn.line);
+    end else begin
+      if (entry.owner >= 0 && entry.owner != txn.hart) queue_snoop(entry.owner, txn, SNP_TO_INVALID, txn.line);
+      for (int h = 0; h < ports.size(); h++)
+        if (h != txn.hart && entry.sharers[h]) queue_snoop(h, txn, SNP_TO_INVALID, txn.line);
+    end
+  endfunction
+
+  function void respond(sfl_tb_l2_txn txn, sfl_tb_dir_line entry);
+    sfl_tb_l2_port port = ports[txn.hart];
+    logic [511:0] data = memory.read_line(txn.line);
+    l2_rsp_t beat;
+    mesi_e grant;
+    bit with_data = 1;
+    bit others;
+    int error_pct = txn.op == L2_READ_SHARED ? knobs.read_error_pct : knobs.unique_error_pct;
+    txn.state = TXN_RESPONDING;
+    sfl_tb_log::debug($sformatf("l2 %0d: respond %s line %h owner %0d sharers %b", txn.hart, txn.op.name(), txn.line,
+                                entry.owner, entry.sharers));
+    others = (entry.owner >= 0 && entry.owner != txn.hart) || (entry.sharers & ~(4'b1 << txn.hart)) != 0;
+    txn.error = sfl_tb_random::chance(error_pct);
+    if (txn.error) begin
+      errors_sent++;
+      error_line[txn.hart][txn.line] = 1;
+      if (cores.size() > txn.hart) cores[txn.hart].fault_allowed_line[txn.line] = 1;
+      grant = MESI_I;
+    end else if (txn.op == L2_READ_SHARED && others) begin
+      grant = MESI_S;
+      entry.sharers[txn.hart] = 1;
+    end else begin
+      if (txn.op == L2_UPGRADE && entry.sharers[txn.hart]) with_data = 0;
+      grant = (txn.op != L2_READ_SHARED && sfl_tb_random::chance(knobs.grant_modified_pct)) ? MESI_M : MESI_E;
+      entry.sharers = '0;
+      entry.owner = txn.hart;
+    end
+    if (txn.error) with_data = 0;
+    for (int b = 0; b < (with_data ? 2 : 1); b++) begin
+      sfl_tb_rsp_beat_t item;
+      beat = '0;
+      beat.op = (with_data || txn.error) ? L2_RSP_DATA : L2_RSP_GRANT;
+      beat.txn = txn.id;
+      beat.grant = grant;
+      beat.error = txn.error;
+      beat.beat = 1'(b);
+      beat.last = !with_data || b == 1;
+      beat.data = txn.error ? beat_data_t'(0) : data[b*256 +: 256];
+      item.beat = beat;
+      item.txn = beat.last ? txn : null;
+      port.rsp_queue.push_back(item);
+    end
+  endfunction
+
+  // Pick a line for the injector from the four categories
+  function void inject_snoop();
+    int hart;
+    int unsigned weights[4];
+    int unsigned total;
+    int unsigned draw;
+    logic [41:0] candidates[$];
+    string category;
+    logic [41:0] line;
+    sfl_tb_l2_txn txn;
+    if (knobs.snoop_pct == 0 || !sfl_tb_random::chance(knobs.snoop_pct)) return;
+    hart = $urandom_range(ports.size() - 1);
+    weights = '{knobs.snoop_held_weight, knobs.snoop_filling_weight, knobs.snoop_writeback_weight,
+                knobs.snoop_absent_weight};
+    total = weights[0] + weights[1] + weights[2] + weights[3];
+    draw = $urandom_range(total - 1);
+    if (draw < weights[0]) begin
+      category = "held";
+      foreach (directory[l]) if (directory[l].owner == hart || directory[l].sharers[hart]) candidates.push_back(l);
+    end else if (draw < weights[0] + weights[1]) begin
+      category = "filling";
+      foreach (pending[i]) if (pending[i].hart == hart && !pending[i].injected && pending[i].state == TXN_WAITING)
+        candidates.push_back(pending[i].line);
+    end else if (draw < weights[0] + weights[1] + weights[2]) begin
+      category = "writing back";
+      foreach (ports[hart].release_line[id]) candidates.push_back(ports[hart].release_line[id]);
+    end else begin
+      category = "not held";
+      foreach (line_pool[i]) begin
+        sfl_tb_dir_line entry = dir(line_pool[i]);
+        if (entry.owner != hart && !entry.sharers[hart]) candidates.push_back(line_pool[i]);
+      end
+    end
+    if (candidates.size() == 0) return;
+    line = candidates[$urandom_range(candidates.size() - 1)];
+    void'(inject(hart, line, sfl_tb_random::chance(50) ? SNP_TO_INVALID : SNP_TO_SHARED, category));
+  endfunction
+
+  // Send a snoop ahead of any waiting request for the line
+  function bit inject(int hart, logic [41:0] line, l2_snp_op_e op, string category);
+    sfl_tb_dir_line entry = dir(line);
+    sfl_tb_l2_txn txn;
+    if (entry.busy) return 0;
+    txn = new();
+    txn.injected = 1;
+    txn.snoop_op = op;
+    txn.hart = hart;
+    txn.line = line;
+    txn.arrival = sfl_tb_log::cycle;
+    txn.eligible = sfl_tb_log::cycle;
+    txn.state = TXN_SNOOPING;
+    entry.busy = 1;
+    entry.order.push_front(txn);
+    pending.push_front(txn);
+    start(txn, entry);
+    snoops_injected++;
+    snoop_categories[category]++;
+    return 1;
+  endfunction
+
+  function void drive_port(sfl_tb_l2_port port);
+    virtual sfl_lsu_if vif = port.vif;
+    bit stall;
+
+    // Drive request ready with bounded stalls
+    stall = port.stall_run < knobs.req_stall_max && sfl_tb_random::chance(knobs.req_stall_pct);
+    port.stall_run = stall ? port.stall_run + 1 : 0;
+    vif.l2_req_ready = !stall;
+
+    // Drive the snoop response ready with bounded stalls
+    stall = port.rsp_stall_run < knobs.snp_rsp_stall_max && sfl_tb_random::chance(knobs.snp_rsp_stall_pct);
+    port.rsp_stall_run = stall ? port.rsp_stall_run + 1 : 0;
+    port.snp_rsp_ready = !stall;
+    vif.l2_snp_rsp_ready = !stall;
+
+    // Move due acknowledges to the response queue
+    while (port.acks.size() != 0 && port.acks[0].due <= sfl_tb_log::cycle) begin
+      sfl_tb_rsp_beat_t item;
+      item.beat = '0;
+      item.beat.op = L2_RSP_WB_ACK;
+      item.beat.txn = port.acks[0].id;
+      item.beat.last = 1'b1;
+      item.txn = null;
+      port.rsp_queue.push_back(item);
+      void'(port.acks.pop_front());
+    end
+
+    // Drive the head response beat
+    port.rsp_driven = port.rsp_queue.size() != 0;
+    vif.l2_rsp_valid = port.rsp_driven;
+    vif.l2_rsp = port.rsp_driven ? port.rsp_queue[0].beat : l2_rsp_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+
+    // Drive the head snoop while fewer than four are open
+    port.snoop_driven = 0;
+    if (port.snoop_queue.size() != 0 && port.free_snoop_id() >= 0) begin
+      if (port.snoop_queue[0].presented == 0) begin
+        port.snoop_queue[0].presented = sfl_tb_log::cycle;
+        port.snoop_queue[0].snoop.id = snoop_id_t'(port.free_snoop_id());
+      end
+      port.snoop_driven = 1;
+    end
+    vif.l2_snp_valid = port.snoop_driven;
+    vif.l2_snp = port.snoop_driven ? port.snoop_queue[0].snoop : l2_snp_t'({$urandom(), $urandom()});
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Sample phase
+  // -------------------------------------------------------------------------
+
+  function void sample();
+    foreach (ports[h]) sample_port(ports[h]);
+    retire_done();
+  endfunction
+
+  function void sample_port(sfl_tb_l2_port port);
+    virtual sfl_lsu_if vif = port.vif;
+    if (!vif.rst_n) return;
+
+    // Response beat accepted
+    if (port.rsp_driven && vif.l2_rsp_ready === 1'b1) begin
+      sfl_tb_rsp_beat_t item = port.rsp_queue.pop_front();
+      if (item.beat.op == L2_RSP_WB_ACK) port.release_line.delete(int'(item.beat.txn));
+      else if (item.beat.last) port.read_open.delete(int'(item.beat.txn));
+      if (item.txn != null) begin
+        sfl_tb_dir_line entry = dir(item.txn.line);
+        item.txn.state = TXN_DONE;
+        entry.busy = 0;
+        if (entry.order.size() != 0 && entry.order[0] == item.txn) void'(entry.order.pop_front());
+        if (knobs.snoop_after_fill_pct != 0 && !item.txn.error && sfl_tb_random::chance(knobs.snoop_after_fill_pct))
+          void'(inject(port.hart, item.txn.line, SNP_TO_INVALID, "after fill"));
+      end
+    end
+
+    // Snoop accepted
+    if (port.snoop_driven && vif.l2_snp_ready === 1'b1) begin
+      sfl_tb_snoop_t snoop = port.snoop_queue.pop_front();
+      port.snoop_open[int'(snoop.snoop.id)] = snoop;
+    end
+
+    if (vif.l2_req_valid === 1'b1 && vif.l2_req_ready) sample_request(port, vif.l2_req);
+    if (vif.l2_snp_rsp_valid === 1'b1) sample_snoop_response(port, vif.l2_snp_rsp, port.snp_rsp_ready);
+    if (vif.bus_err_valid === 1'b1) begin
+      if (!error_line[port.hart].exists(vif.bus_err_line))
+        sfl_tb_log::error($sformatf("l2 %0d: bus error for line %h, which got no error response", port.hart,
+                                    vif.bus_err_line));
+      if (refmodel != null) refmodel.mark_unknown(port.hart, vif.bus_err_line);
+    end
+  endfunction
+
+  function void sample_request(sfl_tb_l2_port port, l2_req_t req);
+    int hart = port.hart;
+    sfl_tb_dir_line entry;
+    last_request_cycle = sfl_tb_log::cycle;
+
+    // Assemble WriteBack beats
+    if (port.wb_open) begin
+      logic [511:0] data;
+      if (req.op != L2_WRITEBACK || req.txn != port.wb_first.txn || req.addr != port.wb_first.addr || !req.beat ||
+          !req.last) begin
+        sfl_tb_log::error($sformatf("l2 %0d: WriteBack beat 1 expected for txn %0d line %h, got %s txn %0d beat %0d",
+                                    hart, port.wb_first.txn, port.wb_first.addr, req.op.name(), req.txn, req.beat));
+        port.wb_open = 0;
+        return;
+      end
+      port.wb_open = 0;
+      data = {req.data, port.wb_first.data};
+      receive_release(port, L2_WRITEBACK, req.addr, req.txn, data);
+      return;
+    end
+    requests[req.op]++;
+    if (req.op == L2_WRITEBACK) begin
+      if (req.beat || req.last)
+        sfl_tb_log::error($sformatf("l2 %0d: WriteBack starts with beat %0d last %0d", hart, req.beat, req.last));
+      port.wb_open = 1;
+      port.wb_first = req;
+      return;
+    end
+    if (!req.last)
+      sfl_tb_log::error($sformatf("l2 %0d: one-beat %s without last", hart, req.op.name()));
+    if (req.op == L2_EVICT) begin
+      receive_release(port, L2_EVICT, req.addr, req.txn, '0);
+      return;
+    end
+    if (!(req.op inside {L2_READ_SHARED, L2_READ_UNIQUE, L2_UPGRADE})) begin
+      sfl_tb_log::error($sformatf("l2 %0d: unknown request op %0d", hart, req.op));
+      return;
+    end
+
+    // Check read transaction rules
+    if (req.txn >= WB_TRACK_BASE)
+      sfl_tb_log::error($sformatf("l2 %0d: %s uses tracker id %0d", hart, req.op.name(), req.txn));
+    if (port.read_open.exists(int'(req.txn)))
+      sfl_tb_log::error($sformatf("l2 %0d: %s reuses open txn %0d", hart, req.op.name(), req.txn));
+    if (port.releasing(req.addr))
+      sfl_tb_log::error($sformatf("l2 %0d: %s for line %h while its WriteBack or Evict is unacknowledged", hart,
+                                  req.op.name(), req.addr));
+    entry = dir(req.addr);
+    // The L1 may ask again as soon as a snoop took its copy, before the directory saw the answer
+    if (entry.owner == hart && !snoop_pending(port, req.addr))
+      sfl_tb_log::error($sformatf("l2 %0d: %s for line %h from its recorded owner", hart, req.op.name(), req.addr));
+    if (req.op != L2_UPGRADE && entry.sharers[hart] && !snoop_pending(port, req.addr))
+      sfl_tb_log::error($sformatf("l2 %0d: %s for line %h from a recorded sharer", hart, req.op.name(), req.addr));
+    foreach (pending[i])
+      if (!pending[i].injected && pending[i].hart == hart && pending[i].line == req.addr && pending[i].state != TXN_DONE)
+        sfl_tb_log::error($sformatf("l2 %0d: second %s for line %h while one is open", hart, req.op.name(), req.addr));
+    port.read_open[int'(req.txn)] = 1;
+    sfl_tb_log::debug($sformatf("l2 %0d: %s line %h txn %0d", hart, req.op.name(), req.addr, req.txn));
+    begin
+      sfl_tb_l2_txn txn = new();
+      txn.op = req.op;
+      txn.hart = hart;
+      txn.line = req.addr;
+      txn.id = req.txn;
+      txn.arrival = sfl_tb_log::cycle;
+      txn.eligible = sfl_tb_log::cycle + knobs.latency;
+      txn.state = TXN_WAITING;
+      pending.push_back(txn);
+      entry.order.push_back(txn);
+    end
+  endfunction
+
+  function bit snoop_pending(sfl_tb_l2_port port, logic [41:0] line);
+    foreach (port.snoop_open[id]) if (port.snoop_open[id].snoop.addr == line) return 1;
+    return 0;
+  endfunction
+
+  function void receive_release(sfl_tb_l2_port port, l2_req_op_e op, logic [41:0] line, l2_txn_t id,
+                                logic [511:0] data);
+    int hart = port.hart;
+    sfl_tb_dir_line entry = dir(line);
+    sfl_tb_ack_t ack;
+    if (id < WB_TRACK_BASE)
+      sfl_tb_log::error($sformatf("l2 %0d: %s uses read id %0d", hart, op.name(), id));
+    if (port.release_line.exists(int'(id)))
+      sfl_tb_log::error($sformatf("l2 %0d: %s reuses unacknowledged tracker id %0d", hart, op.name(), id));
+    port.release_line[int'(id)] = line;
+    sfl_tb_log::debug($sformatf("l2 %0d: %s line %h txn %0d owner %0d sharers %b", hart, op.name(), line, id,
+                                entry.owner, entry.sharers));
+    if (op == L2_WRITEBACK) begin
+      if (refmodel != null) refmodel.observe_l2_data(hart, line, data, "WriteBack");
+      if (entry.owner == hart) begin
+        memory.write_line(line, data);
+        entry.owner = -1;
+      end else if (entry.awaited[hart]) begin
+        memory.write_line(line, data);
+        entry.awaited[hart] = 0;
+      end else begin
+        sfl_tb_log::error($sformatf("l2 %0d: WriteBack of line %h, which it does not own (or which came %0d cycles after its snoop answer)",
+                                    hart, line, knobs.awaited_limit));
+      end
+    end else begin
+      if (entry.owner == hart) entry.owner = -1;
+      else if (entry.sharers[hart]) entry.sharers[hart] = 0;
+      else if (entry.awaited[hart]) entry.awaited[hart] = 0;
+    end
+    ack.due = sfl_tb_log::cycle + knobs.ack_latency;
+    ack.id = id;
+    port.acks.push_back(ack);
+  endfunction
+
+  function void sample_snoop_response(sfl_tb_l2_port port, l2_snp_rsp_t rsp, bit accepted);
+    int hart = port.hart;
+    int id = int'(rsp.id);
+    sfl_tb_snoop_t snoop;
+    sfl_tb_dir_line entry;
+    if (!port.snoop_open.exists(id)) begin
+      sfl_tb_log::error($sformatf("l2 %0d: snoop response with id %0d, which is not open", hart, id));
+      return;
+    end
+    snoop = port.snoop_open[id];
+    if (!snoop.answered) begin
+      int unsigned wait_cycles = int'(sfl_tb_log::cycle - snoop.presented);
+      snoop.answered = 1;
+      if (wait_cycles > max_snoop_response) max_snoop_response = wait_cycles;
+      if (wait_cycles > snoop_budget)
+        sfl_tb_log::error($sformatf("l2 %0d: snoop to line %h answered after %0d cycles, budget %0d", hart,
+                                    snoop.snoop.addr, wait_cycles, snoop_budget));
+    end
+    port.snoop_open[id] = snoop;
+    if (!accepted) return;
+    if (rsp.has_data && !rsp.last) begin
+      if (snoop.have_first || rsp.beat)
+        sfl_tb_log::error($sformatf("l2 %0d: snoop response id %0d beats out of order", hart, id));
+      snoop.first_beat = rsp.data;
+      snoop.have_first = 1;
+      port.snoop_open[id] = snoop;
+      return;
+    end
+    if (rsp.has_data && (!snoop.have_first || !rsp.beat))
+      sfl_tb_log::error($sformatf("l2 %0d: snoop response id %0d ends without beat 0", hart, id));
+    port.snoop_open.delete(id);
+    entry = dir(snoop.snoop.addr);
+    sfl_tb_log::debug($sformatf("l2 %0d: %s line %h answered %s data %0d, owner %0d sharers %b", hart,
+                                snoop.snoop.op.name(), snoop.snoop.addr, rsp.state.name(), rsp.has_data, entry.owner,
+                                entry.sharers));
+    if (snoop.snoop.op == SNP_TO_INVALID && rsp.state != MESI_I)
+      sfl_tb_log::error($sformatf("l2 %0d: SnpToInvalid of line %h answered %s", hart, snoop.snoop.addr,
+                                  rsp.state.name()));
+    if (snoop.snoop.op == SNP_TO_SHARED && !(rsp.state inside {MESI_S, MESI_I}))
+      sfl_tb_log::error($sformatf("l2 %0d: SnpToShared of line %h answered %s", hart, snoop.snoop.addr,
+                                  rsp.state.name()));
+    if (rsp.has_data) begin
+      logic [511:0] data = {rsp.data, snoop.first_beat};
+      if (entry.owner != hart)
+        sfl_tb_log::error($sformatf("l2 %0d: snoop data for line %h from a hart that does not own it (a WriteBack or Evict overtook its snoop answer)",
+                                    hart, snoop.snoop.addr));
+      if (refmodel != null) refmodel.observe_l2_data(hart, snoop.snoop.addr, data, "snoop data");
+      memory.write_line(snoop.snoop.addr, data);
+    end
+    if (entry.owner == hart) begin
+      entry.owner = -1;
+      if (rsp.state == MESI_S) entry.sharers[hart] = 1;
+      else if (!rsp.has_data) begin
+        entry.awaited[hart] = 1;
+        entry.awaited_since[hart] = sfl_tb_log::cycle;
+      end
+    end else begin
+      if (rsp.state == MESI_S && !entry.sharers[hart])
+        sfl_tb_log::error($sformatf("l2 %0d: keeps line %h in S, but the directory has no copy there (a WriteBack or Evict overtook its snoop answer)",
+                                    hart, snoop.snoop.addr));
+      entry.sharers[hart] = rsp.state == MESI_S;
+    end
+    if (snoop.txn.snoops_open != 0) snoop.txn.snoops_open--;
+  endfunction
+
+endclass

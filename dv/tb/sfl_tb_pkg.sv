@@ -1,0 +1,15 @@
+// Sawfish-LSU testbench package
+package sfl_tb_pkg;
+  import sfl_pkg::*;
+
+  `include "sfl_tb_base.svh"
+  `include "sfl_tb_refmodel.svh"
+  `include "sfl_tb_core.svh"
+  `include "sfl_tb_stimulus.svh"
+  `include "sfl_tb_l2.svh"
+  `include "sfl_tb_walker.svh"
+  `include "sfl_tb_l1_agent.svh"
+  `include "sfl_tb_env.svh"
+  `include "sfl_tb_selfcheck.svh"
+  `include "sfl_tb_tests.svh"
+endpackage

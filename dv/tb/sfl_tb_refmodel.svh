@@ -1,0 +1,473 @@
+// Transaction-level reference model
+
+typedef struct {
+  logic [7:0]      value;
+  int unsigned     store_id;
+  longint unsigned order;
+  bit              committed;
+} sfl_tb_byte_version_t;
+
+typedef struct {
+  int unsigned     store_id;
+  int              hart;
+  longint unsigned order;
+  logic [47:0]     addr;
+  int unsigned     size;
+  logic [63:0]     data;
+  bit              committed;
+  longint unsigned commit_cycle;
+} sfl_tb_store_t;
+
+// One event in a hart's per-word coherence trace
+typedef struct {
+  bit          is_write;
+  int unsigned store_id;
+} sfl_tb_coh_event_t;
+
+class sfl_tb_hart_ref;
+  int hart;
+  sfl_tb_byte_version_t spec[logic [47:0]][$];
+  sfl_tb_store_t stores[$];
+  logic [7:0] history[logic [47:0]][$];
+  int unsigned last_store[logic [47:0]];
+  longint unsigned last_commit[logic [47:0]];
+  int unsigned observed[logic [47:0]];
+  bit unknown_line[logic [41:0]];
+  sfl_tb_coh_event_t trace[logic [44:0]][$];
+
+  function new(int index);
+    hart = index;
+  endfunction
+endclass
+
+class sfl_tb_refmodel;
+  int num_harts;
+  sfl_tb_memory base;
+  sfl_tb_hart_ref harts[];
+  bit shared_words;
+  int unsigned next_store_id = 1;
+
+  // Word-level version index for multi-hart runs
+  int unsigned value_owner[logic [63:0]];
+  sfl_tb_store_t store_by_id[int unsigned];
+  int unsigned amo_pairs[$][2];
+
+  int unsigned loads_checked;
+  int unsigned stores_committed;
+  int unsigned l2_bytes_checked;
+
+  function new(int harts_count, sfl_tb_memory initial_image);
+    num_harts = harts_count;
+    base = initial_image;
+    harts = new[harts_count];
+    foreach (harts[h]) harts[h] = new(h);
+  endfunction
+
+  // Queues inside associative arrays are updated by copy, which Verilator handles
+  static function void append_version(sfl_tb_hart_ref ref_hart, logic [47:0] addr, sfl_tb_byte_version_t version);
+    sfl_tb_byte_version_t versions[$];
+    if (ref_hart.spec.exists(addr)) versions = ref_hart.spec[addr];
+    versions.push_back(version);
+    ref_hart.spec[addr] = versions;
+  endfunction
+
+  static function void append_event(sfl_tb_hart_ref ref_hart, logic [44:0] word, sfl_tb_coh_event_t event_entry);
+    sfl_tb_coh_event_t events[$];
+    if (ref_hart.trace.exists(word)) events = ref_hart.trace[word];
+    events.push_back(event_entry);
+    ref_hart.trace[word] = events;
+  endfunction
+
+  function int unsigned new_store_id();
+    return next_store_id++;
+  endfunction
+
+  // Record a store in program order at dispatch
+  function void store_dispatch(int hart, int unsigned id, longint unsigned order,
+                               logic [47:0] addr, int unsigned size, logic [63:0] data);
+    sfl_tb_store_t record;
+    sfl_tb_hart_ref ref_hart = harts[hart];
+    if (ref_hart.stores.size() != 0 && ref_hart.stores[$].order >= order)
+      sfl_tb_log::error($sformatf("refmodel: hart %0d store %0d dispatched out of program order", hart, id));
+    record.store_id = id;
+    record.hart = hart;
+    record.order = order;
+    record.addr = addr;
+    record.size = size;
+    record.data = data;
+    record.committed = 0;
+    record.commit_cycle = 0;
+    ref_hart.stores.push_back(record);
+    store_by_id[id] = record;
+    for (int b = 0; b < size; b++) begin
+      sfl_tb_byte_version_t version;
+      version.value = data[b*8 +: 8];
+      version.store_id = id;
+      version.order = order;
+      version.committed = 0;
+      append_version(ref_hart, addr + 48'(b), version);
+    end
+    if (shared_words) begin
+      if (value_owner.exists(data))
+        sfl_tb_log::error($sformatf("refmodel: store value %h is not unique", data));
+      value_owner[data] = id;
+    end
+  endfunction
+
+  // Drop every store of a hart at or after a program-order point
+  function void kill(int hart, longint unsigned order_from);
+    sfl_tb_hart_ref ref_hart = harts[hart];
+    while (ref_hart.stores.size() != 0 && ref_hart.stores[$].order >= order_from) begin
+      sfl_tb_store_t record = ref_hart.stores.pop_back();
+      if (record.committed)
+        sfl_tb_log::error($sformatf("refmodel: hart %0d kill reaches committed store %0d", hart, record.store_id));
+      for (int b = record.size - 1; b >= 0; b--) begin
+        logic [47:0] addr = record.addr + 48'(b);
+        if (ref_hart.spec[addr].size() == 0 || ref_hart.spec[addr][$].store_id != record.store_id)
+          sfl_tb_log::error($sformatf("refmodel: byte %h out of order at kill", addr));
+        else begin
+          sfl_tb_byte_version_t versions[$] = ref_hart.spec[addr];
+          void'(versions.pop_back());
+          ref_hart.spec[addr] = versions;
+        end
+      end
+      if (shared_words) value_owner.delete(record.data);
+      store_by_id.delete(record.store_id);
+    end
+  endfunction
+
+  // Commit the oldest uncommitted store of a hart
+  function void store_commit(int hart, int unsigned id);
+    sfl_tb_hart_ref ref_hart = harts[hart];
+    int position = -1;
+    logic [47:0] commit_addr;
+    foreach (ref_hart.stores[i]) begin
+      if (!ref_hart.stores[i].committed) begin
+        position = i;
+        break;
+      end
+    end
+    if (position < 0 || ref_hart.stores[position].store_id != id) begin
+      sfl_tb_log::error($sformatf("refmodel: hart %0d commits store %0d out of order", hart, id));
+      return;
+    end
+    commit_addr = ref_hart.stores[position].addr;
+    ref_hart.stores[position].committed = 1;
+    ref_hart.stores[position].commit_cycle = sfl_tb_log::cycle;
+    store_by_id[id] = ref_hart.stores[position];
+    stores_committed++;
+    for (int b = 0; b < ref_hart.stores[position].size; b++) begin
+      logic [47:0] addr = ref_hart.stores[position].addr + 48'(b);
+      int slot = -1;
+      foreach (ref_hart.spec[addr][k]) begin
+        if (ref_hart.spec[addr][k].store_id == id) slot = k;
+      end
+      if (slot < 0) begin
+        sfl_tb_log::error($sformatf("refmodel: byte %h of store %0d lost", addr, id));
+        continue;
+      end
+      begin
+        sfl_tb_byte_version_t versions[$] = ref_hart.spec[addr];
+        logic [7:0] values[$];
+        if (ref_hart.history.exists(addr)) values = ref_hart.history[addr];
+        else values.push_back(base.read_byte(addr));
+        versions[slot].committed = 1;
+        values.push_back(versions[slot].value);
+        ref_hart.history[addr] = values;
+        ref_hart.last_store[addr] = id;
+        ref_hart.last_commit[addr] = sfl_tb_log::cycle;
+        // Keep only the newest committed version below the speculative ones
+        while (slot > 0) begin
+          void'(versions.pop_front());
+          slot--;
+        end
+        ref_hart.spec[addr] = versions;
+      end
+    end
+    // Drop committed records from the front of the store list
+    while (ref_hart.stores.size() > 1 && ref_hart.stores[0].committed && ref_hart.stores[1].committed)
+      void'(ref_hart.stores.pop_front());
+    if (shared_words)
+      append_event(harts[hart], commit_addr[47:3], '{1, id});
+  endfunction
+
+  // Program-order value of a load at dispatch: own youngest older store, else memory
+  function void load_expect(int hart, logic [47:0] addr, int unsigned size, output logic [63:0] value,
+                            output logic [7:0] own_mask);
+    sfl_tb_hart_ref ref_hart = harts[hart];
+    value = '0;
+    own_mask = '0;
+    for (int b = 0; b < size; b++) begin
+      logic [47:0] byte_addr = addr + 48'(b);
+      if (ref_hart.spec.exists(byte_addr) && ref_hart.spec[byte_addr].size() != 0) begin
+        value[b*8 +: 8] = ref_hart.spec[byte_addr][$].value;
+        own_mask[b] = 1'b1;
+      end else begin
+        value[b*8 +: 8] = base.read_byte(byte_addr);
+      end
+    end
+  endfunction
+
+  function bit line_unknown(int hart, logic [47:0] addr, int unsigned size);
+    return harts[hart].unknown_line.exists(addr[47:6]) ||
+           harts[hart].unknown_line.exists(addr[47:6] + 42'((addr[5:0] + size - 1) >> 6));
+  endfunction
+
+  // Check one load writeback against its program-order value
+  function bit check_load(int hart, logic [47:0] addr, int unsigned size, logic [63:0] expected_raw,
+                          logic [7:0] own_mask, logic [63:0] seen_raw, output string why);
+    why = "";
+    loads_checked++;
+    if (line_unknown(hart, addr, size)) return 1;
+    if (!shared_words) begin
+      if (expected_raw != seen_raw) begin
+        why = $sformatf("expected %h, seen %h", expected_raw, seen_raw);
+        return 0;
+      end
+      return 1;
+    end
+    return check_shared_load(hart, addr, size, expected_raw, own_mask, seen_raw, why);
+  endfunction
+
+  // Multi-hart word loads: own youngest older store, or another hart's committed store
+  function bit check_shared_load(int hart, logic [47:0] addr, int unsigned size, logic [63:0] expected_raw,
+                                 logic [7:0] own_mask, logic [63:0] seen_raw, output string why);
+    sfl_tb_store_t writer;
+    why = "";
+    if (size != 8 || addr[2:0] != 0) begin
+      why = "multi-hart checks take aligned doubleword loads only";
+      return 0;
+    end
+    if (seen_raw == expected_raw) return 1;
+    if (!value_owner.exists(seen_raw)) begin
+      if (seen_raw == base.read_bytes(addr, 8)) begin
+        if (own_mask != 0) why = $sformatf("initial value %h read after own store %h", seen_raw, expected_raw);
+        return own_mask == 0;
+      end
+      why = $sformatf("value %h was never stored by any hart (own view %h)", seen_raw, expected_raw);
+      return 0;
+    end
+    writer = store_by_id[value_owner[seen_raw]];
+    if (writer.hart == hart) begin
+      why = $sformatf("own store value %h read, but the youngest older own store wrote %h", seen_raw,
+                      expected_raw);
+      return 0;
+    end
+    if (!writer.committed || writer.commit_cycle > sfl_tb_log::cycle) begin
+      why = $sformatf("value %h of hart %0d store %0d seen prior that store committed", seen_raw,
+                      writer.hart, writer.store_id);
+      return 0;
+    end
+    if (writer.addr != addr) begin
+      why = $sformatf("value %h belongs to address %h", seen_raw, writer.addr);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Record a retired load in the hart's coherence trace
+  function void load_retire(int hart, logic [47:0] addr, logic [63:0] seen_raw);
+    int unsigned id = 0;
+    if (!shared_words) return;
+    if (value_owner.exists(seen_raw)) id = value_owner[seen_raw];
+    append_event(harts[hart], addr[47:3], '{0, id});
+  endfunction
+
+  function void amo_record(int unsigned read_id, int unsigned write_id);
+    amo_pairs.push_back('{read_id, write_id});
+  endfunction
+
+  // Check data that left a hart for the L2 (writeback or snoop data)
+  function void observe_l2_data(int hart, logic [41:0] line, logic [511:0] data, string source);
+    sfl_tb_hart_ref ref_hart = harts[hart];
+    if (ref_hart.unknown_line.exists(line)) return;
+    for (int b = 0; b < 64; b++) begin
+      logic [47:0] addr = {line, 6'(b)};
+      logic [7:0] value = data[b*8 +: 8];
+      l2_bytes_checked++;
+      if (shared_words) begin
+        check_shared_byte(hart, addr, value, source);
+        continue;
+      end
+      if (!ref_hart.history.exists(addr)) begin
+        if (value != base.read_byte(addr))
+          sfl_tb_log::error($sformatf("refmodel: %s from hart %0d, byte %h holds %h but no store to it committed (memory %h)",
+                                      source, hart, addr, value, base.read_byte(addr)));
+        continue;
+      end
+      begin
+        int unsigned from = ref_hart.observed.exists(addr) ? ref_hart.observed[addr] : 0;
+        int found = -1;
+        for (int k = from; k < ref_hart.history[addr].size(); k++) begin
+          if (ref_hart.history[addr][k] == value) begin
+            found = k;
+            break;
+          end
+        end
+        if (found < 0)
+          sfl_tb_log::error($sformatf("refmodel: %s from hart %0d, byte %h holds %h, which no committed store from version %0d on wrote (newest %h)",
+                                      source, hart, addr, value, from, ref_hart.history[addr][$]));
+        else
+          ref_hart.observed[addr] = found;
+      end
+    end
+  endfunction
+
+  // Multi-hart bytes: any committed store's byte, or the initial value
+  function void check_shared_byte(int hart, logic [47:0] addr, logic [7:0] value, string source);
+    if (value == base.read_byte(addr)) return;
+    foreach (harts[h]) begin
+      if (harts[h].history.exists(addr)) begin
+        foreach (harts[h].history[addr][k])
+          if (harts[h].history[addr][k] == value) return;
+      end
+    end
+    sfl_tb_log::error($sformatf("refmodel: %s from hart %0d, byte %h holds %h, which no committed store wrote",
+                                source, hart, addr, value));
+  endfunction
+
+  // Final value of every byte the hart committed
+  function void final_compare(int hart, sfl_tb_memory memory, output int unsigned compared,
+                              output int unsigned mismatches);
+    sfl_tb_hart_ref ref_hart = harts[hart];
+    compared = 0;
+    mismatches = 0;
+    foreach (ref_hart.history[addr]) begin
+      if (ref_hart.unknown_line.exists(addr[47:6])) continue;
+      compared++;
+      if (memory.read_byte(addr) != ref_hart.history[addr][$]) begin
+        int unsigned versions = ref_hart.history[addr].size();
+        mismatches++;
+        sfl_tb_log::error($sformatf("refmodel: final memory byte %h is %h, last committed store wrote %h (store %0d committed in cycle %0d; %0d versions, the one before %h)",
+                                    addr, memory.read_byte(addr), ref_hart.history[addr][$], ref_hart.last_store[addr],
+                                    ref_hart.last_commit[addr], versions,
+                                    versions > 1 ? ref_hart.history[addr][versions - 2] : 8'h0));
+      end
+    end
+  endfunction
+
+  // Restart a hart from the memory image after its reset
+  function void resync(int hart, sfl_tb_memory memory);
+    harts[hart] = new(hart);
+    foreach (memory.lines[line]) base.write_line(line, memory.lines[line]);
+  endfunction
+
+  function void mark_unknown(int hart, logic [41:0] line);
+    harts[hart].unknown_line[line] = 1;
+  endfunction
+
+  // Check one coherence order per word across every hart's trace
+  function void coherence_check();
+    logic [44:0] words[$];
+    int unsigned checked = 0;
+    int bad = 0;
+    foreach (harts[h]) foreach (harts[h].trace[w]) words.push_back(w);
+    words = words.unique();
+    foreach (words[i]) begin
+      int unsigned successors[int unsigned][$];
+      checked++;
+      foreach (harts[h]) begin
+        if (!harts[h].trace.exists(words[i])) continue;
+        for (int k = 1; k < harts[h].trace[words[i]].size(); k++) begin
+          sfl_tb_coh_event_t prior = harts[h].trace[words[i]][k-1];
+          sfl_tb_coh_event_t after = harts[h].trace[words[i]][k];
+          if (prior.store_id != after.store_id) begin
+            int unsigned next_nodes[$];
+            if (successors.exists(prior.store_id)) next_nodes = successors[prior.store_id];
+            next_nodes.push_back(after.store_id);
+            successors[prior.store_id] = next_nodes;
+          end
+          else if (after.is_write) begin
+            sfl_tb_log::error($sformatf("refmodel: hart %0d word %h store %0d ordered after itself", h,
+                                        {words[i], 3'b0}, after.store_id));
+            bad++;
+          end
+        end
+      end
+      foreach (amo_pairs[p]) begin
+        if (store_by_id.exists(amo_pairs[p][1]) && store_by_id[amo_pairs[p][1]].addr[47:3] == words[i]) begin
+          int unsigned next_nodes[$];
+          if (successors.exists(amo_pairs[p][0])) next_nodes = successors[amo_pairs[p][0]];
+          next_nodes.push_back(amo_pairs[p][1]);
+          successors[amo_pairs[p][0]] = next_nodes;
+        end
+      end
+      // The initial value comes first in every coherence order
+      begin
+        int unsigned nodes[$];
+        int unsigned first_nodes[$];
+        foreach (successors[node]) begin
+          nodes.push_back(node);
+          foreach (successors[node][k]) nodes.push_back(successors[node][k]);
+        end
+        nodes = nodes.unique();
+        if (successors.exists(0)) first_nodes = successors[0];
+        foreach (nodes[k]) if (nodes[k] != 0) first_nodes.push_back(nodes[k]);
+        successors[0] = first_nodes;
+      end
+      if (has_cycle(successors)) begin
+        sfl_tb_log::error($sformatf("refmodel: word %h has no single coherence order", {words[i], 3'b0}));
+        bad++;
+      end
+      foreach (amo_pairs[p]) begin
+        if (!store_by_id.exists(amo_pairs[p][1]) || store_by_id[amo_pairs[p][1]].addr[47:3] != words[i])
+          continue;
+        foreach (successors[node]) begin
+          if (node == amo_pairs[p][0] || node == amo_pairs[p][1]) continue;
+          if (reaches(successors, amo_pairs[p][0], node) && reaches(successors, node, amo_pairs[p][1])) begin
+            sfl_tb_log::error($sformatf("refmodel: store %0d falls inside AMO %0d to %0d on word %h", node,
+                                        amo_pairs[p][0], amo_pairs[p][1], {words[i], 3'b0}));
+            bad++;
+          end
+        end
+      end
+    end
+    sfl_tb_log::info($sformatf("refmodel: coherence order checked on %0d words, %0d violations", checked, bad));
+  endfunction
+
+  function bit reaches(int unsigned successors[int unsigned][$], int unsigned from, int unsigned to);
+    int unsigned stack[$];
+    bit seen[int unsigned];
+    stack.push_back(from);
+    while (stack.size() != 0) begin
+      int unsigned node = stack.pop_back();
+      if (node == to) return 1;
+      if (seen.exists(node)) continue;
+      seen[node] = 1;
+      if (successors.exists(node)) foreach (successors[node][k]) stack.push_back(successors[node][k]);
+    end
+    return 0;
+  endfunction
+
+  // Find a cycle with a colouring depth-first search
+  function bit has_cycle(int unsigned successors[int unsigned][$]);
+    int colour[int unsigned];
+    foreach (successors[root]) begin
+      int unsigned stack[$];
+      int unsigned position[$];
+      if (colour.exists(root)) continue;
+      stack.push_back(root);
+      position.push_back(0);
+      colour[root] = 1;
+      while (stack.size() != 0) begin
+        int unsigned node = stack[$];
+        int unsigned next = position[$];
+        if (successors.exists(node) && next < successors[node].size()) begin
+          int unsigned child = successors[node][next];
+          position[$] = next + 1;
+          if (colour.exists(child) && colour[child] == 1) return 1;
+          if (!colour.exists(child)) begin
+            colour[child] = 1;
+            stack.push_back(child);
+            position.push_back(0);
+          end
+        end else begin
+          colour[node] = 2;
+          void'(stack.pop_back());
+          void'(position.pop_back());
+        end
+      end
+    end
+    return 0;
+  endfunction
+endclass

@@ -1,0 +1,11 @@
+-F ../../../rtl/common/macros/macros_sim.f
+-F ../../../rtl/sfl_lsu.f
++incdir+../../tb
+../../tb/sfl_lsu_if.sv
+../../tb/sfl_tb_pkg.sv
+../../tb/sfl_tb_ideal_lsu.sv
+../../tb/sfl_tb_top.sv
+-GLQ_DEPTH=16
+-GSQ_DEPTH=12
+-GMSHR_COUNT=4
+-GNUM_WAYS=4
