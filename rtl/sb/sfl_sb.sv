@@ -371,9 +371,12 @@ module sfl_sb
         entry.own = OWN_FILL_WAIT;
       end
 
-      // Check again after the fill, or drop the stores on a bus error
-      if ((entry.own == OWN_FILL_WAIT) && fill_done_i.valid &&
-          (fill_done_i.mshr_id == mshr_id_q[i])) begin
+      // Check again after the fill, or drop the stores on a bus error. The
+      // held MSHR number counts only from the cycle after the miss was taken,
+      // and a miss taken in the cycle its MSHR finishes counts that event.
+      if (fill_done_i.valid &&
+          (((ctrl_q[i].own == OWN_FILL_WAIT) && (fill_done_i.mshr_id == mshr_id_q[i])) ||
+           (miss_fire && miss_pick[i] && (fill_done_i.mshr_id == own_miss_rsp_i.mshr_id)))) begin
         if (fill_error_i) begin
           entry.own    = OWN_DROPPED;
           entry.closed = 1'b1;
