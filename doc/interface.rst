@@ -282,6 +282,11 @@ Results
      - ``rob_idx_t``
      - oldest load to execute again; held until a kill covers it
 
+A replay caused by a store address is presented no later than the cycle of
+that store's ``st_done``, and a replay caused by a lost line no later than two
+cycles after the snoop response or eviction that lost it. The core must not
+retire a load in a cycle in which ``replay_rob_o`` names it.
+
 A load value is sign or zero extended to 64 bits by ``size`` and
 ``is_unsigned``. The fault field uses the privileged specification's cause
 codes. ``tval`` is the virtual address of the faulting part, so the second part

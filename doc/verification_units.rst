@@ -76,6 +76,16 @@ Where the specification leaves a choice, the model accepts every reading:
 * ``mdp_train_*`` must pulse within three cycles of a store match on a
   performed load, with the store's SQ index and the PC of a matched load.
 
+A load that waits on ``LD_WAIT_SQ_DRAIN`` may be woken by a drain event for
+its own or a younger SQ entry, and a load that waits on ``LD_WAIT_SQ_DATA`` may
+be woken while an earlier data event for its SQ entry still stands, because the
+SQ drains in order and keeps written data until the entry takes a new store.
+The LQ model accepts these wake-ups but does not require them. Under RVWMO an
+older split load counts for a line_lost replay only through a part that has
+not performed. A load that faulted may be named on the violation output but
+need not be. ``order_wait`` may drop in the cycle of the ``sq_addr_evt`` that
+resolves the dependence.
+
 All addresses of a random run lie in one 4 KiB page, so the E2 match on
 VA[11:6] and a full line compare give the same answer.
 
@@ -90,13 +100,13 @@ VA[11:6] and a full line compare give the same answer.
    * - reset state
      - No replay and no violation during reset, ``lq_count_o`` zero after it.
      -
-     - see results
+     - passes (seed 1)
    * - dispatch, info and retire
      - Three-wide dispatch of loads, stores and a fence; every ``info_o`` field
        and the dispatch-time forwarding disable; ``lq_count_o`` after dispatch
        and after the retire pointer passes the loads.
      -
-     - see results
+     - passes (seed 1)
    * - wake table
      - Each event (``fill_done``, ``mshr_free``, ``sq_data_evt``,
        ``sq_drain_evt``, ``sb_release_evt``, ``walk_done``) wakes a load when
@@ -104,18 +114,18 @@ VA[11:6] and a full line compare give the same answer.
        event one cycle before the wait, do not wake it. ``LD_REPLAY`` needs no
        event.
      -
-     - see results
+     - passes (seed 1)
    * - replay order
      - Seven loads on one MSHR, woken together, come back oldest first, two a
        cycle, never in the event cycle.
      - DR-06
-     - see results
+     - passes (seed 1)
    * - split loads
      - Part 1 is replayed after part 0 with the original VA; ``split_data_o``
        returns part 0's bytes while part 1 is in E3; a waiting part 0 is
        replayed first.
      - DR-11
-     - see results
+     - passes (seed 1)
    * - store-address CAM
      - A younger performed overlapping load is named and trains the predictor;
        an older load, other bytes and another word are not. Issue gap sweep:
@@ -124,49 +134,49 @@ VA[11:6] and a full line compare give the same answer.
        with part 0 forwarded from a younger store is excluded for that part
        and hit through part 1. A load forwarded from an older store is hit.
      - DR-02, DR-11
-     - see results
+     - passes (seed 1)
    * - violation hold
      - The violation is held for many cycles, is not replaced by a younger
        match, survives a kill that does not cover it, is replaced by an older
        match and clears in the cycle after a covering kill.
      -
-     - see results
+     - passes (seed 1)
    * - line_lost TSO and RVWMO
      - Older load unperformed on the same line, on another line (replayed only
        in TSO), older load without an address, every older load performed, a
        load retiring in the event cycle, and a younger load in E2, E3 or E4
        when the event arrives.
      - DR-02
-     - see results
+     - passes (seed 1)
    * - kill and lq_count
      - Kill rollback and ``lq_count_o`` in the next cycle; killed sleepers are
        never replayed; the slots are dispatched again; a kill in the cycle of
        the killed load's E4 result.
      -
-     - see results
+     - passes (seed 1)
    * - order_wait and sq_order_block
      - ``order_wait`` for loads younger than the blocking entry only;
        ``LD_WAIT_ORDER`` sleeps while the block holds and wakes on release,
        including a release in the cycle of the wait.
      -
-     - see results
+     - passes (seed 1)
    * - predicted dependence
      - A dependence from ``mdp_dep_i`` sets ``order_wait`` until the store's
        ``sq_addr_evt``, which wakes the load.
      -
-     - see results
+     - passes (seed 1)
    * - bus error replay
      - ``fill_done`` with ``fill_error`` replays the loads of that MSHR with
        ``bus_error`` set, and not the loads of another MSHR.
      -
-     - see results
+     - passes (seed 1)
    * - random runs
      - Out-of-order issue on both pipes, every outcome, random wake events,
        line_lost on both ports, fences driving ``sq_order_block``, predicted
        dependences, violation-driven and random kills, retire in order, and a
        reset under traffic between runs. The last run drains every load.
      - DR-02, DR-06, DR-11
-     - see results
+     - fails on seed 1 (``make test ONLY=lq``): see the known failures below
 
 Store buffer bench
 ------------------
@@ -198,7 +208,7 @@ entry when it covers every byte of the load, and ``FWD_WAIT_DRAIN`` is expected
 when it covers only some. The SB index of an entry is learned from the first
 ``FWD_HIT`` or release that names it and must not change.
 
-The bench holds back a new write to the youngest entry's line in the cycle in
+The SB bench holds back a new write to the youngest entry's line in the cycle in
 which that entry presents its first drain word, because the unit may see the
 start of draining in that cycle or the next.
 
@@ -214,51 +224,99 @@ start of draining in that cycle or the next.
      - ``write_ready_o`` low during reset and in the first cycle after it, and
        high with ``empty_o`` after that.
      -
-     - see results
+     - passes (seed 1)
    * - combining and in-order drain
      - Writes to one line combine; a write to that line after another line's
        entry opens a new entry; drain order x, x, y, x; a write to the line of
        an entry that is draining opens a new entry.
      -
-     - see results
+     - passes (seed 1)
    * - ownership before drain
      - Lines in I and S send ``MISS_OWN`` (with ``have_shared`` and the way for
        S) and drain only after the check that follows ``fill_done``.
      - DR-03
-     - see results
+     - passes (seed 1)
    * - line_lost and re-request
      - ``line_lost`` on the line of an owned entry that is not at the head;
        the entry asks for ownership again before it drains.
      - DR-03
-     - see results
+     - passes (seed 1)
    * - forwarding and release visibility
      - Hit, partial overlap, other word, the search in the cycle after the
        write, two entries of one line, and searches in every cycle around
        each release.
      - DR-02
-     - see results
+     - passes (seed 1)
    * - backpressure when full
      - Eighteen writes to new lines with ownership held back:
        ``write_ready_o`` drops at sixteen entries and returns as entries
        drain.
      -
-     - see results
+     - passes (seed 1)
    * - fill_error drops the entry
      - ``fill_error`` on the entry's ``MISS_OWN`` drops it: it is released and
        none of its bytes drain; the next entry drains.
      -
-     - see results
+     - passes (seed 1)
+   * - fill_error beside another miss
+     - ``fill_error`` on one line's MSHR in the cycle in which another line's
+       ``MISS_OWN`` is accepted drops only the first line's entry.
+     -
+     - passes (seed 1)
    * - reset under traffic
      - Reset with entries live and drains under way, a write presented in the
        first cycle after reset is not accepted until the second.
      -
-     - see results
+     - passes (seed 1)
    * - random runs
      - Random writes biased to combine, loads on both pipes, ownership,
        misses, fill errors, line_lost and drain backpressure. The first run
        ends in a reset under traffic, the others drain and compare memory.
      - DR-03
-     - see results
+     - passes on seeds 1 to 8, 10 to 13 and 15 to 18; fails on seeds 9 and
+       14, see the known failures below
+
+Known failures
+--------------
+
+These failures were seen against the unit RTL as it stood when the benches were
+last run. Each names the seed given to the bench, the seed of the random run,
+the cycle and what was expected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - test
+     - seed, cycle
+     - case
+   * - ``lq``
+     - 1 (run 1000), 3551
+     - A load (LQ entry 41) is dispatched with ``mdp_dep_i`` on the store in SQ
+       slot 89. That slot's previous store resolved its address (its
+       ``sq_addr_evt`` came in cycle 3490) and was then killed. ``info_o``
+       shows ``order_wait`` 0 where 1 is expected, because the new store has
+       no address yet.
+   * - ``lq``
+     - 1 (run 1000), 1397
+     - LQ entry 8 (rob 13) sleeps on ``LD_WAIT_SQ_DATA`` for SQ entry 4, and
+       no ``sq_data_evt`` has named that entry since its store was
+       dispatched. ``replay_o`` replays it in cycles 1397, 1402 and 1407, and
+       the load reports the same wait each time.
+   * - ``sb``
+     - 9 (run 9001), 12196
+     - ``own_miss_rsp_i`` accepts the ``MISS_OWN`` of line 0x2000004 with
+       MSHR 1 in the cycle in which ``fill_done_i`` names MSHR 0 with
+       ``fill_error_i`` (the miss of line 0x2000002). The line 4 entry had
+       used MSHR 0 for an earlier miss. Only the line 2 entry should be
+       dropped. ``release_evt_o`` releases the line 4 entry in cycle 12198
+       without draining it, so its committed stores are lost, and line
+       0x2000003 drains next.
+   * - ``sb``
+     - 14 (run 14001), 16630
+     - Same pattern on lines 0x2000000 and 0x2000005: the line 5 entries
+       vanish from forwarding (``FWD_NONE`` where ``FWD_WAIT_DRAIN`` is
+       expected) and line 0x2000004 drains ahead of them.
 
 Checks not made
 ---------------
@@ -268,4 +326,5 @@ Checks not made
 * The LQ bench uses only untranslated addresses in one page, so the E2 match
   on VA[11:6] against lines in other pages is not exercised.
 * The SB bench sends no ``epoch_close``, CBO or ``fwd_disable`` traffic.
+* ``lq_depth16`` (``LQ_DEPTH`` 16) is listed but was not run.
 * Neither bench measures coverage.

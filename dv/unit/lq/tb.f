@@ -1,0 +1,6 @@
+-F ../../../rtl/common/common.f
+../../../rtl/sfl_pkg.sv
+-F ../../../rtl/common/macros/macros_sim.f
+-F ../../../rtl/lq/sfl_lq.f
+lq_model.sv
+tb_lq.sv
