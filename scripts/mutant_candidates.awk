@@ -133,7 +133,9 @@ in_sim { next }
     }
     add(swap(old, "1'b1", "1'b0"))
     add(swap(old, "1'b0", "1'b1"))
-    if (match(old, /^(assign +)?[A-Za-z0-9_]*(en|enable|valid|we|re|ready|req|push|pop)(_[dqio])?(\[[^]]*\])? *(<=|=) /)) {
+    # Stuck-at-zero only where the line does not already assign zero
+    if (old !~ /(<=|=) *('0|1'b0|0) *;/ &&
+        match(old, /^(assign +)?[A-Za-z0-9_]*(en|enable|valid|we|re|ready|req|push|pop)(_[dqio])?(\[[^]]*\])? *(<=|=) /)) {
       add(substr(old, 1, RLENGTH) "'0;")
     }
     add(swap(old, " & ", " | "))
