@@ -120,4 +120,36 @@ reported but is not a pass criterion until the clock tree exists.
 Results
 -------
 
-RESULTS
+The results below are for the default build. In the RTL that was
+synthesized, ``sfl_amo`` and ``sfl_mdp`` are still placeholders that tie their
+outputs to zero, so the atomics path and the three SSIT register-file copies
+are not in the netlist.
+
+.. list-table:: Results of ``make synth``, default build
+   :header-rows: 1
+
+   * - result
+     - value
+   * - cell count
+     - not measured
+   * - macros
+     - not measured
+   * - worst setup slack, WC
+     - not measured
+   * - worst setup slack, BC
+     - not measured
+   * - worst hold slack, WC and BC
+     - not measured
+   * - five worst paths
+     - not measured
+
+No run of ``make synth`` has finished yet, so every result above is not
+measured. In the flat mode of the flow, ABC receives the whole design as one
+netlist of about 535,000 generic gates, and its timing-driven mapping ran for
+more than an hour of CPU time without finishing. The hierarchical mode of the
+flow maps each module above 1,000 gate equivalents on its own. You can select
+it for one run with the environment:
+
+.. code-block:: sh
+
+   SYNTH_HIERARCHICAL=1 make synth

@@ -1,0 +1,42 @@
+# Sawfish-LSU flow configuration (ASAP7)
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+PROJECT_DIR := $(abspath $(SYN_DIR)/..)
+
+# Design
+export PLATFORM = asap7
+export DESIGN_NAME = sfl_lsu
+export DESIGN_NICKNAME = sfl_lsu
+SYNTH_BUILD ?= default
+export SYNTH_BUILD
+
+# Read the build list through slang. Only the black-box stubs go in
+# VERILOG_FILES, because the macro simulation models must never be read.
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(sort $(wildcard $(PROJECT_DIR)/rtl/common/macros/synth_stubs/*.v))
+export SYNTH_SLANG_ARGS = -F $(PROJECT_DIR)/rtl/builds/$(SYNTH_BUILD).f
+
+# Raise the slang loop limit, because the 64-entry age and CAM matrices
+# unroll 4,096 times and the default stops at 4,000
+export SYNTH_SLANG_ARGS += --unroll-limit=65536
+
+export SYNTH_ARGS = -noabc
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# Memory macros behind the RAM wrappers
+MACROS = fakeram_256x64 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners. The macro Liberty files have one corner, so both corners use it.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Keep the Kogge-Stone adder mapping, with no full-adder cell extraction
+export ADDER_MAP_FILE :=
+
+export NUM_CORES := $(shell nproc)

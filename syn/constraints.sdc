@@ -1,0 +1,35 @@
+# Sawfish-LSU timing constraints
+
+# Core clock, 384 MHz (ASAP7 times are in picoseconds)
+set clk_period 2604
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# Port groups
+set data_inputs [lsearch -all -inline -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
+set data_outputs [all_outputs]
+
+# The core and the L2 keep 30% of the cycle (781 ps) on their side of every
+# port for their own flop or port logic and the wire to the LSU, so the LSU
+# keeps 70% for the logic between a port and its first or last flop.
+set io_max [expr {round($clk_period * 0.30)}]
+
+# A neighbor's input may change 1% of the cycle (26 ps) after the edge,
+# which is less than the fastest ASAP7 flop clock-to-output at the fast
+# corner (about 34 ps), so hold at an input assumes no logic in front.
+set input_min [expr {round($clk_period * 0.01)}]
+
+# A neighbor's flop needs an output held 1% of the cycle (26 ps) past the
+# edge, for its hold time and the clock skew between the blocks.
+set output_min [expr {-round($clk_period * 0.01)}]
+
+# Input and output delays
+set_input_delay -clock clk -max $io_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $io_max $data_outputs
+set_output_delay -clock clk -min $output_min $data_outputs
+
+# rst_ni is asserted asynchronously and released by the reset synchronizer
+# of the core, which builds the reset tree and times its release against
+# clk_i. Inside the LSU it is one unbuffered net to every flop before
+# placement, so no path from it is timed here.
+set_false_path -from [get_ports rst_ni]
