@@ -36,7 +36,7 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - Every CAM against loads also checks loads in E2 to E4 of both pipes.
      - ``dr02_store_load_gap``, ``dr02_snoop_stage``
-     - not yet run
+     - passes (``make test``)
    * - DR-03
      - SB entry B owned line Y, a snoop took Y while the head waited, and B
        never asked again. A miss could also evict the draining entry's line.
@@ -45,7 +45,7 @@ lands. The status column is updated whenever the test suite runs.
        again at the drain point. Victim selection and the flush engine skip
        lines with a live MSHR, the draining SB entry or an AMO lock.
      - ``dr03_snoop_sb_nonhead``, ``dr03_thrash_during_drain``
-     - not yet run
+     - passes (``make test``)
    * - DR-04
      - ``amoadd.d`` then ``ld`` of the same word. The load forwarded rs2 from
        the AMO's SQ entry, or missed it because it had no address.
@@ -62,7 +62,7 @@ lands. The status column is updated whenever the test suite runs.
      - A just-filled line holds snoops until its merged loads have replayed
        once, at most 16 cycles. Merged loads replay first.
      - ``dr05_reader_writer`` with the cycle watchdog
-     - not yet run
+     - passes on the four-LSU bench (``make test SLOW=1``)
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -70,7 +70,7 @@ lands. The status column is updated whenever the test suite runs.
      - Replays take the E1 slot with the stored VA, and issue ready drops in
        that cycle.
      - ``dr06_replay_storm``
-     - not yet run
+     - passes (``make test``)
    * - DR-07
      - Disabling a fully dirty way with four WriteBacks outstanding and a
        30-cycle acknowledge took about 1,024 cycles against 600.
@@ -111,7 +111,7 @@ lands. The status column is updated whenever the test suite runs.
      - The LQ keeps address, mask, forwarding source and performed bit per
        part, and every CAM checks each part on its own.
      - ``dr11_split_late_store``, ``split_forward_page_fault``
-     - not yet run
+     - ``dr11_split_late_store`` passes; the page-fault case needs translation
    * - DR-12
      - The flush engine evicted an S line with an Upgrade outstanding, and a
        reservation survived its line's writeback.
@@ -119,7 +119,7 @@ lands. The status column is updated whenever the test suite runs.
      - The flush engine waits at any line with a live MSHR, and a
        reservation is cleared whenever its line leaves the cache.
      - ``dr12_flush_during_upgrade``, protocol model ``make model``
-     - not yet run
+     - model passes; test not yet run
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
        MSHR and sends ReadShared, which can reach the L2 before the
@@ -130,7 +130,7 @@ lands. The status column is updated whenever the test suite runs.
        tracker is held until the L2 acknowledges that line's WriteBack or
        Evict.
      - ``sr1_refetch_during_writeback``, protocol model ``make model``
-     - not yet run
+     - test passes (``make test``)
    * - SR-2
      - A tag read for a load in E1 returned the evicted line A. In E3 the
        state flop already held B's fill state, and the load hit B's data.
@@ -138,7 +138,7 @@ lands. The status column is updated whenever the test suite runs.
      - The new tag is written at MSHR allocation, when the victim becomes I,
        and the state becomes valid only after the last fill beat.
      - ``sr2_stale_tag_fill``
-     - not yet run
+     - passes (``make test``)
    * - SR-3
      - RVWMO: a younger load performed, a snoop invalidated the line, and an
        older load to the same address had no address yet, so no replay
@@ -147,7 +147,7 @@ lands. The status column is updated whenever the test suite runs.
      - In RVWMO an older load, or load part, without an address counts as a
        match when deciding whether to replay a marked load.
      - ``sr3_corr_unresolved``
-     - not yet run
+     - passes (``make test``)
    * - SR-4
      - RVWMO: loads after an SC.aqrl performed before it, and loads after a
        FENCE W,R did not wait for the store buffer.
@@ -189,7 +189,7 @@ lands. The status column is updated whenever the test suite runs.
      - Clean E returns its data on SnpToInvalid.
      - ``make model`` (message model);
        ``test_l2_snoop_invalid_clean_exclusive``
-     - model passes; test not yet run
+     - model and test pass
    * - PM-3
      - A miss took as victim the line whose SB entry the drain selected in
        the same cycle, and the entry then wrote a line it no longer owned.

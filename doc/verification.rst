@@ -95,8 +95,11 @@ seed with ``+seed=<n>`` (or ``+SEED=<n>``).
      - build
      - use
    * - ``dv/tests/lsu``
+     - one LSU, default parameters
+     - every single-hart LSU test
+   * - ``dv/tests/lsu4``
      - four LSUs, default parameters
-     - every LSU test; single-hart tests leave harts 1 to 3 idle
+     - ``dr05_reader_writer`` and ``mh_random``, run with ``make test SLOW=1``
    * - ``dv/tests/lsu_min``
      - one LSU with LQ 16, SQ 12, 4 MSHRs and 4 ways
      - ``lsu_min_random``
@@ -245,7 +248,8 @@ and of the self-checks on the behavioral LSU.
      - Random traffic with FENCEs, kills, snoops, ReadShared error responses
        and backpressure on every port.
      -
-     - fails: loads retire with wrong values and no replay
+     - passes on seed 1; failed on earlier RTL with loads that retired with
+       wrong values
    * - ``lsu_snoop``
      - Snoop injection at 8% of cycles plus SnpToInvalid right after 20% of
        fills. Reports the largest snoop response time against 40.
@@ -256,8 +260,8 @@ and of the self-checks on the behavioral LSU.
      - Stores to 24 lines committed without delay while the injector snoops
        lines the hart holds or is filling, on seeds 1, 2 and 5.
      - DR-03
-     - seed 1 fails (dispatch stops with nothing in flight), seed 2 fails (a
-       load never writes back), seed 5 passes
+     - passes on seeds 1, 2 and 5; seeds 1 and 2 stopped making progress on
+       earlier RTL
    * - ``dr03_thrash_during_drain``
      - Loads to 16 lines of one set while stores to that set and others
        drain.
@@ -279,7 +283,7 @@ and of the self-checks on the behavioral LSU.
        in every group of three), random and sequential addresses reported
        separately against 90% of the peak.
      -
-     - fails: below the target
+     - fails: 50.8% random and 69.8% sequential against 90%
    * - ``dr05_reader_writer``
      - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's
@@ -295,7 +299,48 @@ and of the self-checks on the behavioral LSU.
    * - ``lsu_min_random``
      - ``lsu_random`` on the smallest build.
      -
-     - fails: an LQ assertion checks the issue index while issue valid is low
+     - passes
+   * - ``sr1_refetch_during_writeback``
+     - A dirty line is made the victim by 12 loads to its set while the L2
+       delays WriteBack acknowledges by 60 to 260 cycles. Four loads of the
+       line, held until then, issue in the cycle after its WriteBack reaches
+       the L2, and in every second round a store to the line issues with
+       them. The loads must return the youngest store, and the L2 model
+       reports any read of the line before the acknowledge. Six rounds.
+     - SR-1
+     - passes
+   * - ``sr2_stale_tag_fill``
+     - A ninth line misses in a full set. Once its read and the victim's
+       release reach the L2, two loads of the victim are placed in every
+       cycle from 4 before to 4 after the last fill beat, which the L2 model
+       fixes at the read latency. Every load must read the victim again from
+       the L2 and return its value. Six rounds, every offset must be reached.
+     - SR-2
+     - passes
+   * - ``sr3_corr_unresolved``
+     - RVWMO. Two loads of one doubleword in a clean line. The younger issues
+       at once, and after its writeback the L2 sends SnpToInvalid and then
+       writes a new value to the line as another agent would. The older load
+       issues 0 to 11 cycles after the snoop. The older load must never read
+       the new value while the younger one keeps the old.
+     - SR-3
+     - passes
+   * - ``dr02_snoop_stage``
+     - TSO, applied through the register port. A load hitting a clean line
+       issues while an older load to another line is held back, and
+       SnpToInvalid for the line is presented 0 to 3 cycles after the issue
+       (E1 to E4), four rounds each. The L2 then holds a new value, and the
+       older load issues after the snoop answer, so the younger load must
+       retire with the new value.
+     - DR-02
+     - passes
+   * - ``test_l2_snoop_invalid_clean_exclusive``
+     - Sixteen lines loaded once (granted E, clean), then SnpToInvalid to each.
+       Each answer must be I with data. The L2 model also reports an owner
+       that answered I without data and sent no release within 64 cycles.
+       The lines are then loaded again.
+     - PM-2
+     - passes
 
 Measurements
 ------------
@@ -343,13 +388,14 @@ The failing tests above are in the known-failing list with their reasons.
 The testbench has these limits:
 
 * Translation, PMP and PMA faults, AMOs, LR/SC, CBOs, prefetches, FENCE.TSO and
-  reconfiguration are not exercised. The walker model has only been compiled,
+  every reconfiguration other than the one mode switch below are not
+  exercised. The walker model has only been compiled,
   not run against the LSU.
-* The memory model is never switched, so every test runs in the reset mode
-  (RVWMO). Preserved program order beyond coherence is not checked, so a
+* Only ``dr02_snoop_stage`` switches the memory model (to TSO, once, with the
+  queues empty). Every other test runs in the reset mode (RVWMO). Preserved
+  program order beyond coherence is not checked by the reference model, so a
   relaxation that the active model forbids but that keeps one coherence order
-  per word passes unnoticed.
-* No test yet lands a snoop on each load stage (``dr02_snoop_stage``).
+  per word passes unnoticed unless a directed test checks it.
 * Store error responses (and so ``bus_err_valid_o``) are supported by the L2
   model but no test enables them.
 * A committed store is checked to reach memory through the final value of each
@@ -361,15 +407,14 @@ The testbench has these limits:
   interface specification does not say how late a replay may follow the
   store's ``st_done``, so a replay one cycle later would show as a load
   retired with a wrong value.
-* The interface table says an E line answers SnpToInvalid with I and no data,
-  which the directory cannot tell apart from an owner whose WriteBack or
-  Evict is still outstanding. The L2 model waits up to 64 cycles for such a
-  WriteBack or Evict and then takes memory as current. A WriteBack that comes
-  later is reported as an error.
+* An owner that answers SnpToInvalid with I and no data must have a WriteBack
+  or Evict of the line in flight. The L2 model waits up to 64 cycles for it.
+  In ``test_l2_snoop_invalid_clean_exclusive`` a missing release is an error.
+  Elsewhere the model then takes memory as current, and a WriteBack that
+  comes later is reported as an error.
 * A release that overtakes the line's snoop answer is reported as a protocol
-  error, following the protocol model. The interface specification does not
-  state that rule.
-* The default bench has four LSUs, and Verilator builds it in about 50 minutes
-  on a loaded eight-core machine (the one-LSU build took about 17 minutes and
-  the smallest build 10). The suite therefore does not meet the ten-minute
-  aim for ``make test``.
+  error, as the interface specification requires.
+* The four-LSU bench takes about 50 minutes to build on a loaded eight-core
+  machine, so its tests run only with ``make test SLOW=1``. The whole
+  ``make test`` took 14 minutes on the same loaded machine, above the
+  ten-minute aim.

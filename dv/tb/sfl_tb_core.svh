@@ -146,6 +146,8 @@ class sfl_tb_core;
   longint unsigned pair_store_issue[int];
   longint unsigned pair_load_issue[int];
   bit fault_allowed_line[logic [41:0]];
+  bit keep_retired;
+  sfl_tb_op retired_ops[$];
 
   function new(int index, virtual sfl_lsu_if port, sfl_tb_refmodel model, int unsigned lq_size,
                int unsigned sq_size);
@@ -276,6 +278,7 @@ class sfl_tb_core;
         end else begin
           check_retiring_load(op);
           refmodel.load_retire(hart, op.va[47:0], op.seen);
+          if (keep_retired) retired_ops.push_back(op);
           retired_loads++;
         end
         by_rob.delete(int'(op.rob));

@@ -24,6 +24,9 @@ class sfl_tb_env;
   logic [41:0] first_cycle_snoop_line;
   bit stopped;
   mem_model_e expected_model = MODEL_TSO;
+  bit cfg_valid[];
+  cfg_req_t cfg_request[];
+  bit cfg_apply[];
 
   function new(sfl_tb_ports port_list, int unsigned lq_size, int unsigned sq_size);
     foreach (port_list.harts[h]) vifs.push_back(port_list.harts[h]);
@@ -38,6 +41,9 @@ class sfl_tb_env;
     cores = new[num_harts];
     walkers = new[num_harts];
     active = new[num_harts];
+    cfg_valid = new[num_harts];
+    cfg_request = new[num_harts];
+    cfg_apply = new[num_harts];
     foreach (cores[h]) begin
       cores[h] = new(h, vifs[h], refmodel, lq_size, sq_size);
       walkers[h] = new(vifs[h], walk_memory, 44'h1_0000 + 44'(h) * 44'h100);
@@ -57,9 +63,9 @@ class sfl_tb_env;
                    atomic: 1'b1};
     vif.sfence_valid = 1'b0;
     vif.sfence = '0;
-    vif.cfg_req_valid = 1'b0;
-    vif.cfg_req = '0;
-    vif.cfg_apply_req = 1'b0;
+    vif.cfg_req_valid = vif.rst_n && cfg_valid[h];
+    vif.cfg_req = cfg_request[h];
+    vif.cfg_apply_req = vif.rst_n && cfg_apply[h];
   endfunction
 
   // Drive random valid inputs while the hart is in reset
@@ -198,6 +204,70 @@ class sfl_tb_env;
     refmodel.resync(h, ideal ? sfl_tb_ideal_image::memory : l2_memory);
     cores[h].restart();
     step_reset(h, 1'b1);
+  endtask
+
+  // Write one configuration register and apply the shadow set
+  task configure(int h, logic [CFG_ADDR_W-1:0] addr, logic [CFG_DATA_W-1:0] data, output bit ok);
+    int unsigned waited = 0;
+    ok = 0;
+    cfg_request[h] = '{write: 1'b1, addr: addr, wdata: data};
+    cfg_valid[h] = 1;
+    do begin
+      step();
+      waited++;
+    end while (vifs[h].cfg_req_ready !== 1'b1 && waited < 200);
+    cfg_valid[h] = 0;
+    cfg_request[h] = '0;
+    if (waited >= 200) begin
+      sfl_tb_log::error($sformatf("hart %0d: the register port refused a write to %h for 200 cycles", h, addr));
+      return;
+    end
+
+    // Hold the apply request until the acknowledge
+    step();
+    cfg_apply[h] = 1;
+    waited = 0;
+    do begin
+      step();
+      waited++;
+    end while (vifs[h].cfg_apply_ack !== 1'b1 && waited < 2000);
+    cfg_apply[h] = 0;
+    if (waited >= 2000) begin
+      sfl_tb_log::error($sformatf("hart %0d: no apply acknowledge within 2000 cycles", h));
+      return;
+    end
+    if (vifs[h].cfg_apply_status != APPLY_OK) begin
+      sfl_tb_log::error($sformatf("hart %0d: apply of register %h = %h rejected", h, addr, data));
+      return;
+    end
+    step();
+    ok = 1;
+  endtask
+
+  // Read one configuration register
+  task config_read(int h, logic [CFG_ADDR_W-1:0] addr, output logic [CFG_DATA_W-1:0] data, output bit ok);
+    int unsigned waited = 0;
+    ok = 0;
+    data = '0;
+    cfg_request[h] = '{write: 1'b0, addr: addr, wdata: '0};
+    cfg_valid[h] = 1;
+    do begin
+      step();
+      waited++;
+    end while (vifs[h].cfg_req_ready !== 1'b1 && waited < 200);
+    cfg_valid[h] = 0;
+    cfg_request[h] = '0;
+    if (waited >= 200) begin
+      sfl_tb_log::error($sformatf("hart %0d: the register port refused a read of %h for 200 cycles", h, addr));
+      return;
+    end
+    step();
+    if (vifs[h].cfg_rsp_valid !== 1'b1) begin
+      sfl_tb_log::error($sformatf("hart %0d: no read data for register %h in the cycle after the read", h, addr));
+      return;
+    end
+    data = vifs[h].cfg_rsp_rdata;
+    ok = 1;
   endtask
 
   task run_until_idle(longint unsigned limit = 0);

@@ -17,6 +17,7 @@ class sfl_tb_l2_knobs;
   int unsigned snoop_absent_weight = 1;
   int unsigned grant_modified_pct = 30;
   int unsigned awaited_limit = 64;
+  bit          awaited_strict = 0;
 endclass
 
 typedef enum int {
@@ -68,6 +69,16 @@ typedef struct {
   l2_txn_t         id;
 } sfl_tb_ack_t;
 
+typedef struct {
+  int              hart;
+  logic [41:0]     line;
+  l2_snp_op_e      op;
+  mesi_e           state;
+  bit              has_data;
+  bit              was_owner;
+  longint unsigned cycle;
+} sfl_tb_snoop_answer_t;
+
 class sfl_tb_l2_port;
   int hart;
   virtual sfl_lsu_if vif;
@@ -117,6 +128,10 @@ class sfl_tb_l2;
   sfl_tb_l2_txn pending[$];
   logic [41:0] line_pool[$];
   bit error_line[int][logic [41:0]];
+  logic [511:0] write_after_snoop[logic [41:0]];
+  sfl_tb_snoop_answer_t answers[$];
+  int unsigned reads_of_line[logic [41:0]];
+  longint unsigned fill_done_cycle[logic [41:0]];
 
   // Statistics
   int unsigned requests[l2_req_op_e];
@@ -248,6 +263,9 @@ class sfl_tb_l2;
         if (entry.awaited[h] && sfl_tb_log::cycle - entry.awaited_since[h] > knobs.awaited_limit) begin
           entry.awaited[h] = 0;
           awaited_expired++;
+          if (knobs.awaited_strict)
+            sfl_tb_log::error($sformatf("l2 %0d: owner of line %h answered SnpToInvalid with I and no data, and no WriteBack or Evict followed within %0d cycles",
+                                        h, txn.line, knobs.awaited_limit));
         end
       end
       if (txn.state == TXN_WAITING) begin
@@ -454,6 +472,7 @@ class sfl_tb_l2;
       else if (item.beat.last) port.read_open.delete(int'(item.beat.txn));
       if (item.txn != null) begin
         sfl_tb_dir_line entry = dir(item.txn.line);
+        fill_done_cycle[item.txn.line] = sfl_tb_log::cycle;
         item.txn.state = TXN_DONE;
         entry.busy = 0;
         if (entry.order.size() != 0 && entry.order[0] == item.txn) void'(entry.order.pop_front());
@@ -535,6 +554,7 @@ class sfl_tb_l2;
       if (!pending[i].injected && pending[i].hart == hart && pending[i].line == req.addr && pending[i].state != TXN_DONE)
         sfl_tb_log::error($sformatf("l2 %0d: second %s for line %h while one is open", hart, req.op.name(), req.addr));
     port.read_open[int'(req.txn)] = 1;
+    reads_of_line[req.addr]++;
     sfl_tb_log::debug($sformatf("l2 %0d: %s line %h txn %0d", hart, req.op.name(), req.addr, req.txn));
     begin
       sfl_tb_l2_txn txn = new();
@@ -637,6 +657,14 @@ class sfl_tb_l2;
                                     hart, snoop.snoop.addr));
       if (refmodel != null) refmodel.observe_l2_data(hart, snoop.snoop.addr, data, "snoop data");
       memory.write_line(snoop.snoop.addr, data);
+    end
+    answers.push_back('{hart, snoop.snoop.addr, snoop.snoop.op, rsp.state, rsp.has_data, entry.owner == hart,
+                        sfl_tb_log::cycle});
+
+    // Let another agent write the line once the snoop took this copy
+    if (write_after_snoop.exists(snoop.snoop.addr) && snoop.snoop.op == SNP_TO_INVALID) begin
+      memory.write_line(snoop.snoop.addr, write_after_snoop[snoop.snoop.addr]);
+      write_after_snoop.delete(snoop.snoop.addr);
     end
     if (entry.owner == hart) begin
       entry.owner = -1;

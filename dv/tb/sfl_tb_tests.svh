@@ -9,6 +9,7 @@ class sfl_tb_tests;
   int unsigned lq_depth;
   int unsigned sq_depth;
   bit ideal;
+  int hold = 100000;
 
   function new(sfl_tb_ports port_list, int unsigned lq_size, int unsigned sq_size, string test_name,
                int unsigned test_seed);
@@ -60,6 +61,11 @@ class sfl_tb_tests;
       "dr03_thrash_during_drain": sb_snoop(1);
       "dr06_replay_storm": wakeup_mix();
       "dr11_split_late_store": split_late_store();
+      "sr1_refetch_during_writeback": sr1_refetch_during_writeback();
+      "sr2_stale_tag_fill": sr2_stale_tag_fill();
+      "sr3_corr_unresolved": sr3_corr_unresolved();
+      "dr02_snoop_stage": dr02_snoop_stage();
+      "test_l2_snoop_invalid_clean_exclusive": snoop_invalid_clean_exclusive();
       "lsu_throughput": throughput();
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -592,6 +598,419 @@ class sfl_tb_tests;
     env.l2.knobs.snoop_pct = 2;
     start();
     env.run_until_idle();
+    finish_run();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Directed cases from the design review
+  // -------------------------------------------------------------------------
+
+  // Find an op as the core holds it now; null once it has retired
+  function sfl_tb_op live(int h, sfl_tb_op op);
+    if (op.pc == 0) return op;
+    foreach (env.cores[h].stream[i]) if (env.cores[h].stream[i].order == op.order) return env.cores[h].stream[i];
+    return null;
+  endfunction
+
+  // Let a held load issue from a given cycle on, also after a replay copied it
+  function void release_op(int h, sfl_tb_op op, longint unsigned at);
+    sfl_tb_op current = live(h, op);
+    op.issue_at = at;
+    if (current == null) return;
+    current.issue_at = at;
+    if (current.dispatched) current.addr_ready_cycle = at;
+  endfunction
+
+  function sfl_tb_op retired_op(int h, sfl_tb_op op);
+    foreach (env.cores[h].retired_ops[i]) if (env.cores[h].retired_ops[i].order == op.order)
+      return env.cores[h].retired_ops[i];
+    return null;
+  endfunction
+
+  function void start_list(int h, sfl_tb_list_stimulus list);
+    env.cores[h].stimulus = list;
+    env.cores[h].stimulus_done = 0;
+  endfunction
+
+  function void quiet_core(int h);
+    env.cores[h].knobs.issue_idle_pct = 0;
+    env.cores[h].knobs.dispatch_idle_pct = 0;
+    env.cores[h].knobs.issue_delay_max = 0;
+    env.cores[h].keep_retired = 1;
+  endfunction
+
+  // Line with one doubleword replaced
+  function logic [511:0] with_word(logic [41:0] line, logic [2:0] word, logic [63:0] value);
+    logic [511:0] data = env.l2_memory.read_line(line);
+    data[int'(word)*64 +: 64] = value;
+    return data;
+  endfunction
+
+  // Dirty victim evicted under slow WriteBack acknowledges, then loaded again at once
+  task sr1_refetch_during_writeback();
+    new_env();
+    quiet_core(0);
+    start();
+    for (int round = 0; round < 6; round++) begin
+      logic [41:0] victim = 42'h220_0000 + 42'(round * 3 + 5);
+      logic [41:0] own[$];
+      sfl_tb_list_stimulus list = new();
+      sfl_tb_op reloads[$];
+      bit evicted = 0;
+      longint unsigned begin_cycle;
+      int unsigned reads_before;
+      own.delete();
+      reloads.delete();
+      env.l2.knobs.ack_latency = 60 + round * 40;
+      sfl_tb_log::info($sformatf("sr1 round %0d: line %h, WriteBack acknowledge after %0d cycles", round, victim,
+                                 env.l2.knobs.ack_latency));
+
+      // Make the line dirty and let the store drain
+      own.push_back(victim);
+      warm(0, own, 1);
+      reads_before = env.l2.reads_of_line.exists(victim) ? env.l2.reads_of_line[victim] : 0;
+
+      // Fill its set, with reloads held until the WriteBack is seen
+      for (int k = 1; k <= 12; k++) void'(list.load({16'h0, victim + 42'(k * 128), 6'h0}, SIZE_D, 0));
+      if (round % 2 == 1) reloads.push_back(list.store({16'h0, victim, 6'h0} + 64'(8 * 7), SIZE_D, hold, 0));
+      for (int k = 0; k < 4; k++) reloads.push_back(list.load({16'h0, victim, 6'h0} + 64'(k * 8), SIZE_D, hold));
+      start_list(0, list);
+      begin_cycle = sfl_tb_log::cycle;
+      while (!env.cores[0].idle()) begin
+        env.step();
+        if (evicted) continue;
+        if (env.l2.ports[0].releasing(victim)) begin
+          evicted = 1;
+          sfl_tb_log::info($sformatf("sr1 round %0d: WriteBack of %h seen in cycle %0d, %0d held ops issue next cycle",
+                                     round, victim, sfl_tb_log::cycle, reloads.size()));
+          foreach (reloads[i]) release_op(0, reloads[i], sfl_tb_log::cycle + 1);
+        end else if (sfl_tb_log::cycle - begin_cycle > 1500) begin
+          evicted = 1;
+          sfl_tb_log::error($sformatf("sr1 round %0d: line %h was never written back", round, victim));
+          foreach (reloads[i]) release_op(0, reloads[i], sfl_tb_log::cycle + 1);
+        end
+      end
+      env.wait_quiet(50, 20000);
+
+      // Check the reload missed; the L2 model checks it waited for the acknowledge
+      if (!env.l2.reads_of_line.exists(victim) || env.l2.reads_of_line[victim] == reads_before)
+        sfl_tb_log::error($sformatf("sr1 round %0d: no read of %h followed its WriteBack", round, victim));
+    end
+    finish_run();
+  endtask
+
+  // Loads of an evicted line around the last beat of the fill that replaced it
+  task sr2_stale_tag_fill();
+    int unsigned offsets[int];
+    int victim_index = -1;
+    longint unsigned first_issue[int];
+    new_env();
+    quiet_core(0);
+    env.l2.knobs.req_stall_pct = 0;
+    env.l2.knobs.ack_latency = 100;
+    start();
+    for (int round = 0; round < 6; round++) begin
+      logic [41:0] first = 42'h230_0000 + 42'(round * 5 + 3);
+      logic [41:0] set_lines[$];
+      logic [41:0] fill_line = first + 42'(8 * 128);
+      logic [41:0] victim;
+      sfl_tb_list_stimulus list = new();
+      sfl_tb_op probes[$];
+      sfl_tb_l2_txn fill_txn;
+      bit have_victim = 0;
+      longint unsigned begin_cycle;
+      longint unsigned last_beat;
+      int unsigned reads_before;
+
+      // Fill the set with dirty lines of known data
+      set_lines.delete();
+      probes.delete();
+      fill_txn = null;
+      region(first, 8, 128, set_lines);
+      warm(0, set_lines, 1);
+
+      // Miss to a ninth line and wait for its read and its victim
+      void'(list.load({16'h0, fill_line, 6'h0}, SIZE_D, 0));
+      start_list(0, list);
+      begin_cycle = sfl_tb_log::cycle;
+      while (fill_txn == null || !have_victim) begin
+        env.step();
+        if (fill_txn == null)
+          foreach (env.l2.pending[i])
+            if (!env.l2.pending[i].injected && env.l2.pending[i].line == fill_line) fill_txn = env.l2.pending[i];
+        if (!have_victim)
+          foreach (set_lines[i])
+            if (env.l2.ports[0].releasing(set_lines[i])) begin
+              victim = set_lines[i];
+              victim_index = i;
+              have_victim = 1;
+            end
+
+        // A victim released late is taken from the way an earlier round lost
+        if (!have_victim && fill_txn != null && victim_index >= 0 && sfl_tb_log::cycle + 14 >= fill_txn.eligible) begin
+          victim = set_lines[victim_index];
+          have_victim = 1;
+          sfl_tb_log::info($sformatf("sr2 round %0d: no release yet, taking %h as the victim", round, victim));
+        end
+        if (sfl_tb_log::cycle - begin_cycle > 200) begin
+          sfl_tb_log::error($sformatf("sr2 round %0d: no read of %h or no victim within 200 cycles", round,
+                                      fill_line));
+          break;
+        end
+      end
+      if (fill_txn == null || !have_victim) continue;
+      reads_before = env.l2.reads_of_line.exists(victim) ? env.l2.reads_of_line[victim] : 0;
+
+      // Both beats follow the read latency back to back, because nothing else is queued
+      last_beat = fill_txn.eligible + 1;
+      sfl_tb_log::info($sformatf("sr2 round %0d: %h evicts %h, last fill beat expected in cycle %0d", round,
+                                 fill_line, victim, last_beat));
+      if (last_beat < sfl_tb_log::cycle + 12)
+        sfl_tb_log::error($sformatf("sr2 round %0d: too late to place the loads around cycle %0d", round, last_beat));
+
+      // Place two loads of the victim in every cycle from four before to four after
+      for (int offset = -4; offset <= 4; offset++) begin
+        for (int pipe = 0; pipe < 2; pipe++) begin
+          sfl_tb_op probe = list.load({16'h0, victim, 6'h0} + 64'(pipe * 8), SIZE_D, hold);
+          probe.issue_at = longint'(last_beat) + offset;
+          probes.push_back(probe);
+        end
+      end
+      env.cores[0].stimulus_done = 0;
+      first_issue.delete();
+      while (!env.cores[0].idle()) begin
+        env.step();
+        foreach (probes[i]) begin
+          sfl_tb_op current = live(0, probes[i]);
+          if (current != null && current.addr_issued && !first_issue.exists(i))
+            first_issue[i] = current.addr_issue_cycle;
+        end
+      end
+      env.wait_quiet(50, 20000);
+
+      // Report where the loads issued against the real last beat
+      if (!env.l2.fill_done_cycle.exists(fill_line) || env.l2.fill_done_cycle[fill_line] != last_beat)
+        sfl_tb_log::error($sformatf("sr2 round %0d: last fill beat in cycle %0d, expected %0d", round,
+                                    env.l2.fill_done_cycle.exists(fill_line) ? env.l2.fill_done_cycle[fill_line] : 0,
+                                    last_beat));
+      foreach (probes[i]) begin
+        if (retired_op(0, probes[i]) == null)
+          sfl_tb_log::error($sformatf("sr2 round %0d: a load of %h never retired", round, victim));
+        if (first_issue.exists(i)) offsets[int'(first_issue[i]) - int'(last_beat)]++;
+      end
+      if (!env.l2.reads_of_line.exists(victim) || env.l2.reads_of_line[victim] == reads_before)
+        sfl_tb_log::error($sformatf("sr2 round %0d: loads of evicted line %h never read it from the L2", round,
+                                    victim));
+    end
+    foreach (offsets[o])
+      sfl_tb_log::info($sformatf("sr2: loads of the victim issued %0d cycles from the last fill beat: %0d", o,
+                                 offsets[o]));
+    for (int o = -4; o <= 4; o++)
+      if (!offsets.exists(o)) sfl_tb_log::error($sformatf("sr2: no load issued at offset %0d", o));
+    finish_run();
+  endtask
+
+  // Same-address loads split by a snoop, the older one without an address
+  task sr3_corr_unresolved();
+    int unsigned outcomes[string];
+    int unsigned early = 0;
+    new_env();
+    quiet_core(0);
+    start();
+    for (int round = 0; round < 12; round++) begin
+      logic [41:0] line = 42'h240_0000 + 42'(round * 2);
+      logic [41:0] own[$];
+      logic [63:0] addr = {16'h0, line, 3'(round), 3'b000};
+      logic [63:0] old_value;
+      logic [63:0] new_value;
+      sfl_tb_list_stimulus list = new();
+      sfl_tb_op older;
+      sfl_tb_op younger;
+      sfl_tb_op current;
+      sfl_tb_op older_done;
+      sfl_tb_op younger_done;
+      int unsigned gap = round;
+      bit snooped = 0;
+      longint unsigned snoop_cycle;
+      longint unsigned begin_cycle;
+
+      // Hold the line clean and give another agent a new value behind the snoop
+      own.delete();
+      own.push_back(line);
+      warm(0, own);
+      old_value = env.l2_memory.read_bytes(addr[47:0], 8);
+      new_value = ~old_value ^ 64'(round);
+      env.refmodel.mark_unknown(0, line);
+      env.l2.write_after_snoop[line] = with_word(line, addr[5:3], new_value);
+
+      older = list.load(addr, SIZE_D, hold);
+      younger = list.load(addr, SIZE_D, 0);
+      start_list(0, list);
+      begin_cycle = sfl_tb_log::cycle;
+      while (!env.cores[0].idle()) begin
+        env.step();
+        current = live(0, younger);
+        if (snooped) continue;
+
+        // Snoop after the younger writeback, or anyway once it has waited too long
+        if (current != null && current.done) early++;
+        else if (sfl_tb_log::cycle - begin_cycle > 300)
+          sfl_tb_log::info($sformatf("sr3 round %0d: younger load of %h did not perform ahead of the older one",
+                                     round, addr));
+        else continue;
+        while (!env.l2.inject(0, line, SNP_TO_INVALID, "sr3")) env.step();
+        snooped = 1;
+        snoop_cycle = sfl_tb_log::cycle + 1;
+        release_op(0, older, snoop_cycle + gap);
+      end
+      env.wait_quiet(50, 20000);
+
+      // Check the pair in program order
+      older_done = retired_op(0, older);
+      younger_done = retired_op(0, younger);
+      if (older_done == null || younger_done == null) begin
+        sfl_tb_log::error($sformatf("sr3 round %0d: a load of %h did not retire", round, addr));
+        continue;
+      end
+      if ((older_done.seen != old_value && older_done.seen != new_value) ||
+          (younger_done.seen != old_value && younger_done.seen != new_value))
+        sfl_tb_log::error($sformatf("sr3 round %0d: loads of %h returned %h and %h, allowed %h or %h", round, addr,
+                                    older_done.seen, younger_done.seen, old_value, new_value));
+      else if (older_done.seen == new_value && younger_done.seen == old_value)
+        sfl_tb_log::error($sformatf("sr3 round %0d: CoRR broken at %h, older load (issued cycle %0d) read the new value %h, younger load (issued cycle %0d) the old value %h; snoop presented in cycle %0d",
+                                    round, addr, older_done.addr_issue_cycle, new_value, younger_done.addr_issue_cycle,
+                                    old_value, snoop_cycle));
+      outcomes[$sformatf("older %s, younger %s", older_done.seen == new_value ? "new" : "old",
+                         younger_done.seen == new_value ? "new" : "old")]++;
+    end
+    foreach (outcomes[o]) sfl_tb_log::info($sformatf("sr3: %s: %0d rounds", o, outcomes[o]));
+    sfl_tb_log::info($sformatf("sr3: younger load performed ahead of the older one in %0d of 12 rounds", early));
+    if (early == 0) sfl_tb_log::error("sr3: the younger load never performed first, so the case was not reached");
+    finish_run();
+  endtask
+
+  // TSO: SnpToInvalid while a hitting load is in E1 to E4 and an older load has no address
+  task dr02_snoop_stage();
+    int unsigned offsets[int];
+    bit ok;
+    logic [CFG_DATA_W-1:0] active_model;
+    new_env();
+    quiet_core(0);
+    start();
+    env.configure(0, REG_MODEL, CFG_DATA_W'(MODEL_TSO), ok);
+    if (!ok) begin
+      sfl_tb_log::error("dr02: TSO could not be applied through the configuration port");
+      finish_run();
+      return;
+    end
+    env.config_read(0, REG_ACTIVE_OFFSET + REG_MODEL, active_model, ok);
+    sfl_tb_log::info($sformatf("dr02: TSO applied, ACTIVE_MODEL reads %h in cycle %0d", active_model,
+                               sfl_tb_log::cycle));
+    if (ok && active_model[0] != 1'b1) sfl_tb_log::error("dr02: ACTIVE_MODEL does not read TSO after the apply");
+    for (int round = 0; round < 16; round++) begin
+      int offset = round % 4;
+      logic [41:0] line = 42'h250_0000 + 42'(round * 2);
+      logic [41:0] own[$];
+      logic [63:0] addr = {16'h0, line, 3'(round), 3'b000};
+      logic [63:0] old_value;
+      logic [63:0] new_value;
+      sfl_tb_list_stimulus list = new();
+      sfl_tb_op older;
+      sfl_tb_op younger;
+      sfl_tb_op current;
+      sfl_tb_op younger_done;
+      longint unsigned issue_cycle;
+      longint unsigned first_issue = 0;
+      bit answered = 0;
+      int unsigned answers_before;
+
+      own.delete();
+      own.push_back(line);
+      warm(0, own);
+      old_value = env.l2_memory.read_bytes(addr[47:0], 8);
+      new_value = ~old_value ^ 64'(round);
+      env.refmodel.mark_unknown(0, line);
+      env.l2.write_after_snoop[line] = with_word(line, addr[5:3], new_value);
+
+      // Dispatch both loads held
+      older = list.load({16'h0, 42'h251_0000 + 42'(round), 6'h0}, SIZE_D, hold);
+      younger = list.load(addr, SIZE_D, hold);
+      start_list(0, list);
+      do begin
+        env.step();
+        current = live(0, younger);
+      end while (current == null || !current.dispatched);
+
+      // Issue the younger load, then present the snoop at the chosen stage
+      issue_cycle = sfl_tb_log::cycle + 2;
+      release_op(0, younger, issue_cycle);
+      while (sfl_tb_log::cycle + 1 < issue_cycle + offset) env.step();
+      answers_before = env.l2.answers.size();
+      if (!env.l2.inject(0, line, SNP_TO_INVALID, "dr02"))
+        sfl_tb_log::error($sformatf("dr02 round %0d: line %h busy, snoop not injected", round, line));
+      while (!env.cores[0].idle()) begin
+        env.step();
+        current = live(0, younger);
+        if (first_issue == 0 && current != null && current.addr_issued) first_issue = current.addr_issue_cycle;
+        if (!answered && env.l2.answers.size() != answers_before) begin
+          answered = 1;
+          release_op(0, older, sfl_tb_log::cycle + 1);
+        end
+      end
+      env.wait_quiet(50, 20000);
+
+      // The younger load must end with the value written after the snoop
+      if (first_issue != 0) offsets[int'(issue_cycle + offset) - int'(first_issue)]++;
+      younger_done = retired_op(0, younger);
+      if (younger_done == null)
+        sfl_tb_log::error($sformatf("dr02 round %0d: load of %h did not retire", round, addr));
+      else if (younger_done.seen != new_value)
+        sfl_tb_log::error($sformatf("dr02 round %0d: load of %h issued in cycle %0d, SnpToInvalid presented in cycle %0d (stage E%0d), older load unperformed: retired with %h, expected the value after the snoop %h (old %h)",
+                                    round, addr, first_issue, issue_cycle + offset, offset + 1, younger_done.seen,
+                                    new_value, old_value));
+    end
+    foreach (offsets[o]) sfl_tb_log::info($sformatf("dr02: snoop presented %0d cycles after the load issued: %0d rounds", o,
+                                                   offsets[o]));
+    for (int o = 0; o <= 3; o++)
+      if (!offsets.exists(o)) sfl_tb_log::error($sformatf("dr02: offset %0d was never reached", o));
+    finish_run();
+  endtask
+
+  // A clean E line answers SnpToInvalid with its data
+  task snoop_invalid_clean_exclusive();
+    logic [41:0] lines[$];
+    sfl_tb_list_stimulus list = new();
+    new_env();
+    env.l2.knobs.awaited_strict = 1;
+    region(42'h260_0000, 16, 1, lines);
+    start();
+    warm(0, lines);
+    foreach (lines[i]) begin
+      int unsigned answers_before = env.l2.answers.size();
+      longint unsigned begin_cycle = sfl_tb_log::cycle;
+      sfl_tb_snoop_answer_t answer;
+      if (env.l2.dir(lines[i]).owner != 0) begin
+        sfl_tb_log::error($sformatf("pm2: line %h was not granted E after its load", lines[i]));
+        continue;
+      end
+      while (!env.l2.inject(0, lines[i], SNP_TO_INVALID, "clean E")) env.step();
+      while (env.l2.answers.size() == answers_before && sfl_tb_log::cycle - begin_cycle < 100) env.step();
+      if (env.l2.answers.size() == answers_before) begin
+        sfl_tb_log::error($sformatf("pm2: no answer to SnpToInvalid of line %h", lines[i]));
+        continue;
+      end
+      answer = env.l2.answers[$];
+      sfl_tb_log::info($sformatf("pm2: line %h answered %s with data %0d after %0d cycles", lines[i],
+                                 answer.state.name(), answer.has_data, answer.cycle - begin_cycle));
+      if (answer.line != lines[i] || answer.state != MESI_I || !answer.has_data)
+        sfl_tb_log::error($sformatf("pm2: SnpToInvalid of clean E line %h answered %s, data %0d; expected I with data",
+                                    lines[i], answer.state.name(), answer.has_data));
+    end
+
+    // Load every line again and check the values
+    foreach (lines[i]) void'(list.load({16'h0, lines[i], 6'h0} + 64'($urandom_range(7) * 8), SIZE_D, 0));
+    run_stimulus(0, list);
+    env.wait_quiet(100, 20000);
     finish_run();
   endtask
 
