@@ -65,6 +65,7 @@ module sfl_dcache_coh
   // Arbitration
   logic        [COH_CLIENTS-1:0]               grant;
   logic                                        accept;
+  logic                                        lookup_only;
   coh_req_t                                    granted_req;
   coh_client_e                                 granted_client;
   set_idx_t                                    granted_set;
@@ -115,7 +116,10 @@ module sfl_dcache_coh
     end
   end
 
-  assign req_ready_o = (active_i && (fsm_q == CohIdle)) ? grant : '0;
+  // Take the next request behind a lookup that reads no data, so that
+  // ownership checks can run one a cycle
+  assign lookup_only = (fsm_q == CohLookup) && (req_q.op inside {COH_OWN_CHECK, COH_LOOKUP});
+  assign req_ready_o = (active_i && ((fsm_q == CohIdle) || lookup_only)) ? grant : '0;
   assign accept      = req_ready_o != '0;
   assign granted_req = req_i[granted_client];
   assign granted_set = granted_req.by_way ? granted_req.set : granted_req.line[SET_W-1:0];
@@ -245,7 +249,13 @@ module sfl_dcache_coh
         end
       end
       CohLookup: begin
-        fsm_d = (act && needs_data) ? CohRead : CohIdle;
+        if (act && needs_data) begin
+          fsm_d = CohRead;
+        end else if (accept) begin
+          fsm_d = CohLookup;
+        end else begin
+          fsm_d = CohIdle;
+        end
       end
       CohRead: begin
         if (read_go_i && read_half_q) begin
@@ -272,7 +282,7 @@ module sfl_dcache_coh
       line_lost_q    <= '0;
     end else begin
       fsm_q             <= fsm_d;
-      rsp_valid_q       <= ((fsm_q == CohLookup) && (fsm_d == CohIdle)) || (fsm_q == CohFinish);
+      rsp_valid_q       <= ((fsm_q == CohLookup) && (fsm_d != CohRead)) || (fsm_q == CohFinish);
       capture_q         <= read_o && read_go_i;
       capture_half_q    <= read_half_q;
       line_lost_q.valid <= act && loses_line;
@@ -330,12 +340,13 @@ module sfl_dcache_coh
   // Checks
   `SFL_ASSERT_ONEHOT0(a_one_grant, req_ready_o)
   `SFL_ASSERT(a_ready_when_valid, (req_ready_o & ~req_valid_i) == '0)
-  `SFL_ASSERT(a_accept_when_idle, accept |-> (fsm_q == CohIdle))
+  `SFL_ASSERT(a_accept_when_idle, accept |-> ((fsm_q == CohIdle) || lookup_only))
   `SFL_ASSERT(a_lookup_follows_accept, accept |=> (fsm_q == CohLookup))
-  `SFL_ASSERT(a_response_ends_operation, rsp_valid_o |-> (fsm_q == CohIdle))
-  `SFL_ASSERT(a_response_once, rsp_valid_o |=> !rsp_valid_o)
-  `SFL_ASSERT(a_read_needs_data_state, read_o |-> ((rsp_q.state == MESI_M) ||
-      ((req_q.op == COH_SNOOP_INVALID) && (rsp_q.state == MESI_E))))
+  `SFL_ASSERT(a_response_ends_operation, rsp_valid_o |-> (fsm_q inside {CohIdle, CohLookup}))
+  `SFL_ASSERT(a_response_once, rsp_valid_o && $past(rsp_valid_o) |-> $past(lookup_only, 2))
+  `SFL_ASSERT(
+      a_read_needs_data_state,
+      read_o |-> ((rsp_q.state == MESI_M) || ((req_q.op == COH_SNOOP_INVALID) && (rsp_q.state == MESI_E))))
   `SFL_ASSERT(
       a_new_tag_by_way,
       (fsm_q == CohLookup) && (req_q.op == COH_EVICT) && req_q.new_tag_valid |-> req_q.by_way)

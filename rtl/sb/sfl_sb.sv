@@ -36,7 +36,7 @@ module sfl_sb
   localparam int unsigned EpochW = SB_IDX_W + 1;
   localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
   localparam int unsigned CountW = SB_IDX_W + 1;
-  localparam int unsigned CheckSlots = 2;
+  localparam int unsigned CheckSlots = 3;
   localparam logic [CountW-1:0] FullCount = CountW'(SB_DEPTH);
 
   typedef logic [SB_DEPTH-1:0] entry_vec_t;
