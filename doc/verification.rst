@@ -283,7 +283,7 @@ and of the self-checks on the behavioral LSU.
        in every group of three), random and sequential addresses reported
        separately against 90% of the peak.
      -
-     - fails: 50.8% random and 69.8% sequential against 90%
+     - fails: 68.8% random and 69.9% sequential against 90%
    * - ``dr05_reader_writer``
      - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's
@@ -295,7 +295,7 @@ and of the self-checks on the behavioral LSU.
      - Four harts on 12 shared lines with unique store values, kills and
        snoops; coherence order per word.
      -
-     - fails: dispatch of one hart stops with nothing in flight
+     - passes on seed 1; dispatch of one hart stopped on earlier RTL
    * - ``lsu_min_random``
      - ``lsu_random`` on the smallest build.
      -

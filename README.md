@@ -102,8 +102,8 @@ qemu-riscv64 from Debian's qemu-user, whose CPU log the trace converter reads
 |---|---|---|---|
 | load-to-use, L1 and DTLB hit | 4 cycles | 4 cycles | `make test` (lsu_hit_miss) |
 | load-to-use, forwarded from the SQ | 5 cycles | 4 cycles | `make test` (lsu_forward) |
-| 2-load 1-store throughput, random addresses | 90% of peak | 50.8% | `make test` (lsu_throughput) |
-| 2-load 1-store throughput, sequential addresses | 90% of peak | 69.8% | `make test` (lsu_throughput) |
+| 2-load 1-store throughput, random addresses | 90% of peak | 68.8% | `make test` (lsu_throughput) |
+| 2-load 1-store throughput, sequential addresses | 90% of peak | 69.9% | `make test` (lsu_throughput) |
 | largest snoop response time | 40 cycles | 26 cycles | `make test` (lsu_snoop, which injects snoops) |
 | mode switch after the last store drains | 150 cycles | not measured | |
 | one fully dirty way disabled | 600 cycles | not measured | |
@@ -127,19 +127,22 @@ Features not yet built:
 - Coverage, formal proofs, `make pnr` and the gate-level check are not run.
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
-- mh_random (four-LSU bench, run with SLOW=1): dispatch of hart 1 stops with
-  nothing in flight (seed 1, cycle 9946).
+- Throughput misses the 90% target after two attempts. The best figures are
+  68.8% of peak on random and 69.9% on sequential addresses (lsu_throughput).
+  The first attempt gave 50.8% and 69.8%, limited by ownership checks that
+  the coherence port took only every second cycle. The remaining gap comes
+  from load replays, because SB drain writes and their merge reads take a
+  data macro ahead of loads.
 - lq and lq_depth16: the unit random runs replay LD_WAIT_SQ_DATA loads
   without their data event, and lose order_wait for a predicted dependence
   after a kill reuses the SQ slot. Whether the LQ or the testbench's reading
   of the wake rule is wrong has not been decided.
-- Throughput is 50.8% (random) and 69.8% (sequential) of peak against the 90%
-  target, after one attempt. The LSU accepts fewer dispatch slots than offered
-  in most cycles.
 - On earlier RTL, lsu_random (seed 1) retired loads with wrong values, and
-  dr03_snoop_sb_nonhead (seeds 1 and 2) stopped making progress. On the
-  current RTL lsu_random passes on seed 1 and dr03_snoop_sb_nonhead on seeds
-  1, 2 and 5. No other seed has been run on the current RTL.
+  dr03_snoop_sb_nonhead (seeds 1 and 2) and mh_random stopped making
+  progress. An SB entry that took a miss in the cycle its MSHR finished missed
+  the fill event, which explains the stops. On the current RTL all of them
+  pass on the seeds run (lsu_random 1 to 3, dr03_snoop_sb_nonhead 1 to 5,
+  mh_random 1). Seeds beyond those have not been run.
 
 Weaknesses found by reasoning, a model or a helper, not yet covered by a
 test:
