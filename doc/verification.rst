@@ -283,7 +283,7 @@ and of the self-checks on the behavioral LSU.
        in every group of three), random and sequential addresses reported
        separately against 90% of the peak.
      -
-     - fails: 68.8% random and 69.9% sequential against 90%
+     - fails: 68.9% random and 69.9% sequential against 90%
    * - ``dr05_reader_writer``
      - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's

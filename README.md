@@ -102,9 +102,9 @@ qemu-riscv64 from Debian's qemu-user, whose CPU log the trace converter reads
 |---|---|---|---|
 | load-to-use, L1 and DTLB hit | 4 cycles | 4 cycles | `make test` (lsu_hit_miss) |
 | load-to-use, forwarded from the SQ | 5 cycles | 4 cycles | `make test` (lsu_forward) |
-| 2-load 1-store throughput, random addresses | 90% of peak | 68.8% | `make test` (lsu_throughput) |
+| 2-load 1-store throughput, random addresses | 90% of peak | 68.9% | `make test` (lsu_throughput) |
 | 2-load 1-store throughput, sequential addresses | 90% of peak | 69.9% | `make test` (lsu_throughput) |
-| largest snoop response time | 40 cycles | 26 cycles | `make test` (lsu_snoop, which injects snoops) |
+| largest snoop response time | 40 cycles | 27 cycles | `make test` (lsu_snoop, which injects snoops) |
 | mode switch after the last store drains | 150 cycles | not measured | |
 | one fully dirty way disabled | 600 cycles | not measured | |
 | setup slack at 384 MHz | no negative slack | not measured (synthesis did not finish) | `make synth` |
@@ -128,7 +128,7 @@ Features not yet built:
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
 - Throughput misses the 90% target after two attempts. The best figures are
-  68.8% of peak on random and 69.9% on sequential addresses (lsu_throughput).
+  68.9% of peak on random and 69.9% on sequential addresses (lsu_throughput).
   The first attempt gave 50.8% and 69.8%, limited by ownership checks that
   the coherence port took only every second cycle. The remaining gap comes
   from load replays, because SB drain writes and their merge reads take a
