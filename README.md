@@ -125,6 +125,8 @@ Features not yet built:
 - RVWMO coalescing in the store buffer. The buffer combines and drains as in
   TSO in both modes, which RVWMO allows.
 - Coverage, formal proofs, `make pnr` and the gate-level check are not run.
+- `.ci/run` takes about 17 minutes on an idle eight-core machine, over the
+  ten-minute aim, mostly in the Verilator build of the one-LSU bench.
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
 - Throughput misses the 90% target after two attempts. The best figures are
