@@ -210,6 +210,8 @@ module sfl_mshr
     .way_enable_i       (active_cfg_i.way_enable),
     .victim_set_o       (victim_set_o),
     .victim_exclude_o   (victim_exclude_o),
+    .busy_set_i         (busy_set_i),
+    .busy_ways_o        (busy_ways_o),
     .victim_way_i       (victim_way_i),
     .victim_found_i     (victim_found_i),
     .victim_req_valid_o (victim_req_valid_o),
@@ -373,16 +375,6 @@ module sfl_mshr
   `SFL_ASSERT(a_coh_rsp_known, coh_rsp_valid_i |-> !$isunknown(coh_rsp_i.client))
   `SFL_ASSERT_KNOWN(a_l2_valids_known, {l2_req_valid_o, l2_snp_rsp_valid_o, fill_wr_valid_o,
                                         install_valid_o, fill_done_o.valid})
-
-  // Report the ways of one set that a live MSHR will fill, for the way flush
-  always_comb begin
-    busy_ways_o = '0;
-    for (int i = 0; i < MSHR_COUNT; i++) begin
-      if (entries[i].valid && entries[i].way_valid && (line_set(entries[i].line) == busy_set_i)) begin
-        busy_ways_o[entries[i].way] = 1'b1;
-      end
-    end
-  end
 
   assign release_space_o = release_space;
 

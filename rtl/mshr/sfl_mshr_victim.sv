@@ -13,6 +13,8 @@ module sfl_mshr_victim
   input  way_mask_t                       way_enable_i,
   output set_idx_t                        victim_set_o,
   output way_mask_t                       victim_exclude_o,
+  input  set_idx_t                        busy_set_i,
+  output way_mask_t                       busy_ways_o,
   input  way_t                            victim_way_i,
   input  logic                            victim_found_i,
   output logic                            victim_req_valid_o,
@@ -92,18 +94,22 @@ module sfl_mshr_victim
   assign take_valid_o = (state_q == VS_IDLE) && grant_valid;
   assign take_id_o    = grant_id;
 
-  // Exclude ways that a live MSHR will fill
-  assign victim_set_o = line_set(line_q);
-  always_comb begin
-    victim_exclude_o = '0;
+  // Find the ways of one set that a live MSHR will fill
+  function automatic way_mask_t filling_ways(set_idx_t set);
+    way_mask_t ways;
+    ways = '0;
     for (int i = 0; i < MSHR_COUNT; i++) begin
-      if (entries_i[i].valid && entries_i[i].way_valid && (line_set(
-              entries_i[i].line
-          ) == victim_set_o)) begin
-        victim_exclude_o[entries_i[i].way] = 1'b1;
+      if (entries_i[i].valid && entries_i[i].way_valid && (line_set(entries_i[i].line) == set)) begin
+        ways[entries_i[i].way] = 1'b1;
       end
     end
-  end
+    return ways;
+  endfunction
+
+  // Exclude them from victim selection and from the way flush
+  assign victim_set_o     = line_set(line_q);
+  assign victim_exclude_o = filling_ways(victim_set_o);
+  assign busy_ways_o      = filling_ways(busy_set_i);
 
   assign shared_found = coh_rsp_i.hit && (coh_rsp_i.state == MESI_S);
   assign owned_found = coh_rsp_i.hit && (coh_rsp_i.state inside {MESI_E, MESI_M});
