@@ -608,6 +608,12 @@ package sfl_pkg;
     xdata_t     data;
   } sb_write_t;
 
+  // CBO line operation handed from the SB head to the atomics unit
+  typedef struct packed {
+    cbo_op_e    op;
+    line_addr_t line;
+  } cbo_req_t;
+
   // Miss, ownership and prefetch requests into the MSHRs
   typedef enum logic [1:0] {
     MISS_READ      = 2'd0,

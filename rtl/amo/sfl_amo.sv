@@ -20,6 +20,9 @@ module sfl_amo
   input  miss_rsp_t                         miss_rsp_i,
   input  mshr_event_t                       fill_done_i,
   input  line_event_t [LOAD_PIPES-1:0]      line_lost_i,
+  input  logic                              cbo_valid_i,
+  input  cbo_req_t                          cbo_i,
+  output logic                              cbo_done_o,
   output line_event_t                       busy_line_o
 );
 
@@ -31,10 +34,11 @@ module sfl_amo
   assign miss_valid_o     = 1'b0;
   assign miss_req_o       = '0;
   assign busy_line_o      = '0;
+  assign cbo_done_o       = 1'b0;
 
   logic unused_inputs;
   assign unused_inputs = ^{clk_i, rst_ni, active_cfg_i, kill_valid_i, kill_i, e3_i,
                            coh_req_ready_i, coh_rsp_valid_i, coh_rsp_i, miss_rsp_i,
-                           fill_done_i, line_lost_i};
+                           fill_done_i, line_lost_i, cbo_valid_i, cbo_i};
 
 endmodule

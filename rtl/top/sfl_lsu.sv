@@ -177,6 +177,11 @@ module sfl_lsu
   logic                                coh_rsp_valid;
   coh_rsp_t                            coh_rsp;
 
+  // CBO hand-off from the SB head
+  logic                                sb_cbo_valid;
+  cbo_req_t                            sb_cbo;
+  logic                                amo_cbo_done;
+
   // Predictor
   mdp_dep_t      [DISPATCH_W-1:0]      mdp_dep;
   logic                                mdp_train_valid;
@@ -354,6 +359,12 @@ module sfl_lsu
     .pc_read_o        (mdp_train_store_pc)
   );
 
+  // The SB does not hand CBOs to the atomics unit yet
+  logic unused_cbo_done;
+  assign sb_cbo_valid    = 1'b0;
+  assign sb_cbo          = '0;
+  assign unused_cbo_done = amo_cbo_done;
+
   sfl_sb u_sb (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -500,6 +511,9 @@ module sfl_lsu
     .miss_rsp_i      (amo_miss_rsp),
     .fill_done_i     (fill_done),
     .line_lost_i     (line_lost),
+    .cbo_valid_i     (sb_cbo_valid),
+    .cbo_i           (sb_cbo),
+    .cbo_done_o      (amo_cbo_done),
     .busy_line_o     (amo_busy_line)
   );
 
