@@ -25,8 +25,8 @@ lands. The status column is updated whenever the test suite runs.
        drained first and another hart saw the flag with old data.
      - high
      - Every memory-model change waits until the LQ, SQ and SB are empty.
-     - ``litmus_mp_mode_switch`` (multi-hart MP with switches between the
-       data and flag stores)
+     - ``dr01_mode_switch_mp`` (multi-hart MP with switches in both
+       directions between the data and flag stores)
      - not yet run
    * - DR-02
      - A load issued 0 to 2 cycles after an overlapping store searched the SQ
@@ -63,6 +63,17 @@ lands. The status column is updated whenever the test suite runs.
        once, at most 16 cycles. Merged loads replay first.
      - ``dr05_reader_writer`` with the cycle watchdog
      - passes on the four-LSU bench (``make test SLOW=1``)
+   * - DR-05S
+     - The store-side form of DR-05. A store buffer head missed on a line that
+       another hart writes steadily. After every fill a snoop took the line
+       before the head's ownership check came back, so the head never
+       drained.
+     - high
+     - The hold after a fill covers every requester that waited on the MSHR.
+       It lasts until the waiting store buffer entry starts writing the line,
+       and never longer than 12 cycles, which keeps the 40-cycle snoop bound.
+     - ``dr05_sb_head_writer`` with the cycle watchdog
+     - not yet run
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -77,7 +88,11 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - Writeback buffer entries free at the last beat, a 16-entry tracker
        holds addresses until acknowledged, and the L2 reserves 16 per L1.
-     - ``way_disable_dirty`` (measures against 600 cycles)
+       The flush engine presents one line a cycle and keeps several in
+       flight, and the coherence port reads a dirty line while it looks up
+       the next.
+     - ``dr07_way_disable_dirty`` (measures against 600 cycles with the L2
+       at 30 cycles)
      - not yet run
    * - DR-08
      - E2 chained the DTLB CAM, PMP compares, tag compare and macro setup,

@@ -421,9 +421,63 @@ one transaction outstanding.
 
 The two beats of a response or a WriteBack are contiguous on their channel.
 An error response is one transfer with ``error`` and ``last`` set and no data.
-The L1 installs nothing for it, loads waiting on the line complete with a load
-access fault, and a committed store or CBO that needed the line is dropped and
-raises ``bus_err_valid_o`` with the line address for one cycle.
+Its opcode is the one the request would have received (``L2_RSP_DATA`` or
+``L2_RSP_GRANT`` for a read or an Upgrade, ``L2_RSP_WB_ACK`` for a WriteBack
+or Evict), and it closes the transaction ID like any other response. An error
+never leaves the L2 with more state than it granted: after an error on a read
+the L1 holds the line in the state it had before the request.
+
+.. list-table:: Outcome of an error response by request
+   :header-rows: 1
+
+   * - request
+     - line in the L1 afterwards
+     - waiting loads and prefetches
+     - waiting store buffer entry or CBO
+     - ``bus_err_valid_o``
+   * - ReadShared
+     - I (nothing installed)
+     - every load merged on the miss completes with a load access fault; a
+       prefetch completes without a fault
+     - the entry's stores are dropped
+     - pulsed if a store buffer entry or CBO was waiting
+   * - ReadUnique
+     - I (nothing installed)
+     - as for ReadShared
+     - the entry's stores are dropped
+     - pulsed if a store buffer entry or CBO was waiting
+   * - Upgrade
+     - S if the S copy was still present, otherwise I
+     - as for ReadShared
+     - the entry's stores are dropped
+     - pulsed if a store buffer entry or CBO was waiting
+   * - WriteBack
+     - I (the line had already left)
+     - none affected
+     - none affected
+     - pulsed, because the line's dirty data may be lost
+   * - Evict
+     - I (the line had already left)
+     - none affected
+     - none affected
+     - pulsed
+
+``bus_err_valid_o`` is high for one cycle per error with the line address on
+``bus_err_line_o``. When two errors are reported in one cycle, one is delayed,
+so each error gives exactly one pulse, at most three cycles after its
+response. Dropped stores are committed stores that never reach the L1, which
+is the imprecise outcome that the bus error reports; the store buffer goes on
+with its younger entries, and a younger store to the same line asks for the
+line again. A miss or ownership request that was held behind an erroring
+WriteBack or Evict is sent after that response, as after a normal
+acknowledge.
+
+A snoop that crosses a request is answered by the crossing rules below
+whether the request ends in an error or not. A snoop waiting on a line whose
+read ends in an error waits for the error response, then answers from the
+state the line is left in (I, or S after an Upgrade error). A snoop to a line
+whose WriteBack or Evict is outstanding is answered I without data, also when
+that release later ends in an error.
 
 The L2 must obey these rules:
 
@@ -468,6 +522,36 @@ The L1 obeys these:
    * - I, or WriteBack or Evict outstanding
      - I
      - I
+
+After-fill hold
+~~~~~~~~~~~~~~~
+
+A line that another hart writes often could be taken by a snoop after every
+fill before the requester that missed on it has used it. To avoid this
+starvation, a fill that ends without an error and had waiting requesters
+opens a hold on its line, and a snoop to that line waits while the hold is
+open. The hold is tied to the requesters that waited on the MSHR:
+
+.. list-table::
+   :header-rows: 1
+
+   * - requester waiting on the MSHR
+     - released when
+   * - loads merged on the miss
+     - they have been replayed once through a load pipe; they replay ahead of
+       every other load, and the release is taken 12 cycles after the fill,
+       which covers 16 merged loads at two a cycle
+   * - a store buffer entry that asked for ownership
+     - the entry starts writing the line, after which the rule for a line that
+       a store buffer entry is writing applies
+   * - no requester left (prefetch only, or every store dropped)
+     - at once
+
+The hold closes when every requester is released, and never later than
+12 cycles after the fill. A snoop held by it therefore waits at most 12 cycles
+before the lookup, and with the at most 12 cycles of a store buffer write that
+follows, its answer stays within the 40-cycle bound. A fill that ends in an
+error opens no hold.
 
 Configuration
 -------------
@@ -543,30 +627,154 @@ at least one cycle before the next request.
      - build values
 
 A write to a read-only or unknown address is ignored, and an unknown address
-reads zero. An apply with no enabled way, a limit of zero or above the build
-size is rejected without any change.
+reads zero. Bits of WAY_ENABLE at and above ``NUM_WAYS`` are dropped when
+written.
 
-.. list-table:: What an apply waits for
+Apply point
+~~~~~~~~~~~
+
+Call *t* the first cycle in which ``cfg_apply_req_i`` is high while no apply
+is in progress. The shadow set is sampled in cycle *t*, so register writes
+accepted after *t* belong to the next apply. Ops accepted on the dispatch port
+in or before cycle *t* are older than the change and run under the old
+settings. ``dispatch_ready_o`` is zero from *t+1* up to and including the
+cycle before the acknowledge, and ops accepted in or after the acknowledge
+cycle are younger and run under the new settings. The active set is written in
+the cycle before the acknowledge, so ACTIVE_* and every unit read the new
+values from the acknowledge cycle on.
+
+STATUS bit 0 reads one from *t+1* through the acknowledge cycle. The
+acknowledge of an accepted apply carries ``APPLY_OK`` and clears STATUS bit 1.
+
+Each field waits for what its change needs, and an apply that changes several
+fields waits for all of them and then writes them together. A field written
+with its active value counts as unchanged.
+
+.. list-table:: What each change waits for
    :header-rows: 1
 
    * - change
-     - wait before the active set is written
-   * - memory model, either direction
-     - LQ, SQ and store buffer empty
-   * - forwarding or prediction disable
-     - none; each load keeps the setting it was dispatched with
+     - before the active set is written
+     - older ops
+     - younger ops
+   * - memory model, RVWMO to TSO or TSO to RVWMO
+     - the LQ, SQ and store buffer are empty: every older load has retired
+       and every older store has drained to the L1
+     - ran and drained under the old model
+     - run under the new model
+   * - forwarding disable
+     - nothing
+     - keep forwarding; each load keeps the setting it was dispatched with,
+       also one whose forwarded value is still in flight
+     - never forward; a load that overlaps an older store waits until the
+       store has drained and reads the L1
+   * - forwarding enable
+     - nothing
+     - keep the disable they were dispatched with
+     - may forward
+   * - dependence prediction disable or enable
+     - nothing
+     - keep the predictor lookup made at their dispatch
+     - look up the predictor only if enabled
    * - LQ or SQ limit reduced
-     - occupancy at or below the new limit
+     - the occupancy of that queue is at or below the new limit
+     - keep their entries, including entries beyond the new limit
+     - are accepted only while the occupancy is below the new limit
+   * - LQ or SQ limit raised
+     - nothing
+     - unaffected
+     - may use the larger limit
    * - MSHR limit reduced
-     - MSHRs in use at or below the new limit (new misses are capped at once)
+     - the number of MSHRs in use is at or below the new limit; new MSHRs
+       are capped at the new limit from *t+1*, also for older ops
+     - misses already holding an MSHR keep it
+     - capped at the new limit
+   * - MSHR limit raised
+     - nothing
+     - capped at the old limit until the acknowledge
+     - may use the larger limit
    * - way disabled
-     - the way leaves victim selection at once, and its dirty lines are written
-       back and every line invalidated; snoops are served throughout
-   * - limit raised, way enabled
+     - every line of the way has been flushed (see the way flush below); the
+       way leaves victim selection from *t+1*
+     - may still hit lines of the way that the flush has not reached, and a
+       fill already bound for the way completes before the flush takes the
+       line
+     - never hit in the way and never fill into it
+   * - way enabled
+     - nothing; the way holds no valid line
+     - never fill into the way
+     - may fill into the way
+
+An apply is rejected when, after the masking above, WAY_ENABLE of the shadow
+set has no bit set or a limit is zero or above its build size. A rejected
+apply changes no active field and never stops dispatch. Its acknowledge comes
+in cycle *t+1* with ``APPLY_REJECTED``, and STATUS bit 1 stays set until the
+next accepted apply. The shadow registers keep the values that were written.
+
+Way flush
+~~~~~~~~~
+
+A way disable walks every set of each leaving way, in set order, and presents
+one (set, way) a cycle to the L1's coherence port. Several lines are in
+flight at once. The number is bounded by the free entries of the writeback
+buffer and of the 16-entry WriteBack and Evict tracker, so the L1 never has to
+refuse a line that the flush has dropped. The flush takes each line out of the
+L1 as a victim would:
+
+.. list-table:: Flush of one line
+   :header-rows: 1
+
+   * - line state
+     - L2 requests
+   * - M
+     - one WriteBack with two beats
+   * - E or S
+     - one Evict
+   * - I
      - none
 
-Because dispatch stops when the apply is seen, every op dispatched before it
-runs under the old settings and every op dispatched after it under the new.
+The acknowledge is given once every line of the leaving ways has been
+invalidated and its WriteBack or Evict has been queued. WriteBacks and Evicts
+may still await their L2 acknowledge at that point, and a miss to such a line
+waits for it as after any release. Lines of the flushed ways leave the L1 in
+no particular order on the request channel.
+
+The flush passes a line only when nothing else is using it:
+
+.. list-table:: Lines the flush waits at
+   :header-rows: 1
+
+   * - line
+     - what the flush does
+   * - the set and way have a live MSHR (a fill into the way, or an Upgrade of
+       an S copy in it)
+     - waits until the MSHR has finished, then flushes the line it installed
+   * - a store buffer entry is writing the line, or an AMO holds it
+     - waits until the write or the AMO ends, then flushes it
+   * - a store buffer entry owns the line but is not writing it
+     - flushes it; the entry loses ownership and asks again when it next
+       drains, which brings the line into an enabled way
+   * - an LR reservation is set on the line
+     - flushes it and clears the reservation, so a later SC fails
+
+Snoops keep priority over the flush on the coherence port. A snoop to a line
+that the flush has not reached is answered from its state, and a snoop to a
+line that the flush has released is answered I without data while its
+WriteBack or Evict is outstanding. Every snoop is answered within 40 cycles
+during a flush as at any other time.
+
+With one fully dirty way of 128 lines and the L2 answering in 30 cycles, a way
+disable completes within 600 cycles of *t*. A memory model change completes
+within 150 cycles of the drain of the last older committed store, when the
+older loads have already retired.
+
+Reset during an apply
+~~~~~~~~~~~~~~~~~~~~~
+
+A reset abandons an apply or a flush in progress without an acknowledge. The
+active and shadow sets return to their reset values, and the L1 holds no line
+afterwards, so WriteBacks and Evicts that were queued and not yet sent are
+lost with the rest of the L1 contents. Software repeats the apply after reset.
 
 Reset
 -----
@@ -615,8 +823,10 @@ Where requests meet
      - the line is invalidated; the Upgrade's response brings data
    * - a snoop to a line that a store buffer entry is writing or an AMO holds
      - served after the write, within the 40-cycle bound
-   * - a snoop to a line just filled whose waiting loads have not read it
-     - held until they have read it once, at most 16 cycles
+   * - a snoop to a line just filled for waiting loads or a waiting store
+       buffer entry
+     - held after the fill until the waiting requesters have used the line,
+       at most 12 cycles after the fill (see the after-fill hold below)
    * - two committed stores to the same bytes
      - the younger one's bytes remain; in TSO every store becomes visible in
        program order
