@@ -301,9 +301,18 @@ performs the read and merge for a partial mask.
 Data cache and coherence port
 -----------------------------
 
-The coherence port serves one ``coh_req_t`` at a time from its clients, in the
+The coherence port takes ``coh_req_t`` requests from its clients in the
 priority snoop, victim, SB, flush, AMO, and answers on ``coh_rsp`` with the
-client's code. It uses the third tag copy.
+client's code. It uses the third tag copy. A request is looked up in the cycle
+after it is accepted, and a line that returns data then spends two cycles in
+the read stage, one row of four words a cycle, and is answered two cycles
+after its last row. A request that reads no data is answered in the cycle
+after its lookup. Ownership checks and lookups are accepted back to back. A
+flush request is also accepted in the first read cycle of an earlier line, so
+its lookup overlaps the second row. If it then needs the read stage while the
+earlier line still holds it, it gets ``retry``. Only the flush client's
+answers can therefore come out of request order, and the answers of every
+other client stay in order.
 
 .. list-table:: Coherence operations
    :header-rows: 1
@@ -357,3 +366,36 @@ ReadShared, ReadUnique or Upgrade. Fill beats are written as they arrive, and
 the last beat is followed by ``install`` and then ``fill_done``. A read
 response with the error flag installs nothing and presents ``fill_done`` with
 ``fill_error``.
+
+The victim engine and the way flush share the writeback buffer and the
+tracker. The flush engine reports ``flush_pending``, the lines it has
+presented and not yet seen answered without retry, and the victim engine
+evicts only while the free buffer and tracker entries exceed that count.
+``release_credit`` is the smaller of the free buffer and tracker entries, less
+one while the victim engine is busy, and the flush engine presents a new line
+only while ``flush_pending`` is below it. A WriteBack or Evict acknowledge
+with the error flag frees its tracker entry like any other and queues the
+line for ``bus_err``, behind a fill error of the same cycle.
+
+After a fill without error that had waiting requesters, the snoop unit keeps
+the line for 12 cycles and holds snoops to it, each for at most 12 cycles of
+its own wait. The hold ends early when the fill had no merged loads and the
+store buffer presents the line on ``busy_line``, because its drain has
+started and the busy-line rule takes over.
+
+Configuration
+-------------
+
+The configuration unit samples the shadow set when it sees the apply request
+and raises ``dispatch_stop`` from the next cycle. Leaving ways drop out of
+``way_enable`` and a lower MSHR limit takes effect at once. The other fields
+move when the unit writes the whole active set, in the cycle after every wait
+of the apply has been met, and the acknowledge follows in the next cycle.
+
+The flush engine walks the leaving ways set by set and presents one
+``COH_EVICT`` by set and way a cycle through a request register. A line that
+is answered with ``retry`` goes into a four-entry retry queue and is presented
+again ahead of new lines. The answer of a retried line carries its set in the
+low bits of ``line`` and its way, because answers can come back out of order.
+At most four lines are pending at once. The flush is done when the walk has
+passed the last set and no line is pending.

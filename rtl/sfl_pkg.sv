@@ -39,6 +39,8 @@ package sfl_pkg;
   localparam int unsigned WAY_W = $clog2(WAYS_MAX);
   localparam int unsigned WB_IDX_W = $clog2(WB_DEPTH);
   localparam int unsigned WB_TRACK_IDX_W = $clog2(WB_TRACK_DEPTH);
+  // Count of lines that may still be released into the writeback buffer
+  localparam int unsigned RELEASE_CREDIT_W = $clog2(WB_TRACK_DEPTH + 1);
   localparam int unsigned WALK_ID_W = $clog2(WALK_SLOTS);
   localparam int unsigned SNOOP_ID_W = $clog2(SNOOP_MAX);
   localparam int unsigned SSID_W = $clog2(LFST_ENTRIES);

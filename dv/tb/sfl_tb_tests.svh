@@ -49,6 +49,7 @@ class sfl_tb_tests;
       "reset_first_access": reset_first_access();
       "reset_mid_traffic": reset_mid_traffic();
       "lsu_hit_miss": hit_miss();
+      "cfg_smoke": cfg_smoke();
       "lsu_forward": forward();
       "lsu_split": split();
       "dr02_store_load_gap": store_load_gap();
@@ -1013,6 +1014,8 @@ class sfl_tb_tests;
     env.wait_quiet(100, 20000);
     finish_run();
   endtask
+
+  `include "sfl_tb_tests_cfg_smoke.svh"
 
   // -------------------------------------------------------------------------
   // Model self-checks

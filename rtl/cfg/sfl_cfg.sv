@@ -28,12 +28,17 @@ module sfl_cfg
   output coh_req_t                         flush_req_o,
   input  logic                             coh_rsp_valid_i,
   input  coh_rsp_t                         coh_rsp_i,
-  input  logic                             release_space_i
+  input  logic          [  RELEASE_CREDIT_W-1:0] release_credit_i,
+  output logic          [  RELEASE_CREDIT_W-1:0] flush_pending_o
 );
 
   `include "sfl_assert.svh"
 
   localparam int unsigned MODEL_BIT = 0;
+
+  // Lines the flush engine keeps between presentation and answer
+  localparam int unsigned FLUSH_FLIGHT_MAX = 4;
+  localparam logic [RELEASE_CREDIT_W-1:0] FLIGHT_MAX = RELEASE_CREDIT_W'(FLUSH_FLIGHT_MAX);
 
   localparam logic [CFG_ADDR_W-1:0] REG_ACTIVE_MODEL = REG_ACTIVE_OFFSET + REG_MODEL;
   localparam logic [CFG_ADDR_W-1:0] REG_ACTIVE_CTRL = REG_ACTIVE_OFFSET + REG_CTRL;
@@ -70,12 +75,10 @@ module sfl_cfg
     APPLY_ACK
   } apply_state_e;
 
-  typedef enum logic [1:0] {
-    FLUSH_IDLE,
-    FLUSH_SETTLE,
-    FLUSH_REQ,
-    FLUSH_RSP
-  } flush_state_e;
+  typedef struct packed {
+    set_idx_t set;
+    way_t     way;
+  } flush_line_t;
 
   // ---------------------------------------------------------------------------
   // Reset release
@@ -244,19 +247,28 @@ module sfl_cfg
   // Way flush engine
   // ---------------------------------------------------------------------------
 
-  flush_state_e flush_state_q;
-  flush_state_e flush_state_d;
-  set_idx_t     flush_set_q;
-  set_idx_t     flush_set_d;
-  way_mask_t    flush_left_q;
-  way_mask_t    flush_left_d;
-  way_mask_t    flush_sent_bit;
-  logic         flush_rsp;
-  logic         flush_finished;
-  logic         flush_issue;
-  logic         flush_presented_q;
+  logic                         flush_active_q;
+  logic                         sweep_done_q;
+  set_idx_t                     sweep_set_q;
+  way_mask_t                    sweep_left_q;
+  way_mask_t                    sweep_left_next;
+  way_t                         sweep_way;
+  logic         [RELEASE_CREDIT_W-1:0] pending_q;
+  logic                         out_valid_q;
+  flush_line_t                  out_q;
+  logic                         out_load;
+  logic                         take_retry;
+  logic                         take_sweep;
+  logic                         flush_rsp;
+  logic                         flush_retry;
+  logic                         flush_answered;
+  logic                         retry_push_ready;
+  logic                         retry_valid;
+  flush_line_t                  retry_line;
+  flush_line_t                  retry_push;
+  logic         [           2:0] retry_count;
 
-  // Find the lowest way still to go
+  // Find the lowest way still to go in the current set
   function automatic way_t lowest_way(way_mask_t ways);
     way_t way;
     way = '0;
@@ -268,99 +280,92 @@ module sfl_cfg
     return way;
   endfunction
 
-  assign flush_sent_bit = way_mask_t'(1) << lowest_way(flush_left_q);
-  assign flush_rsp = coh_rsp_valid_i && (coh_rsp_i.client == COH_CLIENT_FLUSH);
-  assign flush_done = (flush_state_q == FLUSH_IDLE);
+  assign sweep_way       = lowest_way(sweep_left_q);
+  assign sweep_left_next = sweep_left_q & ~(way_mask_t'(1) << sweep_way);
 
-  // Step to the next way, then the next set, unless told to retry
-  always_comb begin
-    flush_set_d    = flush_set_q;
-    flush_left_d   = flush_left_q;
-    flush_finished = 1'b0;
-    if ((flush_state_q == FLUSH_IDLE) && start) begin
-      flush_set_d  = '0;
-      flush_left_d = leaving_ways;
-    end else if ((flush_state_q == FLUSH_RSP) && flush_rsp && !coh_rsp_i.retry) begin
-      flush_left_d = flush_left_q & ~flush_sent_bit;
-      if (flush_left_d == '0) begin
-        flush_left_d = flush_ways_q;
-        flush_set_d  = flush_set_q + set_idx_t'(1);
-        if (flush_set_q == LAST_SET) begin
-          flush_finished = 1'b1;
-          flush_left_d   = '0;
-        end
-      end
-    end
-  end
+  // Answers come back out of order. A retried line goes to the retry queue
+  // and stays counted as pending until it is answered without retry.
+  assign flush_rsp       = coh_rsp_valid_i && (coh_rsp_i.client == COH_CLIENT_FLUSH);
+  assign flush_retry     = flush_rsp && coh_rsp_i.retry;
+  assign flush_answered  = flush_rsp && !coh_rsp_i.retry;
+  assign retry_push.set  = coh_rsp_i.line[SET_W-1:0];
+  assign retry_push.way  = coh_rsp_i.way;
 
-  // Present the next request in the cycle of the answer, so a line costs only
-  // the port latency. The answered request no longer counts as in flight.
-  // Wait for writeback and tracker space before an eviction, because the
-  // MSHRs cannot refuse a line that the coherence port has already dropped.
-  // A request already presented stays up until it is taken.
-  assign flush_issue = ((flush_state_q == FLUSH_REQ) &&
-                        (release_space_i || flush_presented_q)) ||
-                       ((flush_state_q == FLUSH_RSP) && flush_rsp && !flush_finished &&
-                        release_space_i);
+  sfl_fifo #(
+    .T    (flush_line_t),
+    .DEPTH(FLUSH_FLIGHT_MAX)
+  ) u_retry (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .push_valid_i(flush_retry),
+    .push_ready_o(retry_push_ready),
+    .push_data_i (retry_push),
+    .pop_valid_o (retry_valid),
+    .pop_ready_i (take_retry),
+    .pop_data_o  (retry_line),
+    .count_o     (retry_count)
+  );
 
-  always_comb begin
-    flush_state_d = flush_state_q;
-    unique case (flush_state_q)
-      FLUSH_IDLE: begin
-        if (start && (leaving_ways != '0)) begin
-          flush_state_d = FLUSH_SETTLE;
-        end
-      end
-
-      // Let every MSHR that chose a victim under the old mask finish its fill
-      FLUSH_SETTLE: begin
-        if (mshr_busy_count_i == '0) begin
-          flush_state_d = FLUSH_REQ;
-        end
-      end
-
-      default: begin
-        if (flush_finished) begin
-          flush_state_d = FLUSH_IDLE;
-        end else if (flush_issue) begin
-          flush_state_d = flush_req_ready_i ? FLUSH_RSP : FLUSH_REQ;
-        end else if ((flush_state_q == FLUSH_RSP) && flush_rsp) begin
-          flush_state_d = FLUSH_REQ;
-        end
-      end
-    endcase
-  end
-
-  // Remember a request that is up but not yet taken
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_presented_q <= 1'b0;
-    end else begin
-      flush_presented_q <= flush_req_valid_o && !flush_req_ready_i;
-    end
-  end
+  // Present one line a cycle, retried lines first. A new line is taken only
+  // while every pending line can still be released into the writeback
+  // buffer and the tracker, because the MSHRs cannot refuse a dropped line.
+  assign out_load   = !out_valid_q || flush_req_ready_i;
+  assign take_retry = flush_active_q && out_load && retry_valid;
+  assign take_sweep = flush_active_q && out_load && !retry_valid && !sweep_done_q
+                      && (pending_q < release_credit_i) && (pending_q < FLIGHT_MAX);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_state_q <= FLUSH_IDLE;
-      flush_set_q   <= '0;
-      flush_left_q  <= '0;
+      flush_active_q <= 1'b0;
+      sweep_done_q   <= 1'b1;
+      sweep_set_q    <= '0;
+      sweep_left_q   <= '0;
+      pending_q      <= '0;
+      out_valid_q    <= 1'b0;
+      out_q          <= '0;
     end else begin
-      flush_state_q <= flush_state_d;
-      flush_set_q   <= flush_set_d;
-      flush_left_q  <= flush_left_d;
+      if (out_load) begin
+        out_valid_q <= take_retry || take_sweep;
+        out_q       <= take_retry ? retry_line : '{set: sweep_set_q, way: sweep_way};
+      end
+
+      // Walk the leaving ways of each set, then the next set
+      if (take_sweep) begin
+        sweep_left_q <= sweep_left_next;
+        if (sweep_left_next == '0) begin
+          sweep_left_q <= flush_ways_q;
+          sweep_set_q  <= sweep_set_q + set_idx_t'(1);
+          sweep_done_q <= (sweep_set_q == LAST_SET);
+        end
+      end
+
+      pending_q <= pending_q + RELEASE_CREDIT_W'(take_sweep) - RELEASE_CREDIT_W'(flush_answered);
+
+      if (flush_active_q && sweep_done_q && (pending_q == '0)) begin
+        flush_active_q <= 1'b0;
+      end
+
+      if (start && (leaving_ways != '0)) begin
+        flush_active_q <= 1'b1;
+        sweep_done_q   <= 1'b0;
+        sweep_set_q    <= '0;
+        sweep_left_q   <= leaving_ways;
+      end
     end
   end
 
-  // Evict one (set, way) at a time
-  assign flush_req_valid_o = flush_issue;
+  assign flush_done = !flush_active_q;
+  assign flush_pending_o = pending_q;
+
+  assign flush_req_valid_o = out_valid_q;
 
   always_comb begin
     flush_req_o        = '0;
     flush_req_o.op     = COH_EVICT;
     flush_req_o.by_way = 1'b1;
-    flush_req_o.set    = flush_set_d;
-    flush_req_o.way    = lowest_way(flush_left_d);
+    flush_req_o.set    = out_q.set;
+    flush_req_o.way    = out_q.way;
   end
 
   // ---------------------------------------------------------------------------
@@ -420,16 +425,16 @@ module sfl_cfg
   assign cfg_rsp_valid_o = rsp_valid_q;
   assign cfg_rsp_rdata_o = rsp_rdata_q;
 
-  // Only the client code and retry flag of a response concern the flush engine
+  // Only the client, retry flag, way and set of a response concern the flush
   logic unused_rsp;
   assign unused_rsp = ^{
     coh_rsp_i.hit,
-    coh_rsp_i.way,
     coh_rsp_i.state,
     coh_rsp_i.dirty,
     coh_rsp_i.released,
-    coh_rsp_i.line,
-    coh_rsp_i.data
+    coh_rsp_i.line[LINE_ADDR_W-1:SET_W],
+    coh_rsp_i.data,
+    retry_count
   };
 
   // ---------------------------------------------------------------------------
@@ -459,25 +464,11 @@ module sfl_cfg
       (apply_state_q != APPLY_WAIT) |-> ((way_present_q == active_q.way_enable) && (mshr_present_q == active_q.mshr_limit)))
   `SFL_ASSERT(a_ways_within_build, (way_present_q & ~BUILT_WAYS) == '0)
 
-  // Flush engine: one request in flight, and a response only for it
-`ifndef SYNTHESIS
-  logic flush_outstanding_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_outstanding_q <= 1'b0;
-    end else if (flush_req_valid_o && flush_req_ready_i) begin
-      flush_outstanding_q <= 1'b1;
-    end else if (flush_rsp) begin
-      flush_outstanding_q <= 1'b0;
-    end
-  end
-`endif
-
-  `SFL_ASSERT(a_flush_one_in_flight, (flush_outstanding_q && !flush_rsp) |-> !flush_req_valid_o)
-  `SFL_ASSERT(a_flush_rsp_expected, flush_rsp |-> flush_outstanding_q)
-  `SFL_ASSERT(a_flush_only_in_apply,
-              (flush_state_q != FLUSH_IDLE) |-> (apply_state_q == APPLY_WAIT))
+  // Flush engine
+  `SFL_ASSERT(a_flush_answer_pending, flush_rsp |-> (pending_q != '0))
+  `SFL_ASSERT(a_flush_retry_room, flush_retry |-> retry_push_ready)
+  `SFL_ASSERT(a_flush_pending_bound, pending_q <= FLIGHT_MAX)
+  `SFL_ASSERT(a_flush_only_in_apply, flush_active_q |-> (apply_state_q == APPLY_WAIT))
   `SFL_ASSERT(
       a_flush_leaving_ways_only,
       flush_req_valid_o |-> (flush_ways_q[flush_req_o.way] && !way_present_q[flush_req_o.way]))

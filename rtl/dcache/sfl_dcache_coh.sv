@@ -41,13 +41,6 @@ module sfl_dcache_coh
 
   localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
 
-  typedef enum logic [1:0] {
-    CohIdle   = 2'd0,
-    CohLookup = 2'd1,
-    CohRead   = 2'd2,
-    CohFinish = 2'd3
-  } coh_fsm_e;
-
   typedef struct packed {
     coh_client_e client;
     logic        hit;
@@ -59,13 +52,17 @@ module sfl_dcache_coh
     line_addr_t  line;
   } response_t;
 
-  coh_fsm_e                                    fsm_q;
-  coh_fsm_e                                    fsm_d;
+  // Lookup stage and line read stage
+  logic                                        lookup_q;
+  logic                                        read_valid_q;
+  logic                                        read_half_q;
+  logic                                        read_free_next;
 
   // Arbitration
   logic        [COH_CLIENTS-1:0]               grant;
   logic                                        accept;
   logic                                        lookup_only;
+  logic                                        read_overlap;
   coh_req_t                                    granted_req;
   coh_client_e                                 granted_client;
   set_idx_t                                    granted_set;
@@ -91,14 +88,21 @@ module sfl_dcache_coh
   logic                                        flush_blocked;
   logic                                        act;
   logic                                        needs_data;
+  logic                                        read_start;
   logic                                        loses_line;
   mesi_e                                       next_state;
+  response_t                                   lookup_rsp;
 
   // Line read and response
-  logic                                        read_half_q;
+  set_idx_t                                    read_set_q;
+  coh_op_e                                     read_op_q;
+  response_t                                   read_rsp_q;
   logic                                        capture_q;
   logic                                        capture_half_q;
+  way_t                                        capture_way_q;
+  response_t                                   capture_rsp_q;
   logic                                        rsp_valid_q;
+  logic                                        read_rsp_valid_q;
   response_t                                   rsp_q;
   line_data_t                                  data_q;
   line_event_t                                 line_lost_q;
@@ -118,8 +122,15 @@ module sfl_dcache_coh
 
   // Take the next request behind a lookup that reads no data, so that
   // ownership checks can run one a cycle
-  assign lookup_only = (fsm_q == CohLookup) && (req_q.op inside {COH_OWN_CHECK, COH_LOOKUP});
-  assign req_ready_o = (active_i && ((fsm_q == CohIdle) || lookup_only)) ? grant : '0;
+  assign lookup_only = lookup_q && !read_valid_q && (req_q.op inside {COH_OWN_CHECK, COH_LOOKUP});
+
+  // Look up a flush line while the first half of the previous line is read,
+  // so that a dirty way streams at one line every two cycles. Other clients
+  // wait for the read, which keeps their answers in request order.
+  assign read_overlap = read_valid_q && !read_half_q && !lookup_q
+                        && (granted_client == COH_CLIENT_FLUSH);
+  assign req_ready_o = (active_i && ((!lookup_q && !read_valid_q) || lookup_only || read_overlap))
+                       ? grant : '0;
   assign accept      = req_ready_o != '0;
   assign granted_req = req_i[granted_client];
   assign granted_set = granted_req.by_way ? granted_req.set : granted_req.line[SET_W-1:0];
@@ -139,7 +150,7 @@ module sfl_dcache_coh
   );
 
   // Compare the tags of the addressed set
-  assign lookup_active_o = fsm_q == CohLookup;
+  assign lookup_active_o = lookup_q;
   assign lookup_set_o    = set_q;
   assign set_tags        = row_tags[set_q[SET_W-1:TAG_ROW_W]];
 
@@ -183,8 +194,12 @@ module sfl_dcache_coh
   // fill would otherwise land in the way after the flush has passed it
   assign flush_blocked = (client_q == COH_CLIENT_FLUSH) && req_q.by_way &&
                          mshr_busy_ways_i[req_q.way];
-  assign retry = (fsm_q == CohLookup) && ((found && busy && changes_state) || flush_blocked);
-  assign act = (fsm_q == CohLookup) && found && !retry;
+  // Retry a line that needs the read stage while an earlier line still holds it
+  assign read_free_next = !read_valid_q || (read_half_q && read_go_i);
+  assign retry = lookup_q && ((found && busy && changes_state) || flush_blocked
+                              || (found && needs_data && !read_free_next));
+  assign act = lookup_q && found && !retry;
+  assign read_start = act && needs_data;
 
   // Work out the new state. A downgrade to S is reported as a lost line as
   // well, because SB entries that counted the line as owned must ask again.
@@ -229,83 +244,82 @@ module sfl_dcache_coh
   assign update_state_o = next_state;
 
   // Write the new tag when an eviction makes room for a fill
-  assign tag_write_valid_o = (fsm_q == CohLookup) && (req_q.op == COH_EVICT) && req_q.new_tag_valid
+  assign tag_write_valid_o = lookup_q && (req_q.op == COH_EVICT) && req_q.new_tag_valid
                              && req_q.by_way && !retry;
   assign tag_write_set_o = set_q;
   assign tag_write_way_o = req_q.way;
   assign tag_write_tag_o = req_q.new_tag;
 
   // Read the line one row of four words a cycle
-  assign read_o = fsm_q == CohRead;
-  assign read_way_o = rsp_q.way;
-  assign read_row_o = {set_q, read_half_q};
+  assign read_o = read_valid_q;
+  assign read_way_o = read_rsp_q.way;
+  assign read_row_o = {read_set_q, read_half_q};
 
+  // Answer of the lookup. A flush by set and way gets its set back even when
+  // the way is empty, so that it can present a retried line again.
   always_comb begin
-    fsm_d = fsm_q;
-    unique case (fsm_q)
-      CohIdle: begin
-        if (accept) begin
-          fsm_d = CohLookup;
-        end
-      end
-      CohLookup: begin
-        if (act && needs_data) begin
-          fsm_d = CohRead;
-        end else if (accept) begin
-          fsm_d = CohLookup;
-        end else begin
-          fsm_d = CohIdle;
-        end
-      end
-      CohRead: begin
-        if (read_go_i && read_half_q) begin
-          fsm_d = CohFinish;
-        end
-      end
-      default: begin
-        fsm_d = CohIdle;
-      end
-    endcase
+    lookup_rsp.client   = client_q;
+    lookup_rsp.hit      = found;
+    lookup_rsp.retry    = retry;
+    lookup_rsp.way      = found_way;
+    // Report a dropped line so that the MSHRs send its WriteBack or Evict
+    lookup_rsp.released = found && !retry && (req_q.op == COH_EVICT);
+    lookup_rsp.state    = found_state;
+    lookup_rsp.dirty    = found_dirty;
+    lookup_rsp.line     = (found || !req_q.by_way) ? found_line : line_addr_t'(set_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fsm_q          <= CohIdle;
-      req_q          <= '0;
-      client_q       <= COH_CLIENT_SNOOP;
-      set_q          <= '0;
-      read_half_q    <= 1'b0;
-      capture_q      <= 1'b0;
-      capture_half_q <= 1'b0;
-      rsp_valid_q    <= 1'b0;
-      rsp_q          <= '0;
-      line_lost_q    <= '0;
+      lookup_q         <= 1'b0;
+      read_valid_q     <= 1'b0;
+      read_half_q      <= 1'b0;
+      read_set_q       <= '0;
+      read_op_q        <= COH_LOOKUP;
+      read_rsp_q       <= '0;
+      req_q            <= '0;
+      client_q         <= COH_CLIENT_SNOOP;
+      set_q            <= '0;
+      capture_q        <= 1'b0;
+      capture_half_q   <= 1'b0;
+      capture_way_q    <= '0;
+      capture_rsp_q    <= '0;
+      rsp_valid_q      <= 1'b0;
+      read_rsp_valid_q <= 1'b0;
+      rsp_q            <= '0;
+      line_lost_q      <= '0;
     end else begin
-      fsm_q             <= fsm_d;
-      rsp_valid_q       <= ((fsm_q == CohLookup) && (fsm_d != CohRead)) || (fsm_q == CohFinish);
+      lookup_q          <= accept;
+      rsp_valid_q       <= lookup_q && !read_start;
       capture_q         <= read_o && read_go_i;
       capture_half_q    <= read_half_q;
+      read_rsp_valid_q  <= capture_q && capture_half_q;
       line_lost_q.valid <= act && loses_line;
       line_lost_q.line  <= found_line;
       if (accept) begin
-        req_q       <= granted_req;
-        client_q    <= granted_client;
-        set_q       <= granted_set;
-        read_half_q <= 1'b0;
+        req_q    <= granted_req;
+        client_q <= granted_client;
+        set_q    <= granted_set;
       end
+      if (lookup_q) begin
+        rsp_q <= lookup_rsp;
+      end
+
+      // Step the read stage, and hand it the next line as the last row goes
       if (read_o && read_go_i) begin
+        capture_way_q <= read_rsp_q.way;
+        if (read_half_q) begin
+          read_valid_q  <= 1'b0;
+          capture_rsp_q <= read_rsp_q;
+        end
         read_half_q <= 1'b1;
       end
-      if (fsm_q == CohLookup) begin
-        rsp_q.client <= client_q;
-        rsp_q.hit    <= found;
-        rsp_q.retry  <= retry;
-        rsp_q.way    <= found_way;
-        // Report a dropped line so that the MSHRs send its WriteBack or Evict
-        rsp_q.released <= found && !retry && (req_q.op == COH_EVICT);
-        rsp_q.state  <= found_state;
-        rsp_q.dirty  <= found_dirty;
-        rsp_q.line   <= (found || !req_q.by_way) ? found_line : '0;
+      if (read_start) begin
+        read_valid_q <= 1'b1;
+        read_half_q  <= 1'b0;
+        read_set_q   <= set_q;
+        read_op_q    <= req_q.op;
+        read_rsp_q   <= lookup_rsp;
       end
     end
   end
@@ -314,22 +328,25 @@ module sfl_dcache_coh
   always_ff @(posedge clk_i) begin
     if (capture_q) begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        data_q[(32'(capture_half_q)*BANKS+bank)*XLEN+:XLEN] <= rdata_i[bank][rsp_q.way];
+        data_q[(32'(capture_half_q)*BANKS+bank)*XLEN+:XLEN] <= rdata_i[bank][capture_way_q];
       end
     end
   end
 
-  assign rsp_valid_o = rsp_valid_q;
+  // Present a finished line read, or else a lookup answer
+  assign rsp_valid_o = rsp_valid_q || read_rsp_valid_q;
   always_comb begin
-    rsp_o.client = rsp_q.client;
-    rsp_o.hit    = rsp_q.hit;
-    rsp_o.retry  = rsp_q.retry;
-    rsp_o.released = rsp_q.released;
-    rsp_o.way    = rsp_q.way;
-    rsp_o.state  = rsp_q.state;
-    rsp_o.dirty  = rsp_q.dirty;
-    rsp_o.line   = rsp_q.line;
-    rsp_o.data   = data_q;
+    response_t answer;
+    answer         = read_rsp_valid_q ? capture_rsp_q : rsp_q;
+    rsp_o.client   = answer.client;
+    rsp_o.hit      = answer.hit;
+    rsp_o.retry    = answer.retry;
+    rsp_o.released = answer.released;
+    rsp_o.way      = answer.way;
+    rsp_o.state    = answer.state;
+    rsp_o.dirty    = answer.dirty;
+    rsp_o.line     = answer.line;
+    rsp_o.data     = data_q;
   end
   assign line_lost_o = line_lost_q;
 
@@ -340,19 +357,21 @@ module sfl_dcache_coh
   // Checks
   `SFL_ASSERT_ONEHOT0(a_one_grant, req_ready_o)
   `SFL_ASSERT(a_ready_when_valid, (req_ready_o & ~req_valid_i) == '0)
-  `SFL_ASSERT(a_accept_when_idle, accept |-> ((fsm_q == CohIdle) || lookup_only))
-  `SFL_ASSERT(a_lookup_follows_accept, accept |=> (fsm_q == CohLookup))
-  `SFL_ASSERT(a_response_ends_operation, rsp_valid_o |-> (fsm_q inside {CohIdle, CohLookup}))
-  `SFL_ASSERT(a_response_once, rsp_valid_o && $past(rsp_valid_o) |-> $past(lookup_only, 2))
+  `SFL_ASSERT(a_accept_when_free,
+              accept |-> ((!lookup_q && !read_valid_q) || lookup_only || read_overlap))
+  `SFL_ASSERT(a_lookup_follows_accept, accept |=> lookup_q)
+  `SFL_ASSERT(a_overlap_flush_only,
+              accept && read_valid_q |-> (granted_client == COH_CLIENT_FLUSH))
+  `SFL_ASSERT(a_one_answer_a_cycle, !(rsp_valid_q && read_rsp_valid_q))
+  `SFL_ASSERT(a_read_stage_free, read_start |-> read_free_next)
   `SFL_ASSERT(
       a_read_needs_data_state,
-      read_o |-> ((rsp_q.state == MESI_M) || ((req_q.op == COH_SNOOP_INVALID) && (rsp_q.state == MESI_E))))
-  `SFL_ASSERT(
-      a_new_tag_by_way,
-      (fsm_q == CohLookup) && (req_q.op == COH_EVICT) && req_q.new_tag_valid |-> req_q.by_way)
-  `SFL_ASSERT(a_way_in_range, (fsm_q == CohLookup) && req_q.by_way |-> (32'(req_q.way) < NUM_WAYS))
-  `SFL_ASSERT_ONEHOT0(a_one_match, match & {NUM_WAYS{fsm_q == CohLookup}})
-  `SFL_ASSERT_KNOWN(a_fsm_known, fsm_q)
+      read_o |-> ((read_rsp_q.state == MESI_M) || ((read_op_q == COH_SNOOP_INVALID) && (read_rsp_q.state == MESI_E))))
+  `SFL_ASSERT(a_new_tag_by_way,
+              lookup_q && (req_q.op == COH_EVICT) && req_q.new_tag_valid |-> req_q.by_way)
+  `SFL_ASSERT(a_way_in_range, lookup_q && req_q.by_way |-> (32'(req_q.way) < NUM_WAYS))
+  `SFL_ASSERT_ONEHOT0(a_one_match, match & {NUM_WAYS{lookup_q}})
+  `SFL_ASSERT_KNOWN(a_stages_known, {lookup_q, read_valid_q})
   `SFL_ASSERT_KNOWN(a_grant_known, req_ready_o)
 
 endmodule

@@ -53,7 +53,9 @@ module sfl_mshr
   output line_addr_t                       bus_err_line_o,
   input  set_idx_t                         busy_set_i,
   output way_mask_t                        busy_ways_o,
-  output logic                             release_space_o
+  input  line_event_t                      sb_busy_line_i,
+  input  logic      [RELEASE_CREDIT_W-1:0] flush_pending_i,
+  output logic      [RELEASE_CREDIT_W-1:0] release_credit_o
 );
 
   `include "sfl_assert.svh"
@@ -89,6 +91,18 @@ module sfl_mshr
   line_data_t                          release_data;
   track_idx_t                          release_idx;
   logic                                release_space;
+  logic                                victim_space;
+  logic                                victim_busy;
+  logic           [RELEASE_CREDIT_W-1:0] buffer_free_count;
+  logic           [RELEASE_CREDIT_W-1:0] track_free_count;
+  logic           [RELEASE_CREDIT_W-1:0] release_free;
+  logic                                fill_bus_err_valid;
+  line_addr_t                          fill_bus_err_line;
+  logic                                ack_error;
+  logic                                ack_error_push_ready;
+  logic                                ack_error_valid;
+  line_addr_t                          ack_error_line;
+  logic           [               2:0] ack_error_count;
   logic           [WB_TRACK_DEPTH-1:0] track_valid;
   line_addr_t     [WB_TRACK_DEPTH-1:0] track_line;
   logic           [     SNOOP_MAX-1:0] hold_valid;
@@ -109,7 +123,7 @@ module sfl_mshr
   mshr_id_t                            install_id;
   logic                                done_valid;
   mshr_id_t                            done_id;
-  logic                                done_loads;
+  logic                                done_clean;
   logic                                ack_valid;
   track_idx_t                          ack_idx;
   logic                                free_event_q;
@@ -206,7 +220,7 @@ module sfl_mshr
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .entries_i          (entries),
-    .release_space_i    (release_space),
+    .release_space_i    (victim_space),
     .way_enable_i       (active_cfg_i.way_enable),
     .victim_set_o       (victim_set_o),
     .victim_exclude_o   (victim_exclude_o),
@@ -228,6 +242,7 @@ module sfl_mshr
     .finish_id_o        (finish_id),
     .finish_result_o    (finish_result),
     .finish_way_o       (finish_way),
+    .busy_o             (victim_busy),
     .release_valid_o    (victim_release_valid),
     .release_line_o     (victim_release_line),
     .release_writeback_o(victim_release_writeback),
@@ -252,6 +267,8 @@ module sfl_mshr
     .push_data_i        (release_data),
     .push_idx_o         (release_idx),
     .release_space_o    (release_space),
+    .buffer_free_count_o(buffer_free_count),
+    .track_free_count_o (track_free_count),
     .track_valid_o      (track_valid),
     .track_line_o       (track_line),
     .hold_valid_i       (hold_valid),
@@ -313,10 +330,32 @@ module sfl_mshr
     .install_o      (install_o),
     .fill_done_o    (fill_done_o),
     .fill_error_o   (fill_error_o),
-    .bus_err_valid_o(bus_err_valid_o),
-    .bus_err_line_o (bus_err_line_o),
-    .done_loads_o   (done_loads)
+    .bus_err_valid_o(fill_bus_err_valid),
+    .bus_err_line_o (fill_bus_err_line),
+    .done_clean_o   (done_clean),
+    .ack_error_o    (ack_error)
   );
+
+  // Report release errors behind fill errors. Both come from the one
+  // response channel, so the queue holds at most two.
+  sfl_fifo #(
+    .T    (line_addr_t),
+    .DEPTH(4)
+  ) u_ack_errors (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .push_valid_i(ack_error),
+    .push_ready_o(ack_error_push_ready),
+    .push_data_i (track_line[ack_idx]),
+    .pop_valid_o (ack_error_valid),
+    .pop_ready_i (!fill_bus_err_valid),
+    .pop_data_o  (ack_error_line),
+    .count_o     (ack_error_count)
+  );
+
+  assign bus_err_valid_o = fill_bus_err_valid || ack_error_valid;
+  assign bus_err_line_o  = fill_bus_err_valid ? fill_bus_err_line : ack_error_line;
 
   sfl_mshr_snoop #(
     .MSHR_COUNT(MSHR_COUNT)
@@ -338,8 +377,9 @@ module sfl_mshr
     .entries_i         (entries),
     .track_valid_i     (track_valid),
     .track_line_i      (track_line),
-    .done_loads_i      (done_loads),
+    .done_clean_i      (done_clean),
     .done_id_i         (done_id),
+    .sb_busy_line_i    (sb_busy_line_i),
     .hold_valid_o      (hold_valid),
     .hold_line_o       (hold_line)
   );
@@ -376,6 +416,18 @@ module sfl_mshr
   `SFL_ASSERT_KNOWN(a_l2_valids_known, {l2_req_valid_o, l2_snp_rsp_valid_o, fill_wr_valid_o,
                                         install_valid_o, fill_done_o.valid})
 
-  assign release_space_o = release_space;
+  // Share release space between the victim engine and the flush engine. The
+  // victim leaves room for every flush line still pending, and the flush
+  // keeps one entry back while the victim engine may be evicting.
+  assign release_free = (buffer_free_count < track_free_count) ? buffer_free_count
+                                                              : track_free_count;
+  assign victim_space = release_space && (release_free > flush_pending_i);
+  assign release_credit_o = (victim_busy && (release_free != '0)) ? release_free - 1'b1
+                                                                  : (victim_busy ? '0 : release_free);
+
+  `SFL_ASSERT(a_ack_error_room, ack_error |-> ack_error_push_ready)
+
+  logic unused_ack_error_count;
+  assign unused_ack_error_count = ^ack_error_count;
 
 endmodule

@@ -32,7 +32,8 @@ module sfl_mshr_fill
   output logic                           fill_error_o,
   output logic                           bus_err_valid_o,
   output line_addr_t                     bus_err_line_o,
-  output logic                           done_loads_o
+  output logic                           done_clean_o,
+  output logic                           ack_error_o
 );
 
   `include "sfl_assert.svh"
@@ -127,6 +128,7 @@ module sfl_mshr_fill
 
   // Acknowledge of a release
   assign ack_valid_o = rsp_valid_q && (rsp_op_q == L2_RSP_WB_ACK);
+  assign ack_error_o = ack_valid_o && rsp_error_q;
   assign ack_idx_o   = track_idx_t'(rsp_txn_q - L2_TXN_W'(WB_TRACK_BASE));
 
   // An ownership miss that found its line already in E or M completes without
@@ -205,7 +207,7 @@ module sfl_mshr_fill
   assign fill_error_o        = done_q && done_error_q;
   assign bus_err_valid_o     = done_q && done_error_q && entries_i[done_id_q].own_waiting;
   assign bus_err_line_o      = entries_i[done_id_q].line;
-  assign done_loads_o        = done_q && !done_error_q && entries_i[done_id_q].loads_waiting;
+  assign done_clean_o        = done_q && !done_error_q;
 
   // Checks
   `SFL_ASSERT(a_ready_after_reset, alive_i |-> l2_rsp_ready_o)

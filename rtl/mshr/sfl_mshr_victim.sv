@@ -31,6 +31,7 @@ module sfl_mshr_victim
   output mshr_id_t                        finish_id_o,
   output victim_result_e                  finish_result_o,
   output way_t                            finish_way_o,
+  output logic                            busy_o,
   output logic                            release_valid_o,
   output line_addr_t                      release_line_o,
   output logic                            release_writeback_o,
@@ -230,6 +231,7 @@ module sfl_mshr_victim
   end
 
   assign victim_req_valid_o = req_valid_q;
+  assign busy_o = state_q != VS_IDLE;
   assign victim_req_o = req_q;
 
   // Release the line that the eviction dropped

@@ -11,6 +11,8 @@ module sfl_mshr_wb
   input  line_data_t                      push_data_i,
   output track_idx_t                      push_idx_o,
   output logic                            release_space_o,
+  output logic       [RELEASE_CREDIT_W-1:0] buffer_free_count_o,
+  output logic       [RELEASE_CREDIT_W-1:0] track_free_count_o,
   output logic       [WB_TRACK_DEPTH-1:0] track_valid_o,
   output line_addr_t [WB_TRACK_DEPTH-1:0] track_line_o,
   input  logic       [     SNOOP_MAX-1:0] hold_valid_i,
@@ -71,6 +73,18 @@ module sfl_mshr_wb
   end
 
   assign release_space_o = track_free_any && buffer_free_any;
+
+  // Count free entries for the flush engine's credit
+  always_comb begin
+    buffer_free_count_o = '0;
+    track_free_count_o  = '0;
+    for (int b = 0; b < WB_DEPTH; b++) begin
+      buffer_free_count_o = buffer_free_count_o + RELEASE_CREDIT_W'(!buffer_valid_q[b]);
+    end
+    for (int t = 0; t < WB_TRACK_DEPTH; t++) begin
+      track_free_count_o = track_free_count_o + RELEASE_CREDIT_W'(!track_valid_q[t]);
+    end
+  end
   assign push            = push_valid_i && track_free_any;
   assign push_buffer     = push && push_writeback_i;
   assign push_idx_o      = track_free_idx;

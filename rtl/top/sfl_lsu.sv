@@ -165,7 +165,8 @@ module sfl_lsu
   set_idx_t                            victim_set;
   set_idx_t                            mshr_busy_set;
   way_mask_t                           mshr_busy_ways;
-  logic                                release_space;
+  logic          [RELEASE_CREDIT_W-1:0] release_credit;
+  logic          [RELEASE_CREDIT_W-1:0] flush_pending;
   way_mask_t                           victim_exclude;
   way_t                                victim_way;
   logic                                victim_found;
@@ -216,7 +217,8 @@ module sfl_lsu
     .flush_req_o      (coh_req[COH_CLIENT_FLUSH]),
     .coh_rsp_valid_i  (coh_rsp_valid),
     .coh_rsp_i        (coh_rsp),
-    .release_space_i  (release_space)
+    .release_credit_i (release_credit),
+    .flush_pending_o  (flush_pending)
   );
 
   sfl_agu #(
@@ -489,7 +491,9 @@ module sfl_lsu
     .bus_err_line_o    (bus_err_line_o),
     .busy_set_i        (mshr_busy_set),
     .busy_ways_o       (mshr_busy_ways),
-    .release_space_o   (release_space)
+    .sb_busy_line_i    (sb_busy_line),
+    .flush_pending_i   (flush_pending),
+    .release_credit_o  (release_credit)
   );
 
   sfl_amo u_amo (
