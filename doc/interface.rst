@@ -331,37 +331,321 @@ Translation and walker
      - in / out
      - ``sfence_t``
      - SFENCE.VMA with optional address and ASID
-   * - ``walk_req_*``
-     - out
+   * - ``walk_req_valid_o`` / ``walk_req_ready_i``, ``walk_req_o``
+     - out / in
      - ``walk_req_t``
-     - walk request with 2-bit ID and A/D update request
-   * - ``walk_fill_*``
-     - in
+     - walk request, also used for A and D updates
+   * - ``walk_fill_valid_i`` / ``walk_fill_ready_o``, ``walk_fill_i``
+     - in / out
      - ``walk_fill_t``
      - leaf PTE, level and fault for a walk ID
 
-An access must fall in a valid PMA region that allows it (readable for loads,
-LR and prefetches, writable for stores, AMO, SC and CBO, atomic for AMO, LR and
-SC) and that is cacheable, because the L2 port carries only line transfers.
-Otherwise it raises an access fault. PMP follows the privileged specification.
-Fault priority is misaligned, then page fault, then access fault. An AMO, LR or
-SC that is not aligned to its size raises a misaligned fault (LR as a load,
-AMO and SC as a store/AMO fault). Every other misaligned access is split in
-hardware into two parts at the 8-byte boundary.
+Every load-pipe and store-pipe part is translated in E2. An access is
+translated when ``xlate_cfg_i.mode`` is Sv39 or Sv48 and ``priv`` is S or U.
+In Bare mode, and always in M mode, the physical address is VA[47:0], and
+VA[63:48] must be zero or the access takes an access fault. The inputs are
+sampled by each part in its E2 cycle, so the core changes them only between
+ops, as the privileged specification requires for satp, privilege, SUM and
+MXR.
+
+The DTLB holds 48 translations in a fully associative array searched by all
+three pipes in the same cycle. An entry holds the VPN, the ASID, the global
+bit, the PPN, the R, W, X, U, A and D bits, the page size used for lookup, the
+page size of the leaf PTE it was made from, and the PMP and PMA result of its
+page. The page sizes are 4 KiB, 2 MiB, 1 GiB and, in Sv48, 512 GiB. An entry
+matches an access when the VPN bits above its lookup size are equal and the
+entry is global or its ASID equals ``xlate_cfg_i.asid``. The DTLB never holds
+two entries that can match one access. Reset empties the DTLB and the walk
+table.
+
+Walker port
+^^^^^^^^^^^
+
+.. list-table:: ``walk_req_t``
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``id``
+     - walk ID, 0 to 3
+   * - ``vpn``
+     - VA[47:12] of the access (in Sv39, VA[47:39] equal VA[38])
+   * - ``asid``, ``mode``
+     - ASID and satp mode of the access
+   * - ``is_store``
+     - the access is a store, AMO, SC or CBO
+   * - ``set_accessed``
+     - set A in the leaf; 1 in every request
+   * - ``set_dirty``
+     - set D (and A) in the leaf; only in a D update
+
+.. list-table:: ``walk_fill_t``
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``id``
+     - the ID of the request being answered
+   * - ``ppn``
+     - leaf PPN (44 bits)
+   * - ``flags``
+     - leaf V, R, W, X, U, G, A, D after the walker's update
+   * - ``level``
+     - level of the leaf (``LEVEL_4K`` to ``LEVEL_512G``)
+   * - ``page_fault``
+     - no valid leaf was found: V clear, W set without R, a misaligned
+       superpage, or no leaf at level 0
+   * - ``access_fault``
+     - a PTE read failed its PMP or PMA check or returned an error
+
+The walker walks the page table of ``mode`` from the root that satp names, as
+the privileged specification describes. When it finds a valid leaf it sets A,
+and D when ``set_dirty`` is 1, atomically in memory, and returns the leaf as
+written. The DTLB sends ``set_dirty`` only for a leaf that it holds with W set.
+
+A walk ID is busy from the cycle its request is accepted to the cycle its fill
+is accepted, and each ID has at most one walk outstanding. Fills may come in
+any order and at any time from the cycle after the request. The walker must
+answer every accepted request with exactly one fill, and must not send a fill
+for an ID that is not busy. ``walk_fill_ready_o`` is high in every cycle from
+the second cycle after reset. A presented request stays stable until it is
+accepted, and at most one request is accepted a cycle.
+
+Misses and walks
+^^^^^^^^^^^^^^^^
+
+A translated part that finds no matching entry misses. A miss waits in its
+queue (the LQ for loads, AMO, LR and SC, the SQ for stores and CBOs) on a walk
+ID, and executes again once that walk has been written into the DTLB or
+dropped. The load then takes at least the walk latency plus four cycles from
+the fill to its writeback. The walk ID is chosen as follows, in pipe order
+(load pipe 0, load pipe 1, store pipe) within a cycle:
+
+#. If a walk for the same VPN, ASID and mode is outstanding and is not a D
+   update, the part waits on it. This includes a walk started by an earlier
+   pipe in the same cycle. No request is sent.
+#. Otherwise a free walk ID is taken and a request is sent for it.
+#. If all four IDs are busy, the part waits on a busy ID and misses again
+   when that walk ends. No request is sent and nothing is lost.
+
+Requests are sent one at a time, and the order between pending requests is
+free. While an SFENCE.VMA is presented and not yet accepted, no new request is
+presented.
+
+A fill that is not dropped is written into the DTLB. A fill with
+``page_fault`` or ``access_fault`` is written as a fault entry for the 4 KiB
+page, so that the waiting parts take the fault when they execute again: a
+page fault or an access fault of their own access type. Fault entries are
+removed by every kill, by SFENCE.VMA as below and by a PMP or PMA change,
+because the privileged specification lets a page fault be cached only until
+the trap handler can change the PTE. A PPN with bits at or above bit 36 set
+(a physical address wider than 48 bits) gives an entry that takes an access
+fault.
+
+A leaf becomes one entry when PMP and PMA give the same result for every
+4 KiB page of the leaf. Otherwise the DTLB writes only the 4 KiB piece that
+was accessed, with the PPN of that piece, and keeps the leaf's page size for
+SFENCE.VMA. Other pieces of the same leaf are walked and written when they are
+accessed.
+
+A prefetch that misses starts a walk when it can merge or an ID is free, and
+completes at once without a cache access in every case. Its walk warms the
+DTLB.
+
+Faults and permissions
+^^^^^^^^^^^^^^^^^^^^^^
+
+A translated access hitting an entry is checked against the leaf bits, the
+privilege, SUM and MXR, as the privileged specification describes.
+
+.. list-table:: Checks by access type
+   :header-rows: 1
+
+   * - access
+     - page permission
+     - PMP
+     - PMA
+     - A and D needed
+     - fault causes
+   * - load
+     - R, or X with MXR
+     - R
+     - readable
+     - A
+     - 13, 5
+   * - LR
+     - R, or X with MXR
+     - R
+     - readable, atomic
+     - A
+     - 13, 5
+   * - prefetch
+     - R, or X with MXR
+     - R
+     - readable
+     - none
+     - never faults
+   * - store, SC
+     - W
+     - W
+     - writable (SC also atomic)
+     - A and D
+     - 15, 7
+   * - AMO
+     - W
+     - R and W
+     - writable, atomic
+     - A and D
+     - 15, 7
+   * - CBO
+     - W
+     - W
+     - writable
+     - A and D
+     - 15, 7
+
+Every access also needs a cacheable PMA region, because the L2 port moves
+only whole lines. A U-mode access needs U set. An S-mode access to a page with
+U set needs SUM. The address pipes do not carry the CBO operation, so every
+CBO, including CBO.CLEAN, CBO.FLUSH and CBO.INVAL, is checked as a store and
+sets D.
+
+An AMO, LR or SC that is not aligned to its size raises a misaligned fault
+(LR as a load, AMO and SC as a store/AMO fault). Every other misaligned access
+is split in hardware into two parts at the 8-byte boundary, and each part is
+translated on its own.
+
+Faults are taken in this order: misaligned (AMO, LR and SC), then page fault,
+then access fault. A page fault is raised by a VA that is not sign-extended
+from bit 38 (Sv39) or bit 47 (Sv48), by a fault entry of a page fault, or by a
+failed page permission. An access fault is raised by a fault entry of an
+access fault, by a physical address above 48 bits, or by a failed PMP or PMA
+check. A part that faults requests no A or D update. ``tval`` is the virtual
+address of the faulting part: the access address for a single part, and the
+first byte of the next 8-byte word for the second part of a split access. A
+prefetch never faults. It is dropped instead.
+
+A and D updates
+^^^^^^^^^^^^^^^
+
+Every walk request sets A, so A may be set speculatively, even for a part that
+is later killed. A part that hits an entry with A clear and passes its checks
+starts a walk with ``set_accessed`` (merging as a miss does) and executes again
+after it.
+
+A store, AMO, SC or CBO that hits an entry with W set and D clear, and passes
+its checks, needs a D update. It waits on a walk ID that is reserved for the
+update, and the request is not presented until ``rob_head_i`` equals the ROB
+index of the oldest op waiting on that ID in a cycle without ``kill_valid_i``.
+The request, with ``is_store``, ``set_accessed`` and ``set_dirty`` set, is
+presented from the next cycle. Once presented it completes even if a kill
+(for example an interrupt) then covers the op. A killed op never has its D
+update presented, so D is set only for a store, AMO, SC or CBO that was the
+non-speculative ROB head. The core must name an op on ``rob_head_i`` only when
+no older op is left.
+
+Later parts that need D on the same page and ASID wait on the same ID, and the
+oldest of them is the one that must reach the head. A part needing a walk ID
+when all four are busy releases a D update that has not been presented and is
+held for a younger op. Its waiting parts execute again and ask for D anew.
+
+SFENCE.VMA
+^^^^^^^^^^
 
 ``sfence_ready_o`` is high once every store committed before the SFENCE.VMA
-has drained, so a later walk sees the hart's own page-table writes.
+has drained to the cache, so a later walk sees the hart's own page-table
+writes. It is low during reset and in the first cycle after it. The core
+presents SFENCE.VMA when it is the oldest op and kills or has not issued every
+younger op, because an op issued before the handshake may use the old
+translation. In the cycle of the handshake the entries below are removed.
 
-A superpage that a PMP or PMA boundary splits is held as 4 KiB pieces, and
-each piece remembers the size of its leaf PTE. SFENCE.VMA with an address
-removes every piece made from a leaf that maps that address. Accessed-bit
-updates may be requested speculatively. A store, AMO or SC that needs the
-dirty bit set waits until ``rob_head_i`` equals its ROB index and then sends
-the update, so a killed store never sets D.
+.. list-table:: Entries removed by SFENCE.VMA
+   :header-rows: 1
 
-Translation (Sv39 and Sv48, the DTLB and the walker port) is not built yet.
-Every access is treated as satp Bare, the walker ports stay idle, and PMA and
-PMP are checked on the address directly.
+   * - ``by_addr``
+     - ``by_asid``
+     - removed
+   * - 0
+     - 0
+     - every entry, global entries included
+   * - 0
+     - 1
+     - every non-global entry of ``asid``
+   * - 1
+     - 0
+     - every entry whose leaf page contains ``vaddr``, any ASID
+   * - 1
+     - 1
+     - every non-global entry of ``asid`` whose leaf page contains ``vaddr``
+
+The address is compared at the page size of the leaf PTE, not the size used
+for lookup. A fence naming any address in a superpage therefore removes
+every 4 KiB piece made from that leaf. Every walk whose request was accepted
+before the handshake is marked stale, whatever its address, and its fill is
+dropped. Its waiting parts walk again.
+
+PMP and PMA
+^^^^^^^^^^^
+
+PMP has 16 entries and a granularity of 4 KiB (G = 10), so every 4 KiB page
+has one PMP result. The checks follow the privileged specification:
+
+* OFF matches nothing. TOR entry *i* matches the pages from pmpaddr[*i*-1] up
+  to but not including pmpaddr[*i*], with pmpaddr bits [9:0] read as zero and
+  0 below entry 0. NAPOT matches the naturally aligned region that its
+  trailing ones encode, with bits [8:0] read as ones, so the smallest region
+  is 4 KiB. NA4 cannot be selected at this granularity, and an NA4 entry
+  matches the 4 KiB page that holds its address.
+* The lowest-numbered matching entry decides. An M-mode access succeeds
+  unless that entry has L set and denies it. An S-mode or U-mode access
+  succeeds only if an entry matches and allows it. X and the reserved bits are
+  ignored.
+
+An access must also fall in a valid PMA region that allows it, as the checks
+table says, and that is cacheable. Untranslated accesses are checked on their
+address in E2. Translated accesses use the result kept in their entry,
+computed from the inputs of the cycle in which the fill is written. When any
+PMP or PMA input changes, every lookup in that cycle misses, every entry is
+removed at the end of it, and a fill written in that cycle is dropped. The
+privileged specification asks for SFENCE.VMA after a PMP write as well.
+
+Requests that meet
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two misses to one 4 KiB page, same ASID, in one cycle or while the
+       walk is outstanding
+     - one request; both parts execute after its fill
+   * - misses to two 4 KiB pages of one superpage
+     - two requests. The second fill replaces the first entry if it covers
+       the same page
+   * - all four walk IDs busy
+     - the part waits for a busy walk and then misses again
+   * - SFENCE.VMA with walks outstanding
+     - the walks are marked stale and their fills dropped; their parts walk
+       again after the handshake
+   * - SFENCE.VMA presented while a miss occurs
+     - the request waits until the handshake
+   * - a fill whose every waiting part was killed
+     - written as usual; the walk ID is freed
+   * - a kill covering the op that holds an unsent D update
+     - the update is never sent; older parts waiting on it execute again
+   * - a kill after a D update was presented
+     - the update completes and D stays set
+   * - a fault fill, then a kill before the waiting part executes again
+     - the fault entry is removed; the part walks again
+   * - a PMP or PMA input change while walks are outstanding
+     - entries are removed; fills written after the change use the new inputs
+   * - a PMP or PMA change in the cycle a fill is written
+     - the fill is dropped; its parts walk again
+   * - a split load whose first part forwarded and whose second part
+       faults
+     - the load writes back the fault of the second part with its
+       ``tval`` and no data
 
 Coherent L2 port
 ----------------
