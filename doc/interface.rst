@@ -469,6 +469,214 @@ The L1 obeys these:
      - I
      - I
 
+Atomics and cache-block operations
+----------------------------------
+
+AMO, LR and SC are performed one at a time at the head of the SQ. The
+address operation on a load pipe only translates and checks the address. The
+op performs once all of these hold: its SQ entry is the oldest, the core has
+committed it, its store data has arrived (AMO and SC), and the store buffer
+is empty, in both memory models. Because the core commits the op only at the
+head of the ROB, every older load has retired and every older store is in
+the L1 when it performs, so ``rl`` needs no further action. The op then
+obtains its line in E or M (ReadUnique for a line in I, Upgrade for a line in
+S), reads it, and for AMO and a successful SC writes the new word. Its SQ
+entry leaves the SQ in the cycle after ``amo_done_valid_o``, and the core
+commits no younger store before it has seen ``amo_done``.
+
+.. list-table:: Results on ``amo_done_o``
+   :header-rows: 1
+
+   * - op
+     - ``data``
+     - memory after the op
+   * - AMO ``.D``
+     - the old 64-bit value
+     - *op*\ (old, rs2)
+   * - AMO ``.W``
+     - the old 32-bit value, sign extended
+     - the 32-bit *op*\ (old, rs2[31:0]); the other word of the doubleword is
+       unchanged
+   * - LR
+     - the loaded value (``.W`` sign extended)
+     - unchanged; the reservation is set
+   * - SC, success
+     - 0
+     - rs2 (``.W``: rs2[31:0])
+   * - SC, failure
+     - 1
+     - unchanged
+   * - any, fault
+     - 0, with ``fault`` and ``tval`` (the virtual address)
+     - unchanged
+
+MIN and MAX compare as signed numbers and MINU and MAXU as unsigned numbers
+of the access size. ``amo_done_o.rob`` names the op. A result is presented for
+one cycle and every AMO, LR and SC that is not killed gets exactly one.
+
+A faulting AMO, LR or SC never performs. Its fault is reported on
+``amo_done_o`` when its SQ entry is the oldest, whether or not it has been
+committed, and the core must then kill it (``inclusive``). The faults, in
+priority order, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - LR
+     - AMO, SC
+   * - address not aligned to the access size
+     - ``EXC_LOAD_MISALIGNED``
+     - ``EXC_STORE_MISALIGNED``
+   * - page fault
+     - ``EXC_LOAD_PAGE``
+     - ``EXC_STORE_PAGE``
+   * - PMP denies the access, or the PMA region is missing, not cacheable,
+       or lacks the atomic attribute (or readable for LR, writable for AMO
+       and SC)
+     - ``EXC_LOAD_ACCESS``
+     - ``EXC_STORE_ACCESS``
+
+Ordering
+~~~~~~~~
+
+An AMO, LR or SC holds younger loads of the same hart until its SQ entry has
+left the SQ, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - RVWMO
+     - TSO
+   * - AMO
+     - with ``aq``
+     - always
+   * - LR
+     - always
+     - always
+   * - SC
+     - with ``aq``
+     - with ``aq``
+
+An LR holds younger loads even without ``aq``, because it reads its line only
+at the SQ head and a younger load of the same location must not read an
+older value. An SC with ``aq`` holds them until it has succeeded or failed,
+so two harts that each run LR, SC.aqrl and a load of the other's location
+never both see their SC succeed and both loads return the initial value.
+
+A younger load that overlaps an AMO or SC never takes data from it. It waits
+until the op has left the SQ and then reads the L1, so it returns the value
+the op wrote (or the old value after a failed SC). If the load performed
+before the op's address was known, it is named on ``replay_rob_o`` as for a
+store.
+
+Line lock
+~~~~~~~~~
+
+From the read of its line until its word is written, an AMO or a successful
+SC holds the line, at most 8 cycles. A snoop, eviction or way flush of the
+held line is retried at the coherence port and served after the write. No
+request from another client changes the line in between, so the read and
+the write are atomic.
+
+Reservation
+~~~~~~~~~~~
+
+The hart has one reservation: a valid bit, a 64-byte line address and a
+window counter. An LR sets it on the line it reads and starts a window of 64
+cycles. SC succeeds only if the reservation is valid and its line is the SC's
+line when the SC performs. Any size of SC in the line matches.
+
+During the window the reservation resists the loss of its line. A snoop to
+the reserved line is held for at most 8 cycles, counted from the first cycle
+in which a snoop to that line is refused. If the SC performs within that
+time the snoop is served after it, otherwise the snoop is then served and the
+reservation is cleared. Victim selection skips the reserved line, and a way
+flush of it waits, until the window closes or a held snoop has been served.
+After the window no request waits for the reservation.
+
+.. list-table:: Events that clear the reservation
+   :header-rows: 1
+
+   * - event
+     - note
+   * - SC, whether it succeeds or fails
+     - a failing SC writes nothing
+   * - another LR
+     - the new LR sets the reservation on its own line
+   * - SnpToInvalid of the line, or SnpToShared that takes it from E or M
+     - held as described above while the window is open
+   * - eviction of the line, or a CBO.CLEAN, CBO.FLUSH or CBO.INVAL of it
+     - the eviction waits while the window is open
+   * - way flush of the line's way
+     - the flush waits while the window is open
+   * - any kill (``kill_valid_i``)
+     - whatever ROB index it names
+   * - an apply that changes the memory model
+     - applied in the cycle of ``cfg_apply_ack_o``
+   * - reset
+     -
+
+A store or an AMO by the hart itself to the reserved line does not clear the
+reservation. An SC without a valid reservation for its line
+fails without accessing the L1.
+
+Cache-block operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+CBO.CLEAN, CBO.FLUSH and CBO.INVAL are issued on the store pipe and report
+their address operation on ``st_done_o``. After commit each becomes a store
+buffer entry of its own. Its line operation starts when it is the oldest
+entry of the store buffer and every older store has been written, and every
+younger store to any line writes after it. The line operation acts on the
+line's L1 state at that time:
+
+.. list-table:: Line operations by L1 state
+   :header-rows: 1
+
+   * - op
+     - M
+     - E
+     - S
+     - I
+   * - CBO.CLEAN
+     - WriteBack, line invalidated
+     - nothing
+     - nothing
+     - nothing
+   * - CBO.FLUSH, CBO.INVAL
+     - WriteBack, line invalidated
+     - Evict, line invalidated
+     - Evict, line invalidated
+     - nothing
+
+A cleaned dirty line is invalidated too, because the L2 port has no request
+that writes a line back and leaves it in the L1. CBO.INVAL is performed as
+CBO.FLUSH, the outcome that the Zicbom specification gives when the
+invalidate is carried out as a flush, so dirty data is never discarded. A line
+operation waits while a live MSHR (a fill or an Upgrade) targets the line, and
+while the line is held by an AMO lock or an open reservation window. A miss
+to the line after the operation is held until the L2 has acknowledged the
+WriteBack or Evict.
+
+CBO.ZERO is a store of 64 zero bytes to the line and behaves as any other
+store. A CBO needs the permission that a store needs, and its faults are
+store faults. The enable bits that decide whether CBO instructions are
+legal belong to the core.
+
+Prefetch
+~~~~~~~~
+
+PREFETCH.R and PREFETCH.W (``MOP_PREFETCH`` with ``prefetch_write`` clear or
+set) write back zero on ``ld_wb_o`` with no fault, four cycles after issue,
+whatever happens to the prefetch. On an L1 miss a prefetch allocates an MSHR
+only when at least two MSHRs are free under the active limit. The MSHR sends
+ReadShared for PREFETCH.R and ReadUnique for PREFETCH.W. A prefetch does
+nothing when the line is present in any state, when an MSHR for the line is
+live, when fewer than two MSHRs are free, or when translation misses or the
+access would fault.
+
 Configuration
 -------------
 
@@ -615,6 +823,42 @@ Where requests meet
      - the line is invalidated; the Upgrade's response brings data
    * - a snoop to a line that a store buffer entry is writing or an AMO holds
      - served after the write, within the 40-cycle bound
+   * - a snoop to a line that an AMO or SC holds between its read and write
+     - retried and served after the write, at most 8 cycles later
+   * - a snoop to the reserved line while the window is open
+     - held until the SC performs, at most 8 cycles from its first refusal;
+       an SC that performs first can succeed, otherwise the snoop takes the
+       line and the SC fails
+   * - a snoop to the reserved line after the window
+     - served at once; the reservation is cleared and a later SC fails
+   * - an AMO, LR or SC and older stores of the same hart, any line
+     - the op performs after every older store is in the L1, in both models
+   * - an AMO or SC and a younger load of the same hart to the same bytes
+     - the load returns the value the op left in memory
+   * - an LR and a younger load of the same hart
+     - the load performs after the LR
+   * - a kill while a reservation is valid
+     - the reservation is cleared, so the next SC fails
+   * - a way disable and the reserved line
+     - the flush waits until the window closes or a held snoop has been
+       served, then evicts the line and clears the reservation
+   * - a memory-model apply while an AMO, LR or SC is in the SQ
+     - the apply waits until the op has performed and left the SQ, then
+       clears the reservation
+   * - a memory-model apply while an SC waits at the SQ head, a snoop waits
+       for a filling MSHR and the store buffer is full
+     - the store buffer drains, the snoop is answered within 40 cycles after
+       the fill, the SC succeeds or fails under the old model, and the apply
+       follows when the queues are empty
+   * - a CBO.CLEAN, CBO.FLUSH or CBO.INVAL and a line that a live MSHR fills
+       or upgrades
+     - the line operation waits until the MSHR has finished
+   * - a CBO line operation and a younger load of the same hart to the line
+     - free; the load may read the line before or after the operation, and
+       the value is the same
+   * - a prefetch and a miss to the same line
+     - the prefetch allocates nothing if the MSHR for the line is live; a
+       miss merges into a prefetch's MSHR as into any other
    * - a snoop to a line just filled whose waiting loads have not read it
      - held until they have read it once, at most 16 cycles
    * - two committed stores to the same bytes
