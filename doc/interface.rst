@@ -255,6 +255,71 @@ core rolls its own tail copies back to the oldest killed slot. Commits and a
 kill may come in the same cycle, and the core never commits an op that the
 kill covers.
 
+Committed stores
+----------------
+
+Committed stores leave the SQ in program order, one a cycle, into a store
+buffer of 16 entries. Each entry holds one 64-byte line with a byte mask. A
+store either combines into an entry that already holds its line or takes a new
+entry. CBO.ZERO is a store of 64 zero bytes. CBO.CLEAN, CBO.FLUSH and
+CBO.INVAL take an entry of their own that holds no data. Every entry asks for
+ownership of its line (E or M) as soon as it is allocated, whatever its
+position, and it writes into the L1 only while it owns the line. A fence and a
+mode change take no entry.
+
+A store is visible to the hart's own loads from the cycle after it enters the
+buffer (they forward from the entry or wait for it). It becomes visible to
+other harts when its word is written into the L1. A snoop to a line whose
+entry has written some of its words and not all is held until the last word is
+written, so another hart sees an entry all at once.
+
+.. list-table:: Store buffer order by memory model
+   :header-rows: 1
+
+   * - rule
+     - TSO
+     - RVWMO
+   * - a store combines into
+     - the youngest entry, if it holds the same line, is in the current epoch
+       and has not begun to write
+     - any entry of the current epoch that holds the same line and has not
+       begun to write
+   * - entries write into the L1
+     - oldest first, in program order
+     - any entry of the oldest open epoch, owned entries first, with stores to
+       the same line kept in program order
+   * - entries written in one cycle
+     - consecutive entries from the oldest, in order
+     - any entries of the oldest epoch
+
+The buffer divides stores into epochs. An entry of a later epoch writes only
+after every entry of earlier epochs has been written. The current epoch is
+closed by FENCE with W in its predecessor set, FENCE.TSO, AMO, LR, SC, any
+access with rl, SFENCE.VMA, CBO.CLEAN, CBO.FLUSH, CBO.INVAL and a mode change.
+An AMO, LR or SC performs only after the buffer has written every store that
+the active model orders before it, and a mode change waits until the buffer is
+empty.
+
+A CBO.CLEAN, CBO.FLUSH or CBO.INVAL entry performs its line operation when it
+is the oldest entry and every older store has been written, in either mode. It
+closes the epoch, so younger stores write only after the operation has
+finished.
+
+The buffer writes up to one 64-bit word into each of the four data banks a
+cycle (four words in all), only into data macros that no load reads in that
+cycle, so a write never causes a load to be replayed. A word with a partial
+byte mask is read first and merged, and the read also takes only a macro that
+no load uses. The buffer takes a macro ahead of a load, and that load is
+replayed internally, only in these cases:
+
+* it holds 12 or more entries (the high-water mark);
+* a snoop is held on the line it is writing;
+* dispatch is stopped for a configuration apply, or the way-flush engine is
+  running;
+* the oldest committed SQ entry cannot move because it waits for the buffer
+  (a fence, AMO, LR or SC at the SQ head);
+* its oldest waiting word has been refused four cycles in a row.
+
 Results
 -------
 
@@ -614,12 +679,21 @@ Where requests meet
    * - SnpToInvalid to an S line with an Upgrade outstanding
      - the line is invalidated; the Upgrade's response brings data
    * - a snoop to a line that a store buffer entry is writing or an AMO holds
-     - served after the write, within the 40-cycle bound
+     - served after the entry's last word or the AMO's write, within the
+       40-cycle bound; the buffer takes priority over loads while the snoop
+       waits
    * - a snoop to a line just filled whose waiting loads have not read it
      - held until they have read it once, at most 16 cycles
    * - two committed stores to the same bytes
-     - the younger one's bytes remain; in TSO every store becomes visible in
-       program order
+     - the younger one's bytes remain, in both modes; in TSO every store
+       becomes visible in program order
+   * - a committed store to a line whose store buffer entry has begun to write
+     - the store takes a new entry, which writes after the older one
+   * - a load and a store buffer write on the same data macro in one cycle
+     - the load reads and the write waits, except in the priority cases
+       listed under Committed stores, where the load is replayed internally
+   * - a CBO.CLEAN, CBO.FLUSH or CBO.INVAL and older stores to any line
+     - the line operation starts after every older store has been written
    * - a kill and a dispatch in the same cycle
      - dispatch is not accepted (``dispatch_ready_o`` is zero)
    * - a kill and a commit in the same cycle
@@ -634,5 +708,5 @@ Where requests meet
    * - the order of writebacks of different loads
      - free
    * - the order in which committed stores to different lines become visible
-     - TSO: program order. RVWMO: free, except across FENCE, FENCE.TSO, AMO,
-       release and SFENCE.VMA
+     - TSO: program order. RVWMO: free within an epoch; stores of an earlier
+       epoch become visible first (see the epoch rules above)
