@@ -552,6 +552,126 @@ module tb_common;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bit picks, one-hot encode and lane rotation
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BitsN = 12;
+  localparam int unsigned BitsIdxW = $clog2(BitsN);
+
+  logic [   BitsN-1:0] bits_vec;
+  logic [BitsIdxW-1:0] bits_start;
+  logic [   BitsN-1:0] bits_low;
+  logic [   BitsN-1:0] bits_high;
+  logic [   BitsN-1:0] bits_from;
+  logic                bits_low_found;
+  logic                bits_high_found;
+  logic                bits_from_found;
+  logic [BitsIdxW-1:0] bits_index;
+  logic [        63:0] rotate_in;
+  logic [         2:0] rotate_shift;
+  logic [        63:0] rotate_out;
+
+  sfl_bit_pick #(
+    .N      (BitsN),
+    .HIGHEST(1'b0)
+  ) u_pick_low (
+    .vec_i   (bits_vec),
+    .onehot_o(bits_low),
+    .found_o (bits_low_found)
+  );
+
+  sfl_bit_pick #(
+    .N      (BitsN),
+    .HIGHEST(1'b1)
+  ) u_pick_high (
+    .vec_i   (bits_vec),
+    .onehot_o(bits_high),
+    .found_o (bits_high_found)
+  );
+
+  sfl_bit_pick_from #(
+    .N(BitsN)
+  ) u_pick_from (
+    .vec_i   (bits_vec),
+    .start_i (bits_start),
+    .onehot_o(bits_from),
+    .found_o (bits_from_found)
+  );
+
+  sfl_onehot_encode #(
+    .N(BitsN)
+  ) u_encode (
+    .onehot_i(bits_from),
+    .index_o (bits_index)
+  );
+
+  sfl_lane_rotate #(
+    .LANES (8),
+    .LANE_W(8)
+  ) u_rotate (
+    .data_i (rotate_in),
+    .shift_i(rotate_shift),
+    .data_o (rotate_out)
+  );
+
+  task automatic test_bits();
+    int unsigned checks = 0;
+    int unsigned errors = 0;
+    int          low;
+    int          high;
+    int          from;
+    logic [63:0] rotated;
+
+    bits_vec     = '0;
+    bits_start   = '0;
+    rotate_in    = '0;
+    rotate_shift = '0;
+    wait (rst_n);
+    next_cycle();
+
+    for (int unsigned i = 0; i < Cycles / 4; i++) begin
+      // Draw sparse and dense vectors and a start inside the width
+      bits_vec     = BitsN'($urandom) & ((i % 3 == 0) ? BitsN'($urandom) : '1);
+      bits_start   = BitsIdxW'($urandom_range(BitsN - 1));
+      rotate_in    = {$urandom, $urandom};
+      rotate_shift = 3'($urandom);
+      #1;
+
+      // Work out the expected picks one bit at a time
+      low  = -1;
+      high = -1;
+      from = -1;
+      for (int k = 0; k < BitsN; k++) begin
+        if (bits_vec[k] && low < 0) low = k;
+        if (bits_vec[k]) high = k;
+        if (bits_vec[k] && k >= int'(bits_start) && from < 0) from = k;
+      end
+      if (from < 0) from = low;
+      rotated = '0;
+      for (int lane = 0; lane < 8; lane++) begin
+        rotated[((lane+rotate_shift)%8)*8+:8] = rotate_in[lane*8+:8];
+      end
+
+      checks++;
+      if ((bits_low != ((low < 0) ? '0 : BitsN'(1) << low)) ||
+          (bits_high != ((high < 0) ? '0 : BitsN'(1) << high)) ||
+          (bits_from != ((from < 0) ? '0 : BitsN'(1) << from)) ||
+          (bits_low_found != (low >= 0)) || (bits_high_found != (high >= 0)) ||
+          (bits_from_found != (from >= 0)) ||
+          ((from >= 0) && (bits_index != BitsIdxW'(from))) || (rotate_out != rotated)) begin
+        errors++;
+        if (errors < 10) begin
+          $display("[%0d] bits: vec %b start %0d low %b high %b from %b index %0d, rotate %h by %0d gave %h",
+                   cycle, bits_vec, bits_start, bits_low, bits_high, bits_from, bits_index,
+                   rotate_in, rotate_shift, rotate_out);
+        end
+      end
+      next_cycle();
+    end
+    bits_vec = '0;
+    report("bits", checks, errors);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -571,6 +691,7 @@ module tb_common;
       test_fifo();
       test_rr_arb();
       test_oldest_pick();
+      test_bits();
       test_ram_1p(1'b0);
       test_ram_1p(1'b1);
       test_rf(0);
