@@ -1421,7 +1421,7 @@ Where requests meet
    * - a snoop to a line just filled for waiting loads or a waiting store
        buffer entry
      - held after the fill until the waiting requesters have used the line,
-       at most 12 cycles after the fill (see the after-fill hold below)
+       at most 12 cycles after the fill (see the after-fill hold above)
    * - two committed stores to the same bytes
      - the younger one's bytes remain, in both modes; in TSO every store
        becomes visible in program order
