@@ -582,6 +582,139 @@ transfers, and the first load sees an empty cache and misses. The reset does
 not rely on RAM contents. The L2 must treat the L1 as holding no line after
 a reset.
 
+Load ordering
+-------------
+
+A load performs when its value is read from the cache or forwarded in E4. The
+LSU lets loads perform out of order and replays the ones that the active model
+would not allow, as the lost-line rules below state. In addition, a load is
+held before it performs while an older operation in the table below is
+pending. A held load is replayed internally once the hold ends, so only its
+latency changes.
+
+.. list-table:: Holds on younger loads
+   :header-rows: 1
+
+   * - older operation
+     - model
+     - younger loads are held until
+   * - ``MOP_FENCE`` with any predecessor and successor sets, ``MOP_FENCE_TSO``
+     - both
+     - the fence has committed and every older store has drained from the
+       store buffer to the cache
+   * - ``MOP_AMO`` with ``aq``
+     - RVWMO
+     - the AMO has performed
+   * - ``MOP_AMO``
+     - TSO
+     - the AMO has performed
+   * - ``MOP_LR`` with ``aq``
+     - both
+     - the LR has performed
+   * - ``MOP_SC`` with ``aq``
+     - both
+     - the SC has performed or failed
+   * - a store that the dependence predictor names for the load
+     - both
+     - the store's address is known, or it has left the store queue
+
+The memory models need the fence hold only for a successor set that contains
+R, and FENCE.TSO orders loads only behind older loads. The LSU holds younger
+loads behind every fence, which both models allow. Closing a store-buffer
+epoch orders stores only, so a FENCE W,R holds younger loads until the store
+buffer has drained in RVWMO as well as in TSO. An AMO, LR or SC is pending
+until it has left the store queue, which happens when it has performed, or
+for an SC, failed.
+
+A load that performed and whose line is then invalidated by a snoop, or
+downgraded by a SnpToShared, or evicted, before it retires, is replayed as
+follows. In TSO it is named on ``replay_rob_o`` when any older load (or AMO,
+LR or SC) has not performed. In RVWMO it is named when an older load that has
+not performed reads the same line, or has no address yet, which keeps CoRR. A
+load that retires in the cycle of the event is not named, because every older
+load has performed by then. Each part of a split load is checked on its own.
+
+Dependence prediction
+---------------------
+
+The store-set predictor holds a load back behind the store that it conflicted
+with before, so that a store-load pair that causes a replay once does not do
+so each time it runs. It changes only latency and the number of replays,
+never a value. It is used when the dependence prediction disable bit (CTRL[1])
+is clear.
+
+.. list-table:: Tables
+   :header-rows: 1
+
+   * - table
+     - entries
+     - content
+   * - store-set ID table (SSIT)
+     - 1,024, indexed by PC[10:1] XOR PC[20:11]
+     - a valid bit and a 6-bit store-set number
+   * - last fetched store table (LFST)
+     - 64, one per store-set number
+     - the SQ position of the set's youngest dispatched store that is still
+       live, or empty
+
+Loads (``MOP_LOAD``) and stores (``MOP_STORE``, ``MOP_CBO``) look up the SSIT
+by their ``pc`` at dispatch, in program order within a dispatch group. A store
+whose entry is valid becomes its set's last store. A load whose entry is valid
+waits for its set's last store if there is one, including a store in an
+earlier slot of the same group. Other micro-op types neither look up nor
+wait. A store leaves the LFST when its address is written into the SQ, when it
+leaves the SQ, or when a kill covers it. A later store in the same SQ slot is
+therefore never mistaken for it.
+
+A load that waits is held as the load-ordering table states. The prediction
+of a micro-op dispatched in cycle *t* is made in cycle *t+1*, and a load
+issued in *t+1* or later is held by it. (The core issues an op in the cycle
+after its dispatch at the earliest, because its queue entry is written at the
+end of the dispatch cycle.)
+
+When a store address finds a younger performed load that overlaps it (the
+case that names the load on ``replay_rob_o``), the oldest such load trains
+the SSIT with its PC and the store's PC:
+
+.. list-table:: Training
+   :header-rows: 1
+
+   * - load entry
+     - store entry
+     - result
+   * - invalid
+     - invalid
+     - both take a new set whose number is bits [5:0] of the store's SSIT index
+   * - valid
+     - invalid
+     - the store joins the load's set
+   * - invalid
+     - valid
+     - the load joins the store's set
+   * - valid
+     - valid, another set
+     - both take the smaller of the two numbers
+
+One training is in progress at a time, and a violation found while one is in
+progress does not train. A micro-op dispatched 8 or more cycles after the
+store's ``st_done`` sees the trained entries, so a pair that replayed once is
+held from its next dispatch on, unless the entries were cleared since.
+
+Every valid bit of the SSIT is cleared in one cycle every 65,536 cycles,
+counted from the end of reset, so that sets made by old conflicts do not hold
+loads forever. The LFST is not cleared, and a load already waiting keeps
+waiting.
+
+The disable bit takes effect at the apply point like every other setting.
+While it is set, no load dispatched after the apply waits on a prediction, no
+violation trains, and both tables are held empty. A load dispatched before
+the apply keeps its wait. After an apply that clears the bit, the predictor
+starts empty.
+
+A kill removes the killed stores from the LFST and the killed loads from the
+LQ together with their waits. It leaves the SSIT unchanged. Reset empties both
+tables and restarts the clearing interval.
+
 Where requests meet
 -------------------
 
