@@ -711,6 +711,14 @@ package sfl_pkg;
   } line_event_t;
 
   // Store-set predictor
+  localparam int unsigned SSIT_IDX_W = $clog2(SSIT_ENTRIES);
+  localparam int unsigned SSIT_ROW_ENTRIES = 8;
+  localparam int unsigned SSIT_ROWS = SSIT_ENTRIES / SSIT_ROW_ENTRIES;
+  localparam int unsigned MDP_CLEAR_PERIOD = 65536;
+
+  typedef logic [SSIT_IDX_W-1:0] ssit_idx_t;
+
+  // Prediction for the load dispatched in the previous cycle into LQ entry lq_idx
   typedef struct packed {
     logic    valid;
     lq_idx_t lq_idx;

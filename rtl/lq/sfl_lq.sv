@@ -111,8 +111,9 @@ module sfl_lq
   logic          [           N-1:0]                                  entry_alloc;
   dispatch_uop_t [           N-1:0]                                  entry_alloc_uop;
   logic          [           N-1:0]                                  entry_alloc_wrap;
-  logic          [           N-1:0]                                  entry_alloc_dep;
-  sq_ptr_t       [           N-1:0]                                  entry_alloc_store;
+  logic          [           N-1:0]                                  entry_dep_set;
+  sq_ptr_t       [           N-1:0]                                  entry_dep_store;
+  logic          [  LOAD_PIPES-1:0]                                  info_dep_new;
 
   // Pipe traffic per entry
   logic          [           N-1:0]                                  entry_issue;
@@ -185,16 +186,25 @@ module sfl_lq
       entry_alloc[i]       = 1'b0;
       entry_alloc_uop[i]   = disp_uop_i[0];
       entry_alloc_wrap[i]  = 1'b0;
-      entry_alloc_dep[i]   = 1'b0;
-      entry_alloc_store[i] = '0;
       for (int k = 0; k < DISPATCH_W; k++) begin
         if (disp_alloc[k] && (alloc_ptr[k].idx == lq_idx_t'(i))) begin
           entry_alloc[i] = 1'b1;
           entry_alloc_uop[i] = disp_uop_i[k];
           entry_alloc_wrap[i] = alloc_ptr[k].wrap;
-          entry_alloc_dep[i] = mdp_dep_i[k].valid &&
-              sq_ptr_older(mdp_dep_i[k].store, disp_uop_i[k].sq_ptr);
-          entry_alloc_store[i] = mdp_dep_i[k].store;
+        end
+      end
+    end
+  end
+
+  // Predictions arrive the cycle after dispatch, by LQ index
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      entry_dep_set[i]   = 1'b0;
+      entry_dep_store[i] = mdp_dep_i[0].store;
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        if (mdp_dep_i[k].valid && (mdp_dep_i[k].lq_idx == lq_idx_t'(i))) begin
+          entry_dep_set[i]   = !killed[i];
+          entry_dep_store[i] = mdp_dep_i[k].store;
         end
       end
     end
@@ -239,8 +249,8 @@ module sfl_lq
       .alloc_i            (entry_alloc[i]),
       .alloc_uop_i        (entry_alloc_uop[i]),
       .alloc_wrap_i       (entry_alloc_wrap[i]),
-      .alloc_dep_valid_i  (entry_alloc_dep[i]),
-      .alloc_dep_store_i  (entry_alloc_store[i]),
+      .dep_set_i          (entry_dep_set[i]),
+      .dep_store_i        (entry_dep_store[i]),
       .alloc_fwd_disable_i(active_cfg_i.fwd_disable),
       .kill_i             (killed[i]),
       .free_i             (freed[i]),
@@ -334,6 +344,18 @@ module sfl_lq
   // Info port and split data
   // ---------------------------------------------------------------------------
 
+  // A load issued the cycle after its dispatch sees the prediction arriving now
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      info_dep_new[p] = 1'b0;
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        if (mdp_dep_i[k].valid && (mdp_dep_i[k].lq_idx == info_idx_i[p])) begin
+          info_dep_new[p] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
       info_o[p]       = '0;
@@ -341,6 +363,7 @@ module sfl_lq
       for (int i = 0; i < N; i++) begin
         if (info_idx_i[p] == lq_idx_t'(i)) begin
           info_o[p] = entry_info[i];
+          info_o[p].order_wait = entry_info[i].order_wait || info_dep_new[p];
         end
         if (e3_i[p].req.lq_ptr.idx == lq_idx_t'(i)) begin
           split_data_o[p] = entry_split_data[i];

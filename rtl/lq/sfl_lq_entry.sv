@@ -10,8 +10,8 @@ module sfl_lq_entry
   input  logic          alloc_i,
   input  dispatch_uop_t alloc_uop_i,
   input  logic          alloc_wrap_i,
-  input  logic          alloc_dep_valid_i,
-  input  sq_ptr_t       alloc_dep_store_i,
+  input  logic          dep_set_i,
+  input  sq_ptr_t       dep_store_i,
   input  logic          alloc_fwd_disable_i,
   input  logic          kill_i,
   input  logic          free_i,
@@ -86,6 +86,7 @@ module sfl_lq_entry
   logic                      is_load;
   logic                      block_older;
   logic                      dep_resolved;
+  logic                      dep_new;
   logic                      order_wait;
   lq_wait_t                  result_wait;
   logic                      result_woken;
@@ -97,13 +98,17 @@ module sfl_lq_entry
   assign amo_class = mtype_q inside {MOP_AMO, MOP_LR, MOP_SC};
   assign is_load = (mtype_q == MOP_LOAD);
 
+  // A predicted store stops holding once its address is written or it has left the SQ
+  function automatic logic store_resolved(sq_ptr_t store);
+    return (sq_addr_evt_i.valid && (sq_addr_evt_i.sq_ptr == store)) ||
+        (wake_i.sq_drain.valid && (wake_i.sq_drain.sq_ptr == store)) ||
+        sq_ptr_older(store, wake_i.sq_head);
+  endfunction
+
   // Order hold from the SQ fence marker and the predicted store
   assign block_older = order_block_i.valid && sq_ptr_older(order_block_i.sq_ptr, sq_ptr_q);
-  assign dep_resolved = (sq_addr_evt_i.valid && (sq_addr_evt_i.sq_ptr == dep_store_q)) ||
-      (wake_i.sq_drain.valid && (wake_i.sq_drain.sq_ptr == dep_store_q)) ||
-      sq_ptr_older(
-      dep_store_q, wake_i.sq_head
-  );
+  assign dep_resolved = store_resolved(dep_store_q);
+  assign dep_new = dep_set_i && sq_ptr_older(dep_store_i, sq_ptr_q) && !store_resolved(dep_store_i);
   assign order_wait = block_older || (dep_valid_q && !dep_resolved);
 
   // Wake checks for a sleeping part and for a wait reported now
@@ -131,7 +136,7 @@ module sfl_lq_entry
     split_d     = split_q;
     half_d      = half_q;
     bus_error_d = bus_error_q;
-    dep_valid_d = dep_valid_q && !dep_resolved;
+    dep_valid_d = (dep_valid_q && !dep_resolved) || dep_new;
     wait_d      = wait_q;
     part_d      = part_q;
 
@@ -208,7 +213,7 @@ module sfl_lq_entry
       split_d     = 1'b0;
       half_d      = 1'b0;
       bus_error_d = 1'b0;
-      dep_valid_d = alloc_dep_valid_i;
+      dep_valid_d = 1'b0;
       for (int p = 0; p < LQ_PARTS; p++) begin
         part_d[p].addr_valid = 1'b0;
         part_d[p].performed  = 1'b0;
@@ -285,7 +290,6 @@ module sfl_lq_entry
       amo_op_q      <= AMO_SWAP;
       sq_ptr_q      <= '0;
       fwd_disable_q <= 1'b0;
-      dep_store_q   <= '0;
     end else if (alloc_i) begin
       wrap_q        <= alloc_wrap_i;
       rob_q         <= alloc_uop_i.rob;
@@ -297,7 +301,15 @@ module sfl_lq_entry
       amo_op_q      <= alloc_uop_i.amo_op;
       sq_ptr_q      <= alloc_uop_i.sq_ptr;
       fwd_disable_q <= alloc_fwd_disable_i;
-      dep_store_q   <= alloc_dep_store_i;
+    end
+  end
+
+  // Predicted store, written the cycle after dispatch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dep_store_q <= '0;
+    end else if (dep_new) begin
+      dep_store_q <= dep_store_i;
     end
   end
 
@@ -364,5 +376,7 @@ module sfl_lq_entry
   `SFL_ASSERT(a_state_onehot0, valid_q |-> $onehot0({done_q, ready_q, waiting_q}))
   `SFL_ASSERT(a_issue_in_flight, issue_i |-> valid_q && !done_q && !waiting_q)
   `SFL_ASSERT(a_release_valid, (kill_i || free_i) |-> valid_q)
+  `SFL_ASSERT(a_dep_after_alloc, dep_set_i |-> valid_q && !alloc_i && is_load)
+  `SFL_ASSERT(a_dep_older, dep_set_i |-> sq_ptr_older(dep_store_i, sq_ptr_q))
 
 endmodule

@@ -524,6 +524,10 @@ module sfl_lsu
     .disp_valid_i    (disp_valid),
     .disp_uop_i      (disp_uop),
     .dep_o           (mdp_dep),
+    .kill_valid_i    (kill_valid_i),
+    .kill_i          (kill_i),
+    .sq_addr_evt_i   (sq_addr_evt),
+    .sq_drain_evt_i  (sq_drain_evt),
     .train_valid_i   (mdp_train_valid),
     .train_load_pc_i (mdp_train_load_pc),
     .train_store_pc_i(mdp_train_store_pc)
