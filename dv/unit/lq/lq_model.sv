@@ -845,15 +845,21 @@ package tb_lq_pkg;
 
     // Store data stays written until the SQ slot takes a new store, so a load that waits on
     // a slot whose data event already came may be woken by a level, but need not be
+    // A store that has left the SQ had its data, so the SQ head passing it may end the wait too
     function void sq_data_may_wake(cycle_in_t in);
       if (in.sq_data.valid) data_seen[in.sq_data.sq_ptr] = 1;
       for (int e = 0; e < depth; e++) begin
         if (!entry[e].alloc) continue;
         for (int h = 0; h < 2; h++)
           if (entry[e].part[h].state == PART_WAIT && entry[e].part[h].reason == LD_WAIT_SQ_DATA &&
-              data_seen.exists(sq_ptr_t'(entry[e].part[h].tag)))
+              (data_seen.exists(sq_ptr_t'(entry[e].part[h].tag)) ||
+               head_passed(sq_ptr_t'(entry[e].part[h].tag))))
             entry[e].part[h].may_wake = 1;
       end
+    endfunction
+
+    function bit head_passed(sq_ptr_t store);
+      return last_drain_valid && (store == last_drain || sq_ptr_older(store, last_drain));
     endfunction
 
     function void wake_events(cycle_in_t in, bit fresh[LQ_DEPTH_MAX][2]);
@@ -861,7 +867,8 @@ package tb_lq_pkg;
       sq_data_may_wake(in);
       for (int e = 0; e < depth; e++) begin
         if (!entry[e].alloc) continue;
-        if (entry[e].dep_valid && in.sq_addr.valid && in.sq_addr.sq_ptr == entry[e].dep_store) begin
+        if (entry[e].dep_valid && ((in.sq_addr.valid && in.sq_addr.sq_ptr == entry[e].dep_store) ||
+                                   head_passed(entry[e].dep_store))) begin
           entry[e].dep_valid = 0;
           entry[e].dep_clear_cycle = cycle;
         end
@@ -964,10 +971,21 @@ package tb_lq_pkg;
         entry[e].fwd_disable = in.fwd_disable;
         entry[e].dispatch_cycle = cycle;
         entry[e].dep_clear_cycle = -100;
-        entry[e].dep_valid = in.mdp_dep[i].valid;
-        entry[e].dep_store = in.mdp_dep[i].store;
+        entry[e].dep_valid = 0;
         entry[e].part[0].state = PART_IDLE;
         entry[e].part[1].state = PART_IDLE;
+      end
+
+      // Predictions for loads dispatched in the previous cycle; a store resolved now holds nothing
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        int unsigned e = in.mdp_dep[k].lq_idx;
+        if (!in.mdp_dep[k].valid || e >= depth || !entry[e].alloc || killed[e]) continue;
+        if (!sq_ptr_older(in.mdp_dep[k].store, entry[e].uop.sq_ptr)) continue;
+        if ((in.sq_addr.valid && in.sq_addr.sq_ptr == in.mdp_dep[k].store) ||
+            head_passed(in.mdp_dep[k].store))
+          continue;
+        entry[e].dep_valid = 1;
+        entry[e].dep_store = in.mdp_dep[k].store;
       end
 
       prev_kill_valid = in.kill_valid;

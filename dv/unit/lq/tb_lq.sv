@@ -213,6 +213,8 @@ module tb_lq
 
   bit            dep_next_dispatch;
   sq_ptr_t       dep_store_ptr;
+  mdp_dep_t      dep_pending[DISPATCH_W];
+  sq_ptr_t       drain_queue[$];
 
   // Observations of the current cycle for directed checks
   bit            seen_violation_valid;
@@ -673,10 +675,9 @@ module tb_lq
       model.waited_tags(LD_WAIT_SQ_DATA, tags);
       if (tags.size() != 0) sched(cycle, EV_SQ_DATA, tags[$urandom_range(tags.size() - 1)]);
     end
-    if ($urandom_range(99) < 20) begin
-      model.waited_tags(LD_WAIT_SQ_DRAIN, tags);
-      if (tags.size() != 0) sched(cycle, EV_SQ_DRAIN, tags[$urandom_range(tags.size() - 1)]);
-    end
+    // Committed SQ entries leave one a cycle in program order, as the SQ presents them
+    if (drain_queue.size() != 0 && $urandom_range(99) < 40)
+      sched(cycle, EV_SQ_DRAIN, drain_queue.pop_front());
     if ($urandom_range(99) < 20) begin
       model.waited_tags(LD_WAIT_SB_DRAIN, tags);
       sched(cycle, EV_SB_RELEASE, (tags.size() != 0) ? tags[$urandom_range(tags.size() - 1)]
@@ -741,6 +742,7 @@ module tb_lq
     pipe_replay_t replay_sample[LOAD_PIPES];
     bit           replay_valid_sample[LOAD_PIPES];
     int           retired_n;
+    mdp_dep_t     next_dep[DISPATCH_W];
     kill_t        kill_value;
     bit           kill_this;
 
@@ -846,6 +848,7 @@ module tb_lq
       bit go = auto_retire || (random_mode && $urandom_range(99) < 70);
       if (retire_target_id != 0 && rob_list[0].id <= retire_target_id) go = 1;
       if (!go || !retirable(0)) break;
+      if (random_mode && mop_uses_sq(rob_list[0].uop.mtype)) drain_queue.push_back(rob_list[0].uop.sq_ptr);
       void'(rob_list.pop_front());
       retired_n++;
     end
@@ -900,6 +903,12 @@ module tb_lq
       end
     end
 
+    // Predictions of the previous cycle's dispatch arrive now, as the predictor gives them
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      in.mdp_dep[k] = dep_pending[k];
+      next_dep[k] = '0;
+    end
+
     // Dispatch up to three ops when both queues have room
     if (!kill_this && cycle > last_kill_cycle + 1 && cycle >= no_dispatch_until) begin
       int unsigned lq_free = LQ_DEPTH - model.count();
@@ -927,9 +936,9 @@ module tb_lq
         in.disp_valid[slot] = 1;
         in.disp_uop[slot] = op.uop;
         if (dep_next_dispatch && uses_lq) begin
-          in.mdp_dep[slot].valid = 1;
-          in.mdp_dep[slot].lq_idx = op.uop.lq_ptr.idx;
-          in.mdp_dep[slot].store = dep_store_ptr;
+          next_dep[slot].valid = 1;
+          next_dep[slot].lq_idx = op.uop.lq_ptr.idx;
+          next_dep[slot].store = dep_store_ptr;
           dep_next_dispatch = 0;
         end
         if (random_mode && uses_lq && $urandom_range(99) < 5) begin
@@ -939,9 +948,9 @@ module tb_lq
               bit queued = 0;
               foreach (store_queue[j]) if (store_queue[j] == rob_list[i].id) queued = 1;
               if (queued) break;
-              in.mdp_dep[slot].valid = 1;
-              in.mdp_dep[slot].lq_idx = op.uop.lq_ptr.idx;
-              in.mdp_dep[slot].store = rob_list[i].uop.sq_ptr;
+              next_dep[slot].valid = 1;
+              next_dep[slot].lq_idx = op.uop.lq_ptr.idx;
+              next_dep[slot].store = rob_list[i].uop.sq_ptr;
               rob_list[i].hold_until = cycle + 3;
               break;
             end
@@ -1143,6 +1152,8 @@ module tb_lq
       $display("%s", line);
     end
 
+    for (int k = 0; k < DISPATCH_W; k++) dep_pending[k] = next_dep[k];
+
     // Check, then update the model
     model.check(in, out);
     model.update(in);
@@ -1286,6 +1297,8 @@ module tb_lq
       pipe_e4[p] = empty_stage();
     end
     store_queue.delete();
+    drain_queue.delete();
+    foreach (dep_pending[k]) dep_pending[k] = '0;
     plans.delete();
     schedule.delete();
     replay_log.delete();
@@ -1809,7 +1822,7 @@ module tb_lq
     store = new_op(MOP_STORE, Base + 'h318, SIZE_D);
     dispatch_all();
     dependent = new_op(MOP_LOAD, Base + 'h320, SIZE_D);
-    // The dependence rides on mdp_dep_i in the dispatch cycle
+    // The dependence rides on mdp_dep_i in the cycle after dispatch
     dep_next_dispatch = 1;
     dep_store_ptr = rob_list[rob_pos(store)].uop.sq_ptr;
     dispatch_all();
@@ -1822,6 +1835,99 @@ module tb_lq
     steps(6);
     retire_all();
     report("predicted dependence", e0, c0);
+  endtask
+
+  // A wait on store data also ends when the SQ head passes the store: a store
+  // leaves the SQ only after its data arrived, so its data event came earlier
+  task automatic test_data_wait_head();
+    int unsigned e0 = model.errors, c0 = model.checks;
+    int unsigned store, load;
+    longint t;
+    do_reset(2);
+    store = new_op(MOP_STORE, Base + 'h340, SIZE_D);
+    load = new_op(MOP_LOAD, Base + 'h340, SIZE_D);
+    dispatch_all();
+    plan(load, 0, LD_WAIT_SQ_DATA, rob_list[rob_pos(store)].uop.sq_ptr);
+    issue_load(load, 0, t);
+    steps(5);
+    model.expect_true(model.entry[op_lq_idx(load)].part[0].state == PART_WAIT,
+                      "data wait", "LD_WAIT_SQ_DATA sleeping", "other state");
+    sched(cycle + 1, EV_SQ_DRAIN, rob_list[rob_pos(store)].uop.sq_ptr);
+    expect_replay(load, 6, "data wait ended by the store leaving the SQ");
+    steps(6);
+    retire_all();
+    report("data wait and the SQ head", e0, c0);
+  endtask
+
+  // A prediction stays on its store when a kill frees younger SQ slots and new
+  // stores reuse them, including one that resolves its address first
+  task automatic test_dependence_kill_reuse();
+    int unsigned e0 = model.errors, c0 = model.checks;
+    int unsigned store, dependent, younger, reuse;
+    longint t, ts;
+    do_reset(2);
+    store = new_op(MOP_STORE, Base + 'h360, SIZE_D);
+    dispatch_all();
+    dependent = new_op(MOP_LOAD, Base + 'h368, SIZE_D);
+    younger = new_op(MOP_STORE, Base + 'h370, SIZE_D);
+    dep_next_dispatch = 1;
+    dep_store_ptr = rob_list[rob_pos(store)].uop.sq_ptr;
+    dispatch_all();
+    steps(2);
+    kill_now(op_rob(dependent), 0);
+    steps(2);
+    reuse = new_op(MOP_STORE, Base + 'h378, SIZE_D);
+    dispatch_all();
+    model.expect_true(rob_list[rob_pos(reuse)].uop.sq_ptr.idx == dep_store_ptr.idx + 1'b1,
+                      "SQ slot reuse", "the killed store's slot", "another slot");
+    issue_store(reuse, ts);
+    steps(3);
+    issue_load(dependent, 0, t);
+    steps(4);
+    expect_no_replay(dependent, 6, "dependence kept after the slot reuse");
+    issue_store(store, ts);
+    expect_replay(dependent, 10, "dependence released by its own store");
+    steps(6);
+    retire_all();
+    report("predicted dependence across a kill", e0, c0);
+  endtask
+
+  // TSO: the line of a performed load is lost two cycles before to two cycles
+  // after its retirement, while the one older load performs in the cycle
+  // before the retirement
+  task automatic test_tso_retire_race();
+    int unsigned e0 = model.errors, c0 = model.checks;
+    line_addr_t line_y = line_addr_t'((Base + 'h3c0) >> LINE_OFF_W);
+    mode = MODEL_TSO;
+    for (int offset = -2; offset <= 2; offset++) begin
+      int unsigned older_load, load;
+      longint t, retire_at;
+      do_reset(2);
+      older_load = new_op(MOP_LOAD, Base + 'h380, SIZE_D);
+      load = new_op(MOP_LOAD, Base + 'h3c0, SIZE_D);
+      dispatch_all();
+      run_to_done(load, 1);
+      steps(2);
+      issue_load(older_load, 0, t);
+      retire_at = t + 4;
+      retire_target_id = load;
+      sched(retire_at + offset, EV_LOST0, line_y);
+      if (offset < 0) begin
+        expect_violation(load, 8, $sformatf("line lost at retire %0d, older load pending", offset));
+        model.expect_true(rob_pos(load) >= 0, $sformatf("retire with the line lost at %0d", offset),
+                          "the named load kept", "retired");
+        kill_now(op_rob(load), 1);
+      end else begin
+        while (cycle < retire_at) step();
+        model.expect_true(rob_pos(load) < 0, $sformatf("retire with the line lost at %0d", offset),
+                          $sformatf("both loads retired in cycle %0d", retire_at), "load still in flight");
+        expect_no_violation(8, $sformatf("line lost at retire offset %0d", offset));
+      end
+      retire_target_id = 0;
+      retire_all();
+    end
+    mode = MODEL_RVWMO;
+    report("TSO line lost around retirement", e0, c0);
   endtask
 
   task automatic test_bus_error();
@@ -1916,6 +2022,9 @@ module tb_lq
     test_order_wait();
     test_dependence();
     test_bus_error();
+    test_data_wait_head();
+    test_dependence_kill_reuse();
+    test_tso_retire_race();
 
     // Random runs on fixed seeds; every run but the last ends in a reset under traffic
     for (int run = 0; run < RandomRuns; run++) begin

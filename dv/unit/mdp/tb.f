@@ -1,0 +1,7 @@
++incdir+../../../rtl/common
+-F ../../../rtl/common/common.f
+../../../rtl/sfl_pkg.sv
+-F ../../../rtl/common/macros/macros_sim.f
+-F ../../../rtl/mdp/sfl_mdp.f
+mdp_model.sv
+tb_mdp.sv
