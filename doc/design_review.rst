@@ -92,9 +92,11 @@ lands. The status column is updated whenever the test suite runs.
      - SB data and the SSIT need more read ports than any macro has.
      - medium
      - SB data in flops. SSIT as three 1R1W register-file copies with valid
-       bits in flops.
-     - synthesis macro list; predictor unit test
-     - not yet run (predictor not built)
+       bits in flops. Training is a read-modify-write that borrows the read
+       ports of dispatch slots 1 and 2.
+     - synthesis macro list; ``mdp`` unit bench (training reads and writes in
+       the same cycles as lookups)
+     - ``mdp`` passes (``make test``); synthesis not run
    * - DR-10
      - A PTE store sat in the SB while the walker read the old PTE after
        SFENCE.VMA.
@@ -153,10 +155,13 @@ lands. The status column is updated whenever the test suite runs.
        FENCE W,R did not wait for the store buffer.
      - high
      - Younger loads wait behind an SC with aq until it has performed or
-       failed, and a fence with a successor read waits for the store buffer
-       to drain in both modes.
-     - ``sr4_sc_aq_sb``, ``litmus_sb_fence``
-     - not yet run (atomics not built; the fence rule is in the SQ)
+       failed, that is, until it has left the SQ. Every fence holds younger
+       loads until it has left the SQ, which needs the store buffer drained,
+       in both modes.
+     - ``sr4_sc_aq_sb``, ``litmus_sb_fence``; LQ side in the ``lq`` bench
+       (order_wait and sq_order_block)
+     - LQ side passes (``make test ONLY=lq``); top-level tests not yet run
+       (atomics not built)
    * - SR-5
      - A superpage split into 4 KiB pieces by a PMP boundary kept a stale
        piece after SFENCE.VMA by address.

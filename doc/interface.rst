@@ -696,7 +696,10 @@ the SSIT with its PC and the store's PC:
      - both take the smaller of the two numbers
 
 One training is in progress at a time, and a violation found while one is in
-progress does not train. A micro-op dispatched 8 or more cycles after the
+progress does not train. A training reads the SSIT on the ports of dispatch
+slots 1 and 2, in a cycle in which they are idle or, after three cycles of
+waiting, in any cycle, and the micro-ops of those two slots in that cycle are
+then not looked up. A micro-op dispatched 8 or more cycles after the
 store's ``st_done`` sees the trained entries, so a pair that replayed once is
 held from its next dispatch on, unless the entries were cleared since.
 

@@ -261,7 +261,57 @@ load's writeback reaches the core. The core never retires a load in a cycle in
 which the violation output names it, and the LQ never names a retired load.
 
 ``order_wait`` in ``lq_info`` is set while ``sq_order_block`` names an SQ entry
-older than the load, or while a predicted store dependence has no address.
+older than the load, or while the store that the predictor named for it has
+neither presented ``sq_addr_evt`` nor left the SQ. The prediction arrives on
+``mdp_dep`` in the cycle after dispatch, addressed by LQ index, and the info
+port already reports it in that cycle, so a load issued then is held too. A
+wait on store data or on a drain also ends once the SQ head, which the LQ
+follows from ``sq_drain_evt``, has passed the store, because the SQ presents
+that event for every entry in program order and a store leaves only after its
+data has arrived.
+
+Dependence predictor
+--------------------
+
+``sfl_mdp`` looks up each dispatch group in two cycles. In the dispatch cycle
+(D0) every slot reads its SSIT row from its own copy of the table and samples
+the entry's valid bit. In D1 it selects the 6-bit set number from the row,
+reads the LFST, applies the stores of earlier slots of the same group, and
+drives ``mdp_dep`` for the loads. The stores of the group are written to the
+LFST at the end of D1, unless a kill covers them.
+
+.. list-table:: Predictor storage
+   :header-rows: 1
+
+   * - structure
+     - implementation
+   * - SSIT set numbers
+     - three copies of a 128 x 48 ``sfl_rf_1r1w`` (eight entries a row), one
+       read port per dispatch slot; every write goes to all three
+   * - SSIT valid bits
+     - 1,024 flops, so a periodic clear or the disable bit empties the table
+       in one cycle
+   * - LFST
+     - 64 flop entries of valid, SQ position and ROB index; the ROB index lets
+       a kill find the killed stores
+
+An LFST entry is dropped in the cycle of ``sq_addr_evt`` or ``sq_drain_evt``
+for its SQ position, or of a kill that covers its ROB index. A D1 lookup that
+meets such an event in the same cycle gives no dependence.
+
+Training is a read-modify-write of two entries and runs one at a time. The
+LQ registers the training pulse in E4 of the store, and the SQ returns the
+store's PC for the registered SQ index in the same cycle. The predictor then
+reads the load's row on copy 1 and the store's row on copy 2 in the first
+cycle in which dispatch slot 1 is idle (slot 2 is then idle too). After three
+cycles of waiting it takes those two ports anyway, and the slots' micro-ops in
+that cycle are not looked up. The next cycle merges the two entries and writes
+the load's entry, together with the store's entry when it shares the row, with
+the macro's write mask. A store entry in another row is written in the cycle
+after. A macro read of a row in the cycle of its write returns the old row,
+and the valid bit is sampled in the same cycle, so a lookup sees either both
+old values or both new ones. A periodic clear or the disable bit drops a
+training in progress.
 
 Store queue
 -----------

@@ -1,8 +1,9 @@
 Unit testbenches
 ================
 
-Two units have a testbench of their own: the load queue (``sfl_lq``) and the
-committed store buffer (``sfl_sb``). Each bench drives the unit's ports as the
+Three units have a testbench of their own: the load queue (``sfl_lq``), the
+committed store buffer (``sfl_sb``) and the dependence predictor
+(``sfl_mdp``). Each bench drives the unit's ports as the
 surrounding units would, and a transaction-level model of the unit, written from
 the interface specification and the microarchitecture document, gives every
 expected value. The benches never look inside the unit. Each one runs its
@@ -15,6 +16,7 @@ You run one bench with::
    make test ONLY=lq BUILD=build/unitdv
    make test ONLY=lq_depth16 BUILD=build/unitdv
    make test ONLY=sb BUILD=build/unitdv
+   make test ONLY=mdp BUILD=build/unitdv
 
 The seed comes from ``SEED_<name>`` in ``dv/tests.mk`` (default 1). Each random
 run inside a bench derives its own seed from it (seed times 1000 plus the run
@@ -39,6 +41,10 @@ number), and every error line names that seed and the cycle.
      - ``dv/unit/sb`` (``tb_sb``)
      - 16 entries
      - 3 runs of 10,000 cycles
+   * - ``mdp``
+     - ``dv/unit/mdp`` (``tb_mdp``)
+     - clearing every 65,536 cycles
+     - 1 run of 150,000 cycles
 
 Load queue bench
 ----------------
@@ -46,7 +52,10 @@ Load queue bench
 The bench plays the core (dispatch, the retire pointer, kills), the load pipes
 (E1 to E4 payloads built from the info port, and an outcome in E4 for every
 pass), the store pipe (store addresses in E3 and ``sq_addr_evt`` in the next
-cycle), and the producers of every wake event. A replay on ``replay_o`` takes
+cycle), the predictor (``mdp_dep_i`` in the cycle after dispatch), and the
+producers of every wake event. In random runs ``sq_drain_evt`` names the
+committed SQ entries one a cycle in program order, as the SQ does, because the
+LQ follows the SQ head from these events. A replay on ``replay_o`` takes
 the pipe's E1 slot in its own cycle, and new issue waits. The outcome of a pass
 is fixed when it enters E3, so ``tlb_miss`` in E3 agrees with it.
 
@@ -78,8 +87,11 @@ Where the specification leaves a choice, the model accepts every reading:
 
 A load that waits on ``LD_WAIT_SQ_DRAIN`` may be woken by a drain event for
 its own or a younger SQ entry, and a load that waits on ``LD_WAIT_SQ_DATA`` may
-be woken while an earlier data event for its SQ entry still stands, because the
-SQ drains in order and keeps written data until the entry takes a new store.
+be woken while an earlier data event for its SQ entry still stands, or once the
+SQ head has passed its store, because the SQ drains in order, a store leaves
+only after its data arrived, and written data stays until the entry takes a
+new store. A predicted dependence ends at the store's ``sq_addr_evt`` or when
+the SQ head passes the store.
 The LQ model accepts these wake-ups but does not require them. Under RVWMO an
 older split load counts for a line_lost replay only through a part that has
 not performed. A load that faulted may be named on the violation output but
@@ -164,6 +176,24 @@ VA[11:6] and a full line compare give the same answer.
      - A dependence from ``mdp_dep_i`` sets ``order_wait`` until the store's
        ``sq_addr_evt``, which wakes the load.
      -
+     - passes (seed 1)
+   * - data wait and the SQ head
+     - A load sleeping on ``LD_WAIT_SQ_DATA`` is replayed when its store
+       leaves the SQ, with no data event for it in between.
+     -
+     - passes (seed 1)
+   * - predicted dependence across a kill
+     - A kill frees the SQ slots after the predicted store, a new store takes
+       the next slot and resolves its address first; the load stays held
+       until its own store's ``sq_addr_evt``.
+     -
+     - passes (seed 1)
+   * - TSO line lost around retirement
+     - The older load performs in the cycle before both loads retire, and the
+       younger load's line is lost two cycles before to two cycles after the
+       retirement. Before it, the younger load is named and kept; from the
+       retirement cycle on, it retires and nothing is named.
+     - requirements corner case
      - passes (seed 1)
    * - bus error replay
      - ``fill_done`` with ``fill_error`` replays the loads of that MSHR with
@@ -275,6 +305,42 @@ start of draining in that cycle or the next.
      - DR-03
      - passes on seeds 1 to 8, 10 to 13 and 15 to 18; fails on seeds 9 and
        14, see the known failures below
+
+Dependence predictor bench
+--------------------------
+
+The bench plays dispatch (groups of up to three loads, stores, CBOs, fences
+and AMOs with PCs from a pool of twelve, some of which share an SSIT row or an
+entry), kills with the tail rollback, ``sq_addr_evt`` for stores in any order,
+``sq_drain_evt`` in program order, training pulses and the disable bit. The
+model holds the SSIT as 1,024 entries of valid bit and set number, the LFST,
+the training steps and the clearing counter, and gives ``dep_o`` for every
+cycle. It takes a lookup's entry as it was before the writes of the lookup's
+cycle, which is what the register-file macro and the valid flops give.
+
+.. list-table:: Predictor cases
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - case
+     - what it checks
+     - status
+   * - directed cases
+     - An untrained pair gives no prediction; after one training the load is
+       held on its store in the next group and in the same group; a store
+       whose address is known, or that a kill removed before a new store took
+       its slot, holds nothing; a second store joins the set; the disable bit
+       empties both tables and drops a training; a training under full
+       dispatch takes slots 1 and 2 after three cycles; the periodic clear
+       removes the set.
+     - passes (seed 1)
+   * - random run
+     - 150,000 cycles with about one training every 25 cycles, full groups in
+       a third of the cycles, kills, disable periods and two periodic clears.
+       The run fails unless it saw trainings that took dispatch slots,
+       lookups of a row in the cycle of its write, predictions from an
+       earlier slot of the same group and a clear.
+     - passes (seed 1)
 
 Known failures
 --------------
