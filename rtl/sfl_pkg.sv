@@ -675,13 +675,22 @@ package sfl_pkg;
     line_data_t  data;
   } coh_rsp_t;
 
-  // One SB word written into the data arrays
+  // SB words offered to the data arrays, at most one per bank. Rank orders the
+  // entries of one offer, and last marks the offer that completes its entry.
   typedef struct packed {
-    line_addr_t line;
-    way_t       way;
+    logic                          valid;
+    line_addr_t                    line;
+    way_t                          way;
     logic [$clog2(LINE_WORDS)-1:0] word;
-    xdata_t     data;
-    byte_mask_t mask;
+    logic [1:0]                    rank;
+    logic                          last;
+    xdata_t                        data;
+    byte_mask_t                    mask;
+  } drain_word_t;
+
+  typedef struct packed {
+    logic                    urgent;
+    drain_word_t [BANKS-1:0] word;
   } drain_write_t;
 
   // Queue events that wake waiting loads

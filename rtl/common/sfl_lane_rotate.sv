@@ -12,10 +12,11 @@ module sfl_lane_rotate #(
   `include "sfl_assert.svh"
 
   // Move lane i to lane i plus the shift
-  logic [2*LANES*LANE_W-1:0] doubled;
-
-  assign doubled = {data_i, data_i} << (shift_i * LANE_W);
-  assign data_o  = doubled[2*LANES*LANE_W-1:LANES*LANE_W];
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      data_o[lane*LANE_W+:LANE_W] = data_i[((lane+LANES-int'(shift_i))%LANES)*LANE_W+:LANE_W];
+    end
+  end
 
   // Checks
   `SFL_ASSERT_INIT(a_lanes_power_of_two, (LANES & (LANES - 1)) == 0)

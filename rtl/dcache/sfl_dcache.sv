@@ -21,9 +21,8 @@ module sfl_dcache
   output ld_result_t    [ LOAD_PIPES-1:0]                ld_result_o,
   output logic          [ LOAD_PIPES-1:0]                ld_wb_valid_o,
   output load_wb_t      [ LOAD_PIPES-1:0]                ld_wb_o,
-  input  logic                                           drain_valid_i,
-  output logic                                           drain_ready_o,
   input  drain_write_t                                   drain_i,
+  output logic          [      BANKS-1:0]                drain_accept_o,
   input  logic                                           fill_wr_valid_i,
   input  fill_write_t                                    fill_wr_i,
   input  logic                                           install_valid_i,
@@ -74,9 +73,11 @@ module sfl_dcache
 
   // Data banks
   xdata_t      [     BANKS-1:0][NUM_WAYS-1:0] rdata;
-  logic                                       drain_owned;
-  logic                                       drain_blocked;
-  logic                                       drain_fire;
+  logic        [     BANKS-1:0]               drain_owned;
+  logic        [     BANKS-1:0]               drain_blocked;
+  set_idx_t    [     BANKS-1:0]               drain_set;
+  way_t        [     BANKS-1:0]               drain_way;
+  logic                                       drain_hold_q;
   line_event_t                                merge_line;
   way_t                                       merge_way;
 
@@ -160,8 +161,22 @@ module sfl_dcache
   assign load0_older = lq_ptr_older(e3_i[0].req.lq_ptr, e3_i[1].req.lq_ptr);
 
   // Hold drains off a set while the coherence port decides on it
-  assign drain_blocked = coh_lookup_active && (drain_i.line[SET_W-1:0] == coh_lookup_set);
-  assign drain_fire    = drain_valid_i && drain_ready_o;
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain
+    assign drain_set[bank]     = drain_i.word[bank].line[SET_W-1:0];
+    assign drain_way[bank]     = drain_i.word[bank].way;
+    assign drain_blocked[bank] = coh_lookup_active && (drain_set[bank] == coh_lookup_set);
+  end
+
+  // Give the drain priority over loads once a coherence request has found
+  // the line of the partly written SB entry, until that entry is finished
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_hold_q <= 1'b0;
+    end else begin
+      drain_hold_q <= sb_busy_line_i.valid && (drain_hold_q || (coh_lookup_active
+                      && (sb_busy_line_i.line[SET_W-1:0] == coh_lookup_set)));
+    end
+  end
 
   sfl_dcache_data #(
     .NUM_WAYS(NUM_WAYS)
@@ -175,9 +190,9 @@ module sfl_dcache
     .coh_way_i      (coh_read_way),
     .coh_row_i      (coh_read_row),
     .coh_read_go_o  (coh_read_go),
-    .drain_valid_i  (drain_valid_i),
-    .drain_ready_o  (drain_ready_o),
     .drain_i        (drain_i),
+    .drain_hold_i   (drain_hold_q),
+    .drain_accept_o (drain_accept_o),
     .drain_owned_i  (drain_owned),
     .drain_blocked_i(drain_blocked),
     .merge_line_o   (merge_line),
@@ -209,10 +224,10 @@ module sfl_dcache
     .fill_i            (fill_wr_i),
     .install_valid_i   (install_valid_i),
     .install_i         (install_i),
-    .drain_set_i       (drain_i.line[SET_W-1:0]),
-    .drain_way_i       (drain_i.way),
+    .drain_set_i       (drain_set),
+    .drain_way_i       (drain_way),
     .drain_owned_o     (drain_owned),
-    .drain_write_i     (drain_fire),
+    .drain_write_i     (drain_accept_o),
     .touch_valid_i     (touch_valid),
     .touch_set_i       (touch_set),
     .touch_way_i       (touch_way),
@@ -262,7 +277,21 @@ module sfl_dcache
   assign line_lost_o[0] = coh_line_lost;
   assign line_lost_o[1] = '0;
 
-  // Remember the way of the draining line and of the line the AMO holds
+  // Remember the way of the draining line and of the line the AMO holds. Of
+  // the words written in one cycle, the highest rank is the one entry that
+  // may be left partly written.
+  bank_idx_t track_pick_bank;
+
+  always_comb begin
+    track_pick_bank = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (drain_accept_o[bank] && (drain_i.word[bank].rank >= drain_i.word[track_pick_bank].rank
+                                   || !drain_accept_o[track_pick_bank])) begin
+        track_pick_bank = bank_idx_t'(bank);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sb_track_valid_q  <= 1'b0;
@@ -272,10 +301,10 @@ module sfl_dcache
       amo_track_line_q  <= '0;
       amo_track_way_q   <= '0;
     end else begin
-      if (drain_fire) begin
+      if (drain_accept_o != '0) begin
         sb_track_valid_q <= 1'b1;
-        sb_track_line_q  <= drain_i.line;
-        sb_track_way_q   <= drain_i.way;
+        sb_track_line_q  <= drain_i.word[track_pick_bank].line;
+        sb_track_way_q   <= drain_i.word[track_pick_bank].way;
       end
       if (coh_rsp_valid_o && (coh_rsp_o.client == COH_CLIENT_AMO) && coh_rsp_o.hit
           && !coh_rsp_o.retry) begin
@@ -317,7 +346,7 @@ module sfl_dcache
 
   // Checks
   `SFL_ASSERT_INIT(a_ways_in_range, (NUM_WAYS >= 2) && (NUM_WAYS <= WAYS_MAX))
-  `SFL_ASSERT(a_no_ready_in_reset_exit, !active_q |-> (!drain_ready_o && (coh_req_ready_o == '0)))
+  `SFL_ASSERT(a_no_ready_in_reset_exit, !active_q |-> ((drain_accept_o == '0) && (coh_req_ready_o == '0)))
   `SFL_ASSERT(a_victim_in_mask, victim_found_o |-> victim_eligible[victim_way_o[WayIdxW-1:0]])
   `SFL_ASSERT(a_line_lost_one_slot, !line_lost_o[1].valid)
 

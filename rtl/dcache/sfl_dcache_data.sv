@@ -13,11 +13,11 @@ module sfl_dcache_data
   input  way_t                                        coh_way_i,
   input  bank_row_t                                   coh_row_i,
   output logic                                        coh_read_go_o,
-  input  logic                                        drain_valid_i,
-  output logic                                        drain_ready_o,
   input  drain_write_t                                drain_i,
-  input  logic                                        drain_owned_i,
-  input  logic                                        drain_blocked_i,
+  input  logic                                        drain_hold_i,
+  output logic         [     BANKS-1:0]               drain_accept_o,
+  input  logic         [     BANKS-1:0]               drain_owned_i,
+  input  logic         [     BANKS-1:0]               drain_blocked_i,
   output line_event_t                                 merge_line_o,
   output way_t                                        merge_way_o,
   input  logic         [LOAD_PIPES-1:0]               load_read_i,
@@ -35,15 +35,19 @@ module sfl_dcache_data
   localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
 
   // Drain request fields
-  bank_idx_t                                                 drain_bank;
-  bank_row_t                                                 drain_row;
-  logic                                                      drain_full;
-  logic                                                      drain_fire;
+  logic                                                      urgent;
+  logic       [     BANKS-1:0]                               drain_full;
+  logic       [     BANKS-1:0]                               drain_free;
+  logic       [     BANKS-1:0]                               drain_partial;
+  logic       [     BANKS-1:0]                               merge_pick;
+  logic       [     BANKS-1:0]                               merge_take;
+  logic       [           3:0]                               rank_ok;
+  logic       [           3:0]                               rank_whole;
+  bank_idx_t                                                 merge_bank;
   logic       [  NUM_WAYS-1:0]                               fill_on_way;
   logic       [  NUM_WAYS-1:0]                               coh_on_way;
 
   // Merge stage of a partial drain
-  logic       [   WayIdxW-1:0]                               drain_way_index;
   logic       [   WayIdxW-1:0]                               merge_way_index;
   logic                                                      merge_valid_q;
   logic                                                      merge_first_q;
@@ -58,9 +62,11 @@ module sfl_dcache_data
   xdata_t                                                    merge_read;
   xdata_t                                                    merged;
   logic                                                      merge_go;
-  logic                                                      merge_same_macro;
+  logic                                                      merge_take_any;
 
   // Macro ownership
+  logic       [     BANKS-1:0][NUM_WAYS-1:0]                 fixed;
+  logic       [     BANKS-1:0][NUM_WAYS-1:0]                 load_on;
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 taken;
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 merge_here;
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 drain_here;
@@ -70,11 +76,10 @@ module sfl_dcache_data
   logic       [LOAD_PIPES-1:0]                               load_go;
   logic                                                      load_same_macro;
 
-  assign drain_bank = drain_i.word[BANK_W-1:0];
-  assign drain_way_index = drain_i.way[WayIdxW-1:0];
   assign merge_way_index = merge_way_q[WayIdxW-1:0];
-  assign drain_row = {drain_i.line[SET_W-1:0], drain_i.word[WordIdxW-1]};
-  assign drain_full = drain_i.mask == '1;
+
+  // Take macros from loads only when the SB or a waiting snoop needs it
+  assign urgent = drain_i.urgent || drain_hold_i;
 
   // Mark the ways that a fill beat or a coherence read takes whole
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way_use
@@ -84,15 +89,90 @@ module sfl_dcache_data
 
   assign coh_read_go_o = coh_read_i && !(fill_valid_i && (fill_i.way == coh_way_i));
 
-  // Write the held merge once its macro is free of fills and coherence reads
-  assign merge_go = merge_valid_q && !fill_on_way[merge_way_index] && !coh_on_way[merge_way_index];
-  assign merge_same_macro = (merge_bank_q == drain_bank) && (merge_way_q == drain_i.way);
+  // Mark the macros that loads read in this cycle, from the E3 tag compare
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_on_bank
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_load_on_way
+      logic [LOAD_PIPES-1:0] reads;
+      for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
+        assign reads[pipe] = load_read_i[pipe] && load_way_i[pipe][way]
+                             && (load_bank_i[pipe] == bank_idx_t'(bank));
+      end
+      assign load_on[bank][way] = reads != '0;
+      assign fixed[bank][way]   = fill_on_way[way] || coh_on_way[way];
+    end
+  end
 
-  // Accept a drain only into an owned line and onto a free macro
-  assign drain_ready_o = active_i && drain_owned_i && !drain_blocked_i
-                         && !fill_on_way[drain_way_index] && !coh_on_way[drain_way_index]
-                         && (!merge_valid_q || (merge_go && !merge_same_macro));
-  assign drain_fire = drain_valid_i && drain_ready_o;
+  // Write the held merge once its macro is free of fills, coherence reads and,
+  // unless urgent, loads
+  assign merge_go = merge_valid_q && !fixed[merge_bank_q][merge_way_index]
+                    && (urgent || !load_on[merge_bank_q][merge_way_index]);
+
+  // Find the offered words whose macro is free. A word on the macro of a held
+  // merge waits, because the merge would overwrite it. One partial word a
+  // cycle is read for merging, and only when the merge stage frees up.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain_bank
+    logic [WayIdxW-1:0] way_index;
+
+    assign way_index = drain_i.word[bank].way[WayIdxW-1:0];
+    assign drain_full[bank] = drain_i.word[bank].mask == '1;
+    assign drain_partial[bank] = drain_i.word[bank].valid && !drain_full[bank];
+    assign drain_free[bank] = drain_i.word[bank].valid && drain_owned_i[bank] && !drain_blocked_i[bank]
+                              && active_i && !fixed[bank][way_index]
+                              && !(merge_valid_q && (merge_bank_q == bank_idx_t'(bank))
+                                   && (merge_way_q == drain_i.word[bank].way))
+                              && (urgent || !load_on[bank][way_index]);
+  end
+
+  // Let the lowest partial word have the merge stage
+  always_comb begin
+    merge_pick = '0;
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
+      if (drain_partial[bank]) begin
+        merge_pick = '0;
+        merge_pick[bank] = 1'b1;
+      end
+    end
+  end
+
+  // Accept ranks in order: a rank goes only when every word of the ranks
+  // before it goes and those ranks complete their entries
+  always_comb begin
+    rank_ok    = '0;
+    rank_whole = '1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (drain_i.word[bank].valid) begin
+        if (!(drain_free[bank] && (drain_full[bank] || (merge_pick[bank]
+                                   && (!merge_valid_q || merge_go))))) begin
+          rank_whole[drain_i.word[bank].rank] = 1'b0;
+        end
+        if (!drain_i.word[bank].last) begin
+          rank_whole[drain_i.word[bank].rank] = 1'b0;
+        end
+      end
+    end
+    rank_ok[0] = 1'b1;
+    for (int rank = 1; rank < 4; rank++) begin
+      rank_ok[rank] = rank_ok[rank-1] && rank_whole[rank-1];
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_accept
+    assign merge_take[bank] = drain_partial[bank] && merge_pick[bank]
+                              && (!merge_valid_q || merge_go);
+    assign drain_accept_o[bank] = drain_free[bank] && rank_ok[drain_i.word[bank].rank]
+                                  && (drain_full[bank] || merge_take[bank]);
+  end
+
+  assign merge_take_any = (merge_take & drain_accept_o) != '0;
+
+  always_comb begin
+    merge_bank = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (merge_pick[bank]) begin
+        merge_bank = bank_idx_t'(bank);
+      end
+    end
+  end
 
   // Merge the store bytes into the word read in the cycle before
   for (genvar byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin : g_merge_mask
@@ -111,14 +191,15 @@ module sfl_dcache_data
       merge_bank_q  <= '0;
       merge_row_q   <= '0;
       merge_mask_q  <= '0;
-    end else if (drain_fire && !drain_full) begin
+    end else if (merge_take_any) begin
       merge_valid_q <= 1'b1;
       merge_first_q <= 1'b1;
-      merge_line_q  <= drain_i.line;
-      merge_way_q   <= drain_i.way;
-      merge_bank_q  <= drain_bank;
-      merge_row_q   <= drain_row;
-      merge_mask_q  <= drain_i.mask;
+      merge_line_q  <= drain_i.word[merge_bank].line;
+      merge_way_q   <= drain_i.word[merge_bank].way;
+      merge_bank_q  <= merge_bank;
+      merge_row_q   <= {drain_i.word[merge_bank].line[SET_W-1:0],
+                        drain_i.word[merge_bank].word[WordIdxW-1]};
+      merge_mask_q  <= drain_i.word[merge_bank].mask;
     end else if (merge_go) begin
       merge_valid_q <= 1'b0;
       merge_first_q <= 1'b0;
@@ -129,8 +210,8 @@ module sfl_dcache_data
 
   // Hold the store data, and the merged word while the write waits
   always_ff @(posedge clk_i) begin
-    if (drain_fire && !drain_full) begin
-      merge_data_q <= drain_i.data;
+    if (merge_take_any) begin
+      merge_data_q <= drain_i.word[merge_bank].data;
     end
     if (merge_valid_q && !merge_go) begin
       merge_held_q <= merged;
@@ -146,9 +227,9 @@ module sfl_dcache_data
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_taken_way
       assign merge_here[bank][way] = merge_go && (merge_bank_q == bank_idx_t'(bank))
                                      && (merge_way_q == way_t'(way));
-      assign drain_here[bank][way] = drain_fire && (drain_bank == bank_idx_t'(bank))
-                                     && (drain_i.way == way_t'(way));
-      assign taken[bank][way] = fill_on_way[way] || coh_on_way[way] || merge_here[bank][way]
+      assign drain_here[bank][way] = drain_accept_o[bank]
+                                     && (drain_i.word[bank].way == way_t'(way));
+      assign taken[bank][way] = fixed[bank][way] || merge_here[bank][way]
                                 || drain_here[bank][way];
     end
   end
@@ -182,7 +263,7 @@ module sfl_dcache_data
 
       assign enable = taken[bank][way] || (load_here[bank][way] != '0);
       assign write = fill_on_way[way] || merge_here[bank][way]
-                     || (drain_here[bank][way] && drain_full);
+                     || (drain_here[bank][way] && drain_full[bank]);
 
       always_comb begin
         if (fill_on_way[way]) begin
@@ -192,7 +273,7 @@ module sfl_dcache_data
         end else if (merge_here[bank][way]) begin
           address = merge_row_q;
         end else if (drain_here[bank][way]) begin
-          address = drain_row;
+          address = {drain_i.word[bank].line[SET_W-1:0], drain_i.word[bank].word[WordIdxW-1]};
         end else if (load_here[bank][way][0]) begin
           address = load_row_i[0];
         end else begin
@@ -206,7 +287,7 @@ module sfl_dcache_data
         end else if (merge_here[bank][way]) begin
           write_data = merged;
         end else begin
-          write_data = drain_i.data;
+          write_data = drain_i.word[bank].data;
         end
       end
 
@@ -237,10 +318,18 @@ module sfl_dcache_data
   `SFL_ASSERT_INIT(a_two_load_pipes, LOAD_PIPES == 2)
   `SFL_ASSERT_INIT(a_beat_covers_banks, BEAT_WORDS == BANKS)
   `SFL_ASSERT(a_fill_way_in_range, fill_valid_i |-> (32'(fill_i.way) < NUM_WAYS))
-  `SFL_ASSERT(a_drain_way_in_range, drain_valid_i |-> (32'(drain_i.way) < NUM_WAYS))
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain_checks
+    `SFL_ASSERT(a_drain_way_in_range,
+                drain_i.word[bank].valid |-> (32'(drain_i.word[bank].way) < NUM_WAYS))
+    `SFL_ASSERT(a_drain_word_in_bank, drain_i.word[bank].valid
+                |-> (drain_i.word[bank].word[BANK_W-1:0] == bank_idx_t'(bank)))
+  end
+  `SFL_ASSERT(a_drain_spares_loads, !urgent && !fill_valid_i && !coh_read_go_o
+                                    |-> ((load_conflict_o & ~load_lost_load) == '0))
   `SFL_ASSERT(a_coh_way_in_range, coh_read_i |-> (32'(coh_way_i) < NUM_WAYS))
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_0, load_way_i[0])
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_1, load_way_i[1])
-  `SFL_ASSERT_KNOWN(a_drain_ready_known, drain_ready_o)
+  `SFL_ASSERT_ONEHOT0(a_one_merge_take, merge_take & drain_accept_o)
+  `SFL_ASSERT_KNOWN(a_drain_accept_known, drain_accept_o)
 
 endmodule

@@ -21,10 +21,10 @@ module sfl_dcache_state
   input  fill_write_t                                  fill_i,
   input  logic                                         install_valid_i,
   input  line_install_t                                install_i,
-  input  set_idx_t                                     drain_set_i,
-  input  way_t                                         drain_way_i,
-  output logic                                         drain_owned_o,
-  input  logic                                         drain_write_i,
+  input  set_idx_t      [     BANKS-1:0]               drain_set_i,
+  input  way_t          [     BANKS-1:0]               drain_way_i,
+  output logic          [     BANKS-1:0]               drain_owned_o,
+  input  logic          [     BANKS-1:0]               drain_write_i,
   input  logic          [LOAD_PIPES-1:0]               touch_valid_i,
   input  set_idx_t      [LOAD_PIPES-1:0]               touch_set_i,
   input  way_t          [LOAD_PIPES-1:0]               touch_way_i,
@@ -85,8 +85,10 @@ module sfl_dcache_state
   assign coh_dirty_o = dirty_q[coh_set_i];
 
   // Look up the drain target
-  assign drain_owned_o = (32'(drain_way_i) < NUM_WAYS)
-                         && (state_q[drain_set_i][drain_way_i] inside {MESI_E, MESI_M});
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain
+    assign drain_owned_o[bank] = (32'(drain_way_i[bank]) < NUM_WAYS)
+        && (state_q[drain_set_i[bank]][drain_way_i[bank]] inside {MESI_E, MESI_M});
+  end
 
   // Look up the victim set
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_victim
@@ -98,9 +100,11 @@ module sfl_dcache_state
   always_comb begin
     state_d = state_q;
     dirty_d = dirty_q;
-    if (drain_write_i) begin
-      state_d[drain_set_i][drain_way_i] = MESI_M;
-      dirty_d[drain_set_i][drain_way_i[WayIdxW-1:0]] = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (drain_write_i[bank]) begin
+        state_d[drain_set_i[bank]][drain_way_i[bank]] = MESI_M;
+        dirty_d[drain_set_i[bank]][drain_way_i[bank][WayIdxW-1:0]] = 1'b1;
+      end
     end
     if (install_valid_i) begin
       state_d[install_i.set][install_i.way] = install_i.state;
@@ -151,24 +155,28 @@ module sfl_dcache_state
 
   // Checks
   logic install_meets_coh;
-  logic drain_meets_coh;
-  logic drain_meets_install;
+  logic [BANKS-1:0] drain_meets_coh;
+  logic [BANKS-1:0] drain_meets_install;
 
   assign install_meets_coh   = (install_i.set == coh_update_set_i)
                                && (install_i.way == coh_update_way_i);
-  assign drain_meets_coh = (drain_set_i == coh_update_set_i) && (drain_way_i == coh_update_way_i);
-  assign drain_meets_install = (drain_set_i == install_i.set) && (drain_way_i == install_i.way);
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain_meets
+    assign drain_meets_coh[bank] = drain_write_i[bank] && (drain_set_i[bank] == coh_update_set_i)
+                                   && (drain_way_i[bank] == coh_update_way_i);
+    assign drain_meets_install[bank] = drain_write_i[bank] && (drain_set_i[bank] == install_i.set)
+                                       && (drain_way_i[bank] == install_i.way);
+  end
 
   `SFL_ASSERT_INIT(a_ways_in_range, (NUM_WAYS >= 2) && (NUM_WAYS <= WAYS_MAX))
   `SFL_ASSERT(a_install_way_in_range, install_valid_i |-> (32'(install_i.way) < NUM_WAYS))
   `SFL_ASSERT(a_coh_way_in_range, coh_update_i |-> (32'(coh_update_way_i) < NUM_WAYS))
   `SFL_ASSERT(a_install_dirty_is_modified,
               install_valid_i && install_i.dirty |-> (install_i.state == MESI_M))
-  `SFL_ASSERT(a_drain_owned, drain_write_i |-> drain_owned_o)
+  `SFL_ASSERT(a_drain_owned, (drain_write_i & ~drain_owned_o) == '0)
   `SFL_ASSERT(a_fill_into_invalid, fill_valid_i |-> (state_q[fill_i.set][fill_i.way] == MESI_I))
   `SFL_ASSERT(a_install_not_coherence_line, install_valid_i && coh_update_i |-> !install_meets_coh)
-  `SFL_ASSERT(a_drain_not_coherence_line, drain_write_i && coh_update_i |-> !drain_meets_coh)
-  `SFL_ASSERT(a_drain_not_install_line, drain_write_i && install_valid_i |-> !drain_meets_install)
+  `SFL_ASSERT(a_drain_not_coherence_line, coh_update_i |-> (drain_meets_coh == '0))
+  `SFL_ASSERT(a_drain_not_install_line, install_valid_i |-> (drain_meets_install == '0))
 
   // Check the state encoding: a dirty line is always modified
   logic [SETS-1:0][NUM_WAYS-1:0] modified;

@@ -35,26 +35,6 @@ module sfl_sb_fwd
     return data[word*XLEN+:XLEN];
   endfunction
 
-  function automatic entry_vec_t highest_set(entry_vec_t vec);
-    entry_vec_t above;
-    above = vec >> 1;
-    for (int step = 1; step < SB_DEPTH; step = step * 2) begin
-      above = above | (above >> step);
-    end
-    return vec & ~above;
-  endfunction
-
-  function automatic sb_idx_t encode(entry_vec_t onehot);
-    sb_idx_t idx;
-    idx = '0;
-    for (int i = 0; i < SB_DEPTH; i++) begin
-      if (onehot[i]) begin
-        idx = idx | sb_idx_t'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   // Match line offsets and bytes in E2
   line_off_t  load_line_off;
   word_idx_t  load_word_e2;
@@ -109,13 +89,38 @@ module sfl_sb_fwd
   end
 
   // Pick the youngest: entries below the tail are younger than those at or above it
-  always_comb begin
-    if ((hit & below) != '0) begin
-      select = highest_set(hit & below);
-    end else begin
-      select = highest_set(hit);
-    end
-  end
+  entry_vec_t select_below;
+  entry_vec_t select_any;
+  logic       found_below;
+  logic       found_any;
+  sb_idx_t    select_idx;
+
+  sfl_bit_pick #(
+    .N      (SB_DEPTH),
+    .HIGHEST(1'b1)
+  ) u_pick_below (
+    .vec_i   (hit & below),
+    .onehot_o(select_below),
+    .found_o (found_below)
+  );
+
+  sfl_bit_pick #(
+    .N      (SB_DEPTH),
+    .HIGHEST(1'b1)
+  ) u_pick_any (
+    .vec_i   (hit),
+    .onehot_o(select_any),
+    .found_o (found_any)
+  );
+
+  assign select = found_below ? select_below : select_any;
+
+  sfl_onehot_encode #(
+    .N(SB_DEPTH)
+  ) u_encode (
+    .onehot_i(select),
+    .index_o (select_idx)
+  );
 
   // Read the selected word
   xdata_t     select_data;
@@ -139,7 +144,7 @@ module sfl_sb_fwd
   always_comb begin
     fwd_d        = '0;
     fwd_d.status = FWD_NONE;
-    fwd_d.sb_idx = encode(select);
+    fwd_d.sb_idx = select_idx;
     if (load_valid && (hit != '0)) begin
       if (e3_i.req.fwd_disable || ((e3_i.req.mask & ~select_mask) != '0)) begin
         fwd_d.status = FWD_WAIT_DRAIN;
@@ -177,6 +182,7 @@ module sfl_sb_fwd
   `SFL_ASSERT_ONEHOT0(a_select_onehot, select)
   `SFL_ASSERT(a_select_is_hit, (select & ~hit) == '0)
   `SFL_ASSERT(a_hit_selects, (hit != '0) == (select != '0))
+  `SFL_ASSERT(a_pick_found, found_any == (hit != '0))
   `SFL_ASSERT_KNOWN(a_status_known, fwd_q.status)
 
 endmodule

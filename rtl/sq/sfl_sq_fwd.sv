@@ -50,32 +50,6 @@ module sfl_sq_fwd
     return line_hit && word_hit && ((store_mask & load_mask) != '0);
   endfunction
 
-  // Pick the highest set bit with a log-depth prefix OR
-  function automatic entry_vec_t highest_set(entry_vec_t vec);
-    entry_vec_t above;
-    above = vec >> 1;
-    for (int step = 1; step < SQ_DEPTH; step = step * 2) begin
-      above = above | (above >> step);
-    end
-    return vec & ~above;
-  endfunction
-
-  function automatic sq_idx_t encode(entry_vec_t onehot);
-    sq_idx_t idx;
-    idx = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        idx = idx | sq_idx_t'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Rotate register data into the lanes of its 8-byte word
-  function automatic xdata_t word_lanes(xdata_t data, logic [WORD_OFF_W-1:0] offset);
-    return (data << (8 * offset)) | (data >> (XLEN - 8 * offset));
-  endfunction
-
   // Match page offsets in E2
   word_off_t  load_word;
   entry_vec_t near0_d;
@@ -156,13 +130,38 @@ module sfl_sq_fwd
 
   // Pick the youngest: entries below the load's position are younger than
   // those at or above it, because the older window wraps around there
-  always_comb begin
-    if ((hit & below) != '0) begin
-      select = highest_set(hit & below);
-    end else begin
-      select = highest_set(hit);
-    end
-  end
+  entry_vec_t select_below;
+  entry_vec_t select_any;
+  logic       found_below;
+  logic       found_any;
+  sq_idx_t    select_idx;
+
+  sfl_bit_pick #(
+    .N      (SQ_DEPTH),
+    .HIGHEST(1'b1)
+  ) u_pick_below (
+    .vec_i   (hit & below),
+    .onehot_o(select_below),
+    .found_o (found_below)
+  );
+
+  sfl_bit_pick #(
+    .N      (SQ_DEPTH),
+    .HIGHEST(1'b1)
+  ) u_pick_any (
+    .vec_i   (hit),
+    .onehot_o(select_any),
+    .found_o (found_any)
+  );
+
+  assign select = found_below ? select_below : select_any;
+
+  sfl_onehot_encode #(
+    .N(SQ_DEPTH)
+  ) u_encode (
+    .onehot_i(select),
+    .index_o (select_idx)
+  );
 
   // Read the selected entry
   xdata_t                      select_data;
@@ -191,6 +190,18 @@ module sfl_sq_fwd
     end
   end
 
+  // Rotate the store data into the lanes of its word
+  xdata_t select_lanes;
+
+  sfl_lane_rotate #(
+    .LANES (WORD_BYTES),
+    .LANE_W(8)
+  ) u_lanes (
+    .data_i (select_data),
+    .shift_i(select_offset),
+    .data_o (select_lanes)
+  );
+
   // Classify the result
   fwd_result_t fwd_d;
   fwd_result_t fwd_q;
@@ -201,7 +212,7 @@ module sfl_sq_fwd
   always_comb begin
     fwd_d        = '0;
     fwd_d.status = FWD_NONE;
-    fwd_d.sq_ptr = '{wrap: select_wrap, idx: encode(select)};
+    fwd_d.sq_ptr = '{wrap: select_wrap, idx: select_idx};
     if (load_valid && (hit != '0)) begin
       if (e3_i.req.fwd_disable || !select_forwardable || !covered) begin
         fwd_d.status = FWD_WAIT_DRAIN;
@@ -209,7 +220,7 @@ module sfl_sq_fwd
         fwd_d.status = FWD_WAIT_DATA;
       end else begin
         fwd_d.status = FWD_HIT;
-        fwd_d.data   = word_lanes(select_data, select_offset);
+        fwd_d.data   = select_lanes;
       end
     end
   end
@@ -237,6 +248,7 @@ module sfl_sq_fwd
                             e3_i.req.va, e3_i.req.order_wait, e3_i.req.fault};
 
   // Checks
+  `SFL_ASSERT(a_pick_found, found_any == (hit != '0))
   `SFL_ASSERT_ONEHOT0(a_select_onehot, select)
   `SFL_ASSERT(a_select_is_hit, (select & ~hit) == '0)
   `SFL_ASSERT(a_hit_selects, (hit != '0) == (select != '0))

@@ -140,9 +140,9 @@ module sfl_lsu
   sb_write_t                           sb_write;
 
   // SB drain and ownership
-  logic                                drain_valid;
-  logic                                drain_ready;
   drain_write_t                        drain;
+  logic          [BANKS-1:0]           drain_accept;
+  logic                                drain_wait;
   line_event_t                         sb_busy_line;
   line_event_t                         amo_busy_line;
   logic                                own_miss_valid;
@@ -359,11 +359,9 @@ module sfl_lsu
     .pc_read_o        (mdp_train_store_pc)
   );
 
-  // The SB does not hand CBOs to the atomics unit yet
-  logic unused_cbo_done;
-  assign sb_cbo_valid    = 1'b0;
-  assign sb_cbo          = '0;
-  assign unused_cbo_done = amo_cbo_done;
+  // Hurry the drain while an apply, the flush engine or the SQ head waits for it
+  assign drain_wait = dispatch_stop || coh_req_valid[COH_CLIENT_FLUSH]
+                      || (!sq_commit_empty && !sb_write_valid);
 
   sfl_sb u_sb (
     .clk_i              (clk_i),
@@ -386,9 +384,12 @@ module sfl_lsu
     .fill_done_i        (fill_done),
     .fill_error_i       (fill_error),
     .line_lost_i        (line_lost),
-    .drain_valid_o      (drain_valid),
-    .drain_ready_i      (drain_ready),
+    .drain_wait_i       (drain_wait),
     .drain_o            (drain),
+    .drain_accept_i     (drain_accept),
+    .cbo_valid_o        (sb_cbo_valid),
+    .cbo_o              (sb_cbo),
+    .cbo_done_i         (amo_cbo_done),
     .release_evt_o      (sb_release_evt),
     .busy_line_o        (sb_busy_line),
     .empty_o            (sb_empty)
@@ -414,9 +415,8 @@ module sfl_lsu
     .ld_result_o     (ld_result),
     .ld_wb_valid_o   (ld_wb_valid_o),
     .ld_wb_o         (ld_wb_o),
-    .drain_valid_i   (drain_valid),
-    .drain_ready_o   (drain_ready),
     .drain_i         (drain),
+    .drain_accept_o  (drain_accept),
     .fill_wr_valid_i (fill_wr_valid),
     .fill_wr_i       (fill_wr),
     .install_valid_i (install_valid),
