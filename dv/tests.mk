@@ -55,6 +55,9 @@ VFLAGS_lq_depth16 := -GLQ_DEPTH=16
 # Store buffer unit
 TESTS += sb
 
+# DTLB unit: translation, protection, walks and fences
+TESTS += dtlb
+
 # Testbench self-checks: the same tests against the behavioral LSU in the testbench
 IDEAL_TESTS := tb_refmodel_check tb_l2_check tb_ideal_random tb_ideal_store_load_gap tb_ideal_reset
 IDEAL4_TESTS := tb_ideal_mh_random tb_ideal_reader_writer

@@ -359,6 +359,64 @@ package sfl_pkg;
     logic                 access_fault;
   } walk_fill_t;
 
+  // DTLB entry
+  localparam int unsigned LEVEL_BITS = 9;
+  localparam int unsigned LEVELS = 4;
+
+  typedef enum logic [1:0] {
+    TLB_FAULT_NONE   = 2'd0,
+    TLB_FAULT_PAGE   = 2'd1,
+    TLB_FAULT_ACCESS = 2'd2
+  } tlb_fault_e;
+
+  // Access kinds with their own PMP and PMA needs
+  typedef enum logic [2:0] {
+    ACC_LOAD  = 3'd0,
+    ACC_LR    = 3'd1,
+    ACC_STORE = 3'd2,
+    ACC_SC    = 3'd3,
+    ACC_AMO   = 3'd4
+  } access_kind_e;
+
+  localparam int unsigned ACC_KINDS = 5;
+
+  typedef logic [ACC_KINDS-1:0] access_allow_t;
+
+  typedef logic [VPN_W-1:0] vpn_t;
+  typedef logic [PPN_W-1:0] ppn_t;
+
+  typedef struct packed {
+    vpn_t          vpn;
+    asid_t         asid;
+    logic          is_global;
+    page_level_e   size;
+    page_level_e   leaf_size;
+    ppn_t          ppn;
+    logic          r;
+    logic          w;
+    logic          x;
+    logic          u;
+    logic          a;
+    logic          d;
+    tlb_fault_e    fault;
+    access_allow_t allow;
+    logic          cacheable;
+  } tlb_entry_t;
+
+  function automatic access_kind_e access_kind(mop_type_e mtype);
+    unique case (mtype)
+      MOP_LR:             return ACC_LR;
+      MOP_STORE, MOP_CBO: return ACC_STORE;
+      MOP_SC:             return ACC_SC;
+      MOP_AMO:            return ACC_AMO;
+      default:            return ACC_LOAD;
+    endcase
+  endfunction
+
+  function automatic logic access_writes(mop_type_e mtype);
+    return mtype inside {MOP_STORE, MOP_AMO, MOP_SC, MOP_CBO};
+  endfunction
+
   // Coherent L2 port
   typedef enum logic [1:0] {
     MESI_I = 2'd0,

@@ -36,11 +36,22 @@ module sfl_dtlb
     return valid && (rob_older(kill.rob, rob) || (kill.inclusive && (rob == kill.rob)));
   endfunction
 
+  // Physical page of a translation: VPN bits inside the page, PPN bits above
+  function automatic ppn_t page_of(vpn_t vpn, ppn_t ppn, page_level_e size);
+    ppn_t page;
+    for (int level = 0; level < LEVELS; level++) begin
+      page[level*LEVEL_BITS+:LEVEL_BITS] = (level < int'(size)) ?
+          vpn[level*LEVEL_BITS+:LEVEL_BITS] : ppn[level*LEVEL_BITS+:LEVEL_BITS];
+    end
+    return page;
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Reset release
+  // Reset release and fence
   // ---------------------------------------------------------------------------
 
   logic live_q;
+  logic fence_accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,90 +61,316 @@ module sfl_dtlb
     end
   end
 
+  // Hold a fence until every older committed store has drained
+  assign sfence_ready_o = live_q && sq_commit_empty_i && sb_empty_i;
+  assign fence_accept   = sfence_valid_i && sfence_ready_o;
+
+  // ---------------------------------------------------------------------------
+  // PMP and PMA change detection
+  // ---------------------------------------------------------------------------
+
+  // Clear cached results whenever a PMP or PMA input moves, so a translated
+  // access never uses a result computed from older settings
+  pmp_cfg_t    [PMP_ENTRIES-1:0] pmp_cfg_q;
+  pmp_addr_t   [PMP_ENTRIES-1:0] pmp_addr_q;
+  pma_region_t [PMA_REGIONS-1:0] pma_q;
+  logic                          phys_change;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pmp_cfg_q  <= '0;
+      pmp_addr_q <= '0;
+      pma_q      <= '0;
+    end else begin
+      pmp_cfg_q  <= pmp_cfg_i;
+      pmp_addr_q <= pmp_addr_i;
+      pma_q      <= pma_i;
+    end
+  end
+
+  assign phys_change = (pmp_cfg_q != pmp_cfg_i) || (pmp_addr_q != pmp_addr_i) || (pma_q != pma_i);
+
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+
+  logic                         translate;
+  logic       [ADDR_PIPES-1:0]  lookup_valid;
+  vpn_t       [ADDR_PIPES-1:0]  lookup_vpn;
+  logic       [ADDR_PIPES-1:0]  array_hit;
+  tlb_entry_t [ADDR_PIPES-1:0]  hit_entry;
+  logic                         fill_write;
+  tlb_entry_t                   fill_entry;
+
+  // Translate only in Sv39 and Sv48 below M mode
+  assign translate = (xlate_cfg_i.mode != SATP_BARE) && (xlate_cfg_i.priv != PRIV_M);
+
+  for (genvar pipe = 0; pipe < ADDR_PIPES; pipe++) begin : g_lookup
+    assign lookup_valid[pipe] = e2_i[pipe].valid && translate;
+    assign lookup_vpn[pipe]   = e2_i[pipe].va[PAGE_OFF_W+:VPN_W];
+  end
+
+  sfl_dtlb_array #(
+    .PORTS(ADDR_PIPES)
+  ) u_array (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .lookup_valid_i(lookup_valid),
+    .lookup_vpn_i  (lookup_vpn),
+    .lookup_asid_i (xlate_cfg_i.asid),
+    .hit_o         (array_hit),
+    .entry_o       (hit_entry),
+    .write_i       (fill_write),
+    .write_entry_i (fill_entry),
+    .flush_i       (phys_change),
+    .drop_faults_i (kill_valid_i),
+    .sfence_i      (fence_accept),
+    .sfence_req_i  (sfence_i)
+  );
+
   // ---------------------------------------------------------------------------
   // E2 checks
   // ---------------------------------------------------------------------------
 
+  logic     [ADDR_PIPES-1:0] need_walk;
+  logic     [ADDR_PIPES-1:0] need_dirty;
+  logic     [ADDR_PIPES-1:0] may_wait;
+  logic     [ADDR_PIPES-1:0] is_store;
+  rob_idx_t [ADDR_PIPES-1:0] part_rob;
+  walk_id_t [ADDR_PIPES-1:0] walk_id;
   pipe_e3_t [ADDR_PIPES-1:0] e3_d;
   pipe_e3_t [ADDR_PIPES-1:0] e3_q;
 
   for (genvar pipe = 0; pipe < ADDR_PIPES; pipe++) begin : g_pipe
-    pipe_e2_t req;
-    paddr_t   pa;
-    logic     need_read;
-    logic     pma_read;
-    logic     need_write;
-    logic     need_atomic;
-    logic     store_cause;
-    logic     too_wide;
-    logic     pma_allow;
-    logic     pma_cacheable;
-    logic     pmp_allow;
-    logic     access_fault;
-    logic     is_prefetch;
+    pipe_e2_t      req;
+    logic          live;
+    access_kind_e  kind;
+    logic          writes;
+    logic          is_prefetch;
+    logic          bare_too_wide;
+    access_allow_t bare_allow;
+    logic          bare_cacheable;
+    logic          bad_va;
+    logic          hit;
+    tlb_entry_t    entry;
+    logic          user_ok;
+    logic          perm_ok;
+    logic          page_fault;
+    logic          access_fault;
+    logic          wait_walk;
+    logic          unused_entry;
 
     assign req = e2_i[pipe];
-
-    // Pass the address through as in satp Bare mode
-    assign pa = req.va[PA_W-1:0];
-    assign too_wide = |req.va[VA_W-1:PA_W];
-
-    // Derive the access kind. PMP asks an AMO for read and write permission, as the
-    // privileged specification does, while the PMA table asks it for write only.
-    assign need_read = req.mtype inside {MOP_LOAD, MOP_LR, MOP_AMO, MOP_PREFETCH};
-    assign pma_read = req.mtype inside {MOP_LOAD, MOP_LR, MOP_PREFETCH};
-    assign need_write = req.mtype inside {MOP_STORE, MOP_AMO, MOP_SC, MOP_CBO};
-    assign need_atomic = req.mtype inside {MOP_AMO, MOP_LR, MOP_SC};
-    assign store_cause = req.mtype inside {MOP_STORE, MOP_AMO, MOP_SC, MOP_CBO};
+    assign live = req.valid && !killed(kill_valid_i, kill_i, req.rob);
+    assign kind = access_kind(req.mtype);
+    assign writes = access_writes(req.mtype);
     assign is_prefetch = (req.mtype == MOP_PREFETCH);
 
-    sfl_dtlb_pma u_pma (
-      .pma_i        (pma_i),
-      .page_i       (pa[PA_W-1:PAGE_OFF_W]),
-      .need_read_i  (pma_read),
-      .need_write_i (need_write),
-      .need_atomic_i(need_atomic),
-      .allow_o      (pma_allow),
-      .cacheable_o  (pma_cacheable)
+    // Check an untranslated address directly
+    assign bare_too_wide = |req.va[VA_W-1:PA_W];
+
+    sfl_dtlb_phys u_bare (
+      .pmp_cfg_i  (pmp_cfg_i),
+      .pmp_addr_i (pmp_addr_i),
+      .pma_i      (pma_i),
+      .priv_i     (xlate_cfg_i.priv),
+      .page_i     (req.va[PAGE_OFF_W+:PPN_W]),
+      .allow_o    (bare_allow),
+      .cacheable_o(bare_cacheable)
     );
 
-    sfl_dtlb_pmp u_pmp (
-      .pmp_cfg_i   (pmp_cfg_i),
-      .pmp_addr_i  (pmp_addr_i),
-      .priv_i      (xlate_cfg_i.priv),
-      .word_i      (pa[PA_W-1:WORD_OFF_W]),
-      .mask_i      (req.mask),
-      .need_read_i (need_read),
-      .need_write_i(need_write),
-      .allow_o     (pmp_allow)
-    );
+    // Require the upper VA bits to copy the top bit of the mode's range
+    always_comb begin
+      if (xlate_cfg_i.mode == SATP_SV39) begin
+        bad_va = !((&req.va[VA_W-1:38]) || (req.va[VA_W-1:38] == '0));
+      end else begin
+        bad_va = !((&req.va[VA_W-1:47]) || (req.va[VA_W-1:47] == '0));
+      end
+    end
 
-    assign access_fault = too_wide || !pma_allow || !pmp_allow;
+    // Check the entry. A PMP or PMA change in this cycle turns a hit into a miss.
+    assign hit = array_hit[pipe] && !phys_change;
+    assign entry = hit_entry[pipe];
+    assign user_ok = (xlate_cfg_i.priv == PRIV_U) ? entry.u : (!entry.u || xlate_cfg_i.sum);
+    assign perm_ok = user_ok && (writes ? entry.w : (entry.r || (xlate_cfg_i.mxr && entry.x)));
 
-    // Keep E1 faults ahead of access faults
+    always_comb begin
+      page_fault   = 1'b0;
+      access_fault = 1'b0;
+      need_walk[pipe] = 1'b0;
+      need_dirty[pipe] = 1'b0;
+      if (translate && live && !req.fault.valid) begin
+        if (bad_va) begin
+          page_fault = 1'b1;
+        end else if (!hit) begin
+          need_walk[pipe] = 1'b1;
+        end else if (entry.fault == TLB_FAULT_PAGE) begin
+          page_fault = 1'b1;
+        end else if (entry.fault == TLB_FAULT_ACCESS) begin
+          access_fault = 1'b1;
+        end else if (!perm_ok) begin
+          page_fault = 1'b1;
+        end else if (!entry.allow[kind]) begin
+          access_fault = 1'b1;
+        end else if (is_prefetch) begin
+          need_walk[pipe] = 1'b0;
+        end else if (!entry.a) begin
+          need_walk[pipe] = 1'b1;
+        end else if (writes && !entry.d) begin
+          need_dirty[pipe] = 1'b1;
+        end
+      end
+    end
+
+    assign wait_walk = need_walk[pipe] || need_dirty[pipe];
+    assign unused_entry = ^{entry.vpn, entry.asid, entry.is_global, entry.leaf_size};
+    assign may_wait[pipe] = !is_prefetch;
+    assign is_store[pipe] = writes;
+    assign part_rob[pipe] = req.rob;
+
+    // Keep E1 faults ahead of page faults, and page faults ahead of access faults
     always_comb begin
       e3_d[pipe]           = '0;
       e3_d[pipe].req       = req;
-      e3_d[pipe].req.valid = req.valid && !killed(kill_valid_i, kill_i, req.rob);
-      e3_d[pipe].pa        = pa;
-      e3_d[pipe].tlb_miss  = 1'b0;
-      e3_d[pipe].walk_id   = '0;
-      e3_d[pipe].cacheable = pma_cacheable && !too_wide;
+      e3_d[pipe].req.valid = live;
       e3_d[pipe].fault     = req.fault;
-      if (!req.fault.valid && access_fault) begin
-        e3_d[pipe].fault.valid = 1'b1;
-        e3_d[pipe].fault.cause = store_cause ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+      if (translate) begin
+        e3_d[pipe].pa        = {page_of(req.va[PAGE_OFF_W+:VPN_W], entry.ppn, entry.size),
+                                req.va[PAGE_OFF_W-1:0]};
+        e3_d[pipe].tlb_miss  = wait_walk;
+        e3_d[pipe].walk_id   = walk_id[pipe];
+        e3_d[pipe].cacheable = hit && entry.cacheable && !page_fault && !access_fault;
+        if (!req.fault.valid && page_fault) begin
+          e3_d[pipe].fault.valid = 1'b1;
+          e3_d[pipe].fault.cause = writes ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
+        end else if (!req.fault.valid && access_fault) begin
+          e3_d[pipe].fault.valid = 1'b1;
+          e3_d[pipe].fault.cause = writes ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+        end
+      end else begin
+        e3_d[pipe].pa        = req.va[PA_W-1:0];
+        e3_d[pipe].cacheable = bare_cacheable && !bare_too_wide;
+        if (!req.fault.valid && (bare_too_wide || !bare_allow[kind])) begin
+          e3_d[pipe].fault.valid = 1'b1;
+          e3_d[pipe].fault.cause = writes ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+        end
       end
 
       // Pass a doomed prefetch on as uncacheable, so the data cache drops it
       if (is_prefetch) begin
-        e3_d[pipe].fault = '0;
-        if (req.fault.valid || access_fault) begin
+        if (e3_d[pipe].fault.valid || e3_d[pipe].tlb_miss) begin
           e3_d[pipe].cacheable = 1'b0;
         end
+        e3_d[pipe].fault = '0;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Walk table
+  // ---------------------------------------------------------------------------
+
+  logic       fill_valid;
+  walk_fill_t fill;
+  vpn_t       fill_vpn;
+  asid_t      fill_asid;
+  logic       fill_stale;
+
+  sfl_dtlb_walk #(
+    .PORTS(ADDR_PIPES)
+  ) u_walk (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .asid_i           (xlate_cfg_i.asid),
+    .mode_i           (xlate_cfg_i.mode),
+    .need_walk_i      (need_walk),
+    .need_dirty_i     (need_dirty),
+    .may_wait_i       (may_wait),
+    .vpn_i            (lookup_vpn),
+    .is_store_i       (is_store),
+    .rob_i            (part_rob),
+    .walk_id_o        (walk_id),
+    .rob_head_i       (rob_head_i),
+    .kill_valid_i     (kill_valid_i),
+    .kill_i           (kill_i),
+    .fence_pending_i  (sfence_valid_i),
+    .fence_accept_i   (fence_accept),
+    .walk_req_valid_o (walk_req_valid_o),
+    .walk_req_ready_i (walk_req_ready_i),
+    .walk_req_o       (walk_req_o),
+    .walk_fill_valid_i(walk_fill_valid_i),
+    .walk_fill_ready_o(walk_fill_ready_o),
+    .walk_fill_i      (walk_fill_i),
+    .fill_valid_o     (fill_valid),
+    .fill_o           (fill),
+    .fill_vpn_o       (fill_vpn),
+    .fill_asid_o      (fill_asid),
+    .fill_stale_o     (fill_stale),
+    .walk_done_o      (walk_done_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fill
+  // ---------------------------------------------------------------------------
+
+  logic          fill_fault;
+  logic          fill_too_wide;
+  ppn_t          fill_page;
+  access_allow_t fill_allow;
+  logic          fill_cacheable;
+  logic          fill_uniform;
+
+  assign fill_fault = fill.page_fault || fill.access_fault;
+  assign fill_too_wide = |fill.ppn[PTE_PPN_W-1:PPN_W];
+  assign fill_page = page_of(fill_vpn, fill.ppn[PPN_W-1:0], fill.level);
+
+  // Check the accessed 4 KiB piece as an S-mode access; PMP treats S and U alike
+  sfl_dtlb_phys u_fill_phys (
+    .pmp_cfg_i  (pmp_cfg_i),
+    .pmp_addr_i (pmp_addr_i),
+    .pma_i      (pma_i),
+    .priv_i     (PRIV_S),
+    .page_i     (fill_page),
+    .allow_o    (fill_allow),
+    .cacheable_o(fill_cacheable)
+  );
+
+  sfl_dtlb_span u_fill_span (
+    .pmp_cfg_i (pmp_cfg_i),
+    .pmp_addr_i(pmp_addr_i),
+    .pma_i     (pma_i),
+    .page_i    (fill_page),
+    .level_i   (fill.level),
+    .uniform_o (fill_uniform)
+  );
+
+  // Build the entry: the whole leaf, or only its accessed piece
+  always_comb begin
+    fill_entry           = '0;
+    fill_entry.vpn       = fill_vpn;
+    fill_entry.asid      = fill_asid;
+    fill_entry.r         = fill.flags.r;
+    fill_entry.w         = fill.flags.w;
+    fill_entry.x         = fill.flags.x;
+    fill_entry.u         = fill.flags.u;
+    fill_entry.a         = fill.flags.a;
+    fill_entry.d         = fill.flags.d;
+    fill_entry.allow     = fill_too_wide ? '0 : fill_allow;
+    fill_entry.cacheable = fill_cacheable && !fill_too_wide;
+    if (fill_fault) begin
+      fill_entry.size      = LEVEL_4K;
+      fill_entry.leaf_size = LEVEL_4K;
+      fill_entry.fault     = fill.page_fault ? TLB_FAULT_PAGE : TLB_FAULT_ACCESS;
+    end else begin
+      fill_entry.is_global = fill.flags.g;
+      fill_entry.leaf_size = fill.level;
+      fill_entry.size      = fill_uniform ? fill.level : LEVEL_4K;
+      fill_entry.ppn       = fill_uniform ? fill.ppn[PPN_W-1:0] : fill_page;
+    end
+  end
+
+  // Drop a stale fill, a fill in a PMP or PMA change, and a fault fill in a kill
+  assign fill_write = fill_valid && !fill_stale && !phys_change && !(fill_fault && kill_valid_i);
 
   // ---------------------------------------------------------------------------
   // E3 register
@@ -149,49 +386,25 @@ module sfl_dtlb
 
   assign e3_o = e3_q;
 
-  // ---------------------------------------------------------------------------
-  // Walker and fence ports
-  // ---------------------------------------------------------------------------
-
-  // Keep the walker idle until translation is built
-  assign walk_req_valid_o = 1'b0;
-  assign walk_req_o = '0;
-  assign walk_done_o = '0;
-
-  // Take a stray fill and drop it
-  assign walk_fill_ready_o = live_q;
-
-  // Hold a fence until every older committed store has drained
-  assign sfence_ready_o = live_q && sq_commit_empty_i && sb_empty_i;
-
-  // Translation inputs wait for the TLB array and the walker
-  logic unused_xlate;
-  assign unused_xlate = ^{
-    xlate_cfg_i.mode,
-    xlate_cfg_i.asid,
-    xlate_cfg_i.sum,
-    xlate_cfg_i.mxr,
-    sfence_valid_i,
-    sfence_i,
-    rob_head_i,
-    walk_req_ready_i,
-    walk_fill_i
-  };
+  // Parts of the fill that an entry does not keep
+  logic unused_fill;
+  assign unused_fill = ^{fill.id, fill.flags.v, fill.ppn};
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
-  `SFL_ASSERT(a_no_walk_fill, !walk_fill_valid_i)
   `SFL_ASSERT(a_sfence_after_drain, sfence_ready_o |-> (sq_commit_empty_i && sb_empty_i))
+  `SFL_ASSERT(a_no_walk_in_bare, walk_req_valid_o |-> live_q)
 
   for (genvar pipe = 0; pipe < ADDR_PIPES; pipe++) begin : g_checks
-    `SFL_ASSERT(a_no_miss, !e3_o[pipe].tlb_miss)
     `SFL_ASSERT(a_prefetch_no_fault,
                 (e3_o[pipe].req.valid && (e3_o[pipe].req.mtype == MOP_PREFETCH))
                 |-> !e3_o[pipe].fault.valid)
     `SFL_ASSERT(a_killed_dropped,
                 killed(kill_valid_i, kill_i, e2_i[pipe].rob) |=> !e3_o[pipe].req.valid)
+    `SFL_ASSERT(a_miss_has_no_fault,
+                (e3_o[pipe].req.valid && e3_o[pipe].tlb_miss) |-> !e3_o[pipe].fault.valid)
     `SFL_ASSERT_KNOWN(a_e3_valid_known, e3_o[pipe].req.valid)
   end
 

@@ -2,33 +2,33 @@
 module sfl_dtlb_pma
   import sfl_pkg::*;
 (
-  input  pma_region_t [  PMA_REGIONS-1:0] pma_i,
-  input  logic        [PA_W-1:PAGE_OFF_W] page_i,
-  input  logic                            need_read_i,
-  input  logic                            need_write_i,
-  input  logic                            need_atomic_i,
-  output logic                            allow_o,
-  output logic                            cacheable_o
+  input  pma_region_t [PMA_REGIONS-1:0] pma_i,
+  input  ppn_t                          page_i,
+  output access_allow_t                 allow_o,
+  output logic                          cacheable_o
 );
 
   logic [PMA_REGIONS-1:0] hit;
-  logic [PMA_REGIONS-1:0] permits;
-  logic [PMA_REGIONS-1:0] hit_cacheable;
+  logic [PMA_REGIONS-1:0] readable;
+  logic [PMA_REGIONS-1:0] writable;
+  logic [PMA_REGIONS-1:0] atomic;
 
-  // Find the regions holding the page
+  // Find the regions holding the page. Require cacheable everywhere because
+  // the L2 port moves only whole lines.
   for (genvar region = 0; region < PMA_REGIONS; region++) begin : g_region
-    assign hit[region] = pma_i[region].valid &&
+    assign hit[region] = pma_i[region].valid && pma_i[region].cacheable &&
                          ((page_i & pma_i[region].mask) == pma_i[region].base);
-
-    // Require cacheable everywhere because the L2 port moves only whole lines
-    assign permits[region] = hit[region] && pma_i[region].cacheable &&
-                             (!need_read_i || pma_i[region].readable) &&
-                             (!need_write_i || pma_i[region].writable) &&
-                             (!need_atomic_i || pma_i[region].atomic);
-    assign hit_cacheable[region] = hit[region] && pma_i[region].cacheable;
+    assign readable[region] = hit[region] && pma_i[region].readable;
+    assign writable[region] = hit[region] && pma_i[region].writable;
+    assign atomic[region] = pma_i[region].atomic;
   end
 
-  assign allow_o = |permits;
-  assign cacheable_o = |hit_cacheable;
+  // Grant each access kind when one region allows all that it needs
+  assign allow_o[ACC_LOAD] = |readable;
+  assign allow_o[ACC_LR] = |(readable & atomic);
+  assign allow_o[ACC_STORE] = |writable;
+  assign allow_o[ACC_SC] = |(writable & atomic);
+  assign allow_o[ACC_AMO] = |(writable & atomic);
+  assign cacheable_o = |hit;
 
 endmodule

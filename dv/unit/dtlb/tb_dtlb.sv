@@ -1,0 +1,557 @@
+// DTLB unit testbench
+`include "sfl_assert.svh"
+
+module tb_dtlb
+  import sfl_pkg::*;
+;
+
+  localparam longint WatchdogCycles = 200000;
+  localparam int unsigned Pipes = LOAD_PIPES + 1;
+  localparam int unsigned StorePipe = LOAD_PIPES;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  int checks = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WatchdogCycles) begin
+      $display("WATCHDOG: no end after %0d cycles", cycle);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+  xlate_cfg_t                   xlate_cfg;
+  pmp_cfg_t    [PMP_ENTRIES-1:0] pmp_cfg;
+  pmp_addr_t   [PMP_ENTRIES-1:0] pmp_addr;
+  pma_region_t [PMA_REGIONS-1:0] pma;
+  logic                          sfence_valid;
+  logic                          sfence_ready;
+  sfence_t                       sfence;
+  logic                          sq_commit_empty;
+  logic                          sb_empty;
+  rob_idx_t                      rob_head;
+  logic                          kill_valid;
+  kill_t                         kill;
+  pipe_e2_t    [Pipes-1:0]       e2;
+  pipe_e3_t    [Pipes-1:0]       e3;
+  logic                          walk_req_valid;
+  logic                          walk_req_ready;
+  walk_req_t                     walk_req;
+  logic                          walk_fill_valid;
+  logic                          walk_fill_ready;
+  walk_fill_t                    walk_fill;
+  walk_event_t                   walk_done;
+
+  sfl_dtlb u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .xlate_cfg_i      (xlate_cfg),
+    .pmp_cfg_i        (pmp_cfg),
+    .pmp_addr_i       (pmp_addr),
+    .pma_i            (pma),
+    .sfence_valid_i   (sfence_valid),
+    .sfence_ready_o   (sfence_ready),
+    .sfence_i         (sfence),
+    .sq_commit_empty_i(sq_commit_empty),
+    .sb_empty_i       (sb_empty),
+    .rob_head_i       (rob_head),
+    .kill_valid_i     (kill_valid),
+    .kill_i           (kill),
+    .e2_i             (e2),
+    .e3_o             (e3),
+    .walk_req_valid_o (walk_req_valid),
+    .walk_req_ready_i (walk_req_ready),
+    .walk_req_o       (walk_req),
+    .walk_fill_valid_i(walk_fill_valid),
+    .walk_fill_ready_o(walk_fill_ready),
+    .walk_fill_i      (walk_fill),
+    .walk_done_o      (walk_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Page-table walker model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [35:0] vpn;
+    page_level_e level;
+    logic [43:0] ppn;
+    pte_flags_t  flags;
+  } leaf_t;
+
+  leaf_t leaves[$];
+  walk_fill_t fill_queue[$];
+  longint fill_due[$];
+  int unsigned walk_latency = 6;
+  bit walker_hold;
+  int unsigned requests;
+  int unsigned dirty_requests;
+  walk_req_t last_req;
+  longint done_cycle[WALK_SLOTS];
+  int unsigned done_count[WALK_SLOTS];
+
+  function automatic logic covers(leaf_t leaf, logic [35:0] vpn);
+    logic [35:0] mask = ~((36'(1) << (9 * int'(leaf.level))) - 1);
+    return ((leaf.vpn ^ vpn) & mask) == 0;
+  endfunction
+
+  function automatic walk_fill_t walk(walk_req_t req);
+    walk_fill_t fill = '0;
+    fill.id = req.id;
+    fill.page_fault = 1'b1;
+    foreach (leaves[i]) begin
+      if (covers(leaves[i], req.vpn)) begin
+        if (req.set_accessed) leaves[i].flags.a = 1'b1;
+        if (req.set_dirty) leaves[i].flags.d = 1'b1;
+        fill.page_fault = 1'b0;
+        fill.ppn = leaves[i].ppn;
+        fill.flags = leaves[i].flags;
+        fill.level = leaves[i].level;
+      end
+    end
+    return fill;
+  endfunction
+
+  assign walk_req_ready = !walker_hold;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (walk_fill_valid && walk_fill_ready) begin
+        void'(fill_queue.pop_front());
+        void'(fill_due.pop_front());
+      end
+      if (walk_req_valid && walk_req_ready) begin
+        requests++;
+        if (walk_req.set_dirty) dirty_requests++;
+        last_req = walk_req;
+        fill_queue.push_back(walk(walk_req));
+        fill_due.push_back(cycle + walk_latency);
+      end
+      if (walk_done.valid) begin
+        done_cycle[walk_done.walk_id] = cycle;
+        done_count[walk_done.walk_id]++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    walk_fill_valid = fill_queue.size() != 0 && fill_due[0] <= cycle && !walker_hold;
+    walk_fill = fill_queue.size() != 0 ? fill_queue[0] : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("TEST FAILED: cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic rob_idx_t rob(int n);
+    return '{wrap: 1'b0, idx: 8'(n)};
+  endfunction
+
+  function automatic pipe_e2_t part(mop_type_e mtype, logic [63:0] va, int rob_n);
+    pipe_e2_t p = '0;
+    p.valid = 1'b1;
+    p.rob = rob(rob_n);
+    p.mtype = mtype;
+    p.size = SIZE_D;
+    p.va = va;
+    p.mask = 8'hFF;
+    return p;
+  endfunction
+
+  task automatic tick(int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // Present parts in E2 for one cycle and return their E3 results
+  task automatic present(pipe_e2_t parts[Pipes], output pipe_e3_t results[Pipes]);
+    @(negedge clk);
+    for (int p = 0; p < Pipes; p++) e2[p] = parts[p];
+    @(posedge clk);
+    #1;
+    for (int p = 0; p < Pipes; p++) begin
+      results[p] = e3[p];
+      e2[p] = '0;
+    end
+  endtask
+
+  task automatic access(int pipe, mop_type_e mtype, logic [63:0] va, int rob_n, output pipe_e3_t result);
+    pipe_e2_t parts[Pipes];
+    pipe_e3_t results[Pipes];
+    foreach (parts[p]) parts[p] = '0;
+    parts[pipe] = part(mtype, va, rob_n);
+    present(parts, results);
+    result = results[pipe];
+  endtask
+
+  // Wait for the walk to end and check that it is reported no earlier than two cycles after the part
+  task automatic wait_done(walk_id_t id, longint since);
+    int unsigned start_count = done_count[id];
+    longint limit = cycle + 200;
+    while (done_count[id] == start_count && cycle < limit) tick();
+    check(done_count[id] != start_count, $sformatf("walk %0d reported done", id));
+    check(done_cycle[id] >= since + 2, $sformatf("walk %0d done at %0d, part attached at %0d", id,
+                                                 done_cycle[id], since));
+  endtask
+
+  task automatic expect_hit(int pipe, mop_type_e mtype, logic [63:0] va, logic [47:0] pa, string what);
+    pipe_e3_t r;
+    access(pipe, mtype, va, 1, r);
+    check(r.req.valid && !r.tlb_miss && !r.fault.valid && r.cacheable && r.pa == pa,
+          $sformatf("%s: va %h miss %0d fault %0d/%0d pa %h, expected %h", what, va, r.tlb_miss,
+                    r.fault.valid, r.fault.cause, r.pa, pa));
+  endtask
+
+  task automatic expect_fault(int pipe, mop_type_e mtype, logic [63:0] va, exc_cause_e cause, string what);
+    pipe_e3_t r;
+    access(pipe, mtype, va, 1, r);
+    check(r.req.valid && !r.tlb_miss && r.fault.valid && r.fault.cause == cause,
+          $sformatf("%s: va %h miss %0d fault %0d cause %0d, expected %0d", what, va, r.tlb_miss,
+                    r.fault.valid, r.fault.cause, cause));
+  endtask
+
+  // Miss, walk, and check the result after the walk
+  task automatic walk_in(int pipe, mop_type_e mtype, logic [63:0] va, string what);
+    pipe_e3_t r;
+    longint at;
+    access(pipe, mtype, va, 1, r);
+    at = cycle - 1;
+    check(r.tlb_miss && !r.fault.valid, $sformatf("%s: va %h misses", what, va));
+    if (r.tlb_miss) wait_done(r.walk_id, at);
+  endtask
+
+  task automatic do_fence(bit by_addr, logic [63:0] va, bit by_asid, asid_t asid);
+    @(negedge clk);
+    sfence_valid = 1'b1;
+    sfence = '{by_addr: by_addr, vaddr: va, by_asid: by_asid, asid: asid};
+    do @(posedge clk); while (!sfence_ready);
+    #1;
+    @(negedge clk);
+    sfence_valid = 1'b0;
+  endtask
+
+  function automatic void map(logic [63:0] va, page_level_e level, logic [43:0] ppn, bit u, bit r, bit w,
+                              bit x, bit g, bit a, bit d);
+    leaf_t leaf;
+    leaf.vpn = va[47:12];
+    leaf.level = level;
+    leaf.ppn = ppn;
+    leaf.flags = '{d: d, a: a, g: g, u: u, x: x, w: w, r: r, v: 1'b1};
+    leaves.push_back(leaf);
+  endfunction
+
+  function automatic void unmap_all();
+    leaves.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic test_bare();
+    $display("dtlb: Bare and M-mode accesses");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h0, priv: PRIV_M, sum: 1'b0, mxr: 1'b0};
+    expect_hit(0, MOP_LOAD, 64'h8000_1238, 48'h8000_1238, "M mode passes the address");
+    xlate_cfg.mode = SATP_BARE;
+    xlate_cfg.priv = PRIV_S;
+    expect_hit(StorePipe, MOP_STORE, 64'h9000_0010, 48'h9000_0010, "Bare S mode");
+    expect_fault(1, MOP_LOAD, 64'h0001_0000_0000_0000, EXC_LOAD_ACCESS, "Bare wide address");
+    check(requests == 0, "no walk in Bare");
+  endtask
+
+  task automatic test_walk_and_hit();
+    pipe_e2_t parts[Pipes];
+    pipe_e3_t results[Pipes];
+    int unsigned start_requests;
+    $display("dtlb: Sv39 miss, merge, walk and hit");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    map(64'h4000_3000, LEVEL_4K, 44'h8_0123, 0, 1, 1, 0, 0, 1, 1);
+    start_requests = requests;
+    parts[0] = part(MOP_LOAD, 64'h4000_3010, 1);
+    parts[1] = part(MOP_LOAD, 64'h4000_3FF8, 2);
+    parts[2] = part(MOP_STORE, 64'h4000_3100, 3);
+    present(parts, results);
+    check(results[0].tlb_miss && results[1].tlb_miss && results[2].tlb_miss, "three misses");
+    check(results[0].walk_id == results[1].walk_id && results[1].walk_id == results[2].walk_id,
+          "misses to one page share a walk");
+    wait_done(results[0].walk_id, cycle - 1);
+    check(requests == start_requests + 1, $sformatf("one request for one page, saw %0d", requests - start_requests));
+    check(last_req.vpn == 36'h4_0003 && last_req.asid == 16'h5 && last_req.mode == SATP_SV39 &&
+          last_req.set_accessed && !last_req.set_dirty, "request fields");
+    expect_hit(0, MOP_LOAD, 64'h4000_3010, 48'h8012_3010, "load hit");
+    expect_hit(StorePipe, MOP_STORE, 64'h4000_3108, 48'h8012_3108, "store hit");
+    xlate_cfg.asid = 16'h6;
+    walk_in(1, MOP_LOAD, 64'h4000_3010, "other ASID misses");
+    xlate_cfg.asid = 16'h5;
+  endtask
+
+  task automatic test_superpage();
+    $display("dtlb: superpages in Sv39 and Sv48");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    map(64'h0060_0000, LEVEL_2M, 44'h9_0200, 0, 1, 1, 0, 0, 1, 1);
+    walk_in(0, MOP_LOAD, 64'h0060_1000, "2 MiB leaf");
+    expect_hit(1, MOP_LOAD, 64'h007F_F008, 48'h0000_903F_F008, "other page of the 2 MiB leaf");
+    map(64'h8000_0000, LEVEL_1G, 44'hC_0000, 0, 1, 1, 0, 1, 1, 1);
+    walk_in(0, MOP_LOAD, 64'h8123_4560, "1 GiB global leaf");
+    expect_hit(StorePipe, MOP_STORE, 64'hBFFF_FFF0, 48'hFFFF_FFF0, "far end of the 1 GiB leaf");
+    xlate_cfg.asid = 16'h77;
+    expect_hit(0, MOP_LOAD, 64'h8000_0000, 48'h0000_C000_0000, "global leaf under another ASID");
+    xlate_cfg = '{mode: SATP_SV48, asid: 16'h9, priv: PRIV_U, sum: 1'b0, mxr: 1'b0};
+    map(64'h0000_7F00_0000_0000, LEVEL_512G, 44'h0, 1, 1, 1, 0, 0, 1, 1);
+    walk_in(0, MOP_LOAD, 64'h0000_7F12_3456_7000, "512 GiB leaf in Sv48");
+    expect_hit(1, MOP_LOAD, 64'h0000_7F12_3456_7008, 48'h0012_3456_7008, "512 GiB leaf hit");
+    expect_fault(0, MOP_LOAD, 64'h0000_8000_0000_0000, EXC_LOAD_PAGE, "Sv48 non-canonical address");
+    xlate_cfg.mode = SATP_SV39;
+    expect_fault(1, MOP_LOAD, 64'h0000_0040_0000_0000, EXC_LOAD_PAGE, "Sv39 non-canonical address");
+  endtask
+
+  task automatic test_permissions();
+    $display("dtlb: permissions, SUM and MXR");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    map(64'h1000_0000, LEVEL_4K, 44'h1_0000, 1, 1, 1, 0, 0, 1, 1);  // user page
+    map(64'h1000_1000, LEVEL_4K, 44'h1_0001, 0, 1, 0, 0, 0, 1, 1);  // read-only
+    map(64'h1000_2000, LEVEL_4K, 44'h1_0002, 0, 0, 0, 1, 0, 1, 1);  // execute-only
+    walk_in(0, MOP_LOAD, 64'h1000_0000, "user page");
+    walk_in(0, MOP_LOAD, 64'h1000_1000, "read-only page");
+    walk_in(0, MOP_LOAD, 64'h1000_2000, "execute-only page");
+    expect_fault(0, MOP_LOAD, 64'h1000_0008, EXC_LOAD_PAGE, "S mode on a user page without SUM");
+    xlate_cfg.sum = 1'b1;
+    expect_hit(0, MOP_LOAD, 64'h1000_0008, 48'h1000_0008, "S mode on a user page with SUM");
+    xlate_cfg.priv = PRIV_U;
+    expect_hit(1, MOP_LOAD, 64'h1000_0010, 48'h1000_0010, "U mode on a user page");
+    expect_fault(1, MOP_LOAD, 64'h1000_1010, EXC_LOAD_PAGE, "U mode on a supervisor page");
+    xlate_cfg.priv = PRIV_S;
+    expect_fault(StorePipe, MOP_STORE, 64'h1000_1010, EXC_STORE_PAGE, "store to a read-only page");
+    expect_fault(0, MOP_AMO, 64'h1000_1010, EXC_STORE_PAGE, "AMO to a read-only page");
+    expect_hit(1, MOP_LR, 64'h1000_1010, 48'h1_0001_010, "LR from a read-only page");
+    expect_fault(0, MOP_LOAD, 64'h1000_2000, EXC_LOAD_PAGE, "load from execute-only without MXR");
+    xlate_cfg.mxr = 1'b1;
+    expect_hit(0, MOP_LOAD, 64'h1000_2000, 48'h1_0002_000, "load from execute-only with MXR");
+    xlate_cfg.mxr = 1'b0;
+    begin
+      pipe_e3_t r;
+      access(0, MOP_PREFETCH, 64'h1000_2000, 1, r);
+      check(!r.fault.valid && !r.cacheable, "a prefetch that would fault is dropped");
+    end
+  endtask
+
+  task automatic test_page_fault();
+    pipe_e3_t r;
+    $display("dtlb: page fault fills and kills");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    walk_in(0, MOP_LOAD, 64'h2000_0000, "unmapped page");
+    expect_fault(1, MOP_LOAD, 64'h2000_0008, EXC_LOAD_PAGE, "load after a page-fault fill");
+    expect_fault(StorePipe, MOP_STORE, 64'h2000_0010, EXC_STORE_PAGE, "store after a page-fault fill");
+    @(negedge clk);
+    kill_valid = 1'b1;
+    kill = '{rob: rob(100), inclusive: 1'b0};
+    @(negedge clk);
+    kill_valid = 1'b0;
+    map(64'h2000_0000, LEVEL_4K, 44'h2_0000, 0, 1, 1, 0, 0, 1, 1);
+    walk_in(0, MOP_LOAD, 64'h2000_0000, "page mapped after the kill walks again");
+    expect_hit(0, MOP_LOAD, 64'h2000_0008, 48'h2000_0008, "hit after the new walk");
+  endtask
+
+  task automatic test_dirty();
+    pipe_e3_t r;
+    pipe_e3_t r2;
+    int unsigned start_requests;
+    longint at;
+    $display("dtlb: A and D updates at the ROB head");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    map(64'h3000_0000, LEVEL_4K, 44'h3_0000, 0, 1, 1, 0, 0, 0, 0);
+    walk_in(0, MOP_LOAD, 64'h3000_0000, "clean page");
+    expect_hit(0, MOP_LOAD, 64'h3000_0008, 48'h3000_0008, "load needs no D");
+    start_requests = dirty_requests;
+    rob_head = rob(3);
+    access(StorePipe, MOP_STORE, 64'h3000_0010, 20, r);
+    at = cycle - 1;
+    check(r.tlb_miss && !r.fault.valid, "store to a clean page waits");
+    access(0, MOP_AMO, 64'h3000_0020, 10, r2);
+    check(r2.tlb_miss && r2.walk_id == r.walk_id, "older AMO joins the D update");
+    tick(20);
+    check(dirty_requests == start_requests, "no D update start_requests the head");
+    rob_head = rob(20);
+    tick(10);
+    check(dirty_requests == start_requests, "no D update for a younger op at the head");
+    rob_head = rob(10);
+    wait_done(r.walk_id, at);
+    check(dirty_requests == start_requests + 1 && last_req.set_dirty && last_req.is_store, "one D update");
+    expect_hit(StorePipe, MOP_STORE, 64'h3000_0010, 48'h3000_0010, "store hits after the update");
+
+    // A killed store never sends its D update
+    map(64'h3000_1000, LEVEL_4K, 44'h3_0001, 0, 1, 1, 0, 0, 1, 0);
+    walk_in(0, MOP_LOAD, 64'h3000_1000, "second clean page");
+    start_requests = dirty_requests;
+    rob_head = rob(3);
+    access(StorePipe, MOP_STORE, 64'h3000_1010, 30, r);
+    at = cycle - 1;
+    check(r.tlb_miss, "second store waits");
+    @(negedge clk);
+    kill_valid = 1'b1;
+    kill = '{rob: rob(25), inclusive: 1'b0};
+    @(negedge clk);
+    kill_valid = 1'b0;
+    rob_head = rob(30);
+    wait_done(r.walk_id, at);
+    tick(20);
+    check(dirty_requests == start_requests, "killed store sent no D update");
+    rob_head = rob(3);
+  endtask
+
+  task automatic test_split_superpage();
+    pipe_e3_t r;
+    int unsigned start_requests;
+    $display("dtlb: superpage split by PMP, and SFENCE.VMA by leaf size");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    // TOR boundary at PA 0x5000_4000 inside the 2 MiB page at PA 0x5000_0000
+    pmp_cfg[0] = '{lock: 1'b0, reserved: '0, match_mode: PMP_TOR, x: 1'b0, w: 1'b1, r: 1'b1};
+    pmp_addr[0] = pmp_addr_t'(48'h5000_4000 >> 2);
+    pmp_cfg[1] = '{lock: 1'b0, reserved: '0, match_mode: PMP_TOR, x: 1'b0, w: 1'b0, r: 1'b1};
+    pmp_addr[1] = pmp_addr_t'(48'h5020_0000 >> 2);
+    pmp_cfg[2] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b1};
+    pmp_addr[2] = '1;
+    tick(2);
+    map(64'h4000_0000, LEVEL_2M, 44'h5_0000, 0, 1, 1, 0, 0, 1, 1);
+    start_requests = requests;
+    walk_in(0, MOP_LOAD, 64'h4000_0000, "first piece");
+    walk_in(0, MOP_LOAD, 64'h4000_5000, "second piece walks again");
+    check(requests == start_requests + 2, "each piece has its own walk");
+    expect_hit(StorePipe, MOP_STORE, 64'h4000_0008, 48'h5000_0008, "writable piece");
+    expect_fault(StorePipe, MOP_STORE, 64'h4000_5008, EXC_STORE_ACCESS, "read-only piece");
+    expect_hit(1, MOP_LOAD, 64'h4000_5010, 48'h5000_5010, "readable piece");
+    do_fence(1'b1, 64'h4000_0000, 1'b0, '0);
+    access(0, MOP_LOAD, 64'h4000_5000, 1, r);
+    check(r.tlb_miss, "fence at the leaf base removes the far piece");
+    if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+    pmp_cfg = '0;
+    pmp_addr = '0;
+    pmp_cfg[0] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b1};
+    pmp_addr[0] = '1;
+    tick(2);
+    access(1, MOP_LOAD, 64'h4000_5000, 1, r);
+    check(r.tlb_miss, "a PMP change removes every entry");
+    if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+    expect_hit(0, MOP_LOAD, 64'h4010_0000, 48'h5010_0000, "uniform leaf is one entry");
+  endtask
+
+  task automatic test_fences();
+    pipe_e3_t r;
+    $display("dtlb: SFENCE.VMA by ASID, by address and in full");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    unmap_all();
+    do_fence(1'b0, '0, 1'b0, '0);
+    map(64'h6000_0000, LEVEL_4K, 44'h6_0000, 0, 1, 1, 0, 1, 1, 1);  // global
+    map(64'h6000_1000, LEVEL_4K, 44'h6_0001, 0, 1, 1, 0, 0, 1, 1);
+    map(64'h6000_2000, LEVEL_4K, 44'h6_0002, 0, 1, 1, 0, 0, 1, 1);
+    walk_in(0, MOP_LOAD, 64'h6000_0000, "global page");
+    walk_in(0, MOP_LOAD, 64'h6000_1000, "page one");
+    walk_in(0, MOP_LOAD, 64'h6000_2000, "page two");
+    do_fence(1'b1, 64'h6000_1234, 1'b1, 16'h5);
+    access(0, MOP_LOAD, 64'h6000_1000, 1, r);
+    check(r.tlb_miss, "fence by address and ASID removes its page");
+    if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+    expect_hit(1, MOP_LOAD, 64'h6000_2000, 48'h6000_2000, "fence by address keeps other pages");
+    do_fence(1'b0, '0, 1'b1, 16'h5);
+    expect_hit(0, MOP_LOAD, 64'h6000_0000, 48'h6000_0000, "fence by ASID keeps global pages");
+    access(1, MOP_LOAD, 64'h6000_2000, 1, r);
+    check(r.tlb_miss, "fence by ASID removes its pages");
+    if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+    do_fence(1'b0, '0, 1'b0, '0);
+    access(0, MOP_LOAD, 64'h6000_0000, 1, r);
+    check(r.tlb_miss, "full fence removes global pages");
+    if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+  endtask
+
+  task automatic test_stale_and_full();
+    pipe_e3_t r;
+    pipe_e3_t first;
+    walk_id_t ids[$];
+    int unsigned start_requests;
+    $display("dtlb: stale walks and a full walk table");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    for (int i = 0; i < 6; i++) map(64'h7000_0000 + 64'(i) * 64'h1000, LEVEL_4K, 44'h7_0000 + 44'(i), 0, 1, 1,
+                                    0, 0, 1, 1);
+    walker_hold = 1'b1;
+    start_requests = requests;
+    for (int i = 0; i < 4; i++) begin
+      access(i % 2, MOP_LOAD, 64'h7000_0000 + 64'(i) * 64'h1000, 1, r);
+      check(r.tlb_miss, "miss with walks outstanding");
+      ids.push_back(r.walk_id);
+    end
+    for (int i = 0; i < 4; i++) for (int j = i + 1; j < 4; j++) check(ids[i] != ids[j], "four walks");
+    access(0, MOP_LOAD, 64'h7000_4000, 1, first);
+    check(first.tlb_miss, "fifth miss waits on a busy walk");
+    walker_hold = 1'b0;
+    tick(3);
+    walker_hold = 1'b1;
+    tick(1);
+    // Walks already accepted are stale after a fence
+    do_fence(1'b0, '0, 1'b0, '0);
+    walker_hold = 1'b0;
+    wait_done(first.walk_id, cycle);
+    tick(40);
+    access(1, MOP_LOAD, 64'h7000_0000, 1, r);
+    check(r.tlb_miss, "fill of a walk overtaken by a fence is dropped");
+    if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+    expect_hit(1, MOP_LOAD, 64'h7000_0008, 48'h7000_0008, "walk after the fence fills");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    xlate_cfg = '{mode: SATP_BARE, asid: '0, priv: PRIV_M, sum: 1'b0, mxr: 1'b0};
+    pmp_cfg = '0;
+    pmp_addr = '0;
+    pmp_cfg[0] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b1};
+    pmp_addr[0] = '1;
+    pma = '0;
+    pma[0] = '{valid: 1'b1, base: '0, mask: '0, readable: 1'b1, writable: 1'b1, cacheable: 1'b1,
+               atomic: 1'b1};
+    sfence_valid = 1'b0;
+    sfence = '0;
+    sq_commit_empty = 1'b1;
+    sb_empty = 1'b1;
+    rob_head = rob(0);
+    kill_valid = 1'b0;
+    kill = '0;
+    e2 = '0;
+    walker_hold = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    tick(3);
+
+    test_bare();
+    test_walk_and_hit();
+    test_superpage();
+    test_permissions();
+    test_page_fault();
+    test_dirty();
+    test_split_superpage();
+    test_fences();
+    test_stale_and_full();
+
+    $display("dtlb: %0d checks, %0d errors, %0d walk requests", checks, errors, requests);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
