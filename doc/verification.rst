@@ -341,6 +341,17 @@ and of the self-checks on the behavioral LSU.
        The lines are then loaded again.
      - PM-2
      - passes
+   * - ``cfg_smoke``
+     - With the L2 at 30 cycles, one way is made the only enabled way and
+       128 lines, one per set, are stored into it. The way is then disabled
+       and the cycles from the apply request to the acknowledge are counted,
+       with 128 WriteBacks expected. A second round repeats this with
+       SnpToInvalid to every third line of the way during the flush. Two mode
+       switches, to TSO and back to RVWMO, are then applied while twelve
+       committed stores wait for ReadUnique, and the acknowledge is timed
+       from the last ownership fill.
+     - DR-07
+     - passes
 
 Measurements
 ------------
@@ -376,6 +387,19 @@ tests on the default build (the runs behind ``make test``).
      - every test with snoops
      - 40 cycles
      - 25 cycles
+   * - one fully dirty way disabled, L2 at 30 cycles, request to acknowledge
+     - ``cfg_smoke``
+     - 600 cycles
+     - 357 cycles
+   * - largest snoop response time during a way flush
+     - ``cfg_smoke``
+     - 40 cycles
+     - 12 cycles
+   * - memory model switch, from the last ownership fill of a waiting store
+       to the acknowledge (an upper bound on the time after the drain)
+     - ``cfg_smoke``
+     - 150 cycles after the drain
+     - 9 cycles in both directions
 
 In the throughput run the LSU accepted fewer dispatch slots than offered in
 19,741 of the 20,000 cycles, and refused 4,504 load issues.

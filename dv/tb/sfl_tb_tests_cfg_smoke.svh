@@ -95,6 +95,9 @@
     if (!with_snoops && writebacks() - writebacks_before != SETS)
       sfl_tb_log::error($sformatf("cfg round %0d: %0d WriteBacks for %0d dirty lines", round,
                                   writebacks() - writebacks_before, SETS));
+    if (with_snoops)
+      $display("MEASURE largest snoop response time during a way flush: %0d cycles (budget 40)",
+               env.l2.max_snoop_response);
     if (with_snoops && env.l2.max_snoop_response > 40)
       sfl_tb_log::error($sformatf("cfg round %0d: a snoop took %0d cycles during the flush, over 40", round,
                                   env.l2.max_snoop_response));
@@ -118,8 +121,8 @@
     repeat (8) env.step();
     cfg_apply_timed(0, none, 0, cycles, last_fill, ok);
     if (!ok) return;
-    sfl_tb_log::info($sformatf("cfg: mode switch to %s acknowledged %0d cycles after the request and %0d cycles after the last ownership fill",
-                               model.name(), cycles, int'(sfl_tb_log::cycle - 1 - last_fill)));
+    $display("MEASURE mode switch to %s: acknowledged %0d cycles after the last ownership fill of a waiting store, %0d after the request (target 150 after the drain)",
+             model.name(), int'(sfl_tb_log::cycle - 1 - last_fill), cycles);
     if (last_fill == 0)
       sfl_tb_log::error("cfg: no store was waiting for its line when the apply was raised");
     else if (sfl_tb_log::cycle - 1 - last_fill > 150)
@@ -149,7 +152,8 @@
                                env.l2.knobs.latency, env.l2.knobs.ack_latency));
 
     cfg_dirty_way_round(0, ways, 0, cycles);
-    sfl_tb_log::info($sformatf("cfg: fully dirty way disabled in %0d cycles (target 600)", cycles));
+    $display("MEASURE way disable, one fully dirty way, L2 at 30 cycles: %0d cycles from request to acknowledge (target 600)",
+             cycles);
     if (cycles > 600) sfl_tb_log::error($sformatf("cfg: way disable took %0d cycles, over 600", cycles));
     cfg_dirty_way_round(1, ways, 1, cycles);
 
