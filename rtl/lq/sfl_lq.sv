@@ -183,9 +183,9 @@ module sfl_lq
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      entry_alloc[i]       = 1'b0;
-      entry_alloc_uop[i]   = disp_uop_i[0];
-      entry_alloc_wrap[i]  = 1'b0;
+      entry_alloc[i]      = 1'b0;
+      entry_alloc_uop[i]  = disp_uop_i[0];
+      entry_alloc_wrap[i] = 1'b0;
       for (int k = 0; k < DISPATCH_W; k++) begin
         if (disp_alloc[k] && (alloc_ptr[k].idx == lq_idx_t'(i))) begin
           entry_alloc[i] = 1'b1;

@@ -96,7 +96,7 @@ module sfl_lq_entry
   logic                      sleep_fill_error;
 
   assign amo_class = mtype_q inside {MOP_AMO, MOP_LR, MOP_SC};
-  assign is_load = (mtype_q == MOP_LOAD);
+  assign is_load   = (mtype_q == MOP_LOAD);
 
   // A predicted store stops holding once its address is written or it has left the SQ
   function automatic logic store_resolved(sq_ptr_t store);

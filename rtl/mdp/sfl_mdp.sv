@@ -120,24 +120,24 @@ module sfl_mdp
   // ---------------------------------------------------------------------------
   // Training control
   // ---------------------------------------------------------------------------
-  train_state_e                  train_state_q;
-  train_state_e                  train_state_d;
-  ssit_pos_t                     train_load_q;
-  ssit_pos_t                     train_store_q;
-  logic         [   WaitW-1:0]   train_wait_q;
-  ssid_t                         train_target_q;
-  ssid_t                         train_target_d;
-  logic                          train_read;
-  logic                          train_cancel;
+  train_state_e                    train_state_q;
+  train_state_e                    train_state_d;
+  ssit_pos_t                       train_load_q;
+  ssit_pos_t                       train_store_q;
+  logic         [       WaitW-1:0] train_wait_q;
+  ssid_t                           train_target_q;
+  ssid_t                           train_target_d;
+  logic                            train_read;
+  logic                            train_cancel;
 
   // Macro ports and the valid bits
-  logic         [DISPATCH_W-1:0] rf_read;
-  row_t         [DISPATCH_W-1:0] rf_read_row;
-  row_data_t    [DISPATCH_W-1:0] rf_read_data;
-  logic                          rf_write;
-  row_t                          rf_write_row;
-  row_data_t                     rf_write_data;
-  row_data_t                     rf_write_mask;
+  logic         [  DISPATCH_W-1:0] rf_read;
+  row_t         [  DISPATCH_W-1:0] rf_read_row;
+  row_data_t    [  DISPATCH_W-1:0] rf_read_data;
+  logic                            rf_write;
+  row_t                            rf_write_row;
+  row_data_t                       rf_write_data;
+  row_data_t                       rf_write_mask;
   logic         [SSIT_ENTRIES-1:0] ssit_valid_q;
   logic         [SSIT_ENTRIES-1:0] ssit_valid_d;
 
@@ -155,7 +155,7 @@ module sfl_mdp
 
   always_comb begin
     for (int k = 0; k < DISPATCH_W; k++) begin
-      slot_index[k]  = ssit_pos_t'(ssit_index(disp_uop_i[k].pc));
+      slot_index[k] = ssit_pos_t'(ssit_index(disp_uop_i[k].pc));
       slot_lookup[k] = disp_valid_i[k] && uses_ssit(disp_uop_i[k].mtype) && !disabled &&
           !(train_read && (k >= TrainLoadPort));
       slot_d[k] = '{
@@ -289,25 +289,27 @@ module sfl_mdp
   // ---------------------------------------------------------------------------
   // Training: read both entries, merge, write one or two rows
   // ---------------------------------------------------------------------------
-  logic  load_valid;
-  logic  store_valid;
+  logic load_valid;
+  logic store_valid;
   ssid_t load_ssid;
   ssid_t store_ssid;
-  logic  same_entry;
-  logic  same_row;
-  logic  write_load;
-  logic  write_store;
+  logic same_entry;
+  logic same_row;
+  logic write_load;
+  logic write_store;
+  logic [1:0] valid_pair;
 
   assign load_valid  = ssit_valid_q[ssit_idx_t'(train_load_q)];
   assign store_valid = ssit_valid_q[ssit_idx_t'(train_store_q)];
   assign load_ssid   = field_of(rf_read_data[TrainLoadPort], train_load_q.col);
   assign store_ssid  = field_of(rf_read_data[TrainStorePort], train_store_q.col);
+  assign valid_pair  = {load_valid, store_valid};
   assign same_entry  = (train_load_q == train_store_q);
   assign same_row    = (train_load_q.row == train_store_q.row);
 
   // Pick the set both PCs end up in
   always_comb begin
-    unique case ({load_valid, store_valid})
+    unique case (valid_pair)
       2'b00:   train_target_d = ssid_t'(ssit_idx_t'(train_store_q));
       2'b10:   train_target_d = load_ssid;
       2'b01:   train_target_d = store_ssid;
@@ -410,10 +412,11 @@ module sfl_mdp
     `SFL_ASSERT(a_dep_load_only, dep_o[k].valid |-> slot_q[k].lookup && slot_q[k].is_load)
   end
 
-  `SFL_ASSERT(a_train_ports_free, train_read |-> !slot_lookup[TrainLoadPort] &&
-                                                 !slot_lookup[TrainStorePort])
-  `SFL_ASSERT(a_train_bounded, (train_state_q == TRAIN_READ) && (train_wait_q == TrainWaitLimit)
-                               |=> (train_state_q != TRAIN_READ))
+  `SFL_ASSERT(a_train_ports_free,
+              train_read |-> !slot_lookup[TrainLoadPort] && !slot_lookup[TrainStorePort])
+  `SFL_ASSERT(
+      a_train_bounded,
+      (train_state_q == TRAIN_READ) && (train_wait_q == TrainWaitLimit) |=> (train_state_q != TRAIN_READ))
   `SFL_ASSERT(a_disabled_empty, disabled |=> (ssit_valid_q == '0))
   always_comb begin
     for (int s = 0; s < LFST_ENTRIES; s++) begin
