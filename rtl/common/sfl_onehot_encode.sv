@@ -20,14 +20,6 @@ module sfl_onehot_encode #(
   end
 
   // Checks
-`ifndef SYNTHESIS
-  always_comb begin
-    if (!$isunknown(onehot_i)) begin
-      a_onehot :
-      assert final ($onehot0(onehot_i))
-      else $error("assertion %m failed: more than one bit set");
-    end
-  end
-`endif
+  `SFL_ASSERT_INIT(a_width, N >= 1)
 
 endmodule

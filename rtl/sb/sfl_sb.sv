@@ -274,14 +274,19 @@ module sfl_sb
     end
   end
 
-  // Collect the accepted words per entry
-  word_vec_t [SB_DEPTH-1:0] accepted;
-  logic      [   BANKS-1:0] offered_any;
+  // Collect the offered entries and the accepted words per entry
+  word_vec_t  [SB_DEPTH-1:0] accepted;
+  logic       [   BANKS-1:0] offered_any;
+  entry_vec_t                offered_entry;
 
   always_comb begin
-    accepted = '0;
+    accepted      = '0;
+    offered_entry = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       offered_any[bank] = offer[bank].valid;
+      if (offer[bank].valid) begin
+        offered_entry[offer[bank].entry] = 1'b1;
+      end
       if (offer[bank].valid && drain_accept_i[bank]) begin
         accepted[offer[bank].entry][offer[bank].word] = 1'b1;
       end
@@ -340,13 +345,24 @@ module sfl_sb
   assign youngest_idx  = tail_idx - sb_idx_t'(1);
   assign full          = (count_q == FullCount);
 
-  // Combine into an entry of the current epoch that has not begun to write:
-  // only the youngest under TSO, any such entry under RVWMO
+  // Combine into the youngest entry of its line if it is in the current
+  // epoch and has not begun to write:
+  // only the youngest under TSO, any such entry under RVWMO. An entry offered
+  // in this cycle takes no more stores, because its words may be written now
+  // and the entry must stay whole or be the one partly written entry.
+  entry_vec_t superseded;
+
   always_comb begin
+    superseded = '0;
+    for (int j = 0; j < SB_DEPTH; j++) begin
+      if (ctrl_q[j].valid) begin
+        superseded = superseded | wait_q[j];
+      end
+    end
     for (int i = 0; i < SB_DEPTH; i++) begin
       same_line[i] = ctrl_q[i].valid && !ctrl_q[i].is_cbo && (line_q[i] == write_line);
-      combine_match[i] = same_line[i] && (ctrl_q[i].own != OWN_DROPPED) &&
-          (ctrl_q[i].epoch == epoch_q) && (sent_q[i] == '0) &&
+      combine_match[i] = same_line[i] && !superseded[i] && (ctrl_q[i].own != OWN_DROPPED) &&
+          (ctrl_q[i].epoch == epoch_q) && (sent_q[i] == '0) && !offered_entry[i] &&
           (!tso || (sb_idx_t'(i) == youngest_idx));
     end
   end
@@ -498,9 +514,6 @@ module sfl_sb
   entry_vec_t drop;
   entry_vec_t way_write;
   entry_vec_t done;
-  word_vec_t  write_words;
-
-  assign write_words = words_of(write_mask);
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
@@ -579,12 +592,8 @@ module sfl_sb
       // Mark written words. A word accepted in the cycle the line is lost may
       // not have reached the line before the snoop read it, so the whole
       // entry is written again once ownership is back, which is harmless
-      // because nothing that must follow it has been written. A word combined
-      // in the cycle it is accepted is written again for the same reason.
+      // because nothing that must follow it has been written.
       sent_d[i] = sent_q[i] | accepted[i];
-      if (target) begin
-        sent_d[i] = sent_d[i] & ~write_words;
-      end
       if (lost_hit[i]) begin
         sent_d[i] = '0;
       end
@@ -600,9 +609,6 @@ module sfl_sb
         sent_d[i] = '0;
       end
 
-      // Keep stores to one line in order
-      wait_d[i] = wait_q[i] & valid_d;
-
       if (alloc && (tail_idx == sb_idx_t'(i))) begin
         entry        = '0;
         entry.valid  = 1'b1;
@@ -611,7 +617,6 @@ module sfl_sb
         entry.own    = write_line_op ? OWN_OWNED : OWN_CHECK;
         entry.epoch  = epoch_q;
         sent_d[i]    = '0;
-        wait_d[i]    = same_line;
       end
       ctrl_d[i] = entry;
     end
@@ -620,6 +625,17 @@ module sfl_sb
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
       valid_d[i] = ctrl_d[i].valid;
+    end
+  end
+
+  // Keep stores to one line in order. An entry finishing in the cycle of the
+  // allocation is left out, because its slot may be taken again at once.
+  always_comb begin
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      wait_d[i] = wait_q[i] & valid_d;
+      if (alloc && (tail_idx == sb_idx_t'(i))) begin
+        wait_d[i] = same_line & ~done;
+      end
     end
   end
 
@@ -819,6 +835,7 @@ module sfl_sb
   `SFL_ASSERT(a_rsp_entry_waiting, rsp_fire |-> (ctrl_q[rsp_idx].own == OWN_CHECK_WAIT))
   `SFL_ASSERT(a_miss_entry_owned_by_sb, miss_fire |-> ctrl_q[miss_idx].valid)
   `SFL_ASSERT_ONEHOT0(a_one_partial_entry, partial)
+  `SFL_ASSERT(a_combine_not_offered, combine |-> !offered_entry[combine_idx])
   `SFL_ASSERT_ONEHOT0(a_one_combine_target, combine_match)
   `SFL_ASSERT_KNOWN(a_control_known, {write_ready_o, offered_any, own_req_valid_o,
                                       own_miss_valid_o, count_q, cbo_valid_o})

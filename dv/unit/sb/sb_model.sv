@@ -22,6 +22,10 @@ package tb_sb_pkg;
     longint      drop_cycle;
     int          idx;
     int          mshr;
+    int unsigned epoch;
+    bit          is_cbo;
+    longint      offered_at;
+    cbo_op_e     cbo_op;
     int unsigned writes[$];
   } sb_entry_t;
 
@@ -70,6 +74,11 @@ package tb_sb_pkg;
     write_record_t writes[$];
     int unsigned next_serial;
     longint      last_alloc_cycle = -10;
+    longint      last_done_cycle = -10;
+    int unsigned current_epoch;
+    bit          tso;
+    longint      release_due[$];
+    int          rank_entry[4];
     byte unsigned partial_words[int unsigned];
 
     // Line ownership as the SB has learned it from its own coherence responses
@@ -100,9 +109,21 @@ package tb_sb_pkg;
     function void error(string operation, string expected, string seen);
       errors++;
       if (errors == 1) first_error = $sformatf("seed %0d cycle %0d %s", seed, cycle, operation);
+      if (verbose) dump();
       if (errors <= error_limit)
         $display("ERROR seed=%0d cycle=%0d op=%s expected=%s seen=%s", seed, cycle, operation,
                  expected, seen);
+    endfunction
+
+    function void dump();
+      foreach (entries[i]) begin
+        string words = "";
+        for (int w = 0; w < LINE_WORDS; w++)
+          words = {words, $sformatf(" %0d:%b%s", w, entries[i].mask[w], entries[i].drained[w] ? "d" : "")};
+        $display("[%0d] model entry %0d serial %0d line %h epoch %0d cbo %0d complete %0d dropped %0d%s",
+                 cycle, i, entries[i].serial, entries[i].line, entries[i].epoch, entries[i].is_cbo,
+                 entries[i].complete, entries[i].dropped, words);
+      end
     endfunction
 
     function void expect_true(bit condition, string operation, string expected, string seen);
@@ -120,6 +141,7 @@ package tb_sb_pkg;
         else if (words != 0) partial_words[entries[i].serial] = words;
       end
       entries.delete();
+      release_due.delete();
       line_owned.delete();
       last_state.delete();
       last_way.delete();
@@ -155,12 +177,32 @@ package tb_sb_pkg;
       return 0;
     endfunction
 
-    // Would a write to this line open a new entry
-    // A dropped youngest entry still counts as the youngest, so nothing combines past it
-    function bit needs_new_entry(line_addr_t line);
+    // Entry a write to this line combines into, or -1. An entry may take the
+    // write until a word of it has been accepted in an earlier cycle. Under
+    // TSO only the youngest entry ever allocated qualifies.
+    function bit combinable(int pos, line_addr_t line);
+      sb_entry_t e = entries[pos];
+      if (e.dropped || e.is_cbo || e.line != line || e.epoch != current_epoch) return 0;
+      if (e.complete || e.offered_at == cycle) return 0;
+      for (int j = pos + 1; j < entries.size(); j++)
+        if (!entries[j].is_cbo && entries[j].line == line &&
+            !(entries[j].dropped && entries[j].drop_cycle < cycle - 1)) return 0;
+      for (int w = 0; w < LINE_WORDS; w++) if (e.drained[w]) return 0;
+      return 1;
+    endfunction
+
+    function int combine_target(line_addr_t line);
       int y = entries.size() - 1;
-      if (y < 0 || entries[y].dropped) return 1;
-      return !(entries[y].line == line && entries[y].first_drain_cycle < 0 && !entries[y].complete);
+      if (tso) begin
+        if (y < 0 || entries[y].serial != next_serial - 1) return -1;
+        return combinable(y, line) ? y : -1;
+      end
+      foreach (entries[i]) if (combinable(i, line)) return i;
+      return -1;
+    endfunction
+
+    function bit needs_new_entry(line_addr_t line);
+      return combine_target(line) < 0;
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -169,9 +211,43 @@ package tb_sb_pkg;
     function void write(sb_write_t w);
       line_addr_t line = w.pa[PA_W-1:LINE_OFF_W];
       int unsigned word = w.pa[LINE_OFF_W-1:WORD_OFF_W];
-      int y = youngest_pos();
+      int y;
       write_record_t r;
-      y = entries.size() - 1;
+      if (w.mtype inside {MOP_FENCE, MOP_FENCE_TSO}) begin
+        if (w.epoch_close) current_epoch++;
+        return;
+      end
+      if (w.mtype == MOP_CBO && w.cbo_op != CBO_ZERO) begin
+        sb_entry_t e;
+        e.serial = next_serial++;
+        e.line = line;
+        for (int i = 0; i < LINE_WORDS; i++) begin
+          e.mask[i] = '0;
+          e.data[i] = '0;
+          e.prev_mask[i] = '0;
+          e.prev_data[i] = '0;
+          e.drained[i] = 0;
+        end
+        e.alloc_cycle = cycle;
+        e.last_write_cycle = cycle;
+        e.first_drain_cycle = -1;
+        e.first_accept_cycle = -1;
+        e.last_accept_cycle = -1;
+        e.complete = 0;
+        e.dropped = 0;
+        e.drop_cycle = -1;
+        e.idx = -1;
+        e.mshr = -1;
+        e.epoch = current_epoch;
+        e.is_cbo = 1;
+        e.cbo_op = w.cbo_op;
+        e.offered_at = -1;
+        entries.push_back(e);
+        last_alloc_cycle = cycle;
+        if (w.epoch_close) current_epoch++;
+        return;
+      end
+      y = combine_target(line);
       stat_writes++;
       r.serial = 0;
       r.line = line;
@@ -185,6 +261,7 @@ package tb_sb_pkg;
         end
         entries[y].mask[word] = merge_mask(entries[y].mask[word], w.mask);
         entries[y].data[word] = merge_data(entries[y].data[word], w.data, w.mask);
+
         entries[y].last_write_cycle = cycle;
         entries[y].writes.push_back(writes.size());
         r.serial = entries[y].serial;
@@ -212,6 +289,9 @@ package tb_sb_pkg;
         e.drop_cycle = -1;
         e.idx = -1;
         e.mshr = -1;
+        e.epoch = current_epoch;
+        e.is_cbo = 0;
+        e.offered_at = -1;
         e.writes.push_back(writes.size());
         r.serial = e.serial;
         entries.push_back(e);
@@ -262,7 +342,7 @@ package tb_sb_pkg;
 
     function void miss_accepted(line_addr_t line, int mshr);
       foreach (entries[i])
-        if (!entries[i].dropped && entries[i].line == line && entries[i].mshr < 0) begin
+        if (!entries[i].dropped && !entries[i].is_cbo && entries[i].line == line && entries[i].mshr < 0) begin
           entries[i].mshr = mshr;
           if (verbose) $display("[%0d] model: entry %0d line %h waits on mshr %0d", cycle, entries[i].serial, line, mshr);
         end
@@ -275,6 +355,7 @@ package tb_sb_pkg;
         if (fill_error && !entries[i].complete && entries[i].first_drain_cycle < 0) begin
           entries[i].dropped = 1;
           entries[i].drop_cycle = cycle;
+          release_due.push_back(cycle);
           if (verbose) $display("[%0d] model: drop entry %0d line %h idx %0d", cycle, entries[i].serial, entries[i].line, entries[i].idx);
           stat_drops++;
         end
@@ -284,30 +365,54 @@ package tb_sb_pkg;
     // ---------------------------------------------------------------------------
     // Drain words
     // ---------------------------------------------------------------------------
-    function void check_drain(drain_write_t d, line_event_t busy, bit accepted);
-      int h = head_pos();
+    // The partly written entry, if any, is the busy line
+    function void check_busy(line_event_t busy);
+      int partial = -1;
+      int count = 0;
+      foreach (rank_entry[r]) rank_entry[r] = -1;
+      foreach (entries[i]) begin
+        bit any = 0;
+        if (entries[i].dropped || entries[i].complete || entries[i].is_cbo) continue;
+        for (int w = 0; w < LINE_WORDS; w++) if (entries[i].drained[w]) any = 1;
+        if (any) begin
+          partial = i;
+          count++;
+        end
+      end
+      expect_true(count <= 1, "partly written entries", "at most one", $sformatf("%0d", count));
+      if (partial >= 0)
+        expect_true(busy.valid && busy.line == entries[partial].line, "busy_line_o",
+                    $sformatf("line %h of the partly written entry", entries[partial].line),
+                    busy.valid ? $sformatf("line %h", busy.line) : "none");
+    endfunction
+
+    // One offered word; accepted words must respect the order of the model
+    function void check_drain(drain_word_t d, int unsigned bank, bit accepted);
+      int h = -1;
       int unsigned word = d.word;
+      if (rank_entry[d.rank] >= 0) h = rank_entry[d.rank];
+      foreach (entries[i]) begin
+        bit taken = 0;
+        for (int r = 0; r < d.rank; r++) if (rank_entry[r] == i) taken = 1;
+        if (h < 0 && !taken && !entries[i].dropped && !entries[i].complete && !entries[i].is_cbo &&
+            entries[i].line == d.line) h = i;
+      end
+      rank_entry[d.rank] = h;
+      expect_true(word % BANKS == bank, "drain_o.word bank", $sformatf("a word of bank %0d", bank),
+                  $sformatf("word %0d", word));
       if (h < 0) begin
-        error("drain_valid_o", "no drain while no entry holds data",
-              $sformatf("line %h word %0d", d.line, d.word));
+        error("drain_o", "a word of a live entry", $sformatf("line %h word %0d", d.line, d.word));
         return;
       end
-      expect_true(d.line == entries[h].line, "drain_o.line", $sformatf("%h (oldest entry %0d)",
-                                                                       entries[h].line,
-                                                                       entries[h].serial),
-                  $sformatf("%h", d.line));
-      if (d.line != entries[h].line) return;
       expect_true(owned(d.line), "drain while not owned", $sformatf("line %h owned", d.line),
                   "ownership not held");
       if (last_way.exists(d.line))
         expect_true(d.way == last_way[d.line], "drain_o.way", $sformatf("%0d", last_way[d.line]),
                     $sformatf("%0d", d.way));
-      expect_true(busy.valid && busy.line == d.line, "busy_line_o while draining",
-                  $sformatf("line %h", d.line), busy.valid ? $sformatf("line %h", busy.line) : "none");
       expect_true(entries[h].mask[word] != '0, "drain_o.word", "a word with written bytes",
                   $sformatf("word %0d with no bytes", word));
       expect_true(!entries[h].drained[word], "drain_o.word", "each word once",
-                  $sformatf("word %0d again", word));
+                  $sformatf("word %0d of entry %0d again", word, entries[h].serial));
       expect_true(d.mask == entries[h].mask[word], "drain_o.mask",
                   $sformatf("%b", entries[h].mask[word]), $sformatf("%b", d.mask));
       for (int b = 0; b < WORD_BYTES; b++)
@@ -317,7 +422,21 @@ package tb_sb_pkg;
           break;
         end
       if (entries[h].first_drain_cycle < 0) entries[h].first_drain_cycle = cycle;
+      entries[h].offered_at = cycle;
       if (!accepted) return;
+
+      // Order: TSO writes entries in program order; RVWMO only after older
+      // epochs and older entries of the same line
+      for (int i = 0; i < h; i++) begin
+        if (entries[i].dropped || entries[i].complete) continue;
+        if (tso || entries[i].epoch < entries[h].epoch || entries[i].line == entries[h].line) begin
+          error("drain order", $sformatf("entry %0d (line %h epoch %0d) written first",
+                                         entries[i].serial, entries[i].line, entries[i].epoch),
+                $sformatf("entry %0d (line %h epoch %0d) word %0d", entries[h].serial,
+                          entries[h].line, entries[h].epoch, word));
+          break;
+        end
+      end
 
       // Accepted: build memory from the word
       begin
@@ -338,50 +457,69 @@ package tb_sb_pkg;
       end
     endfunction
 
-    // ---------------------------------------------------------------------------
-    // Release events
-    // ---------------------------------------------------------------------------
-    function void check_release(sb_event_t evt);
-      int due = -1;
-      int drop_pos = -1;
-      foreach (entries[i]) begin
-        if (entries[i].complete && entries[i].last_accept_cycle == cycle - 1) due = i;
-        if (entries[i].dropped && drop_pos < 0) drop_pos = i;
-      end
-      if (due >= 0) begin
-        expect_true(evt.valid, "release_evt_o", $sformatf("release of entry %0d (last word accepted in %0d)",
-                                                          entries[due].serial,
-                                                          entries[due].last_accept_cycle),
-                    "no event");
-        if (evt.valid) release_entry(due, evt.sb_idx);
+    // A line operation is presented only at the head, after every older store
+    function void check_cbo(cbo_req_t c);
+      int h = -1;
+      foreach (entries[i])
+        if (h < 0 && !entries[i].dropped && !(entries[i].complete && entries[i].last_accept_cycle < cycle))
+          h = i;
+      if (h < 0 || !entries[h].is_cbo) begin
+        error("cbo_valid_o", "a line operation that is the oldest entry",
+              $sformatf("line %h op %s", c.line, c.op.name()));
         return;
       end
-      if (evt.valid) begin
-        if (drop_pos >= 0) begin
-          release_entry(drop_pos, evt.sb_idx);
-          return;
-        end
-        error("release_evt_o", "no release", $sformatf("sb_idx %0d", evt.sb_idx));
-      end
+      expect_true(c.line == entries[h].line && c.op == entries[h].cbo_op, "cbo_o",
+                  $sformatf("line %h op %s", entries[h].line, entries[h].cbo_op.name()),
+                  $sformatf("line %h op %s", c.line, c.op.name()));
+    endfunction
+
+    function void cbo_finished(line_addr_t line, cbo_op_e op);
       foreach (entries[i])
-        if (entries[i].dropped && entries[i].drop_cycle == cycle - 2000) begin
-          error("release_evt_o for a dropped entry", $sformatf("within 2000 cycles of fill_error in %0d",
-                                                               entries[i].drop_cycle), "none");
-          break;
+        if (entries[i].is_cbo && !entries[i].complete && entries[i].line == line) begin
+          entries[i].complete = 1;
+          entries[i].last_accept_cycle = cycle;
+          return;
         end
     endfunction
 
-    function void release_entry(int pos, sb_idx_t idx);
-      if (entries[pos].idx >= 0)
-        expect_true(entries[pos].idx == idx, "release_evt_o.sb_idx",
-                    $sformatf("%0d (named by forwarding)", entries[pos].idx), $sformatf("%0d", idx));
-      else
-        expect_true(!idx_taken(idx, pos), "release_evt_o.sb_idx", "an index no other live entry uses",
-                    $sformatf("%0d", idx));
-      stat_releases++;
-      if (verbose) $display("[%0d] model: release entry %0d line %h idx %0d (event %0d) dropped %0d", cycle, entries[pos].serial, entries[pos].line, entries[pos].idx, idx, entries[pos].dropped);
-      if (!entries[pos].dropped) completed_serials.push_back(entries[pos].serial);
-      entries.delete(pos);
+    // Slots between the oldest live entry and the newest allocation
+    function int unsigned slot_span();
+      if (entries.size() == 0) return 0;
+      return next_serial - entries[0].serial;
+    endfunction
+
+    // Retire entries finished in an earlier cycle; each owes one release event
+    function void retire_finished();
+      for (int i = entries.size() - 1; i >= 0; i--) begin
+        if (entries[i].complete && entries[i].last_accept_cycle < cycle) begin
+          release_due.push_back(entries[i].last_accept_cycle);
+          completed_serials.push_back(entries[i].serial);
+          last_done_cycle = cycle;
+          stat_releases++;
+          entries.delete(i);
+        end else if (entries[i].dropped && entries[i].drop_cycle < cycle - 1) begin
+          last_done_cycle = cycle;
+          stat_releases++;
+          entries.delete(i);
+        end
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Release events
+    // ---------------------------------------------------------------------------
+    // Events come one a cycle, in any order, each after its entry finished
+    function void check_release(sb_event_t evt);
+      if (evt.valid) begin
+        expect_true(release_due.size() != 0, "release_evt_o", "an entry finished before",
+                    $sformatf("sb_idx %0d with none owed", evt.sb_idx));
+        if (release_due.size() != 0) void'(release_due.pop_front());
+      end
+      if (release_due.size() != 0 && release_due[0] < cycle - 64) begin
+        error("release_evt_o", $sformatf("an event within 64 cycles of the finish in %0d",
+                                         release_due[0]), "none");
+        void'(release_due.pop_front());
+      end
     endfunction
 
     // ---------------------------------------------------------------------------

@@ -54,9 +54,13 @@ module tb_sb
   mshr_event_t                      fill_done;
   logic                             fill_error;
   line_event_t [LOAD_PIPES-1:0]     line_lost;
-  logic                             drain_valid;
-  logic                             drain_ready;
+  logic                             drain_wait;
   drain_write_t                     drain;
+  logic        [BANKS-1:0]          drain_accept;
+  logic        [BANKS-1:0]          drain_offered;
+  logic                             cbo_valid;
+  cbo_req_t                         cbo;
+  logic                             cbo_done;
   sb_event_t                        release_evt;
   line_event_t                      busy_line;
   logic                             empty;
@@ -82,19 +86,26 @@ module tb_sb
     .fill_done_i     (fill_done),
     .fill_error_i    (fill_error),
     .line_lost_i     (line_lost),
-    .drain_valid_o   (drain_valid),
-    .drain_ready_i   (drain_ready),
+    .drain_wait_i    (drain_wait),
     .drain_o         (drain),
+    .drain_accept_i  (drain_accept),
+    .cbo_valid_o     (cbo_valid),
+    .cbo_o           (cbo),
+    .cbo_done_i      (cbo_done),
     .release_evt_o   (release_evt),
     .busy_line_o     (busy_line),
     .empty_o         (empty)
   );
 
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_offered
+    assign drain_offered[bank] = drain.word[bank].valid;
+  end
+
   // Handshake rules of the unit's own ports
-  `SFL_ASSERT(DrainHeld, drain_valid && !drain_ready |=> drain_valid && $stable(drain), clk, rst_n)
+  `SFL_ASSERT(CboHeld, cbo_valid && !cbo_done |=> cbo_valid && $stable(cbo), clk, rst_n)
   `SFL_ASSERT(OwnReqHeld, own_req_valid && !own_req_ready |=> own_req_valid && $stable(own_req), clk,
               rst_n)
-  `SFL_ASSERT(DrainKnown, !$isunknown(drain_valid) && !$isunknown(write_ready), clk, rst_n)
+  `SFL_ASSERT(DrainKnown, !$isunknown(drain_offered) && !$isunknown(write_ready), clk, rst_n)
 
   // ---------------------------------------------------------------------------
   // Environment state
@@ -155,8 +166,9 @@ module tb_sb
   bit          miss_prev_valid;
   bit          miss_prev_accepted;
   line_addr_t  miss_prev_line;
-  bit          drain_valid_now;
-  line_addr_t  drain_line_now;
+  int unsigned fence_percent;
+  int unsigned cbo_delay;
+  longint      cbo_seen_at;
 
   // Logs for directed checks
   typedef struct {
@@ -206,6 +218,22 @@ module tb_sb
     write_queue.push_back(make_write(line, word, mask, data));
   endfunction
 
+  function automatic void queue_fence();
+    sb_write_t w = '0;
+    w.mtype = MOP_FENCE;
+    w.epoch_close = 1;
+    write_queue.push_back(w);
+  endfunction
+
+  function automatic void queue_cbo(line_addr_t line, cbo_op_e op);
+    sb_write_t w = '0;
+    w.mtype = MOP_CBO;
+    w.cbo_op = op;
+    w.epoch_close = 1;
+    w.pa = {line, 6'b0};
+    write_queue.push_back(w);
+  endfunction
+
   function automatic void queue_load(int unsigned pipe, line_addr_t line, int unsigned word,
                                      byte_mask_t mask);
     load_queue_pa[pipe].push_back({line, 3'(word), 3'b000});
@@ -230,21 +258,16 @@ module tb_sb
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
-  // A new write to the line of the youngest entry is held back in the cycle that entry presents
-  // its first drain word, because combining stops once draining has begun
-  function automatic bit write_would_race(line_addr_t line);
-    int y = model.entries.size() - 1;
-    if (y < 0 || model.entries[y].dropped || !drain_valid_now || drain_line_now != line) return 0;
-    return model.entries[y].line == line && model.entries[y].first_drain_cycle < 0;
-  endfunction
-
   function automatic void random_write();
     line_addr_t line;
     int y = model.youngest_pos();
     if (write_queue.size() != 0 || $urandom_range(99) >= write_percent) return;
+    if ($urandom_range(99) < fence_percent) begin
+      queue_fence();
+      return;
+    end
     if (y >= 0 && $urandom_range(99) < 40) line = model.entries[y].line;
     else line = pool_line($urandom_range(5));
-    if (write_would_race(line)) return;
     write_queue.push_back(make_write(line, $urandom_range(LINE_WORDS - 1), random_mask(),
                                      random_data()));
   endfunction
@@ -300,8 +323,6 @@ module tb_sb
       reset_end_cycle = cycle;
       release_pending = 0;
     end
-    drain_valid_now = drain_valid;
-    drain_line_now = drain.line;
 
     if (random_mode) begin
       random_write();
@@ -310,11 +331,8 @@ module tb_sb
 
     // Write from the SQ side, held until accepted
     if (!write_pending && write_queue.size() != 0) begin
-      sb_write_t w = write_queue[0];
-      if (!write_would_race(w.pa[PA_W-1:LINE_OFF_W])) begin
-        write_next = write_queue.pop_front();
-        write_pending = 1;
-      end
+      write_next = write_queue.pop_front();
+      write_pending = 1;
     end
     write_valid = write_pending;
     write_data = write_pending ? write_next : '0;
@@ -331,6 +349,9 @@ module tb_sb
         lost_now[i].line = pool_line($urandom_range(5));
       end
       if (lost_now[i].valid && busy_line.valid && busy_line.line == lost_now[i].line) lost_now[i].valid = 0;
+      for (int b = 0; b < BANKS; b++)
+        if (lost_now[i].valid && drain.word[b].valid && drain.word[b].line == lost_now[i].line)
+          lost_now[i].valid = 0;
       if (lost_now[i].valid) begin
         cache_state[lost_now[i].line] = MESI_I;
         model.lost(lost_now[i].line);
@@ -398,8 +419,32 @@ module tb_sb
     end
     own_req_ready = !coh_busy && ($urandom_range(99) < own_ready_percent);
 
-    // Drain backpressure
-    drain_ready = $urandom_range(99) < drain_ready_percent;
+    // Accept offered words as the data arrays would: a rank only behind
+    // ranks accepted whole that complete their entries
+    begin
+      bit rank_whole[4];
+      for (int r = 0; r < 4; r++) rank_whole[r] = 1;
+      drain_accept = '0;
+      for (int b = 0; b < BANKS; b++)
+        if (drain.word[b].valid && $urandom_range(99) < drain_ready_percent) drain_accept[b] = 1;
+      for (int b = 0; b < BANKS; b++)
+        if (drain.word[b].valid && (!drain_accept[b] || !drain.word[b].last))
+          rank_whole[drain.word[b].rank] = 0;
+      for (int b = 0; b < BANKS; b++)
+        for (int r = 0; r < 4; r++)
+          if (r < drain.word[b].rank && !rank_whole[r]) drain_accept[b] = 0;
+    end
+
+    // Finish a line operation after a delay
+    cbo_done = 0;
+    if (cbo_valid) begin
+      if (cbo_seen_at < 0) cbo_seen_at = cycle;
+      if (cycle >= cbo_seen_at + cbo_delay) begin
+        cbo_done = 1;
+        model.cbo_finished(cbo.line, cbo.op);
+        cbo_seen_at = -1;
+      end
+    end
 
     // Loads: E3 takes the previous E2, E2 takes a new load
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -481,8 +526,8 @@ module tb_sb
     if (cycle == reset_end_cycle)
       model.expect_true(!write_ready, "write_ready_o in the first cycle after reset", "low", "high");
     if (write_valid && !write_ready && cycle > reset_end_cycle &&
-        model.live_count() + released_prev < SB_DEPTH)
-      model.error("write_ready_o", $sformatf("high with %0d of %0d entries live", model.live_count(),
+        model.slot_span() + 1 < SB_DEPTH)
+      model.error("write_ready_o", $sformatf("high with %0d of %0d slots in use", model.slot_span(),
                                              SB_DEPTH), "low");
     if (write_valid && !write_ready && model.live_count() >= SB_DEPTH) model.stat_full_cycles++;
     accepted_write = write_valid && write_ready;
@@ -506,27 +551,33 @@ module tb_sb
         searches.delete(i);
       end
 
-    // Release of the previous cycle's last word, then this cycle's drain word
+    // Entries finished earlier leave, release events are owed for them, and
+    // this cycle's words are checked in rank order
+    model.retire_finished();
     released_prev = 0;
     if (release_evt.valid) begin
       release_log.push_back(cycle);
       released_prev = 1;
     end
     model.check_release(release_evt);
-    if (drain_valid) begin
-      drain_seen_t d;
-      d.at = cycle;
-      d.line = drain.line;
-      d.word = drain.word;
-      if (drain_ready) drain_log.push_back(d);
-      model.check_drain(drain, busy_line, drain_ready);
-    end
+    model.check_busy(busy_line);
+    for (int r = 0; r < 4; r++)
+      for (int b = 0; b < BANKS; b++)
+        if (drain.word[b].valid && drain.word[b].rank == r) begin
+          drain_seen_t d;
+          d.at = cycle;
+          d.line = drain.word[b].line;
+          d.word = drain.word[b].word;
+          if (drain_accept[b]) drain_log.push_back(d);
+          model.check_drain(drain.word[b], b, drain_accept[b]);
+        end
+    if (cbo_valid) model.check_cbo(cbo);
 
     // Empty flag against the live entries
     if (model.live_count() != 0 && model.entries[0].alloc_cycle < cycle)
       model.expect_true(!empty, "empty_o", "low while an entry is live", "high");
-    if (model.live_count() == 0 && !accepted_write && release_log.size() != 0 &&
-        release_log[$] < cycle - 1 && model.last_alloc_cycle < cycle - 1)
+    if (model.live_count() == 0 && !accepted_write && model.last_done_cycle < cycle - 1 &&
+        model.last_alloc_cycle < cycle - 1)
       model.expect_true(empty, "empty_o", "high with no live entry", "low");
 
     // Searches of this cycle are checked in the next
@@ -558,15 +609,24 @@ module tb_sb
 
     model.verbose = trace_from >= 0 && cycle >= trace_from && cycle <= trace_to;
     if (trace_from >= 0 && cycle >= trace_from && cycle <= trace_to)
-      $display("[%0d] trace: write %0d/%0d %h w%0d m%b | own %0d/%0d %h | rsp %0d c%0d %h %s w%0d | miss %0d %h acc %0d id %0d sh %0d | fill %0d id %0d err %0d | lost %0d %h %0d %h | drain %0d/%0d %h w%0d way %0d | rel %0d %0d | busy %0d %h | live %0d",
+      $display("[%0d] trace: write %0d/%0d %h w%0d m%b | own %0d/%0d %h | rsp %0d c%0d %h %s w%0d | miss %0d %h acc %0d id %0d sh %0d | fill %0d id %0d err %0d | lost %0d %h %0d %h | drain %b/%b %h w%0d way %0d | rel %0d %0d | busy %0d %h | live %0d",
                cycle, write_valid, write_ready, write_data.pa[PA_W-1:LINE_OFF_W], write_data.pa[5:3],
                write_data.mask, own_req_valid, own_req_ready, own_req.line, coh_rsp_valid,
                coh_rsp.client, coh_rsp.line, coh_rsp.state.name(), coh_rsp.way, own_miss_valid,
                own_miss_req.line, own_miss_rsp.accepted, own_miss_rsp.mshr_id, own_miss_req.have_shared,
                fill_done.valid, fill_done.mshr_id, fill_error, line_lost[0].valid, line_lost[0].line,
-               line_lost[1].valid, line_lost[1].line, drain_valid, drain_ready, drain.line, drain.word,
-               drain.way, release_evt.valid, release_evt.sb_idx, busy_line.valid, busy_line.line,
+               line_lost[1].valid, line_lost[1].line, drain_offered, drain_accept, drain.word[0].line,
+               drain.word[0].word, drain.word[0].way, release_evt.valid, release_evt.sb_idx, busy_line.valid, busy_line.line,
                model.live_count());
+    if (trace_from >= 0 && cycle >= trace_from && cycle <= trace_to)
+      $display("[%0d] trace: combine %0d match %b superseded %b tail %0d head %0d valid %b", cycle,
+               u_sb.combine, u_sb.combine_match, u_sb.superseded, u_sb.tail_q, u_sb.head_q, u_sb.valid);
+    if (trace_from >= 0 && cycle >= trace_from && cycle <= trace_to)
+      for (int b = 0; b < BANKS; b++)
+        if (drain.word[b].valid)
+          $display("[%0d] trace: bank %0d line %h word %0d rank %0d last %0d mask %b accept %0d", cycle,
+                   b, drain.word[b].line, drain.word[b].word, drain.word[b].rank, drain.word[b].last,
+                   drain.word[b].mask, drain_accept[b]);
     while (drain_log.size() > 256) void'(drain_log.pop_front());
     while (own_req_log.size() > 256) void'(own_req_log.pop_front());
     while (miss_log.size() > 256) void'(miss_log.pop_front());
@@ -622,6 +682,10 @@ module tb_sb
     fill_error_percent = 0;
     lost_percent = 0;
     noise_percent = 0;
+    fence_percent = 0;
+    cbo_delay = 3;
+    active_cfg.model = MODEL_TSO;
+    model.tso = 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -638,7 +702,8 @@ module tb_sb
     fill_done = '0;
     fill_error = 0;
     line_lost = '0;
-    drain_ready = 0;
+    drain_accept = '0;
+    cbo_done = 0;
     e2 = '0;
     e3 = '0;
     repeat (cycles_low) begin
@@ -646,11 +711,11 @@ module tb_sb
       cycle++;
       model.cycle = cycle;
       #2;
-      model.expect_true(!write_ready && !drain_valid && !own_req_valid && !own_miss_valid &&
+      model.expect_true(!write_ready && drain_offered == '0 && !own_req_valid && !own_miss_valid &&
                         !release_evt.valid, "outputs in reset",
                         "write_ready_o, drain, ownership and release low",
                         $sformatf("ready %0d drain %0d own %0d miss %0d release %0d", write_ready,
-                                  drain_valid, own_req_valid, own_miss_valid, release_evt.valid));
+                                  drain_offered != '0, own_req_valid, own_miss_valid, release_evt.valid));
     end
 
     // The whole LSU resets: the SQ side forgets its write, the cache holds no line
@@ -669,6 +734,7 @@ module tb_sb
       load_queue_mask[p].delete();
     end
     lost_schedule_line.delete();
+    cbo_seen_at = -1;
     released_prev = 0;
     if (write_after) queue_write(pool_line(7), 3, 8'hff, 64'h0123_4567_89ab_cdef);
     release_pending = 1;
@@ -909,6 +975,166 @@ module tb_sb
     report("reset under traffic", e0, c0);
   endtask
 
+  // Switch a directed case to RVWMO
+  function automatic void rvwmo_knobs();
+    directed_knobs();
+    active_cfg.model = MODEL_RVWMO;
+    model.tso = 0;
+  endfunction
+
+  function automatic int first_drain_of(line_addr_t line, int unsigned from);
+    for (int i = from; i < drain_log.size(); i++) if (drain_log[i].line == line) return i;
+    return -1;
+  endfunction
+
+  // RVWMO combines into any entry of the epoch, TSO only into the youngest
+  task automatic test_rvwmo_combine();
+    int unsigned e0 = model.errors, c0 = model.checks;
+    line_addr_t x = pool_line(30), y = pool_line(31);
+    rvwmo_knobs();
+    set_line(x, MESI_I, 1);
+    set_line(y, MESI_I, 2);
+    fill_delay_min = 30;
+    fill_delay_max = 30;
+    queue_write(x, 0, 8'hff, 64'h1010_1010_1010_1010);
+    queue_write(y, 1, 8'hff, 64'h2020_2020_2020_2020);
+    queue_write(x, 2, 8'h0f, 64'h3030_3030_3030_3030);
+    queue_write(y, 1, 8'hf0, 64'h4040_4040_4040_4040);
+    queue_write(x, 0, 8'h01, 64'h5050_5050_5050_5050);
+    steps(8);
+    model.expect_true(model.live_count() == 2, "RVWMO combining", "2 entries (x, y)",
+                      $sformatf("%0d", model.live_count()));
+    drain_all("RVWMO combine drain", 300);
+    model.check_memory();
+    report("RVWMO combining into older entries", e0, c0);
+  endtask
+
+  // An owned younger entry drains while an older one waits for its line
+  task automatic test_rvwmo_out_of_order();
+    int unsigned e0 = model.errors, c0 = model.checks;
+    line_addr_t x = pool_line(32), y = pool_line(33);
+    int unsigned first = drain_log.size();
+    int at_x, at_y;
+    rvwmo_knobs();
+    set_line(x, MESI_I, 1);
+    set_line(y, MESI_M, 2);
+    fill_delay_min = 40;
+    fill_delay_max = 40;
+    queue_write(x, 3, 8'hff, 64'h0101_0101_0101_0101);
+    queue_write(y, 4, 8'hff, 64'h0202_0202_0202_0202);
+    drain_all("RVWMO out-of-order drain", 300);
+    at_x = first_drain_of(x, first);
+    at_y = first_drain_of(y, first);
+    model.expect_true(at_x >= 0 && at_y >= 0 && at_y < at_x, "RVWMO drain order",
+                      "y (owned) before x (missing)", $sformatf("x at %0d, y at %0d", at_x, at_y));
+
+    // The same under TSO keeps program order
+    directed_knobs();
+    set_line(x, MESI_I, 1);
+    set_line(y, MESI_M, 2);
+    fill_delay_min = 40;
+    fill_delay_max = 40;
+    first = drain_log.size();
+    queue_write(x, 3, 8'hff, 64'h0303_0303_0303_0303);
+    queue_write(y, 4, 8'hff, 64'h0404_0404_0404_0404);
+    drain_all("TSO in-order drain", 300);
+    at_x = first_drain_of(x, first);
+    at_y = first_drain_of(y, first);
+    model.expect_true(at_x >= 0 && at_y >= 0 && at_x < at_y, "TSO drain order", "x before y",
+                      $sformatf("x at %0d, y at %0d", at_x, at_y));
+    model.check_memory();
+    report("RVWMO out-of-order drain, TSO in order", e0, c0);
+  endtask
+
+  // A fence keeps a younger owned entry behind an older missing one
+  task automatic test_rvwmo_epoch();
+    int unsigned e0 = model.errors, c0 = model.checks;
+    line_addr_t x = pool_line(34), y = pool_line(35);
+    int unsigned first = drain_log.size();
+    int at_x, at_y;
+    rvwmo_knobs();
+    set_line(x, MESI_I, 1);
+    set_line(y, MESI_M, 2);
+    fill_delay_min = 30;
+    fill_delay_max = 30;
+    queue_write(x, 5, 8'hff, 64'h0505_0505_0505_0505);
+    queue_fence();
+    queue_write(y, 6, 8'hff, 64'h0606_0606_0606_0606);
+    queue_write(x, 5, 8'h0f, 64'h0707_0707_0707_0707);
+    steps(6);
+    model.expect_true(model.live_count() == 3, "epoch closed by a fence", "3 entries (x, y, x)",
+                      $sformatf("%0d", model.live_count()));
+    drain_all("RVWMO epoch drain", 300);
+    at_x = first_drain_of(x, first);
+    at_y = first_drain_of(y, first);
+    model.expect_true(at_x >= 0 && at_y >= 0 && at_x < at_y, "drain across a fence",
+                      "x before y", $sformatf("x at %0d, y at %0d", at_x, at_y));
+    model.check_memory();
+    report("RVWMO epochs at a fence", e0, c0);
+  endtask
+
+  // Four words in four banks go in one cycle, from one entry or several
+  task automatic test_words_per_cycle();
+    int unsigned e0 = model.errors, c0 = model.checks;
+    int unsigned first = drain_log.size();
+    int unsigned best = 0;
+    directed_knobs();
+    drain_ready_percent = 0;
+    for (int i = 0; i < 4; i++) begin
+      set_line(pool_line(36 + i), MESI_M, way_t'(i));
+      queue_write(pool_line(36 + i), i, 8'hff, {32'(i), 32'h5eed_0000});
+    end
+    for (int w = 0; w < LINE_WORDS; w++) queue_write(pool_line(40), w, 8'hff, {32'(w), 32'h0a11_0000});
+    set_line(pool_line(40), MESI_M, 6);
+    steps(16);
+    drain_ready_percent = 100;
+    drain_all("words per cycle drain", 200);
+    for (int i = first; i < drain_log.size(); i++) begin
+      int unsigned same = 0;
+      for (int j = first; j < drain_log.size(); j++) if (drain_log[j].at == drain_log[i].at) same++;
+      if (same > best) best = same;
+    end
+    model.expect_true(best == BANKS, "words written in one cycle", $sformatf("%0d", BANKS),
+                      $sformatf("%0d", best));
+    model.check_memory();
+    report("four words a cycle", e0, c0);
+  endtask
+
+  // A line operation waits for older stores and holds younger ones
+  task automatic test_cbo();
+    int unsigned e0 = model.errors, c0 = model.checks;
+    line_addr_t x = pool_line(41), y = pool_line(42);
+    int unsigned first = drain_log.size();
+    longint cbo_at = -1;
+    int at_y;
+    for (int mode = 0; mode < 2; mode++) begin
+      if (mode == 0) directed_knobs();
+      else rvwmo_knobs();
+      set_line(x, MESI_I, 1);
+      set_line(y, MESI_M, 2);
+      fill_delay_min = 25;
+      fill_delay_max = 25;
+      cbo_delay = 6;
+      first = drain_log.size();
+      cbo_at = -1;
+      queue_write(x, 0, 8'hff, 64'h0808_0808_0808_0808);
+      queue_cbo(x, mode ? CBO_FLUSH : CBO_CLEAN);
+      queue_write(y, 1, 8'hff, 64'h0909_0909_0909_0909);
+      for (int i = 0; i < 200 && (model.live_count() != 0 || write_queue.size() != 0 || write_pending); i++) begin
+        step();
+        if (cbo_valid && cbo_at < 0) cbo_at = cycle;
+      end
+      at_y = first_drain_of(y, first);
+      model.expect_true(cbo_at >= 0, "cbo_valid_o", "presented", "never");
+      model.expect_true(at_y >= 0 && cbo_at >= 0 && drain_log[at_y].at > cbo_at + cbo_delay,
+                        "store after a line operation", "written after cbo_done_i",
+                        (at_y >= 0) ? $sformatf("written in %0d, operation from %0d", drain_log[at_y].at, cbo_at)
+                                    : "never written");
+    end
+    model.check_memory();
+    report("CBO hand-off", e0, c0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random runs
   // ---------------------------------------------------------------------------
@@ -928,6 +1154,7 @@ module tb_sb
     fill_error_percent = 5;
     lost_percent = 3;
     noise_percent = 8;
+    fence_percent = model.tso ? 0 : 4;
     for (int i = 0; i < 6; i++)
       set_line(pool_line(i), mesi_e'($urandom_range(3)), way_t'($urandom_range(7)));
     repeat (RandomCycles) step();
@@ -967,7 +1194,10 @@ module tb_sb
     directed_knobs();
     write_valid = 0;
     write_data = '0;
-    drain_ready = 0;
+    drain_accept = '0;
+    drain_wait = 0;
+    cbo_done = 0;
+    cbo_seen_at = -1;
     own_req_ready = 0;
     coh_rsp_valid = 0;
     coh_rsp = '0;
@@ -989,8 +1219,14 @@ module tb_sb
     test_fill_error();
     test_fill_error_same_cycle();
     test_reset_traffic();
-    for (int run = 0; run < RandomRuns; run++) begin
+    test_rvwmo_combine();
+    test_rvwmo_out_of_order();
+    test_rvwmo_epoch();
+    test_words_per_cycle();
+    test_cbo();
+    for (int run = 0; run < RandomRuns + 1; run++) begin
       active_cfg.model = (run % 2 == 0) ? MODEL_TSO : MODEL_RVWMO;
+      model.tso = active_cfg.model == MODEL_TSO;
       test_random(run, seed * 1000 + run, run == 0);
     end
 
