@@ -351,6 +351,7 @@ module sfl_sb
   // in this cycle takes no more stores, because its words may be written now
   // and the entry must stay whole or be the one partly written entry.
   entry_vec_t superseded;
+  entry_vec_t dropping;
 
   always_comb begin
     superseded = '0;
@@ -361,7 +362,8 @@ module sfl_sb
     end
     for (int i = 0; i < SB_DEPTH; i++) begin
       same_line[i] = ctrl_q[i].valid && !ctrl_q[i].is_cbo && (line_q[i] == write_line);
-      combine_match[i] = same_line[i] && !superseded[i] && (ctrl_q[i].own != OWN_DROPPED) &&
+      combine_match[i] = same_line[i] && !superseded[i] && !dropping[i] &&
+          (ctrl_q[i].own != OWN_DROPPED) &&
           (ctrl_q[i].epoch == epoch_q) && (sent_q[i] == '0) && !offered_entry[i] &&
           (!tso || (sb_idx_t'(i) == youngest_idx));
     end
@@ -493,6 +495,15 @@ module sfl_sb
     own_miss_req_o.line        = line_q[miss_idx];
     own_miss_req_o.have_shared = ctrl_q[miss_idx].have_shared;
     own_miss_req_o.way         = way_q[miss_idx];
+  end
+
+  // Find entries that a fill error drops in this cycle, so no store joins them
+  always_comb begin
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      dropping[i] = fill_done_i.valid && fill_error_i &&
+          (((ctrl_q[i].own == OWN_FILL_WAIT) && (fill_done_i.mshr_id == mshr_id_q[i])) ||
+           (miss_fire && miss_pick[i] && (fill_done_i.mshr_id == own_miss_rsp_i.mshr_id)));
+    end
   end
 
   // Match lines taken by snoops and evictions

@@ -5,3 +5,4 @@
 ../../tb/sfl_tb_pkg.sv
 ../../tb/sfl_tb_ideal_lsu.sv
 ../../tb/sfl_tb_top.sv
+../../tb/sfl_tb_perf_probe.sv

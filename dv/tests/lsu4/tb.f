@@ -6,3 +6,4 @@
 ../../tb/sfl_tb_ideal_lsu.sv
 ../../tb/sfl_tb_top.sv
 -GNUM_HARTS=4
+../../tb/sfl_tb_perf_probe.sv

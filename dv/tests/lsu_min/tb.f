@@ -9,3 +9,4 @@
 -GSQ_DEPTH=12
 -GMSHR_COUNT=4
 -GNUM_WAYS=4
+../../tb/sfl_tb_perf_probe.sv

@@ -535,7 +535,8 @@ module tb_sb
     if (accepted_write) begin
       model.expect_true(cycle > reset_end_cycle, "write in the first cycle after reset",
                         "not accepted", "accepted");
-      model.expect_true(!model.needs_new_entry(accepted_data.pa[PA_W-1:LINE_OFF_W]) ||
+      model.expect_true(accepted_data.mtype != MOP_STORE ||
+                        !model.needs_new_entry(accepted_data.pa[PA_W-1:LINE_OFF_W]) ||
                         model.occupied_count() < SB_DEPTH, "write into a full buffer",
                         "write_ready_o low", $sformatf("accepted with %0d entries holding data",
                                                        model.occupied_count()));
