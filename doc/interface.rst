@@ -318,7 +318,7 @@ replayed internally, only in these cases:
   running;
 * the oldest committed SQ entry cannot move because it waits for the buffer
   (a fence, AMO, LR or SC at the SQ head);
-* its oldest waiting word has been refused four cycles in a row.
+* all its offered words have been refused four cycles in a row.
 
 Results
 -------

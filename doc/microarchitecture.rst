@@ -195,12 +195,21 @@ way).
      - waits never; others on the same macro lose
    * - coherence port read (snoop, eviction, flush)
      - stalls at the coherence port
-   * - SB drain write or its merge read
-     - ``drain_ready`` low
+   * - SB drain word or merge write, when urgent
+     - its ``drain_accept`` bit low
    * - load, older first
      - ``LD_REPLAY``
+   * - SB drain word or merge write, otherwise
+     - its ``drain_accept`` bit low
 
-Two loads to the same macro and row share the read. The SQ and the SB finish
+Two loads to the same macro and row share the read. The E3 tag compare gives
+each load's bank and way in the cycle of its macro read, so an SB word is
+written only into a macro that no load reads in that cycle. The drain is urgent
+(``drain_write_t.urgent``) when the SB holds 12 or more entries, when all its
+offered words have been refused for four cycles in a row, when dispatch is
+stopped for an apply, the flush engine is running or the SQ head waits for the
+SB, and (``drain_hold`` in ``sfl_dcache``) from the cycle a coherence lookup
+finds the set of the SB's busy line until that entry is finished. The SQ and the SB finish
 their searches (``fwd_result_t``, registered into E4). A miss becomes a
 request to the MSHRs in E4.
 
@@ -289,14 +298,40 @@ committed, reached the head and every older store has drained from the SB.
 Store buffer
 ------------
 
+Entries are allocated at the tail in order and may finish in any order. The
+head moves to the oldest live entry, so a slot freed out of order is reused
+once the head has passed it, and the occupancy that backpressures the SQ counts
+those slots. Each entry keeps a line, a byte mask, its data, the way, its
+ownership state, its epoch and the words already written (``sent``). An entry
+allocated while older entries of its line are live records them in a wait
+vector and is not offered until they are finished, and a store combines only
+into the youngest entry of its line.
+
 An entry asks for ownership with ``COH_OWN_CHECK`` as soon as it is allocated.
 On ``M`` or ``E`` it is owned and keeps the way. Otherwise it sends
 ``MISS_OWN`` (``have_shared`` and ``way`` set for a line in S) and checks again
 after the MSHR's ``fill_done``. A ``line_lost`` event clears the owned bit of
-every entry of that line. The draining entry presents its line on
-``busy_line``, and the coherence port holds snoops to that line until the entry
-is released. Each drained word is a ``drain_write_t``, and the data cache
-performs the read and merge for a partial mask.
+every entry of that line. A lost entry asks again at the drain point, which is
+the head under TSO and the oldest epoch under RVWMO.
+
+Each cycle the SB ranks up to four entries (``rank`` 0 to 3). The one partly
+written entry, if any, is rank 0. Under TSO the ranks are consecutive live
+entries from the head, and the chain stops at the first entry that is not
+owned. Under RVWMO they are the owned entries of the oldest epoch, oldest
+first. Each bank gets the lowest pending word of the first ranked entry that
+has one there, and a later entry is offered only when every entry before it
+fits whole into the offer (``last``). The data cache accepts a rank only when
+every word of the ranks before it is accepted and those entries are finished,
+so at most one entry is ever partly written. That entry's line is
+``busy_line``, which the coherence port uses to retry snoops, evictions and
+cleans. A word with a partial byte mask is read into the single merge stage,
+one a cycle, and written back once its macro is free. An entry offered in a
+cycle takes no more stores in that cycle.
+
+Finished entries queue their ``sb_release`` events, which leave one a cycle.
+A CBO.CLEAN, CBO.FLUSH or CBO.INVAL entry is presented on ``cbo_valid`` and
+``cbo`` when it is the head, is held, and is freed in the cycle of
+``cbo_done``.
 
 Data cache and coherence port
 -----------------------------
@@ -337,7 +372,7 @@ still waiting for its merge write. A ``COH_EVICT`` by way from the flush
 client also gets ``retry`` while a live MSHR targets that set and way. The
 client presents the request again. A SnpToShared that downgrades E or M is
 reported on ``line_lost``, so every SB entry of the line gives up ownership.
-``drain_ready`` is low while the drained line is not in E or M. ``victim_way`` picks, for ``victim_set``, an invalid enabled
+A drain word is refused while its line is not in E or M. ``victim_way`` picks, for ``victim_set``, an invalid enabled
 way first, then the pseudo-LRU way, among enabled ways that are not in
 ``victim_exclude`` and do not hold a busy line.
 
