@@ -102,10 +102,10 @@ module sfl_dcache_data
     end
   end
 
-  // Write the held merge once its macro is free of fills, coherence reads and,
-  // unless urgent, loads
-  assign merge_go = merge_valid_q && !fixed[merge_bank_q][merge_way_index]
-                    && (urgent || !load_on[merge_bank_q][merge_way_index]);
+  // Write the held merge once its macro is free of fills and coherence reads.
+  // Loads on that macro are replayed until then, because the entry has left
+  // the SB and the macro still holds the old word.
+  assign merge_go = merge_valid_q && !fixed[merge_bank_q][merge_way_index];
 
   // Find the offered words whose macro is free. A word on the macro of a held
   // merge waits, because the merge would overwrite it. One partial word a
@@ -229,8 +229,9 @@ module sfl_dcache_data
                                      && (merge_way_q == way_t'(way));
       assign drain_here[bank][way] = drain_accept_o[bank]
                                      && (drain_i.word[bank].way == way_t'(way));
-      assign taken[bank][way] = fixed[bank][way] || merge_here[bank][way]
-                                || drain_here[bank][way];
+      assign taken[bank][way] = fixed[bank][way] || drain_here[bank][way]
+                                || (merge_valid_q && (merge_bank_q == bank_idx_t'(bank))
+                                    && (merge_way_q == way_t'(way)));
     end
   end
 
@@ -324,7 +325,7 @@ module sfl_dcache_data
     `SFL_ASSERT(a_drain_word_in_bank, drain_i.word[bank].valid
                 |-> (drain_i.word[bank].word[BANK_W-1:0] == bank_idx_t'(bank)))
   end
-  `SFL_ASSERT(a_drain_spares_loads, !urgent && !fill_valid_i && !coh_read_go_o
+  `SFL_ASSERT(a_drain_spares_loads, !urgent && !fill_valid_i && !coh_read_go_o && !merge_valid_q
                                     |-> ((load_conflict_o & ~load_lost_load) == '0))
   `SFL_ASSERT(a_coh_way_in_range, coh_read_i |-> (32'(coh_way_i) < NUM_WAYS))
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_0, load_way_i[0])
