@@ -83,11 +83,13 @@ lands. The status column is updated whenever the test suite runs.
      - E2 chained the DTLB CAM, PMP compares, tag compare and macro setup,
        about 2.5 to 2.9 ns against 2.604 ns.
      - high
-     - PMP and PMA results are kept per DTLB entry. Tag compare and
-       arbitration move to E3 and the data read to E4.
-     - ``make synth`` timing report; DTLB tests with PMP regions splitting a
-       superpage
-     - not yet run (translation not built, synthesis not run)
+     - PMP and PMA results are kept per DTLB entry, one bit per access kind,
+       with a PMP granularity of 4 KiB. A superpage that a PMP or PMA
+       boundary splits is held as 4 KiB pieces. Tag compare and arbitration
+       move to E3 and the data read to E4.
+     - ``make synth`` timing report; ``dtlb`` unit test (superpage split by
+       a TOR bound, PMP change clearing the DTLB)
+     - ``dtlb`` passes; synthesis timing not run
    * - DR-09
      - SB data and the SSIT need more read ports than any macro has.
      - medium
@@ -100,9 +102,12 @@ lands. The status column is updated whenever the test suite runs.
        SFENCE.VMA.
      - high
      - SFENCE.VMA closes the SB epoch, and it is not accepted until the
-       stores committed before it have drained.
-     - ``dr10_remap_after_sfence``
-     - not yet run (translation not built)
+       stores committed before it have drained. No walk request is presented
+       while the fence waits, and every walk accepted before the handshake
+       is marked stale and its fill dropped.
+     - ``dtlb`` unit test (fence held while a committed store waits, stale
+       fill dropped); ``dr10_remap_after_sfence`` at the top level
+     - ``dtlb`` passes; ``dr10_remap_after_sfence`` not yet written
    * - DR-11
      - A split load's first part forwarded from a younger store and the
        older store to its second part resolved late. The exclusion for
@@ -161,17 +166,24 @@ lands. The status column is updated whenever the test suite runs.
      - A superpage split into 4 KiB pieces by a PMP boundary kept a stale
        piece after SFENCE.VMA by address.
      - high
-     - Each DTLB entry keeps its leaf's page size for SFENCE.VMA matching.
-     - ``sr5_sfence_split_superpage``
-     - not yet run (translation not built)
+     - Each DTLB entry keeps its leaf's page size for SFENCE.VMA matching
+       and uses the 4 KiB size only for lookup.
+     - ``dtlb`` unit test (2 MiB leaf at VA 0x40000000 split by a PMP bound,
+       pieces at 0x40000000 and 0x40005000, leaf moved to another frame,
+       fence at 0x40000000, store to 0x40005008 uses the new frame)
+     - passes
    * - SR-6
      - A wrong-path store set the D bit through an A/D update and was then
        killed.
      - high
-     - The top has ``rob_head_i``. A store, AMO or SC that needs D set sends
-       its update only when it is the ROB head.
-     - ``sr6_speculative_dirty``
-     - not yet run (translation not built)
+     - The top has ``rob_head_i``. A store, AMO, SC or CBO that needs D set
+       holds a walk slot whose request is presented only when the oldest op
+       waiting on it is the ROB head in a cycle without a kill. A killed
+       owner releases the slot unsent.
+     - ``dtlb`` unit test (no D update before the head or for a younger op,
+       none for a killed store); ``dtlb_smoke`` (Sv39 random traffic with D
+       updates at the head)
+     - ``dtlb`` passes; ``dtlb_smoke`` see the test report
    * - PM-1
      - An Evict overtook the L1's snoop response of S for the same line, and
        the directory recorded a dropped line as shared.

@@ -89,7 +89,8 @@ woken.
      - ``LD_WAIT_MSHR_FREE``
    * - ``walk_done``
      - ``sfl_dtlb``
-     - a walk fill was written (or dropped after SFENCE.VMA)
+     - a walk ended (fill written or dropped, or D update released), two
+       cycles after the last part could join it
      - ``LD_WAIT_WALK`` with the same ``walk_id``
    * - ``sq_order_block``
      - ``sfl_sq``
@@ -174,6 +175,72 @@ access fault. A DTLB miss sets ``tlb_miss`` and ``walk_id``, and the queue
 replays the part after ``walk_done``. ``cacheable`` is cleared for a region
 without the cacheable attribute, which raises an access fault because the L2
 port carries only line transfers.
+
+.. list-table:: DTLB sub-modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``sfl_dtlb``
+     - E2 checks for the three pipes, PMP and PMA change detection, the fill
+       stage, the E3 register
+   * - ``sfl_dtlb_array``
+     - 48 entries in flops, three search ports, fence and fault-entry
+       invalidation, overlap removal at fill, replacement
+   * - ``sfl_dtlb_walk``
+     - four walk slots, attach in pipe order, the request and fill registers,
+       D-update ownership, ``walk_done``
+   * - ``sfl_dtlb_phys``, ``sfl_dtlb_pmp``, ``sfl_dtlb_pma``
+     - PMP and PMA result of one 4 KiB page, per access kind
+   * - ``sfl_dtlb_span``
+     - search for a PMP or PMA boundary inside a superpage
+
+The E2 path of a translated part is the 52-bit compare of VPN and ASID against
+every entry, the one-hot AND-OR select of the matching entry, the page
+permission check on the selected R, W, X and U bits, and the walk-ID choice
+on a miss. The PMP and PMA result is read from the entry as five bits, one per
+access kind (load, LR, store, SC, AMO), so no physical compare follows the
+CAM. An untranslated part runs the PMP and PMA check on its VA in parallel
+with the CAM, which it does not use. Every entry matches at its lookup size,
+and a fill removes every entry that overlaps the new one, so at most one entry
+matches and the select needs no priority.
+
+Replacement takes the first invalid entry, and otherwise the first entry not
+used since the last sweep. A used bit is set by every hit and every fill, and
+all bits are cleared when every valid entry has one.
+
+A fill is registered when it arrives and written one cycle later. In that
+cycle the fill stage forms the accessed 4 KiB page from the leaf PPN and the
+request VPN, computes its PMP and PMA result for an S-mode access (PMP treats
+S and U alike), and searches every PMP entry and PMA region for a boundary
+inside the leaf. A TOR bound splits the leaf when it falls strictly inside it.
+A NAPOT, NA4 or PMA region splits it when it is smaller than the leaf and lies
+inside it. The search is conservative: a region that is shadowed by a
+higher-priority one still splits. A split leaf is written as its accessed
+piece, with lookup size 4 KiB and leaf size kept for SFENCE.VMA.
+
+A walk slot is busy from allocation until the cycle in which its fill stage
+runs, its D update is released, or its owner is killed. That cycle closes the
+slot, and ``walk_done`` for it is presented two cycles later, chosen round
+robin among closed slots. Parts may join a slot up to and including its
+closing cycle, because the fill is not visible to lookups before the next
+cycle. A load reports its wait in E4 and a store in E3, so the two-cycle delay
+lets every part that joined reach its queue before the event. A slot freed at
+close can be taken again at once. A late ``walk_done`` of its previous walk
+then wakes the new walk's parts early, and they simply miss again.
+
+A D update is a slot with the dirty kind and an owner ROB index, the oldest
+part waiting on it. Its request is loaded into the request register only in a
+cycle in which the owner equals ``rob_head_i`` and no kill is presented. A
+part that finds every slot busy releases an unsent D update owned by a younger
+op. Without this, four D updates for young stores could hold every slot while
+an older miss waited behind them. The request register loads at most one slot
+a cycle, lowest index first, and holds it until accepted. No request is loaded
+while ``sfence_valid_i`` is high.
+
+Each cycle the PMP and PMA inputs are compared with a registered copy. A
+difference turns every lookup of that cycle into a miss, clears the array and
+drops a fill written in that cycle.
 
 The SQ and SB start their page-offset match on ``pipe_e2`` in E2.
 

@@ -69,6 +69,7 @@ class sfl_tb_tests;
       "lsu_throughput": throughput();
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
+      "dtlb_smoke": dtlb_smoke();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -1013,6 +1014,8 @@ class sfl_tb_tests;
     env.wait_quiet(100, 20000);
     finish_run();
   endtask
+
+  `include "sfl_tb_tests_dtlb_smoke.svh"
 
   // -------------------------------------------------------------------------
   // Model self-checks

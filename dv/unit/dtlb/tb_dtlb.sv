@@ -436,10 +436,16 @@ module tb_dtlb
     expect_hit(StorePipe, MOP_STORE, 64'h4000_0008, 48'h5000_0008, "writable piece");
     expect_fault(StorePipe, MOP_STORE, 64'h4000_5008, EXC_STORE_ACCESS, "read-only piece");
     expect_hit(1, MOP_LOAD, 64'h4000_5010, 48'h5000_5010, "readable piece");
+    // Move the leaf to another frame; a fence at its base must remove both pieces
+    foreach (leaves[i]) if (leaves[i].vpn == 36'h4_0000) leaves[i].ppn = 44'h6_0000;
     do_fence(1'b1, 64'h4000_0000, 1'b0, '0);
-    access(0, MOP_LOAD, 64'h4000_5000, 1, r);
+    access(StorePipe, MOP_STORE, 64'h4000_5008, 1, r);
     check(r.tlb_miss, "fence at the leaf base removes the far piece");
     if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+    expect_hit(StorePipe, MOP_STORE, 64'h4000_5008, 48'h6000_5008, "store uses the new frame");
+    expect_hit(0, MOP_LOAD, 64'h4000_0008, 48'h6000_0008, "first piece uses the new frame");
+    foreach (leaves[i]) if (leaves[i].vpn == 36'h4_0000) leaves[i].ppn = 44'h5_0000;
+    do_fence(1'b0, '0, 1'b0, '0);
     pmp_cfg = '0;
     pmp_addr = '0;
     pmp_cfg[0] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b1};
@@ -463,6 +469,21 @@ module tb_dtlb
     walk_in(0, MOP_LOAD, 64'h6000_0000, "global page");
     walk_in(0, MOP_LOAD, 64'h6000_1000, "page one");
     walk_in(0, MOP_LOAD, 64'h6000_2000, "page two");
+
+    // A fence waits while a committed store has not drained
+    @(negedge clk);
+    sq_commit_empty = 1'b0;
+    sfence_valid = 1'b1;
+    sfence = '{by_addr: 1'b0, vaddr: '0, by_asid: 1'b0, asid: '0};
+    repeat (5) begin
+      @(posedge clk);
+      #1;
+      check(!sfence_ready, "fence held while a committed store waits");
+    end
+    @(negedge clk);
+    sfence_valid = 1'b0;
+    sq_commit_empty = 1'b1;
+    expect_hit(1, MOP_LOAD, 64'h6000_1000, 48'h6000_1000, "entries kept until the fence is accepted");
     do_fence(1'b1, 64'h6000_1234, 1'b1, 16'h5);
     access(0, MOP_LOAD, 64'h6000_1000, 1, r);
     check(r.tlb_miss, "fence by address and ASID removes its page");
