@@ -417,9 +417,8 @@ Misses and walks
 A translated part that finds no matching entry misses. A miss waits in its
 queue (the LQ for loads, AMO, LR and SC, the SQ for stores and CBOs) on a walk
 ID, and executes again once that walk has been written into the DTLB or
-dropped. The load then takes at least the walk latency plus four cycles from
-the fill to its writeback. The walk ID is chosen as follows, in pipe order
-(load pipe 0, load pipe 1, store pipe) within a cycle:
+dropped, a few cycles after the fill. The walk ID is chosen as follows, in
+pipe order (load pipe 0, load pipe 1, store pipe) within a cycle:
 
 #. If a walk for the same VPN, ASID and mode is outstanding and is not a D
    update, the part waits on it. This includes a walk started by an earlier
@@ -436,9 +435,9 @@ A fill that is not dropped is written into the DTLB. A fill with
 ``page_fault`` or ``access_fault`` is written as a fault entry for the 4 KiB
 page, so that the waiting parts take the fault when they execute again: a
 page fault or an access fault of their own access type. Fault entries are
-removed by every kill, by SFENCE.VMA as below and by a PMP or PMA change,
-because the privileged specification lets a page fault be cached only until
-the trap handler can change the PTE. A PPN with bits at or above bit 36 set
+removed by every kill, by SFENCE.VMA as below and by a PMP or PMA change.
+The trap that a page fault causes is a kill, so a handler that fixes the PTE
+never meets the old fault again, even without SFENCE.VMA. A PPN with bits at or above bit 36 set
 (a physical address wider than 48 bits) gives an entry that takes an access
 fault.
 
@@ -581,8 +580,8 @@ translation. In the cycle of the handshake the entries below are removed.
 The address is compared at the page size of the leaf PTE, not the size used
 for lookup. A fence naming any address in a superpage therefore removes
 every 4 KiB piece made from that leaf. Every walk whose request was accepted
-before the handshake is marked stale, whatever its address, and its fill is
-dropped. Its waiting parts walk again.
+before or in the cycle of the handshake is marked stale, whatever its address,
+and its fill is dropped. Its waiting parts walk again.
 
 PMP and PMA
 ^^^^^^^^^^^
