@@ -516,8 +516,9 @@ one cycle and every AMO, LR and SC that is not killed gets exactly one.
 
 A faulting AMO, LR or SC never performs. Its fault is reported on
 ``amo_done_o`` when its SQ entry is the oldest, whether or not it has been
-committed, and the core must then kill it (``inclusive``). The faults, in
-priority order, are:
+committed. The core then kills it (``inclusive``), or commits it, in which
+case the SQ entry leaves without performing. The faults, in priority order,
+are:
 
 .. list-table::
    :header-rows: 1
@@ -575,7 +576,7 @@ Line lock
 ~~~~~~~~~
 
 From the read of its line until its word is written, an AMO or a successful
-SC holds the line, at most 8 cycles. A snoop, eviction or way flush of the
+SC holds the line, at most 12 cycles. A snoop, eviction or way flush of the
 held line is retried at the coherence port and served after the write. No
 request from another client changes the line in between, so the read and
 the write are atomic.
@@ -592,7 +593,8 @@ During the window the reservation resists the loss of its line. A snoop to
 the reserved line is held for at most 8 cycles, counted from the first cycle
 in which a snoop to that line is refused. If the SC performs within that
 time the snoop is served after it, otherwise the snoop is then served and the
-reservation is cleared. Victim selection skips the reserved line, and a way
+reservation is cleared. An SC that starts after the reservation has let a
+held snoop go fails. Victim selection skips the reserved line, and a way
 flush of it waits, until the window closes or a held snoop has been served.
 After the window no request waits for the reservation.
 
@@ -612,7 +614,8 @@ After the window no request waits for the reservation.
    * - way flush of the line's way
      - the flush waits while the window is open
    * - any kill (``kill_valid_i``)
-     - whatever ROB index it names
+     - whatever ROB index it names, also in the cycle an LR sets the
+       reservation
    * - an apply that changes the memory model
      - applied in the cycle of ``cfg_apply_ack_o``
    * - reset
@@ -824,7 +827,7 @@ Where requests meet
    * - a snoop to a line that a store buffer entry is writing or an AMO holds
      - served after the write, within the 40-cycle bound
    * - a snoop to a line that an AMO or SC holds between its read and write
-     - retried and served after the write, at most 8 cycles later
+     - retried and served after the write, at most 12 cycles later
    * - a snoop to the reserved line while the window is open
      - held until the SC performs, at most 8 cycles from its first refusal;
        an SC that performs first can succeed, otherwise the snoop takes the

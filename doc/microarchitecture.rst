@@ -282,8 +282,8 @@ empty mask. A split store, AMO, SC or CBO never forwards, and a load that
 overlaps it gets ``FWD_WAIT_DRAIN``. So does any overlap when the load's
 ``fwd_disable`` is set.
 
-``sq_order_block`` names the oldest FENCE, FENCE.TSO, or AMO, LR or SC with
-aq (every AMO in TSO), that has not completed. A fence completes when it has
+``sq_order_block`` names the oldest FENCE, FENCE.TSO, LR, AMO with aq (every
+AMO in TSO) or SC with aq that has not completed. A fence completes when it has
 committed, reached the head and every older store has drained from the SB.
 
 Store buffer
@@ -324,6 +324,8 @@ client's code. It uses the third tag copy.
      - M becomes E with data returned
    * - ``COH_LOOKUP``
      - state and way only
+   * - ``COH_ATOMIC``
+     - state and way; the line is read and returned when it is E or M
 
 ``coh_rsp`` reports the state and dirty bit as found before the operation,
 and ``released`` when a ``COH_EVICT`` from any client dropped a valid line, so
@@ -340,6 +342,73 @@ reported on ``line_lost``, so every SB entry of the line gives up ownership.
 ``drain_ready`` is low while the drained line is not in E or M. ``victim_way`` picks, for ``victim_set``, an invalid enabled
 way first, then the pseudo-LRU way, among enabled ways that are not in
 ``victim_exclude`` and do not hold a busy line.
+
+Atomics unit
+------------
+
+``sfl_amo`` performs the AMO, LR or SC at the SQ head and the CBO line
+operation at the SB head, one at a time, through the coherence port client
+``COH_CLIENT_AMO``. The SQ presents its head on ``amo_head`` when the entry is
+an AMO, LR or SC that has committed with its address and data, or that has a
+fault. ``amo_head_done`` frees the entry in that cycle, and the SQ presents
+``sq_drain_evt`` for it in the next, which releases the loads that
+``sq_order_block`` held.
+
+.. list-table:: Head hand-off and array write
+   :header-rows: 1
+
+   * - signal
+     - from
+     - content
+   * - ``amo_head_valid``, ``amo_head``
+     - ``sfl_sq``
+     - ``amo_head_t``: type, AMO op, size, commit and fault state, ROB
+       index, SQ position, physical and virtual address, rs2
+   * - ``amo_head_done``
+     - ``sfl_amo``
+     - frees the head entry
+   * - ``amo_wr_valid``, ``amo_wr``, ``amo_wr_ready``
+     - ``sfl_amo``
+     - one full doubleword (``drain_write_t`` with every mask bit set); it
+       takes the drain port of the data arrays ahead of the SB
+
+.. list-table:: Atomic sequence
+   :header-rows: 1
+
+   * - step
+     - action
+   * - start
+     - head committed, no fault, ``sb_empty``; an SC without a matching
+       reservation finishes at once with 1
+   * - read
+     - ``COH_ATOMIC`` on the line; an AMO or SC sets the line lock when the
+       port takes the request
+   * - ownership
+     - a line found in S or I sends ``MISS_OWN`` on ``amo_miss`` and looks
+       the line up again after ``fill_done``; ``fill_error`` ends the op with
+       an access fault
+   * - execute
+     - ``sfl_amo_alu`` computes the old value and the new doubleword from the
+       registered word; LR sets the reservation
+   * - write
+     - the new doubleword on ``amo_wr``; the lock drops when it is taken
+   * - done
+     - ``amo_done`` for one cycle and ``amo_head_done``
+
+``busy_line`` names the locked line, or else the reserved line while the
+reservation resists snoops. The coherence port retries a snoop, eviction or
+flush of that line, and the data cache keeps its way out of victim selection.
+The reservation counts down its 64-cycle window, and it starts an 8-cycle
+count when the port answers a snoop of the reserved line with ``retry``.
+When either runs out the reserved line leaves ``busy_line``.
+
+A CBO.CLEAN sends ``COH_LOOKUP`` and, for a line in M, ``COH_EVICT`` by
+address. CBO.FLUSH and CBO.INVAL send ``COH_EVICT`` at once. The eviction is
+presented only while the writeback buffer has space, and the coherence port
+answers it with ``retry`` while a live MSHR targets the line's way. The
+MSHRs send the WriteBack or Evict of a released line as for a victim.
+``cbo_done`` pulses after the answer, and the unit ignores ``cbo_valid`` for
+one cycle after it.
 
 MSHRs
 -----

@@ -33,7 +33,8 @@ LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
              lsu_hit_miss lsu_forward lsu_split dr02_store_load_gap lsu_kill lsu_macro_conflict \
              lsu_random lsu_snoop dr03_snoop_sb_nonhead dr03_thrash_during_drain dr06_replay_storm \
              dr11_split_late_store lsu_throughput sr1_refetch_during_writeback sr2_stale_tag_fill \
-             sr3_corr_unresolved dr02_snoop_stage test_l2_snoop_invalid_clean_exclusive
+             sr3_corr_unresolved dr02_snoop_stage test_l2_snoop_invalid_clean_exclusive \
+             amo_smoke
 LSU4_TESTS := dr05_reader_writer mh_random
 LSU_MIN_TESTS := lsu_min_random
 TESTS += $(LSU_TESTS) $(LSU_MIN_TESTS)

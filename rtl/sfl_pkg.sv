@@ -618,7 +618,8 @@ package sfl_pkg;
   typedef enum logic [1:0] {
     MISS_READ      = 2'd0,
     MISS_OWN       = 2'd1,
-    MISS_PREFETCH  = 2'd2
+    MISS_PREFETCH  = 2'd2,
+    MISS_PREFETCH_WRITE = 2'd3
   } miss_kind_e;
 
   typedef struct packed {
@@ -650,7 +651,8 @@ package sfl_pkg;
     COH_OWN_CHECK     = 3'd2,
     COH_EVICT         = 3'd3,
     COH_CLEAN         = 3'd4,
-    COH_LOOKUP        = 3'd5
+    COH_LOOKUP        = 3'd5,
+    COH_ATOMIC        = 3'd6
   } coh_op_e;
 
   typedef struct packed {
@@ -683,6 +685,24 @@ package sfl_pkg;
     xdata_t     data;
     byte_mask_t mask;
   } drain_write_t;
+
+  // Oldest SQ entry handed to the atomics unit when it is an AMO, LR or SC
+  typedef struct packed {
+    mop_type_e  mtype;
+    amo_op_e    amo_op;
+    mem_size_e  size;
+    logic       committed;
+    fault_t     fault;
+    rob_idx_t   rob;
+    sq_ptr_t    sq_ptr;
+    paddr_t     pa;
+    vaddr_t     va;
+    xdata_t     data;
+  } amo_head_t;
+
+  // Reservation window and snoop hold of LR, in cycles
+  localparam int unsigned RESV_WINDOW = 64;
+  localparam int unsigned RESV_SNOOP_HOLD = 8;
 
   // Queue events that wake waiting loads
   typedef struct packed {

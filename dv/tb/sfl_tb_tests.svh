@@ -69,6 +69,7 @@ class sfl_tb_tests;
       "lsu_throughput": throughput();
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
+      "amo_smoke": amo_smoke();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -1017,5 +1018,7 @@ class sfl_tb_tests;
   // -------------------------------------------------------------------------
   // Model self-checks
   // -------------------------------------------------------------------------
+
+`include "sfl_tb_tests_amo_smoke.svh"
 
 endclass

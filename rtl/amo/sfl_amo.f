@@ -1,1 +1,2 @@
+sfl_amo_alu.sv
 sfl_amo.sv

@@ -15,6 +15,7 @@ module sfl_dcache
   input  fwd_result_t   [ LOAD_PIPES-1:0]                sq_fwd_i,
   input  fwd_result_t   [ LOAD_PIPES-1:0]                sb_fwd_i,
   input  xdata_t        [ LOAD_PIPES-1:0]                split_data_i,
+  input  logic          [ LOAD_PIPES-1:0]                prefetch_write_i,
   output logic          [ LOAD_PIPES-1:0]                miss_valid_o,
   output miss_req_t     [ LOAD_PIPES-1:0]                miss_req_o,
   input  miss_rsp_t     [ LOAD_PIPES-1:0]                miss_rsp_i,
@@ -24,6 +25,9 @@ module sfl_dcache
   input  logic                                           drain_valid_i,
   output logic                                           drain_ready_o,
   input  drain_write_t                                   drain_i,
+  input  logic                                           amo_wr_valid_i,
+  output logic                                           amo_wr_ready_o,
+  input  drain_write_t                                   amo_wr_i,
   input  logic                                           fill_wr_valid_i,
   input  fill_write_t                                    fill_wr_i,
   input  logic                                           install_valid_i,
@@ -74,6 +78,9 @@ module sfl_dcache
 
   // Data banks
   xdata_t      [     BANKS-1:0][NUM_WAYS-1:0] rdata;
+  logic                                       array_wr_valid;
+  logic                                       array_wr_ready;
+  drain_write_t                               array_wr;
   logic                                       drain_owned;
   logic                                       drain_blocked;
   logic                                       drain_fire;
@@ -147,6 +154,7 @@ module sfl_dcache
       .sq_fwd_i         (sq_fwd_i[pipe]),
       .sb_fwd_i         (sb_fwd_i[pipe]),
       .split_data_i     (split_data_i[pipe]),
+      .prefetch_write_i (prefetch_write_i[pipe]),
       .miss_valid_o     (miss_valid_o[pipe]),
       .miss_req_o       (miss_req_o[pipe]),
       .miss_rsp_i       (miss_rsp_i[pipe]),
@@ -159,9 +167,15 @@ module sfl_dcache
   // Give the older load by LQ position the shared macro
   assign load0_older = lq_ptr_older(e3_i[0].req.lq_ptr, e3_i[1].req.lq_ptr);
 
+  // Give an AMO word write the drain port ahead of the store buffer
+  assign array_wr_valid = amo_wr_valid_i || drain_valid_i;
+  assign array_wr       = amo_wr_valid_i ? amo_wr_i : drain_i;
+  assign amo_wr_ready_o = array_wr_ready;
+  assign drain_ready_o  = array_wr_ready && !amo_wr_valid_i;
+
   // Hold drains off a set while the coherence port decides on it
-  assign drain_blocked = coh_lookup_active && (drain_i.line[SET_W-1:0] == coh_lookup_set);
-  assign drain_fire    = drain_valid_i && drain_ready_o;
+  assign drain_blocked = coh_lookup_active && (array_wr.line[SET_W-1:0] == coh_lookup_set);
+  assign drain_fire    = array_wr_valid && array_wr_ready;
 
   sfl_dcache_data #(
     .NUM_WAYS(NUM_WAYS)
@@ -175,9 +189,9 @@ module sfl_dcache
     .coh_way_i      (coh_read_way),
     .coh_row_i      (coh_read_row),
     .coh_read_go_o  (coh_read_go),
-    .drain_valid_i  (drain_valid_i),
-    .drain_ready_o  (drain_ready_o),
-    .drain_i        (drain_i),
+    .drain_valid_i  (array_wr_valid),
+    .drain_ready_o  (array_wr_ready),
+    .drain_i        (array_wr),
     .drain_owned_i  (drain_owned),
     .drain_blocked_i(drain_blocked),
     .merge_line_o   (merge_line),
@@ -209,8 +223,8 @@ module sfl_dcache
     .fill_i            (fill_wr_i),
     .install_valid_i   (install_valid_i),
     .install_i         (install_i),
-    .drain_set_i       (drain_i.line[SET_W-1:0]),
-    .drain_way_i       (drain_i.way),
+    .drain_set_i       (array_wr.line[SET_W-1:0]),
+    .drain_way_i       (array_wr.way),
     .drain_owned_o     (drain_owned),
     .drain_write_i     (drain_fire),
     .touch_valid_i     (touch_valid),
@@ -272,7 +286,7 @@ module sfl_dcache
       amo_track_line_q  <= '0;
       amo_track_way_q   <= '0;
     end else begin
-      if (drain_fire) begin
+      if (drain_fire && !amo_wr_valid_i) begin
         sb_track_valid_q <= 1'b1;
         sb_track_line_q  <= drain_i.line;
         sb_track_way_q   <= drain_i.way;

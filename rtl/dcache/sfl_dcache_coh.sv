@@ -89,6 +89,7 @@ module sfl_dcache_coh
   logic                                        changes_state;
   logic                                        retry;
   logic                                        flush_blocked;
+  logic                                        cbo_blocked;
   logic                                        act;
   logic                                        needs_data;
   logic                                        loses_line;
@@ -183,7 +184,11 @@ module sfl_dcache_coh
   // fill would otherwise land in the way after the flush has passed it
   assign flush_blocked = (client_q == COH_CLIENT_FLUSH) && req_q.by_way &&
                          mshr_busy_ways_i[req_q.way];
-  assign retry = (fsm_q == CohLookup) && ((found && busy && changes_state) || flush_blocked);
+  // Hold a CBO eviction of a line that a live MSHR fills or upgrades
+  assign cbo_blocked = (client_q == COH_CLIENT_AMO) && (req_q.op == COH_EVICT) && found &&
+                       mshr_busy_ways_i[found_way];
+  assign retry = (fsm_q == CohLookup) && ((found && busy && changes_state) || flush_blocked
+                                           || cbo_blocked);
   assign act = (fsm_q == CohLookup) && found && !retry;
 
   // Work out the new state. A downgrade to S is reported as a lost line as
@@ -216,6 +221,10 @@ module sfl_dcache_coh
           next_state = MESI_E;
         end
         needs_data = found_state == MESI_M;
+      end
+      // Read an owned line for an AMO, LR or SC without changing its state
+      COH_ATOMIC: begin
+        needs_data = found_state inside {MESI_E, MESI_M};
       end
       default: begin
         next_state = found_state;
@@ -346,7 +355,8 @@ module sfl_dcache_coh
   `SFL_ASSERT(a_response_once, rsp_valid_o && $past(rsp_valid_o) |-> $past(lookup_only, 2))
   `SFL_ASSERT(
       a_read_needs_data_state,
-      read_o |-> ((rsp_q.state == MESI_M) || ((req_q.op == COH_SNOOP_INVALID) && (rsp_q.state == MESI_E))))
+      read_o |-> ((rsp_q.state == MESI_M) ||
+                  ((req_q.op inside {COH_SNOOP_INVALID, COH_ATOMIC}) && (rsp_q.state == MESI_E))))
   `SFL_ASSERT(
       a_new_tag_by_way,
       (fsm_q == CohLookup) && (req_q.op == COH_EVICT) && req_q.new_tag_valid |-> req_q.by_way)

@@ -30,6 +30,7 @@ module sfl_dcache_load_pipe
   input  fwd_result_t                               sq_fwd_i,
   input  fwd_result_t                               sb_fwd_i,
   input  xdata_t                                    split_data_i,
+  input  logic                                      prefetch_write_i,
   output logic                                      miss_valid_o,
   output miss_req_t                                 miss_req_o,
   input  miss_rsp_t                                 miss_rsp_i,
@@ -68,6 +69,7 @@ module sfl_dcache_load_pipe
   logic        [    BANKS-1:0]               e4_bank_q;
   logic                                      e4_conflict_q;
   xdata_t                                    e4_split_q;
+  logic                                      e4_prefetch_write_q;
   logic                                      e4_touch_q;
   logic                                      e4_live;
   logic                                      e4_is_prefetch;
@@ -177,7 +179,8 @@ module sfl_dcache_load_pipe
 
   always_ff @(posedge clk_i) begin
     if (e3_i.req.valid) begin
-      e4_split_q <= split_data_i;
+      e4_split_q          <= split_data_i;
+      e4_prefetch_write_q <= prefetch_write_i;
     end
   end
 
@@ -299,7 +302,8 @@ module sfl_dcache_load_pipe
   end
 
   // Send the miss of a load or a prefetch
-  assign miss_req_o.kind        = e4_is_prefetch ? MISS_PREFETCH : MISS_READ;
+  assign miss_req_o.kind        = !e4_is_prefetch ? MISS_READ
+                                : e4_prefetch_write_q ? MISS_PREFETCH_WRITE : MISS_PREFETCH;
   assign miss_req_o.line        = e4_q.pa[PA_W-1:LINE_OFF_W];
   assign miss_req_o.have_shared = 1'b0;
   assign miss_req_o.way         = '0;

@@ -21,6 +21,7 @@ module sfl_lq
   input  pipe_e3_t      [  LOAD_PIPES:0] e3_i,
   input  ld_result_t    [LOAD_PIPES-1:0] ld_result_i,
   output xdata_t        [LOAD_PIPES-1:0] split_data_o,
+  output logic          [LOAD_PIPES-1:0] prefetch_write_o,
   input  line_event_t   [LOAD_PIPES-1:0] line_lost_i,
   input  mshr_event_t                    fill_done_i,
   input  logic                           fill_error_i,
@@ -96,6 +97,7 @@ module sfl_lq
   vaddr_t        [           N-1:0]                                  entry_va;
   vaddr_t        [           N-1:0]                                  entry_pc;
   xdata_t        [           N-1:0]                                  entry_split_data;
+  logic          [           N-1:0]                                  entry_prefetch_write;
   logic          [           N-1:0][          N-1:0]                 older;
   logic          [           N-1:0]                                  entry_valid;
   logic          [           N-1:0]                                  killed;
@@ -258,7 +260,8 @@ module sfl_lq
       .info_o             (entry_info[i]),
       .va_o               (entry_va[i]),
       .pc_o               (entry_pc[i]),
-      .split_data_o       (entry_split_data[i])
+      .split_data_o       (entry_split_data[i]),
+      .prefetch_write_o   (entry_prefetch_write[i])
     );
   end
 
@@ -338,12 +341,14 @@ module sfl_lq
     for (int p = 0; p < LOAD_PIPES; p++) begin
       info_o[p]       = '0;
       split_data_o[p] = '0;
+      prefetch_write_o[p] = 1'b0;
       for (int i = 0; i < N; i++) begin
         if (info_idx_i[p] == lq_idx_t'(i)) begin
           info_o[p] = entry_info[i];
         end
         if (e3_i[p].req.lq_ptr.idx == lq_idx_t'(i)) begin
           split_data_o[p] = entry_split_data[i];
+          prefetch_write_o[p] = entry_prefetch_write[i];
         end
       end
     end

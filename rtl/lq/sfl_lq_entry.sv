@@ -29,7 +29,8 @@ module sfl_lq_entry
   output queue_info_t   info_o,
   output vaddr_t        va_o,
   output vaddr_t        pc_o,
-  output xdata_t        split_data_o
+  output xdata_t        split_data_o,
+  output logic          prefetch_write_o
 );
 
   `include "sfl_assert.svh"
@@ -74,6 +75,7 @@ module sfl_lq_entry
   logic                      aq_q;
   logic                      rl_q;
   amo_op_e                   amo_op_q;
+  logic                      prefetch_write_q;
   sq_ptr_t                   sq_ptr_q;
   logic                      fwd_disable_q;
 
@@ -283,6 +285,7 @@ module sfl_lq_entry
       aq_q          <= 1'b0;
       rl_q          <= 1'b0;
       amo_op_q      <= AMO_SWAP;
+      prefetch_write_q <= 1'b0;
       sq_ptr_q      <= '0;
       fwd_disable_q <= 1'b0;
       dep_store_q   <= '0;
@@ -295,6 +298,7 @@ module sfl_lq_entry
       aq_q          <= alloc_uop_i.aq;
       rl_q          <= alloc_uop_i.rl;
       amo_op_q      <= alloc_uop_i.amo_op;
+      prefetch_write_q <= alloc_uop_i.prefetch_write;
       sq_ptr_q      <= alloc_uop_i.sq_ptr;
       fwd_disable_q <= alloc_fwd_disable_i;
       dep_store_q   <= alloc_dep_store_i;
@@ -313,6 +317,8 @@ module sfl_lq_entry
       split_data_q <= result_i.data;
     end
   end
+
+  assign prefetch_write_o = prefetch_write_q;
 
   // Views
   always_comb begin
@@ -348,7 +354,7 @@ module sfl_lq_entry
 
   // Fields the entry takes from elsewhere: the pointer from the tail, the rest unused here
   logic unused_fields;
-  assign unused_fields = ^{alloc_uop_i.lq_ptr, alloc_uop_i.cbo_op, alloc_uop_i.prefetch_write,
+  assign unused_fields = ^{alloc_uop_i.lq_ptr, alloc_uop_i.cbo_op,
                            alloc_uop_i.fence_pred, alloc_uop_i.fence_succ, result_i.valid,
                            result_i.lq_idx};
 

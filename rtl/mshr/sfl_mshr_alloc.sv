@@ -36,6 +36,7 @@ module sfl_mshr_alloc
   logic     [  REQUESTERS-1:0][  REQUESTERS-1:0] member;
   logic     [  REQUESTERS-1:0]                   group_read;
   logic     [  REQUESTERS-1:0]                   group_own;
+  logic     [  REQUESTERS-1:0]                   group_unique;
   logic     [  REQUESTERS-1:0]                   group_demand;
   logic     [  MSHR_COUNT-1:0]                   free;
   logic     [  MSHR_COUNT-1:0][MSHR_LIMIT_W-1:0] free_rank;
@@ -86,13 +87,15 @@ module sfl_mshr_alloc
     for (int r = 0; r < REQUESTERS; r++) begin
       group_read[r]   = 1'b0;
       group_own[r]    = 1'b0;
+      group_unique[r] = 1'b0;
       group_demand[r] = 1'b0;
       for (int j = 0; j < REQUESTERS; j++) begin
         member[r][j] = leader[r] && want[j] && same_line[r][j];
         if (member[r][j]) begin
           group_read[r] = group_read[r] || (req_i[j].kind == MISS_READ);
           group_own[r] = group_own[r] || (req_i[j].kind == MISS_OWN);
-          group_demand[r] = group_demand[r] || (req_i[j].kind != MISS_PREFETCH);
+          group_unique[r] = group_unique[r] || (req_i[j].kind inside {MISS_OWN, MISS_PREFETCH_WRITE});
+          group_demand[r] = group_demand[r] || (req_i[j].kind inside {MISS_READ, MISS_OWN});
         end
       end
     end
@@ -152,8 +155,8 @@ module sfl_mshr_alloc
           alloc_entry_o[i].valid = 1'b1;
           alloc_entry_o[i].phase = MSHR_VICTIM;
           alloc_entry_o[i].line = req_i[r].line;
-          alloc_entry_o[i].op = group_own[r] ? L2_READ_UNIQUE : L2_READ_SHARED;
-          alloc_entry_o[i].lookup = group_own[r];
+          alloc_entry_o[i].op = group_unique[r] ? L2_READ_UNIQUE : L2_READ_SHARED;
+          alloc_entry_o[i].lookup = group_unique[r];
           alloc_entry_o[i].loads_waiting = group_read[r];
           alloc_entry_o[i].own_waiting = group_own[r];
         end

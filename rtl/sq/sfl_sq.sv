@@ -36,6 +36,9 @@ module sfl_sq
   output logic                           sb_write_valid_o,
   input  logic                           sb_write_ready_i,
   output sb_write_t                      sb_write_o,
+  output logic                           amo_head_valid_o,
+  output amo_head_t                      amo_head_o,
+  input  logic                           amo_head_done_i,
   input  sq_idx_t                        pc_read_idx_i,
   output vaddr_t                         pc_read_o
 );
@@ -156,6 +159,7 @@ module sfl_sq
   byte_mask_t  [  SQ_DEPTH-1:0]            mask1_q;
   walk_id_t    [  SQ_DEPTH-1:0][PARTS-1:0] walk_id_q;
   xdata_t      [  SQ_DEPTH-1:0]            data_q;
+  exc_cause_e  [  SQ_DEPTH-1:0]            cause_q;
 
   sq_ptr_t                                 head_q;
   sq_ptr_t                                 head_d;
@@ -249,6 +253,28 @@ module sfl_sq
   paddr_t  [ADDR_PIPES-1:0] wr_pa;
   byte_mask_t [ADDR_PIPES-1:0] wr_mask;
   logic    [ADDR_PIPES-1:0] wr_line_op;
+  logic    [LOAD_PIPES-1:0] atomic_live;
+  logic    [LOAD_PIPES-1:0] atomic_fault;
+  fault_t  [LOAD_PIPES-1:0] atomic_cause;
+
+  // Record the fault of an AMO, LR or SC for the atomics unit to report
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      atomic_live[p] = e3_i[p].req.valid &&
+          (e3_i[p].req.mtype inside {MOP_AMO, MOP_LR, MOP_SC}) &&
+          (e3_i[p].req.sq_ptr.idx <= LastIdx) && ctrl_q[e3_i[p].req.sq_ptr.idx].valid &&
+          !kill_covers(kill_valid_i, kill_i, e3_i[p].req.rob);
+      if (e3_i[p].req.fault.valid) begin
+        atomic_cause[p] = e3_i[p].req.fault;
+      end else if (e3_i[p].fault.valid) begin
+        atomic_cause[p] = e3_i[p].fault;
+      end else begin
+        atomic_cause[p].valid = !e3_i[p].tlb_miss && !e3_i[p].cacheable;
+        atomic_cause[p].cause = (e3_i[p].req.mtype == MOP_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+      end
+      atomic_fault[p] = atomic_live[p] && atomic_cause[p].valid;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -258,8 +284,8 @@ module sfl_sq
       wr_mask[p] = e3_i[p].req.mask;
       wr_valid[p] = e3_i[p].req.valid &&
           (e3_i[p].req.mtype inside {MOP_AMO, MOP_LR, MOP_SC}) && (wr_idx[p] <= LastIdx) &&
-          ctrl_q[wr_idx[p]].valid && !e3_i[p].tlb_miss && !e3_i[p].fault.valid &&
-          !e3_i[p].req.fault.valid && !kill_covers(kill_valid_i, kill_i, e3_i[p].req.rob);
+          ctrl_q[wr_idx[p]].valid && !e3_i[p].tlb_miss && !atomic_cause[p].valid &&
+          !kill_covers(kill_valid_i, kill_i, e3_i[p].req.rob);
       wr_line_op[p] = 1'b0;
     end
     wr_valid[STORE_PIPE]   = st_write;
@@ -318,6 +344,9 @@ module sfl_sq
   logic        head_ready;
   logic        move_fire;
   logic        move_last;
+  logic        head_atomic;
+  logic        atomic_free;
+  logic        head_leave;
 
   assign head_ctrl      = ctrl_q[head_q.idx];
   assign head_info      = info_q[head_q.idx];
@@ -342,6 +371,29 @@ module sfl_sq
   assign sb_write_valid_o = head_ctrl.valid && head_committed && head_ready;
   assign move_fire        = sb_write_valid_o && sb_write_ready_i;
   assign move_last        = move_fire && head_last;
+
+  // Hand an AMO, LR or SC at the head to the atomics unit, which frees it
+  // once it has performed or failed, or once its reported fault is committed
+  assign head_atomic = head_ctrl.valid && (head_ctrl.mtype inside {MOP_AMO, MOP_LR, MOP_SC});
+  assign amo_head_valid_o = head_atomic && (head_ctrl.faulted || (head_committed &&
+      head_ctrl.addr_valid[0] && (head_ctrl.data_valid || (head_ctrl.mtype == MOP_LR))));
+  assign atomic_free = amo_head_valid_o && amo_head_done_i;
+  assign head_leave = move_last || atomic_free;
+
+  always_comb begin
+    amo_head_o             = '0;
+    amo_head_o.mtype       = head_ctrl.mtype;
+    amo_head_o.amo_op      = head_info.amo_op;
+    amo_head_o.size        = head_info.size;
+    amo_head_o.committed   = head_committed;
+    amo_head_o.fault.valid = head_ctrl.faulted;
+    amo_head_o.fault.cause = cause_q[head_q.idx];
+    amo_head_o.rob         = head_info.rob;
+    amo_head_o.sq_ptr      = head_q;
+    amo_head_o.pa          = pa0_q[head_q.idx];
+    amo_head_o.va          = va_q[head_q.idx];
+    amo_head_o.data        = data_q[head_q.idx];
+  end
 
   always_comb begin
     sb_write_o = '0;
@@ -410,6 +462,18 @@ module sfl_sq
         end
       end
 
+      // Record an AMO, LR or SC fault
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (atomic_fault[p] && (e3_i[p].req.sq_ptr.idx == sq_idx_t'(i))) begin
+          entry.faulted = 1'b1;
+        end
+      end
+
+      // Free an atomic that has finished
+      if (atomic_free && (head_q.idx == sq_idx_t'(i))) begin
+        entry = '0;
+      end
+
       // Free the entry or mark part 0 moved
       if (move_fire && (head_q.idx == sq_idx_t'(i))) begin
         if (head_last) begin
@@ -444,7 +508,7 @@ module sfl_sq
 
   // Advance pointers
   always_comb begin
-    head_d  = move_last ? ptr_add(head_q, step_t'(1)) : head_q;
+    head_d  = head_leave ? ptr_add(head_q, step_t'(1)) : head_q;
     tail_d  = kill_any ? kill_tail : ptr_add(tail_q, alloc_count);
     count_d = ptr_distance(head_d, tail_d);
   end
@@ -490,6 +554,12 @@ module sfl_sq
         end
         if (st_miss) begin
           walk_id_q[i][st_half] <= st_e3.walk_id;
+        end
+      end
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (atomic_live[p] && (e3_i[p].req.sq_ptr.idx == sq_idx_t'(i))) begin
+          va_q[i]    <= e3_i[p].req.va;
+          cause_q[i] <= atomic_cause[p].cause;
         end
       end
       for (int w = 0; w < ADDR_PIPES; w++) begin
@@ -542,7 +612,7 @@ module sfl_sq
         };
       end
 
-      drain_evt_q.valid <= move_last;
+      drain_evt_q.valid <= head_leave;
       drain_evt_q.sq_ptr <= head_q;
 
       replay_valid_q <= (replay_pick != '0);
@@ -582,7 +652,9 @@ module sfl_sq
       unique case (ctrl_q[i].mtype)
         MOP_FENCE, MOP_FENCE_TSO: holder[i] = ctrl_q[i].valid;
         MOP_AMO: holder[i] = ctrl_q[i].valid && (ctrl_q[i].aq || (active_cfg_i.model == MODEL_TSO));
-        MOP_LR, MOP_SC: holder[i] = ctrl_q[i].valid && ctrl_q[i].aq;
+        // An LR reads its line only at the head, so every younger load waits
+        MOP_LR: holder[i] = ctrl_q[i].valid;
+        MOP_SC: holder[i] = ctrl_q[i].valid && ctrl_q[i].aq;
         default: holder[i] = 1'b0;
       endcase
     end
@@ -698,7 +770,10 @@ module sfl_sq
   `SFL_ASSERT(a_count_matches_pointers, count_q == ptr_distance(head_q, tail_q))
   `SFL_ASSERT(a_commit_behind_tail, ptr_distance(head_q, commit_q) <= count_q)
   `SFL_ASSERT(a_head_valid, (count_q != '0) |-> head_ctrl.valid)
-  `SFL_ASSERT(a_committed_head_no_fault, (head_committed && head_ctrl.valid) |-> !head_ctrl.faulted)
+  `SFL_ASSERT(a_committed_head_no_fault,
+              (head_committed && head_ctrl.valid && !head_atomic) |-> !head_ctrl.faulted)
+  `SFL_ASSERT(a_atomic_free_at_head, amo_head_done_i |-> amo_head_valid_o)
+  `SFL_ASSERT(a_atomic_not_moved, move_fire |-> !head_atomic)
   `SFL_ASSERT(a_std_live_entry, std_fire |-> (ctrl_q[std_i.sq_idx].valid || (alloc_valid != '0)))
   `SFL_ASSERT(a_std_ready_after_reset, $past(rst_ni) |-> std_ready_o)
   `SFL_ASSERT(a_sb_write_stable,

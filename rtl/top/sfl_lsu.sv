@@ -119,6 +119,7 @@ module sfl_lsu
   fwd_result_t   [LOAD_PIPES-1:0]      sq_fwd;
   fwd_result_t   [LOAD_PIPES-1:0]      sb_fwd;
   xdata_t        [LOAD_PIPES-1:0]      split_data;
+  logic          [LOAD_PIPES-1:0]      prefetch_write;
 
   // Queue events
   sq_event_t                           sq_data_evt;
@@ -176,6 +177,14 @@ module sfl_lsu
   coh_req_t      [COH_CLIENTS-1:0]     coh_req;
   logic                                coh_rsp_valid;
   coh_rsp_t                            coh_rsp;
+
+  // Atomics at the SQ head and their word writes
+  logic                                amo_head_valid;
+  amo_head_t                           amo_head;
+  logic                                amo_head_done;
+  logic                                amo_wr_valid;
+  logic                                amo_wr_ready;
+  drain_write_t                        amo_wr;
 
   // CBO hand-off from the SB head
   logic                                sb_cbo_valid;
@@ -300,6 +309,7 @@ module sfl_lsu
     .e3_i              (pipe_e3),
     .ld_result_i       (ld_result),
     .split_data_o      (split_data),
+    .prefetch_write_o  (prefetch_write),
     .line_lost_i       (line_lost),
     .fill_done_i       (fill_done),
     .fill_error_i      (fill_error),
@@ -355,6 +365,9 @@ module sfl_lsu
     .sb_write_valid_o (sb_write_valid),
     .sb_write_ready_i (sb_write_ready),
     .sb_write_o       (sb_write),
+    .amo_head_valid_o (amo_head_valid),
+    .amo_head_o       (amo_head),
+    .amo_head_done_i  (amo_head_done),
     .pc_read_idx_i    (mdp_train_sq_idx),
     .pc_read_o        (mdp_train_store_pc)
   );
@@ -408,6 +421,7 @@ module sfl_lsu
     .sq_fwd_i        (sq_fwd),
     .sb_fwd_i        (sb_fwd),
     .split_data_i    (split_data),
+    .prefetch_write_i(prefetch_write),
     .miss_valid_o    (miss_valid),
     .miss_req_o      (miss_req),
     .miss_rsp_i      (miss_rsp),
@@ -417,6 +431,9 @@ module sfl_lsu
     .drain_valid_i   (drain_valid),
     .drain_ready_o   (drain_ready),
     .drain_i         (drain),
+    .amo_wr_valid_i  (amo_wr_valid),
+    .amo_wr_ready_o  (amo_wr_ready),
+    .amo_wr_i        (amo_wr),
     .fill_wr_valid_i (fill_wr_valid),
     .fill_wr_i       (fill_wr),
     .install_valid_i (install_valid),
@@ -498,7 +515,10 @@ module sfl_lsu
     .active_cfg_i    (active_cfg),
     .kill_valid_i    (kill_valid_i),
     .kill_i          (kill_i),
-    .e3_i            (pipe_e3),
+    .head_valid_i    (amo_head_valid),
+    .head_i          (amo_head),
+    .head_done_o     (amo_head_done),
+    .sb_empty_i      (sb_empty),
     .amo_done_valid_o(amo_done_valid_o),
     .amo_done_o      (amo_done_o),
     .coh_req_valid_o (coh_req_valid[COH_CLIENT_AMO]),
@@ -506,11 +526,16 @@ module sfl_lsu
     .coh_req_o       (coh_req[COH_CLIENT_AMO]),
     .coh_rsp_valid_i (coh_rsp_valid),
     .coh_rsp_i       (coh_rsp),
+    .release_space_i (release_space),
     .miss_valid_o    (amo_miss_valid),
     .miss_req_o      (amo_miss_req),
     .miss_rsp_i      (amo_miss_rsp),
     .fill_done_i     (fill_done),
+    .fill_error_i    (fill_error),
     .line_lost_i     (line_lost),
+    .word_wr_valid_o (amo_wr_valid),
+    .word_wr_ready_i (amo_wr_ready),
+    .word_wr_o       (amo_wr),
     .cbo_valid_i     (sb_cbo_valid),
     .cbo_i           (sb_cbo),
     .cbo_done_o      (amo_cbo_done),
