@@ -52,8 +52,10 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - AMO and SC entries take their address from the load pipe, run the
        store-address CAM and never forward. Overlapping younger loads wait.
-     - ``dr04_amo_then_load``
-     - not yet run (atomics not built)
+     - ``dr04_amo_then_load``; ``amo_smoke`` (an AMO with a younger load of
+       its word issued before it performs)
+     - ``amo_smoke`` passes (``make test``); ``dr04_amo_then_load`` not yet
+       written
    * - DR-05
      - A load missing on a line another hart writes every 35 cycles was woken
        after the fill, but a SnpToInvalid right after the last beat took the
@@ -117,9 +119,14 @@ lands. The status column is updated whenever the test suite runs.
        reservation survived its line's writeback.
      - high
      - The flush engine waits at any line with a live MSHR, and a
-       reservation is cleared whenever its line leaves the cache.
-     - ``dr12_flush_during_upgrade``, protocol model ``make model``
-     - model passes; test not yet run
+       reservation is cleared whenever its line leaves the cache. An apply
+       that changes the memory model clears the reservation, and it waits
+       until the AMO, LR or SC in the SQ has finished.
+     - ``dr12_flush_during_upgrade``, protocol model ``make model``;
+       ``amo_smoke`` (mode switch while an SC waits behind a full store
+       buffer, and an SC after a mode switch)
+     - model and ``amo_smoke`` pass; ``dr12_flush_during_upgrade`` and a way
+       flush during a reservation not yet run
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
        MSHR and sends ReadShared, which can reach the L2 before the
@@ -155,8 +162,10 @@ lands. The status column is updated whenever the test suite runs.
      - Younger loads wait behind an SC with aq until it has performed or
        failed, and a fence with a successor read waits for the store buffer
        to drain in both modes.
-     - ``sr4_sc_aq_sb``, ``litmus_sb_fence``
-     - not yet run (atomics not built; the fence rule is in the SQ)
+     - ``sr4_sc_aq_sb``, ``litmus_sb_fence``; ``amo_smoke`` (a load after
+       SC.aqrl on one hart performs only after the SC has failed)
+     - ``amo_smoke`` passes; the two-hart ``sr4_sc_aq_sb`` and
+       ``litmus_sb_fence`` not yet run
    * - SR-5
      - A superpage split into 4 KiB pieces by a PMP boundary kept a stale
        piece after SFENCE.VMA by address.

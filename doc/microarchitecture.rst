@@ -216,7 +216,9 @@ ordering (``LD_WAIT_ORDER`` when ``order_wait`` is set), SQ search
 miss (``LD_WAIT_FILL`` with the MSHR, or ``LD_WAIT_MSHR_FREE``), hit
 (``LD_DONE``). A prefetch always reports ``LD_DONE``, writes back zero and never
 faults; its miss allocates an MSHR only while two are free under the active
-limit.
+limit. The LQ presents the entry's ``prefetch_write`` bit for the
+op in E3 of each load pipe, and the miss of a PREFETCH.W is sent as
+``MISS_PREFETCH_WRITE``, which allocates a ReadUnique.
 
 ``ld_result.forwarded`` is set only when every byte of the part came from the
 SQ store at ``fwd_sq_ptr``. It is clear for SB forwarding and for cache data,

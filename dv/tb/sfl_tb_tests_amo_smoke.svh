@@ -50,6 +50,7 @@
   logic     [63:0] smoke_memory[logic [44:0]];
   int unsigned     smoke_checks;
   l2_req_op_e      smoke_requests[logic [41:0]][$];
+  int              smoke_retire_after = -1;
 
   task smoke_step();
     virtual sfl_lsu_if vif = harts[0];
@@ -95,6 +96,12 @@
     for (int p = 0; p < 2; p++) begin
       if (vif.ld_wb_valid[p] === 1'b1) smoke_results[int'(vif.ld_wb[p].rob)] = '{vif.ld_wb[p].data, vif.ld_wb[p].fault,
                                                                                   sfl_tb_log::cycle};
+    end
+    // Retire everything once the op the core waits on has its result
+    if (smoke_retire_after >= 0 && smoke_results.exists(smoke_retire_after)) begin
+      smoke_retire = smoke_lq_tail;
+      smoke_head = rob_idx_t'(smoke_rob_next);
+      smoke_retire_after = -1;
     end
     if (vif.l2_req_valid === 1'b1 && vif.l2_req_ready === 1'b1 && vif.l2_req.beat == 1'b0)
       smoke_requests[vif.l2_req.addr].push_back(vif.l2_req.op);
@@ -266,6 +273,75 @@
       sfl_tb_log::error($sformatf("amo smoke: snoop of %h answered after %0d cycles", line, answered - injected));
   endtask
 
+  // Write one register and apply it while driving hart 0 directly
+  task smoke_configure(logic [CFG_ADDR_W-1:0] addr, logic [CFG_DATA_W-1:0] data,
+                       output longint unsigned acknowledged);
+    virtual sfl_lsu_if vif = harts[0];
+    int unsigned waited = 0;
+    acknowledged = 0;
+    env.cfg_request[0] = '{write: 1'b1, addr: addr, wdata: data};
+    env.cfg_valid[0] = 1;
+    do begin
+      smoke_step();
+      waited++;
+    end while (vif.cfg_req_ready !== 1'b1 && waited < 200);
+    env.cfg_valid[0] = 0;
+    smoke_step();
+    env.cfg_apply[0] = 1;
+    waited = 0;
+    do begin
+      smoke_step();
+      waited++;
+    end while (vif.cfg_apply_ack !== 1'b1 && waited < 3000);
+    env.cfg_apply[0] = 0;
+    if (waited >= 3000) sfl_tb_log::error($sformatf("amo smoke: no acknowledge for register %h", addr));
+    else if (vif.cfg_apply_status != APPLY_OK) sfl_tb_log::error($sformatf("amo smoke: register %h rejected", addr));
+    else acknowledged = sfl_tb_log::cycle;
+    smoke_step();
+  endtask
+
+  // A mode switch while an SC waits behind a full store buffer and snoops
+  // meet filling MSHRs
+  task smoke_mode_switch_sc(logic [63:0] x);
+    logic [41:0] lines[$];
+    smoke_op_t sc;
+    logic [63:0] old_value;
+    logic [63:0] updated;
+    longint unsigned acknowledged;
+    sfl_tb_log::info("amo smoke: mode switch while an SC waits behind a full store buffer");
+    smoke_checked(smoke_make(MOP_LR, AMO_SWAP, SIZE_D, x), "LR.D before the stores");
+    env.l2.knobs.latency = 150;
+    for (int k = 0; k < 18; k++) begin
+      logic [41:0] line = 42'h240_0000 + 42'(k * 3 + 1);
+      lines.push_back(line);
+      smoke_checked(smoke_make(MOP_STORE, AMO_SWAP, SIZE_D, {16'h0, line, 6'h0}, {32'h5707_e000, 32'(k)}),
+                    "store filling the buffer");
+    end
+    sc = smoke_make(MOP_SC, AMO_SWAP, SIZE_D, x, 64'h5c5c_0001);
+    smoke_apply(sc, old_value, updated);
+    smoke_dispatch(sc);
+    smoke_issue_op(sc);
+    smoke_commit(sc);
+    smoke_retire_after = int'(sc.rob);
+    env.l2.line_pool = lines;
+    env.l2.knobs.snoop_pct = 15;
+    env.l2.knobs.snoop_filling_weight = 8;
+    smoke_configure(REG_MODEL, 32'd1, acknowledged);
+    env.l2.knobs.snoop_pct = 0;
+    env.l2.knobs.latency = 30;
+    smoke_wait(sc);
+    smoke_expect("SC.D behind a full store buffer", smoke_results[int'(sc.rob)].data, 64'd0);
+    smoke_memory[x[47:3]] = updated;
+    if (acknowledged != 0 && acknowledged <= smoke_results[int'(sc.rob)].cycle)
+      sfl_tb_log::error("amo smoke: the mode switch applied before the waiting SC finished");
+    smoke_retire_all();
+
+    // The switch back clears the reservation of an LR under TSO
+    smoke_checked(smoke_make(MOP_LR, AMO_SWAP, SIZE_D, x), "LR.D under TSO");
+    smoke_configure(REG_MODEL, 32'd0, acknowledged);
+    smoke_checked(smoke_make(MOP_SC, AMO_SWAP, SIZE_D, x, 64'h66), "SC.D after a mode switch", 1);
+  endtask
+
   task amo_smoke();
     logic [41:0] base = 42'h230_0000;
     amo_op_e ops[$] = '{AMO_SWAP, AMO_ADD, AMO_XOR, AMO_AND, AMO_OR, AMO_MIN, AMO_MAX, AMO_MINU, AMO_MAXU};
@@ -390,6 +466,8 @@
     if (smoke_results[int'(second.rob)].cycle <= smoke_results[int'(op.rob)].cycle)
       sfl_tb_log::error("amo smoke: the load after SC.aq performed before the SC");
     smoke_retire_all();
+
+    smoke_mode_switch_sc(x);
 
     // Misaligned and access faults are reported without performing
     sfl_tb_log::info("amo smoke: faults");
