@@ -12,6 +12,7 @@
     bit          aq;
     bit          rl;
     bit          prefetch_write;
+    cbo_op_e     cbo_op;
     rob_idx_t    rob;
     lq_ptr_t     lq_ptr;
     sq_ptr_t     sq_ptr;
@@ -121,6 +122,7 @@
     uop.rl = op.rl;
     uop.amo_op = op.op;
     uop.prefetch_write = op.prefetch_write;
+    uop.cbo_op = op.cbo_op;
     uop.lq_ptr = op.lq_ptr;
     uop.sq_ptr = op.sq_ptr;
     uop.pc = 64'h8000_0000 + 64'(smoke_rob_next * 4);
@@ -135,7 +137,7 @@
   // Issue the address on a load pipe, or the store pipe, with the data
   task smoke_issue_op(smoke_op_t op, int pipe = 0);
     bit needs_data = op.mtype inside {MOP_STORE, MOP_AMO, MOP_SC};
-    if (op.mtype == MOP_STORE) begin
+    if (op.mtype inside {MOP_STORE, MOP_CBO}) begin
       smoke_st_issue = '{sq_idx: op.sq_ptr.idx, base: op.va, imm: '0};
       smoke_st_issue_valid = 1;
     end else begin
@@ -230,7 +232,7 @@
     smoke_dispatch(op);
     smoke_issue_op(op);
     if (op.mtype != MOP_LOAD && op.mtype != MOP_PREFETCH) begin
-      if (op.mtype == MOP_STORE) smoke_wait(op);
+      if (op.mtype inside {MOP_STORE, MOP_CBO}) smoke_wait(op);
       smoke_commit(op);
     end
     smoke_wait(op);
@@ -340,6 +342,60 @@
     smoke_checked(smoke_make(MOP_LR, AMO_SWAP, SIZE_D, x), "LR.D under TSO");
     smoke_configure(REG_MODEL, 32'd0, acknowledged);
     smoke_checked(smoke_make(MOP_SC, AMO_SWAP, SIZE_D, x, 64'h66), "SC.D after a mode switch", 1);
+  endtask
+
+  // Run a CBO on a line and check the L2 requests it caused
+  task smoke_cbo(cbo_op_e cbo, logic [41:0] line, l2_req_op_e expected[$], string label);
+    smoke_op_t op = smoke_make(MOP_CBO, AMO_SWAP, SIZE_D, {16'h0, line, 6'h0});
+    smoke_result_t result;
+    smoke_requests.delete(line);
+    op.cbo_op = cbo;
+    smoke_single(op, result);
+    repeat (100) smoke_step();
+    smoke_checks++;
+    if (!smoke_requests.exists(line)) begin
+      if (expected.size() != 0) sfl_tb_log::error($sformatf("amo smoke: %s sent no request", label));
+    end else begin
+      bit same = smoke_requests[line].size() == expected.size();
+      foreach (expected[i]) if (same && smoke_requests[line][i] != expected[i]) same = 0;
+      if (!same)
+        sfl_tb_log::error($sformatf("amo smoke: %s sent %0d requests, first %s", label, smoke_requests[line].size(),
+                                    smoke_requests[line][0].name()));
+    end
+  endtask
+
+  // Cache-block operations by line state, and CBO.ZERO as a store
+  task smoke_cbos(logic [41:0] base);
+    logic [41:0] line = base + 42'h60;
+    logic [63:0] va = {16'h0, line, 6'h8};
+    smoke_result_t result;
+    sfl_tb_log::info("amo smoke: cache-block operations");
+    env.l2.knobs.grant_modified_pct = 0;
+
+    // A dirty line is written back by CBO.FLUSH, and read again by a load
+    smoke_checked(smoke_make(MOP_AMO, AMO_ADD, SIZE_D, va, 64'h100), "AMO before CBO.FLUSH");
+    smoke_cbo(CBO_FLUSH, line, '{L2_WRITEBACK}, "CBO.FLUSH of an M line");
+    smoke_checked(smoke_make(MOP_AMO, AMO_ADD, SIZE_D, va, 64'h1), "AMO after CBO.FLUSH");
+    smoke_expect("line read again after CBO.FLUSH", 64'(smoke_requests[line][$] == L2_READ_UNIQUE), 64'd1);
+
+    // CBO.CLEAN writes back an M line and leaves an E line alone
+    smoke_cbo(CBO_CLEAN, line, '{L2_WRITEBACK}, "CBO.CLEAN of an M line");
+    smoke_single(smoke_make(MOP_LOAD, AMO_SWAP, SIZE_D, va), result);
+    smoke_expect("load after CBO.CLEAN", result.data, smoke_word(va));
+    smoke_cbo(CBO_CLEAN, line, '{}, "CBO.CLEAN of a clean line");
+
+    // CBO.INVAL of a clean line sends Evict, and of an absent line nothing
+    smoke_cbo(CBO_INVAL, line, '{L2_EVICT}, "CBO.INVAL of a clean line");
+    smoke_cbo(CBO_INVAL, line, '{}, "CBO.INVAL of an absent line");
+
+    // CBO.ZERO writes 64 zero bytes
+    for (int w = 0; w < 8; w++) smoke_memory[{line, 3'(w)}] = '0;
+    begin
+      smoke_op_t zero = smoke_make(MOP_CBO, AMO_SWAP, SIZE_D, va);
+      zero.cbo_op = CBO_ZERO;
+      smoke_single(zero, result);
+    end
+    smoke_checked(smoke_make(MOP_AMO, AMO_OR, SIZE_D, va, 64'h0), "AMO after CBO.ZERO");
   endtask
 
   task amo_smoke();
@@ -468,6 +524,7 @@
     smoke_retire_all();
 
     smoke_mode_switch_sc(x);
+    smoke_cbos(base);
 
     // Misaligned and access faults are reported without performing
     sfl_tb_log::info("amo smoke: faults");

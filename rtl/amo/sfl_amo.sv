@@ -25,9 +25,8 @@ module sfl_amo
   input  mshr_event_t                   fill_done_i,
   input  logic                          fill_error_i,
   input  line_event_t  [LOAD_PIPES-1:0] line_lost_i,
-  output logic                          word_wr_valid_o,
   input  logic                          word_wr_ready_i,
-  output drain_write_t                  word_wr_o,
+  output drain_word_t                   word_wr_o,
   input  logic                          cbo_valid_i,
   input  cbo_req_t                      cbo_i,
   output logic                          cbo_done_o,
@@ -86,6 +85,7 @@ module sfl_amo
   xdata_t                   word_q;
   xdata_t                   old_value;
   xdata_t                   new_word;
+  xdata_t                   new_word_q;
 
   // Result to the core
   logic                     done_free_q;
@@ -135,7 +135,7 @@ module sfl_amo
       ((head_i.mtype != MOP_SC) || head_reserved);
   assign read_fail = coh_rsp_mine && !coh_rsp_i.retry && !read_ok && (head_i.mtype == MOP_SC);
   assign fill_mine = fill_done_i.valid && (fill_done_i.mshr_id == mshr_q);
-  assign word_fire = word_wr_valid_o && word_wr_ready_i;
+  assign word_fire = word_wr_o.valid && word_wr_ready_i;
 
   // Wait for release space before dropping a line, and for an open
   // reservation window on it
@@ -275,16 +275,21 @@ module sfl_amo
   );
 
   // Write the new word through the array write port
-  assign word_wr_valid_o = state_q == AMO_WRITE;
-
   always_ff @(posedge clk_i) begin
     if (state_q == AMO_EXEC) begin
-      word_wr_o.line <= head_line;
-      word_wr_o.way  <= way_q;
-      word_wr_o.word <= head_i.pa[LINE_OFF_W-1:WORD_OFF_W];
-      word_wr_o.data <= new_word;
-      word_wr_o.mask <= '1;
+      new_word_q <= new_word;
     end
+  end
+
+  always_comb begin
+    word_wr_o       = '0;
+    word_wr_o.valid = state_q == AMO_WRITE;
+    word_wr_o.line  = head_line;
+    word_wr_o.way   = way_q;
+    word_wr_o.word  = head_i.pa[LINE_OFF_W-1:WORD_OFF_W];
+    word_wr_o.last  = 1'b1;
+    word_wr_o.data  = new_word_q;
+    word_wr_o.mask  = '1;
   end
 
   // Hold the state of one operation
@@ -454,7 +459,7 @@ module sfl_amo
   `SFL_ASSERT(a_start_with_empty_sb, (state_q == AMO_LOOKUP) |-> sb_empty_i)
   `SFL_ASSERT(a_coh_request_stable,
               coh_req_valid_o && !coh_req_ready_i |=> coh_req_valid_o && $stable(coh_req_o))
-  `SFL_ASSERT(a_write_owned_word, word_wr_valid_o |-> lock_q)
+  `SFL_ASSERT(a_write_owned_word, word_wr_o.valid |-> lock_q)
   `SFL_ASSERT(
       a_cbo_held,
       (state_q inside {CBO_LOOKUP, CBO_LOOKUP_RSP, CBO_EVICT, CBO_EVICT_RSP}) |-> cbo_valid_i)
@@ -462,6 +467,6 @@ module sfl_amo
               (state_q == AMO_EXEC) && (head_i.mtype == MOP_SC) |-> (resv_line_q == head_line))
   `SFL_ASSERT_KNOWN(a_state_known, state_q)
   `SFL_ASSERT_KNOWN(a_outputs_known, {amo_done_valid_o, coh_req_valid_o, miss_valid_o,
-                                      word_wr_valid_o, cbo_done_o, busy_line_o.valid})
+                                      word_wr_o.valid, cbo_done_o, busy_line_o.valid})
 
 endmodule
