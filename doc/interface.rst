@@ -971,6 +971,11 @@ are:
      - ``EXC_LOAD_ACCESS``
      - ``EXC_STORE_ACCESS``
 
+If the L2 answers the ReadUnique or Upgrade of a committed AMO, LR or SC with
+an error, the op writes nothing and ends with ``EXC_LOAD_ACCESS`` (LR) or
+``EXC_STORE_ACCESS`` (AMO, SC) on ``amo_done_o``, and ``bus_err_valid_o``
+pulses for its line as for a store buffer entry.
+
 Ordering
 ~~~~~~~~
 

@@ -419,10 +419,11 @@ fault. ``amo_head_done`` frees the entry in that cycle, and the SQ presents
    * - ``amo_head_done``
      - ``sfl_amo``
      - frees the head entry
-   * - ``amo_wr_valid``, ``amo_wr``, ``amo_wr_ready``
+   * - ``amo_wr``, ``amo_wr_ready``
      - ``sfl_amo``
-     - one full doubleword (``drain_write_t`` with every mask bit set); it
-       takes the drain port of the data arrays ahead of the SB
+     - one full doubleword (``drain_word_t`` with every mask bit set); the
+       data cache offers it alone and urgent on the drain port of the data
+       arrays, and the SB's words wait in that cycle
 
 .. list-table:: Atomic sequence
    :header-rows: 1

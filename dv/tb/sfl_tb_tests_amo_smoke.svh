@@ -179,7 +179,19 @@
 
   function smoke_op_t smoke_make(mop_type_e mtype, amo_op_e op, mem_size_e size, logic [63:0] va,
                                  logic [63:0] data = '0, bit aq = 0, bit rl = 0);
-    smoke_op_t made = '{mtype: mtype, op: op, size: size, va: va, data: data, aq: aq, rl: rl, default: '0};
+    smoke_op_t made;
+    made.mtype = mtype;
+    made.op = op;
+    made.size = size;
+    made.va = va;
+    made.data = data;
+    made.aq = aq;
+    made.rl = rl;
+    made.prefetch_write = 0;
+    made.cbo_op = CBO_CLEAN;
+    made.rob = '0;
+    made.lq_ptr = '0;
+    made.sq_ptr = '0;
     return made;
   endfunction
 
