@@ -70,6 +70,7 @@ class sfl_tb_tests;
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
       "dtlb_smoke": dtlb_smoke();
+      "amo_smoke": amo_smoke();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -1020,5 +1021,7 @@ class sfl_tb_tests;
   // -------------------------------------------------------------------------
   // Model self-checks
   // -------------------------------------------------------------------------
+
+`include "sfl_tb_tests_amo_smoke.svh"
 
 endclass
