@@ -70,6 +70,8 @@ class sfl_tb_tests;
       "lsu_throughput": throughput();
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
+      "dtlb_smoke": dtlb_smoke();
+      "amo_smoke": amo_smoke();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -1015,10 +1017,13 @@ class sfl_tb_tests;
     finish_run();
   endtask
 
+  `include "sfl_tb_tests_dtlb_smoke.svh"
   `include "sfl_tb_tests_cfg_smoke.svh"
 
   // -------------------------------------------------------------------------
   // Model self-checks
   // -------------------------------------------------------------------------
+
+`include "sfl_tb_tests_amo_smoke.svh"
 
 endclass

@@ -86,6 +86,7 @@ module sfl_dcache_coh
   logic                                        changes_state;
   logic                                        retry;
   logic                                        flush_blocked;
+  logic                                        cbo_blocked;
   logic                                        act;
   logic                                        needs_data;
   logic                                        read_start;
@@ -194,9 +195,12 @@ module sfl_dcache_coh
   // fill would otherwise land in the way after the flush has passed it
   assign flush_blocked = (client_q == COH_CLIENT_FLUSH) && req_q.by_way &&
                          mshr_busy_ways_i[req_q.way];
+  // Hold a CBO eviction of a line that a live MSHR fills or upgrades
+  assign cbo_blocked = (client_q == COH_CLIENT_AMO) && (req_q.op == COH_EVICT) && found &&
+                       mshr_busy_ways_i[found_way];
   // Retry a line that needs the read stage while an earlier line still holds it
   assign read_free_next = !read_valid_q || (read_half_q && read_go_i);
-  assign retry = lookup_q && ((found && busy && changes_state) || flush_blocked
+  assign retry = lookup_q && ((found && busy && changes_state) || flush_blocked || cbo_blocked
                               || (found && needs_data && !read_free_next));
   assign act = lookup_q && found && !retry;
   assign read_start = act && needs_data;
@@ -231,6 +235,10 @@ module sfl_dcache_coh
           next_state = MESI_E;
         end
         needs_data = found_state == MESI_M;
+      end
+      // Read an owned line for an AMO, LR or SC without changing its state
+      COH_ATOMIC: begin
+        needs_data = found_state inside {MESI_E, MESI_M};
       end
       default: begin
         next_state = found_state;
@@ -366,7 +374,8 @@ module sfl_dcache_coh
   `SFL_ASSERT(a_read_stage_free, read_start |-> read_free_next)
   `SFL_ASSERT(
       a_read_needs_data_state,
-      read_o |-> ((read_rsp_q.state == MESI_M) || ((read_op_q == COH_SNOOP_INVALID) && (read_rsp_q.state == MESI_E))))
+      read_o |-> ((read_rsp_q.state == MESI_M) ||
+                  ((read_op_q inside {COH_SNOOP_INVALID, COH_ATOMIC}) && (read_rsp_q.state == MESI_E))))
   `SFL_ASSERT(a_new_tag_by_way,
               lookup_q && (req_q.op == COH_EVICT) && req_q.new_tag_valid |-> req_q.by_way)
   `SFL_ASSERT(a_way_in_range, lookup_q && req_q.by_way |-> (32'(req_q.way) < NUM_WAYS))
