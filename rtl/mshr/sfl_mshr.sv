@@ -55,7 +55,8 @@ module sfl_mshr
   output way_mask_t                        busy_ways_o,
   input  line_event_t                      sb_busy_line_i,
   input  logic      [RELEASE_CREDIT_W-1:0] flush_pending_i,
-  output logic      [RELEASE_CREDIT_W-1:0] release_credit_o
+  output logic      [RELEASE_CREDIT_W-1:0] release_credit_o,
+  output logic                             release_space_o
 );
 
   `include "sfl_assert.svh"
@@ -416,14 +417,17 @@ module sfl_mshr
   `SFL_ASSERT_KNOWN(a_l2_valids_known, {l2_req_valid_o, l2_snp_rsp_valid_o, fill_wr_valid_o,
                                         install_valid_o, fill_done_o.valid})
 
-  // Share release space between the victim engine and the flush engine. The
-  // victim leaves room for every flush line still pending, and the flush
-  // keeps one entry back while the victim engine may be evicting.
+  // Share release space between the victim engine, the flush engine and a
+  // CBO eviction. The victim leaves room for every flush line still pending.
+  // The flush keeps one entry back for a CBO, and one more while the victim
+  // engine may be evicting, because neither is seen until its line drops.
   assign release_free = (buffer_free_count < track_free_count) ? buffer_free_count
                                                               : track_free_count;
   assign victim_space = release_space && (release_free > flush_pending_i);
-  assign release_credit_o = (victim_busy && (release_free != '0)) ? release_free - 1'b1
-                                                                  : (victim_busy ? '0 : release_free);
+  assign release_space_o = release_space
+                           && (release_free > flush_pending_i + RELEASE_CREDIT_W'(victim_busy));
+  assign release_credit_o = (release_free > RELEASE_CREDIT_W'(victim_busy))
+                            ? release_free - RELEASE_CREDIT_W'(victim_busy) - 1'b1 : '0;
 
   `SFL_ASSERT(a_ack_error_room, ack_error |-> ack_error_push_ready)
 

@@ -167,6 +167,7 @@ module sfl_lsu
   set_idx_t                            mshr_busy_set;
   way_mask_t                           mshr_busy_ways;
   logic          [RELEASE_CREDIT_W-1:0] release_credit;
+  logic                                 release_space;
   logic          [RELEASE_CREDIT_W-1:0] flush_pending;
   way_mask_t                           victim_exclude;
   way_t                                victim_way;
@@ -508,7 +509,8 @@ module sfl_lsu
     .busy_ways_o       (mshr_busy_ways),
     .sb_busy_line_i    (sb_busy_line),
     .flush_pending_i   (flush_pending),
-    .release_credit_o  (release_credit)
+    .release_credit_o  (release_credit),
+    .release_space_o   (release_space)
   );
 
   sfl_amo u_amo (
