@@ -135,6 +135,7 @@ module sfl_sq_fwd
   logic       found_below;
   logic       found_any;
   sq_idx_t    select_idx;
+  logic       [$clog2(SQ_DEPTH)-1:0] select_local;
 
   sfl_bit_pick #(
     .N      (SQ_DEPTH),
@@ -160,8 +161,10 @@ module sfl_sq_fwd
     .N(SQ_DEPTH)
   ) u_encode (
     .onehot_i(select),
-    .index_o (select_idx)
+    .index_o (select_local)
   );
+
+  assign select_idx = sq_idx_t'(select_local);
 
   // Read the selected entry
   xdata_t                      select_data;
