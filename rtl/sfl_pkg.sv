@@ -690,6 +690,7 @@ package sfl_pkg;
 
   typedef struct packed {
     logic                    urgent;
+    logic                    in_order;
     drain_word_t [BANKS-1:0] word;
   } drain_write_t;
 

@@ -134,8 +134,10 @@ module sfl_dcache_data
     end
   end
 
-  // Accept ranks in order: a rank goes only when every word of the ranks
-  // before it goes and those ranks complete their entries
+  // Accept ranks in order under TSO: a rank goes only when every word of the
+  // ranks before it goes and those ranks complete their entries. Under RVWMO
+  // the entries need no order, so a later rank goes whole or not at all,
+  // which still leaves rank 0 the only entry that can be partly written.
   always_comb begin
     rank_ok    = '0;
     rank_whole = '1;
@@ -152,7 +154,7 @@ module sfl_dcache_data
     end
     rank_ok[0] = 1'b1;
     for (int rank = 1; rank < 4; rank++) begin
-      rank_ok[rank] = rank_ok[rank-1] && rank_whole[rank-1];
+      rank_ok[rank] = drain_i.in_order ? (rank_ok[rank-1] && rank_whole[rank-1]) : rank_whole[rank];
     end
   end
 

@@ -260,8 +260,9 @@ module sfl_sb
       drain_wait_i;
 
   always_comb begin
-    drain_o        = '0;
-    drain_o.urgent = urgent;
+    drain_o          = '0;
+    drain_o.urgent   = urgent;
+    drain_o.in_order = tso;
     for (int bank = 0; bank < BANKS; bank++) begin
       drain_o.word[bank].valid = offer[bank].valid;
       drain_o.word[bank].line  = line_q[offer[bank].entry];

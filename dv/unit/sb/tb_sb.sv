@@ -431,8 +431,12 @@ module tb_sb
         if (drain.word[b].valid && (!drain_accept[b] || !drain.word[b].last))
           rank_whole[drain.word[b].rank] = 0;
       for (int b = 0; b < BANKS; b++)
-        for (int r = 0; r < 4; r++)
-          if (r < drain.word[b].rank && !rank_whole[r]) drain_accept[b] = 0;
+        if (drain.in_order) begin
+          for (int r = 0; r < 4; r++)
+            if (r < drain.word[b].rank && !rank_whole[r]) drain_accept[b] = 0;
+        end else if (drain.word[b].rank != 0 && !rank_whole[drain.word[b].rank]) begin
+          drain_accept[b] = 0;
+        end
     end
 
     // Finish a line operation after a delay
