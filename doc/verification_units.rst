@@ -189,15 +189,23 @@ sometimes with ``fill_error``, and ``fill_done`` of MSHRs the SB does not use),
 snoops and evictions on both ``line_lost`` ports, drain backpressure, and loads
 in E2 and E3 of both pipes.
 
-The model builds the expected entries from the writes in program order: a
-write combines into the youngest entry when it has the same line and has not
-presented a drain word, and otherwise opens a new entry. A dropped youngest
-entry still counts as the youngest. Each drained word must belong to the oldest
-entry that holds data, must carry exactly that word's combined mask and bytes
-and the way of the last ownership answer, and may be drained only while the
-line is owned. ``busy_line_o`` must name the line while it drains. The release
-event must follow in the cycle after the entry's last accepted word. A memory
-built from drained words is compared at the end with the program-order
+The bench accepts the offered drain words as the data cache would, at random
+per bank: under TSO a rank only behind ranks accepted whole that finish their
+entries, under RVWMO a later rank whole or not at all.
+
+The model builds the expected entries from the writes in program order, with
+an epoch count that FENCE and CBO writes advance. A write combines into the
+youngest entry of its line when that entry is in the current epoch, has no
+accepted word, was not offered in that cycle and is (under TSO) the youngest
+entry ever allocated, and otherwise opens a new entry. Each offered word must
+carry exactly the combined mask and bytes of its entry and the way of the last
+ownership answer, and may be offered only while the line is owned. An accepted
+word must not pass an unfinished older entry under TSO, nor an unfinished entry
+of an older epoch or of the same line under RVWMO. At most one entry may be
+partly written, and ``busy_line_o`` must name its line. Every finished or
+dropped entry owes one release event within 64 cycles, and events come at most
+one a cycle. A line operation may be presented only as the oldest entry. A
+memory built from accepted words is compared at the end with the program-order
 application of every write whose entry drained.
 
 A forwarding result is compared in the cycle after its E3 search. The model
@@ -207,10 +215,6 @@ its release. ``FWD_HIT`` must carry the bytes of the youngest overlapping
 entry when it covers every byte of the load, and ``FWD_WAIT_DRAIN`` is expected
 when it covers only some. The SB index of an entry is learned from the first
 ``FWD_HIT`` or release that names it and must not change.
-
-The SB bench holds back a new write to the youngest entry's line in the cycle in
-which that entry presents its first drain word, because the unit may see the
-start of draining in that cycle or the next.
 
 .. list-table:: Store buffer cases
    :header-rows: 1
@@ -226,9 +230,9 @@ start of draining in that cycle or the next.
      -
      - passes (seed 1)
    * - combining and in-order drain
-     - Writes to one line combine; a write to that line after another line's
-       entry opens a new entry; drain order x, x, y, x; a write to the line of
-       an entry that is draining opens a new entry.
+     - Under TSO, writes to one line combine; a write to that line after
+       another line's entry opens a new entry; drain order x, x, y, x; a write
+       to the line of an entry that has begun to drain opens a new entry.
      -
      - passes (seed 1)
    * - ownership before drain
@@ -268,13 +272,38 @@ start of draining in that cycle or the next.
        first cycle after reset is not accepted until the second.
      -
      - passes (seed 1)
+   * - RVWMO combining into older entries
+     - Writes x, y, x, y, x under RVWMO make two entries.
+     -
+     - passes (seed 1)
+   * - RVWMO out-of-order drain, TSO in order
+     - An owned entry drains ahead of an older entry waiting for its miss
+       under RVWMO, and behind it under TSO.
+     -
+     - passes (seed 1)
+   * - RVWMO epochs at a fence
+     - A FENCE keeps an owned younger entry behind an older missing one, and a
+       store after the fence opens a new entry for a line already held.
+     -
+     - passes (seed 1)
+   * - four words a cycle
+     - Four one-word entries in four banks, and an eight-word entry, are
+       written four words in one cycle.
+     -
+     - passes (seed 1)
+   * - CBO hand-off
+     - CBO.CLEAN (TSO) and CBO.FLUSH (RVWMO) are presented after the older
+       store has drained, held until ``cbo_done_i``, and a younger store is
+       written only after that.
+     -
+     - passes (seed 1)
    * - random runs
-     - Random writes biased to combine, loads on both pipes, ownership,
-       misses, fill errors, line_lost and drain backpressure. The first run
-       ends in a reset under traffic, the others drain and compare memory.
+     - Random writes biased to combine, FENCE writes under RVWMO, loads on
+       both pipes, ownership, misses, fill errors, line_lost and random
+       acceptance of drain words; two runs in TSO and two in RVWMO. The first
+       run ends in a reset under traffic, the others drain and compare memory.
      - DR-03
-     - passes on seeds 1 to 8, 10 to 13 and 15 to 18; fails on seeds 9 and
-       14, see the known failures below
+     - passes on seeds 1, 2, 3, 9 and 14; other seeds not run on this RTL
 
 Known failures
 --------------
@@ -303,20 +332,6 @@ the cycle and what was expected.
        no ``sq_data_evt`` has named that entry since its store was
        dispatched. ``replay_o`` replays it in cycles 1397, 1402 and 1407, and
        the load reports the same wait each time.
-   * - ``sb``
-     - 9 (run 9001), 12196
-     - ``own_miss_rsp_i`` accepts the ``MISS_OWN`` of line 0x2000004 with
-       MSHR 1 in the cycle in which ``fill_done_i`` names MSHR 0 with
-       ``fill_error_i`` (the miss of line 0x2000002). The line 4 entry had
-       used MSHR 0 for an earlier miss. Only the line 2 entry should be
-       dropped. ``release_evt_o`` releases the line 4 entry in cycle 12198
-       without draining it, so its committed stores are lost, and line
-       0x2000003 drains next.
-   * - ``sb``
-     - 14 (run 14001), 16630
-     - Same pattern on lines 0x2000000 and 0x2000005: the line 5 entries
-       vanish from forwarding (``FWD_NONE`` where ``FWD_WAIT_DRAIN`` is
-       expected) and line 0x2000004 drains ahead of them.
 
 Checks not made
 ---------------
@@ -325,6 +340,7 @@ Checks not made
   AMO and SC addresses from the load pipes is not exercised.
 * The LQ bench uses only untranslated addresses in one page, so the E2 match
   on VA[11:6] against lines in other pages is not exercised.
-* The SB bench sends no ``epoch_close``, CBO or ``fwd_disable`` traffic.
+* The SB bench sends no ``fwd_disable`` traffic and no CBO.ZERO, and it
+  never raises ``drain_wait_i``.
 * ``lq_depth16`` (``LQ_DEPTH`` 16) is listed but was not run.
 * Neither bench measures coverage.
