@@ -294,7 +294,10 @@ module sfl_sb
     end
   end
 
-  // Report the partly written entry, whose line snoops must wait for
+  // Report the partly written entry, or else the first offered one, as the
+  // line that snoops and evictions must wait for. Holding the offered entry
+  // too keeps an eviction from taking a line just before it is written, which
+  // would otherwise repeat while loads keep the macro busy.
   sb_idx_t partial_idx;
 
   sfl_onehot_encode #(
@@ -304,8 +307,8 @@ module sfl_sb
     .index_o (partial_idx)
   );
 
-  assign busy_line_o.valid = partial != '0;
-  assign busy_line_o.line  = line_q[partial_idx];
+  assign busy_line_o.valid = (partial != '0) || (rank_ok[0] && offered_entry[rank_idx[0]]);
+  assign busy_line_o.line  = (partial != '0) ? line_q[partial_idx] : line_q[rank_idx[0]];
 
   // Hand a line operation at the head to the atomics unit
   entry_ctrl_t head_ctrl;
