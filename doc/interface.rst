@@ -270,8 +270,9 @@ mode change take no entry.
 A store is visible to the hart's own loads from the cycle after it enters the
 buffer (they forward from the entry or wait for it). It becomes visible to
 other harts when its word is written into the L1. A snoop to a line whose
-entry has written some of its words and not all is held until the last word is
-written, so another hart sees an entry all at once.
+entry has written some of its words and not all, or whose entry is the first
+one offered for writing, is held until that entry's last word is written, so
+another hart sees an entry all at once.
 
 .. list-table:: Store buffer order by memory model
    :header-rows: 1

@@ -322,9 +322,9 @@ first. Each bank gets the lowest pending word of the first ranked entry that
 has one there, and a later entry is offered only when every entry before it
 fits whole into the offer (``last``). The data cache accepts a rank only when
 every word of the ranks before it is accepted and those entries are finished,
-so at most one entry is ever partly written. That entry's line is
-``busy_line``, which the coherence port uses to retry snoops, evictions and
-cleans. A word with a partial byte mask is read into the single merge stage,
+so at most one entry is ever partly written. That entry's line, or else the
+line of the rank 0 entry while it is offered, is ``busy_line``, which the
+coherence port uses to retry snoops, evictions and cleans. A word with a partial byte mask is read into the single merge stage,
 one a cycle, and written back once its macro is free. An entry offered in a
 cycle takes no more stores in that cycle.
 
