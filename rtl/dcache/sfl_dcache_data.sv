@@ -123,13 +123,17 @@ module sfl_dcache_data
                               && (urgent || !load_on[bank][way_index]);
   end
 
-  // Let the lowest partial word have the merge stage
+  // Let the partial word of the lowest rank have the merge stage. A later
+  // rank must never take it from rank 0, because under TSO rank 0 would then
+  // wait for itself.
   always_comb begin
     merge_pick = '0;
-    for (int bank = BANKS - 1; bank >= 0; bank--) begin
-      if (drain_partial[bank]) begin
-        merge_pick = '0;
-        merge_pick[bank] = 1'b1;
+    for (int rank = 3; rank >= 0; rank--) begin
+      for (int bank = BANKS - 1; bank >= 0; bank--) begin
+        if (drain_partial[bank] && (drain_i.word[bank].rank == 2'(rank))) begin
+          merge_pick = '0;
+          merge_pick[bank] = 1'b1;
+        end
       end
     end
   end
