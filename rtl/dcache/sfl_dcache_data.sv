@@ -123,19 +123,25 @@ module sfl_dcache_data
                               && (urgent || !load_on[bank][way_index]);
   end
 
-  // Let the lowest partial word have the merge stage
+  // Let the partial word of the lowest rank have the merge stage. A later
+  // rank must never take it from rank 0, because under TSO rank 0 would then
+  // wait for itself.
   always_comb begin
     merge_pick = '0;
-    for (int bank = BANKS - 1; bank >= 0; bank--) begin
-      if (drain_partial[bank]) begin
-        merge_pick = '0;
-        merge_pick[bank] = 1'b1;
+    for (int rank = 3; rank >= 0; rank--) begin
+      for (int bank = BANKS - 1; bank >= 0; bank--) begin
+        if (drain_partial[bank] && (drain_i.word[bank].rank == 2'(rank))) begin
+          merge_pick = '0;
+          merge_pick[bank] = 1'b1;
+        end
       end
     end
   end
 
-  // Accept ranks in order: a rank goes only when every word of the ranks
-  // before it goes and those ranks complete their entries
+  // Accept ranks in order under TSO: a rank goes only when every word of the
+  // ranks before it goes and those ranks complete their entries. Under RVWMO
+  // the entries need no order, so a later rank goes whole or not at all,
+  // which still leaves rank 0 the only entry that can be partly written.
   always_comb begin
     rank_ok    = '0;
     rank_whole = '1;
@@ -152,7 +158,7 @@ module sfl_dcache_data
     end
     rank_ok[0] = 1'b1;
     for (int rank = 1; rank < 4; rank++) begin
-      rank_ok[rank] = rank_ok[rank-1] && rank_whole[rank-1];
+      rank_ok[rank] = drain_i.in_order ? (rank_ok[rank-1] && rank_whole[rank-1]) : rank_whole[rank];
     end
   end
 
