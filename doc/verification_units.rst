@@ -206,7 +206,7 @@ VA[11:6] and a full line compare give the same answer.
        dependences, violation-driven and random kills, retire in order, and a
        reset under traffic between runs. The last run drains every load.
      - DR-02, DR-06, DR-11
-     - fails on seed 1 (``make test ONLY=lq``): see the known failures below
+     - passes (seed 1, ``make test ONLY=lq``)
 
 Store buffer bench
 ------------------
@@ -356,19 +356,6 @@ the cycle and what was expected.
    * - test
      - seed, cycle
      - case
-   * - ``lq``
-     - 1 (run 1000), 3551
-     - A load (LQ entry 41) is dispatched with ``mdp_dep_i`` on the store in SQ
-       slot 89. That slot's previous store resolved its address (its
-       ``sq_addr_evt`` came in cycle 3490) and was then killed. ``info_o``
-       shows ``order_wait`` 0 where 1 is expected, because the new store has
-       no address yet.
-   * - ``lq``
-     - 1 (run 1000), 1397
-     - LQ entry 8 (rob 13) sleeps on ``LD_WAIT_SQ_DATA`` for SQ entry 4, and
-       no ``sq_data_evt`` has named that entry since its store was
-       dispatched. ``replay_o`` replays it in cycles 1397, 1402 and 1407, and
-       the load reports the same wait each time.
    * - ``sb``
      - 9 (run 9001), 12196
      - ``own_miss_rsp_i`` accepts the ``MISS_OWN`` of line 0x2000004 with
@@ -389,6 +376,12 @@ Checks not made
 
 * The LQ bench drives no AMO, LR, SC or prefetch, so the store-address CAM for
   AMO and SC addresses from the load pipes is not exercised.
+* The random runs of the LQ bench once sent ``sq_drain_evt`` out of program
+  order, which the SQ never does, and the LQ, following the SQ head from
+  those events, woke data waits and released predicted dependences early.
+  The bench now drains committed entries in order. Both cases are kept as
+  directed cases (data wait and the SQ head, predicted dependence across a
+  kill).
 * The LQ bench uses only untranslated addresses in one page, so the E2 match
   on VA[11:6] against lines in other pages is not exercised.
 * The SB bench sends no ``epoch_close``, CBO or ``fwd_disable`` traffic.
