@@ -39,6 +39,8 @@ package sfl_pkg;
   localparam int unsigned WAY_W = $clog2(WAYS_MAX);
   localparam int unsigned WB_IDX_W = $clog2(WB_DEPTH);
   localparam int unsigned WB_TRACK_IDX_W = $clog2(WB_TRACK_DEPTH);
+  // Count of lines that may still be released into the writeback buffer
+  localparam int unsigned RELEASE_CREDIT_W = $clog2(WB_TRACK_DEPTH + 1);
   localparam int unsigned WALK_ID_W = $clog2(WALK_SLOTS);
   localparam int unsigned SNOOP_ID_W = $clog2(SNOOP_MAX);
   localparam int unsigned SSID_W = $clog2(LFST_ENTRIES);
@@ -359,6 +361,64 @@ package sfl_pkg;
     logic                 access_fault;
   } walk_fill_t;
 
+  // DTLB entry
+  localparam int unsigned LEVEL_BITS = 9;
+  localparam int unsigned LEVELS = 4;
+
+  typedef enum logic [1:0] {
+    TLB_FAULT_NONE   = 2'd0,
+    TLB_FAULT_PAGE   = 2'd1,
+    TLB_FAULT_ACCESS = 2'd2
+  } tlb_fault_e;
+
+  // Access kinds with their own PMP and PMA needs
+  typedef enum logic [2:0] {
+    ACC_LOAD  = 3'd0,
+    ACC_LR    = 3'd1,
+    ACC_STORE = 3'd2,
+    ACC_SC    = 3'd3,
+    ACC_AMO   = 3'd4
+  } access_kind_e;
+
+  localparam int unsigned ACC_KINDS = 5;
+
+  typedef logic [ACC_KINDS-1:0] access_allow_t;
+
+  typedef logic [VPN_W-1:0] vpn_t;
+  typedef logic [PPN_W-1:0] ppn_t;
+
+  typedef struct packed {
+    vpn_t          vpn;
+    asid_t         asid;
+    logic          is_global;
+    page_level_e   size;
+    page_level_e   leaf_size;
+    ppn_t          ppn;
+    logic          r;
+    logic          w;
+    logic          x;
+    logic          u;
+    logic          a;
+    logic          d;
+    tlb_fault_e    fault;
+    access_allow_t allow;
+    logic          cacheable;
+  } tlb_entry_t;
+
+  function automatic access_kind_e access_kind(mop_type_e mtype);
+    unique case (mtype)
+      MOP_LR:             return ACC_LR;
+      MOP_STORE, MOP_CBO: return ACC_STORE;
+      MOP_SC:             return ACC_SC;
+      MOP_AMO:            return ACC_AMO;
+      default:            return ACC_LOAD;
+    endcase
+  endfunction
+
+  function automatic logic access_writes(mop_type_e mtype);
+    return mtype inside {MOP_STORE, MOP_AMO, MOP_SC, MOP_CBO};
+  endfunction
+
   // Coherent L2 port
   typedef enum logic [1:0] {
     MESI_I = 2'd0,
@@ -618,7 +678,8 @@ package sfl_pkg;
   typedef enum logic [1:0] {
     MISS_READ      = 2'd0,
     MISS_OWN       = 2'd1,
-    MISS_PREFETCH  = 2'd2
+    MISS_PREFETCH  = 2'd2,
+    MISS_PREFETCH_WRITE = 2'd3
   } miss_kind_e;
 
   typedef struct packed {
@@ -650,7 +711,8 @@ package sfl_pkg;
     COH_OWN_CHECK     = 3'd2,
     COH_EVICT         = 3'd3,
     COH_CLEAN         = 3'd4,
-    COH_LOOKUP        = 3'd5
+    COH_LOOKUP        = 3'd5,
+    COH_ATOMIC        = 3'd6
   } coh_op_e;
 
   typedef struct packed {
@@ -675,14 +737,41 @@ package sfl_pkg;
     line_data_t  data;
   } coh_rsp_t;
 
-  // One SB word written into the data arrays
+  // SB words offered to the data arrays, at most one per bank. Rank orders the
+  // entries of one offer, and last marks the offer that completes its entry.
   typedef struct packed {
-    line_addr_t line;
-    way_t       way;
+    logic                          valid;
+    line_addr_t                    line;
+    way_t                          way;
     logic [$clog2(LINE_WORDS)-1:0] word;
-    xdata_t     data;
-    byte_mask_t mask;
+    logic [1:0]                    rank;
+    logic                          last;
+    xdata_t                        data;
+    byte_mask_t                    mask;
+  } drain_word_t;
+
+  typedef struct packed {
+    logic                    urgent;
+    drain_word_t [BANKS-1:0] word;
   } drain_write_t;
+
+  // Oldest SQ entry handed to the atomics unit when it is an AMO, LR or SC
+  typedef struct packed {
+    mop_type_e  mtype;
+    amo_op_e    amo_op;
+    mem_size_e  size;
+    logic       committed;
+    fault_t     fault;
+    rob_idx_t   rob;
+    sq_ptr_t    sq_ptr;
+    paddr_t     pa;
+    vaddr_t     va;
+    xdata_t     data;
+  } amo_head_t;
+
+  // Reservation window and snoop hold of LR, in cycles
+  localparam int unsigned RESV_WINDOW = 64;
+  localparam int unsigned RESV_SNOOP_HOLD = 8;
 
   // Queue events that wake waiting loads
   typedef struct packed {
