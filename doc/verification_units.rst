@@ -206,7 +206,7 @@ VA[11:6] and a full line compare give the same answer.
        dependences, violation-driven and random kills, retire in order, and a
        reset under traffic between runs. The last run drains every load.
      - DR-02, DR-06, DR-11
-     - fails on seed 1 (``make test ONLY=lq``): see the known failures below
+     - passes (seed 1, ``make test ONLY=lq``)
 
 Store buffer bench
 ------------------
@@ -398,15 +398,44 @@ the cycle and what was expected.
        no ``sq_data_evt`` has named that entry since its store was
        dispatched. ``replay_o`` replays it in cycles 1397, 1402 and 1407, and
        the load reports the same wait each time.
+   * - ``sb``
+     - 9 (run 9001), 12196
+     - ``own_miss_rsp_i`` accepts the ``MISS_OWN`` of line 0x2000004 with
+       MSHR 1 in the cycle in which ``fill_done_i`` names MSHR 0 with
+       ``fill_error_i`` (the miss of line 0x2000002). The line 4 entry had
+       used MSHR 0 for an earlier miss. Only the line 2 entry should be
+       dropped. ``release_evt_o`` releases the line 4 entry in cycle 12198
+       without draining it, so its committed stores are lost, and line
+       0x2000003 drains next.
+   * - ``sb``
+     - 14 (run 14001), 16630
+     - Same pattern on lines 0x2000000 and 0x2000005: the line 5 entries
+       vanish from forwarding (``FWD_NONE`` where ``FWD_WAIT_DRAIN`` is
+       expected) and line 0x2000004 drains ahead of them.
 
 Checks not made
 ---------------
 
 * The LQ bench drives no AMO, LR, SC or prefetch, so the store-address CAM for
   AMO and SC addresses from the load pipes is not exercised.
+* The random runs of the LQ bench once sent ``sq_drain_evt`` out of program
+  order, which the SQ never does, and the LQ, following the SQ head from
+  those events, woke data waits and released predicted dependences early.
+  The bench now drains committed entries in order. Both cases are kept as
+  directed cases (data wait and the SQ head, predicted dependence across a
+  kill).
 * The LQ bench uses only untranslated addresses in one page, so the E2 match
   on VA[11:6] against lines in other pages is not exercised.
 * The SB bench sends no ``fwd_disable`` traffic and no CBO.ZERO, and it
   never raises ``drain_wait_i``.
 * ``lq_depth16`` (``LQ_DEPTH`` 16) is listed but was not run.
+* The SB bench sends no ``epoch_close``, CBO or ``fwd_disable`` traffic.
+* ``lq_depth16`` (``LQ_DEPTH`` 16) passes every directed case and random runs
+  0, 1 and 3 on seed 1, and fails run 2 (seed 1002) at cycle 36329: the
+  store in E3 (SQ 31) was dispatched while the LQ was full, so its
+  ``lq_ptr`` equals the head entry's (LQ entry 6) with the other wrap bit.
+  The store-address CAM and the model both take that older load as younger.
+  The LQ leaves it out only because it retires in that cycle, and the model
+  expects a training pulse for it. Both sides must treat a load whose index
+  equals the store's ``lq_ptr`` with the other wrap bit as older.
 * Neither bench measures coverage.
