@@ -75,7 +75,7 @@ lands. The status column is updated whenever the test suite runs.
        It lasts until the waiting store buffer entry starts writing the line,
        and never longer than 12 cycles, which keeps the 40-cycle snoop bound.
      - ``dr05_sb_head_writer`` with the cycle watchdog
-     - not yet run
+     - not yet run; the hold for a waiting store buffer entry is not built
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -95,7 +95,7 @@ lands. The status column is updated whenever the test suite runs.
        the next.
      - ``dr07_way_disable_dirty`` (measures against 600 cycles with the L2
        at 30 cycles)
-     - not yet run
+     - not yet run; ``cfg_smoke`` measures 455 cycles (``make test``)
    * - DR-08
      - E2 chained the DTLB CAM, PMP compares, tag compare and macro setup,
        about 2.5 to 2.9 ns against 2.604 ns.

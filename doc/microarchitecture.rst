@@ -596,16 +596,18 @@ tracker. The flush engine reports ``flush_pending``, the lines it has
 presented and not yet seen answered without retry, and the victim engine
 evicts only while the free buffer and tracker entries exceed that count.
 ``release_credit`` is the smaller of the free buffer and tracker entries, less
-one while the victim engine is busy, and the flush engine presents a new line
-only while ``flush_pending`` is below it. A WriteBack or Evict acknowledge
+one kept for a CBO eviction and one more while the victim engine is busy, and
+the flush engine presents a new line only while ``flush_pending`` is below it.
+The atomics unit starts a CBO eviction only on ``release_space``, which needs
+more free entries than ``flush_pending`` plus one for a busy victim engine. A WriteBack or Evict acknowledge
 with the error flag frees its tracker entry like any other and queues the
 line for ``bus_err``, behind a fill error of the same cycle.
 
-After a fill without error that had waiting requesters, the snoop unit keeps
-the line for 12 cycles and holds snoops to it, each for at most 12 cycles of
-its own wait. The hold ends early when the fill had no merged loads and the
-store buffer presents the line on ``busy_line``, because its drain has
-started and the busy-line rule takes over.
+After a fill without error that had merged loads, the snoop unit keeps the
+line for 12 cycles and holds snoops to it, each for at most 12 cycles of its
+own wait. The hold for a store buffer entry that waited alone, which the
+interface specification describes, is not built: with the multi-word drain
+it pushed snoop answers past 40 cycles in ``dr03_snoop_sb_nonhead``.
 
 Configuration
 -------------

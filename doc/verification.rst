@@ -390,11 +390,11 @@ tests on the default build (the runs behind ``make test``).
    * - one fully dirty way disabled, L2 at 30 cycles, request to acknowledge
      - ``cfg_smoke``
      - 600 cycles
-     - 357 cycles
+     - 455 cycles
    * - largest snoop response time during a way flush
      - ``cfg_smoke``
      - 40 cycles
-     - 12 cycles
+     - 11 cycles
    * - memory model switch, from the last ownership fill of a waiting store
        to the acknowledge (an upper bound on the time after the drain)
      - ``cfg_smoke``

@@ -53,7 +53,6 @@ module sfl_mshr
   output line_addr_t                       bus_err_line_o,
   input  set_idx_t                         busy_set_i,
   output way_mask_t                        busy_ways_o,
-  input  line_event_t                      sb_busy_line_i,
   input  logic      [RELEASE_CREDIT_W-1:0] flush_pending_i,
   output logic      [RELEASE_CREDIT_W-1:0] release_credit_o,
   output logic                             release_space_o
@@ -380,7 +379,6 @@ module sfl_mshr
     .track_line_i      (track_line),
     .done_clean_i      (done_clean),
     .done_id_i         (done_id),
-    .sb_busy_line_i    (sb_busy_line_i),
     .hold_valid_o      (hold_valid),
     .hold_line_o       (hold_line)
   );

@@ -11,8 +11,7 @@ package sfl_mshr_pkg;
   // Snoop budgets in cycles
   localparam int unsigned SNOOP_BOUND = 40;
   localparam int unsigned SNOOP_HOLD_MAX = 24;
-  // A snoop to a just-filled line waits until 12 cycles after fill_done, or
-  // until a waiting SB entry starts writing the line if no load merged.
+  // A snoop to a just-filled line waits until 12 cycles after fill_done.
   // Merged loads replay first, two a cycle, so up to 16 of them reach E4 in
   // that time, and half of the 24-cycle hold budget stays free for a store
   // buffer or AMO hold.

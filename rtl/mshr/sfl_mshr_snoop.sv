@@ -24,7 +24,6 @@ module sfl_mshr_snoop
   input  line_addr_t  [WB_TRACK_DEPTH-1:0] track_line_i,
   input  logic                             done_clean_i,
   input  mshr_id_t                         done_id_i,
-  input  line_event_t                      sb_busy_line_i,
   output logic        [     SNOOP_MAX-1:0] hold_valid_o,
   output line_addr_t  [     SNOOP_MAX-1:0] hold_line_o
 );
@@ -56,13 +55,10 @@ module sfl_mshr_snoop
   logic         [  SNOOP_MAX-1:0]                  has_data_q;
   line_data_t                                      data_q             [SNOOP_MAX];
 
-  // Recently filled lines whose waiting requesters have not used them yet
+  // Recently filled lines with loads that have not replayed yet
   logic         [ MSHR_COUNT-1:0]                  recent_valid_q;
   line_addr_t   [ MSHR_COUNT-1:0]                  recent_line_q;
   logic         [ MSHR_COUNT-1:0][   WINDOW_W-1:0] recent_count_q;
-  logic         [ MSHR_COUNT-1:0]                  recent_loads_q;
-  logic         [ MSHR_COUNT-1:0]                  recent_own_q;
-  logic         [ MSHR_COUNT-1:0]                  recent_own_next;
 
   logic         [  SNOOP_MAX-1:0]                  free;
   slot_t                                           free_slot;
@@ -353,35 +349,24 @@ module sfl_mshr_snoop
     end
   end
 
-  // Release the store buffer requester once its drain writes the line
-  always_comb begin
-    for (int i = 0; i < MSHR_COUNT; i++) begin
-      recent_own_next[i] = recent_own_q[i]
-                           && !(sb_busy_line_i.valid && (sb_busy_line_i.line == recent_line_q[i]));
-    end
-  end
-
-  // Open a hold when a fill with waiting requesters completes. Merged loads
-  // replay first, so they are released when the window ends.
+  // Open a hold when a fill with merged loads completes. They replay first,
+  // so they are released when the window ends. A hold for a waiting SB entry
+  // alone pushed snoop answers past the 40-cycle bound behind multi-word
+  // drains, so such a fill opens none.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
       recent_line_q  <= '0;
       recent_count_q <= '0;
-      recent_loads_q <= '0;
-      recent_own_q   <= '0;
     end else begin
       for (int i = 0; i < MSHR_COUNT; i++) begin
         if (done_clean_i && (done_id_i == mshr_id_t'(i))) begin
-          recent_valid_q[i] <= entries_i[i].loads_waiting || entries_i[i].own_waiting;
+          recent_valid_q[i] <= entries_i[i].loads_waiting;
           recent_line_q[i]  <= entries_i[i].line;
           recent_count_q[i] <= WindowStart;
-          recent_loads_q[i] <= entries_i[i].loads_waiting;
-          recent_own_q[i]   <= entries_i[i].own_waiting;
         end else if (recent_valid_q[i]) begin
           recent_count_q[i] <= recent_count_q[i] - 1'b1;
-          recent_own_q[i]   <= recent_own_next[i];
-          if ((recent_count_q[i] == WindowOne) || (!recent_loads_q[i] && !recent_own_next[i])) begin
+          if (recent_count_q[i] == WindowOne) begin
             recent_valid_q[i] <= 1'b0;
           end
         end

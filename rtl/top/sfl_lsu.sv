@@ -507,7 +507,6 @@ module sfl_lsu
     .bus_err_line_o    (bus_err_line_o),
     .busy_set_i        (mshr_busy_set),
     .busy_ways_o       (mshr_busy_ways),
-    .sb_busy_line_i    (sb_busy_line),
     .flush_pending_i   (flush_pending),
     .release_credit_o  (release_credit),
     .release_space_o   (release_space)
