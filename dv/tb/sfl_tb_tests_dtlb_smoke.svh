@@ -36,12 +36,15 @@
     env.cores[0].knobs.dispatch_idle_pct = 25;
     env.cores[0].knobs.commit_idle_pct = 25;
 
-    // Drive Sv39 after the environment has driven its Bare defaults
+    // Drive Sv39, and one PMP entry that grants S mode everything, after the
+    // environment has driven its Bare M-mode defaults
     fork
       forever begin
         @(negedge harts[0].clk);
         #1;
         harts[0].xlate_cfg = xlate;
+        harts[0].pmp_cfg[0] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b1};
+        harts[0].pmp_addr[0] = '1;
       end
     join_none
 

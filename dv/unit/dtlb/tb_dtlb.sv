@@ -534,6 +534,148 @@ module tb_dtlb
     expect_hit(1, MOP_LOAD, 64'h7000_0008, 48'h7000_0008, "walk after the fence fills");
   endtask
 
+
+  // A part that joins a walk in the cycle its fill is written is still woken
+  task automatic test_join_at_fill();
+    pipe_e3_t r;
+    pipe_e3_t late;
+    $display("dtlb: parts joining a walk in its fill cycle");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    for (int pipe = 0; pipe < Pipes; pipe++) begin
+      logic [63:0] va = 64'h5800_0000 + 64'(pipe) * 64'h1000;
+      map(va, LEVEL_4K, 44'h5_8000 + 44'(pipe), 0, 1, 1, 0, 0, 1, 1);
+      access(0, MOP_LOAD, va, 1, r);
+      check(r.tlb_miss, "first part misses");
+      do @(posedge clk); while (!(walk_fill_valid && walk_fill_ready));
+      #1;
+      access(pipe, pipe == StorePipe ? MOP_STORE : MOP_LOAD, va + 64'h8, 2, late);
+      check(late.tlb_miss && late.walk_id == r.walk_id, "part in the fill cycle joins the walk");
+      wait_done(late.walk_id, cycle - 1);
+    end
+  endtask
+
+  // Random parts on all pipes against the walker's leaves, with kills, fences,
+  // walker stalls and changing privilege, SUM, MXR and ASID
+  typedef struct {
+    walk_id_t id;
+    longint   at;
+  } waiter_t;
+
+  task automatic test_random(int unsigned cycles);
+    waiter_t waiters[$];
+    xlate_cfg_t cfg_at[Pipes];
+    pipe_e2_t sent[Pipes];
+    int unsigned hits;
+    int unsigned misses;
+    int unsigned faults;
+    $display("dtlb: random parts for %0d cycles", cycles);
+    unmap_all();
+    do_fence(1'b0, '0, 1'b0, '0);
+    for (int i = 0; i < 8; i++) begin
+      bit u = $urandom_range(1);
+      bit r = $urandom_range(3) != 0;
+      bit w = r && $urandom_range(1);
+      bit x = !r || $urandom_range(1);
+      map(64'h9000_0000 + 64'(i) * 64'h1000, LEVEL_4K, 44'h1_2000 + 44'(i) * 44'h3, u, r, w, x, 0,
+          $urandom_range(1), $urandom_range(1));
+    end
+    map(64'h9020_0000, LEVEL_2M, 44'h2_0400, 0, 1, 1, 0, 1, 0, 0);
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+
+    for (int unsigned n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      walker_hold = $urandom_range(9) == 0;
+      rob_head = rob(int'(cycle % 16));
+      kill_valid = $urandom_range(49) == 0;
+      kill = '{rob: rob($urandom_range(15)), inclusive: 1'($urandom_range(1))};
+      sfence_valid = $urandom_range(99) == 0;
+      sfence = '{by_addr: 1'($urandom_range(1)), vaddr: 64'h9000_0000 + 64'($urandom_range(40)) * 64'h1000,
+                 by_asid: 1'($urandom_range(1)), asid: 16'h5};
+      if ($urandom_range(29) == 0) begin
+        xlate_cfg.priv = $urandom_range(1) ? PRIV_U : PRIV_S;
+        xlate_cfg.sum = 1'($urandom_range(1));
+        xlate_cfg.mxr = 1'($urandom_range(1));
+        xlate_cfg.asid = $urandom_range(3) == 0 ? 16'h6 : 16'h5;
+      end
+      for (int p = 0; p < Pipes; p++) begin
+        logic [63:0] va;
+        mop_type_e mtype;
+        int pick = $urandom_range(12);
+        if (pick < 8) va = 64'h9000_0000 + 64'(pick) * 64'h1000;
+        else if (pick < 11) va = 64'h9020_0000 + 64'($urandom_range(511)) * 64'h1000;
+        else va = 64'h9100_0000 + 64'($urandom_range(3)) * 64'h1000;
+        va[11:3] = 9'($urandom());
+        if (p == StorePipe) mtype = $urandom_range(4) == 0 ? MOP_CBO : MOP_STORE;
+        else begin
+          int kind = $urandom_range(9);
+          mtype = kind < 5 ? MOP_LOAD : kind == 5 ? MOP_AMO : kind == 6 ? MOP_LR : kind == 7 ? MOP_SC
+                                                                          : MOP_PREFETCH;
+        end
+        e2[p] = $urandom_range(9) < 6 ? part(mtype, va, $urandom_range(15)) : '0;
+        sent[p] = e2[p];
+        cfg_at[p] = xlate_cfg;
+      end
+      @(posedge clk);
+      #1;
+
+      // Check each result against the leaves
+      for (int p = 0; p < Pipes; p++) begin
+        pipe_e3_t r = e3[p];
+        bit mapped = 0;
+        bit allowed = 0;
+        logic [47:0] pa = '0;
+        logic [35:0] vpn = sent[p].va[47:12];
+        if (!r.req.valid) continue;
+        foreach (leaves[i]) begin
+          if (covers(leaves[i], vpn)) begin
+            bit user_ok = cfg_at[p].priv == PRIV_U ? leaves[i].flags.u : (!leaves[i].flags.u || cfg_at[p].sum);
+            mapped = 1;
+            allowed = user_ok && (access_writes(sent[p].mtype) ? leaves[i].flags.w :
+                                  (leaves[i].flags.r || (cfg_at[p].mxr && leaves[i].flags.x)));
+            pa = {leaves[i].ppn[35:0], 12'h0} + 48'((sent[p].va[47:0] & ((48'(1) << (12 + 9 * int'(leaves[i].level))) - 1)));
+          end
+        end
+        if (r.tlb_miss) begin
+          misses++;
+          if (sent[p].mtype != MOP_PREFETCH) waiters.push_back('{id: r.walk_id, at: cycle - 1});
+        end else if (sent[p].mtype == MOP_PREFETCH) begin
+          check(!r.fault.valid && (r.cacheable == (mapped && allowed)) && (!r.cacheable || r.pa == pa),
+                $sformatf("random prefetch va %h cacheable %0d pa %h", sent[p].va, r.cacheable, r.pa));
+        end else if (r.fault.valid) begin
+          faults++;
+          check(!(mapped && allowed) && r.fault.cause == (access_writes(sent[p].mtype) ? EXC_STORE_PAGE : EXC_LOAD_PAGE),
+                $sformatf("random %s va %h fault %0d, mapped %0d allowed %0d", sent[p].mtype.name(), sent[p].va,
+                          r.fault.cause, mapped, allowed));
+        end else begin
+          hits++;
+          check(mapped && allowed && r.pa == pa, $sformatf("random %s va %h pa %h, expected %h (mapped %0d allowed %0d)",
+                                                           sent[p].mtype.name(), sent[p].va, r.pa, pa, mapped, allowed));
+        end
+      end
+
+      // Retire waiters whose walk ended at least two cycles after they joined
+      if (walk_done.valid) begin
+        for (int i = waiters.size() - 1; i >= 0; i--) begin
+          if (waiters[i].id == walk_done.walk_id && waiters[i].at + 2 <= cycle) waiters.delete(i);
+        end
+      end
+      foreach (waiters[i]) begin
+        if (cycle - waiters[i].at > 3000) begin
+          check(0, $sformatf("part waiting on walk %0d since cycle %0d was never woken", waiters[i].id, waiters[i].at));
+          waiters.delete(i);
+          break;
+        end
+      end
+    end
+    @(negedge clk);
+    e2 = '0;
+    kill_valid = 1'b0;
+    sfence_valid = 1'b0;
+    walker_hold = 1'b0;
+    $display("dtlb: random hits %0d, misses %0d, faults %0d", hits, misses, faults);
+    check(hits > 1000 && misses > 100 && faults > 100, "random run exercised hits, misses and faults");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -568,6 +710,8 @@ module tb_dtlb
     test_split_superpage();
     test_fences();
     test_stale_and_full();
+    test_join_at_fill();
+    test_random(20000);
 
     $display("dtlb: %0d checks, %0d errors, %0d walk requests", checks, errors, requests);
     if (errors == 0) $display("TEST PASSED");
