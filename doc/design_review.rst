@@ -183,7 +183,7 @@ lands. The status column is updated whenever the test suite runs.
      - ``dtlb`` unit test (no D update before the head or for a younger op,
        none for a killed store); ``dtlb_smoke`` (Sv39 random traffic with D
        updates at the head)
-     - ``dtlb`` passes; ``dtlb_smoke`` see the test report
+     - ``dtlb`` and ``dtlb_smoke`` pass
    * - PM-1
      - An Evict overtook the L1's snoop response of S for the same line, and
        the directory recorded a dropped line as shared.
