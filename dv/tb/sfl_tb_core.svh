@@ -1,5 +1,7 @@
 // Core model: dispatch, out-of-order issue, commit, kill and replay
 
+typedef class sfl_tb_walker;
+
 typedef enum int {
   TAG_NONE,
   TAG_HIT,
@@ -23,6 +25,14 @@ class sfl_tb_op;
   longint unsigned dispatch_at;
   longint unsigned issue_at;
   int              pair_id = -1;
+  bit              aq;
+  bit              rl;
+  amo_op_e         amo_op;
+  cbo_op_e         cbo_op;
+  bit              prefetch_write;
+  fence_set_t      fence_pred = '{i: 1'b1, o: 1'b1, r: 1'b1, w: 1'b1};
+  fence_set_t      fence_succ = '{i: 1'b1, o: 1'b1, r: 1'b1, w: 1'b1};
+  bit              fault_free;
 
   // Dispatch state
   bit              dispatched;
@@ -48,6 +58,14 @@ class sfl_tb_op;
   logic [7:0]      own_mask;
   logic [63:0]     seen;
   int unsigned     store_id;
+  logic [47:0]     pa;
+  fault_t          expect_fault;
+  logic [63:0]     expect_tval;
+  bit              expect_at_retire;
+  bit              sq_committed;
+  longint unsigned sq_commit_cycle;
+  fault_t          seen_fault;
+  logic [63:0]     seen_tval;
 
   function sfl_tb_op copy_static();
     sfl_tb_op twin = new();
@@ -64,6 +82,14 @@ class sfl_tb_op;
     twin.dispatch_at = dispatch_at;
     twin.issue_at = issue_at;
     twin.pair_id = pair_id;
+    twin.aq = aq;
+    twin.rl = rl;
+    twin.amo_op = amo_op;
+    twin.cbo_op = cbo_op;
+    twin.prefetch_write = prefetch_write;
+    twin.fence_pred = fence_pred;
+    twin.fence_succ = fence_succ;
+    twin.fault_free = fault_free;
     return twin;
   endfunction
 
@@ -71,9 +97,32 @@ class sfl_tb_op;
     return 1 << size;
   endfunction
 
+  function bit is_atomic();
+    return mtype inside {MOP_AMO, MOP_LR, MOP_SC};
+  endfunction
+
+  function bit on_load_port();
+    return mtype inside {MOP_LOAD, MOP_PREFETCH, MOP_AMO, MOP_LR, MOP_SC};
+  endfunction
+
+  function bit on_store_port();
+    return mtype inside {MOP_STORE, MOP_CBO};
+  endfunction
+
+  function bit needs_data();
+    return mtype inside {MOP_STORE, MOP_AMO, MOP_SC};
+  endfunction
+
+  // Store-type access for fault causes and permissions
+  function bit writes();
+    return mtype inside {MOP_STORE, MOP_AMO, MOP_SC, MOP_CBO};
+  endfunction
+
   function string describe();
-    return $sformatf("%s rob %0d.%0d va %h size %0d order %0d", mtype.name(), rob.wrap, rob.idx, va, bytes(),
-                     order);
+    string kind = mtype.name();
+    if (mtype == MOP_AMO) kind = {amo_op.name(), size == SIZE_W ? ".W" : ".D"};
+    else if (mtype == MOP_CBO) kind = cbo_op.name();
+    return $sformatf("%s rob %0d.%0d va %h size %0d order %0d", kind, rob.wrap, rob.idx, va, bytes(), order);
   endfunction
 endclass
 
@@ -95,7 +144,16 @@ class sfl_tb_core_knobs;
   int unsigned window = 160;
   int unsigned oldest_first_pct = 0;
   bit          full_width = 0;
+  bit          sc_strict = 1;
 endclass
+
+// Reservation of the hart as the core sees it from the ports
+typedef enum int {
+  RES_NONE,
+  RES_VALID,
+  RES_GONE,
+  RES_EITHER
+} sfl_tb_reservation_e;
 
 class sfl_tb_core;
   int hart;
@@ -148,6 +206,23 @@ class sfl_tb_core;
   bit fault_allowed_line[logic [41:0]];
   bit keep_retired;
   sfl_tb_op retired_ops[$];
+  longint forced_kill_order = -1;
+  sfl_tb_op trapped_ops[$];
+
+  // Translation reference, or none for Bare with no faults
+  sfl_tb_walker translator;
+
+  // Atomics
+  sfl_tb_reservation_e reservation;
+  logic [47:0] reservation_addr;
+  longint unsigned reservation_cycle;
+  string reservation_why;
+  logic [41:0] snoop_line[int];
+  int unsigned amo_results;
+  int unsigned sc_results[2];
+  int unsigned faults_seen[int];
+  int unsigned prefetches_done;
+  int unsigned cbos_done;
 
   function new(int index, virtual sfl_lsu_if port, sfl_tb_refmodel model, int unsigned lq_size,
                int unsigned sq_size);
@@ -176,6 +251,8 @@ class sfl_tb_core;
     kill_last = 0;
     replay_pending = 0;
     dispatch_slots.delete();
+    reservation = RES_NONE;
+    snoop_line.delete();
     last_progress_cycle = sfl_tb_log::cycle;
   endfunction
 
@@ -263,24 +340,44 @@ class sfl_tb_core;
         sfl_tb_op op = stream[0];
         bit ready;
         if (replay_pending && op.rob == replay_pending_rob) break;
-        if (op.mtype == MOP_LOAD) ready = op.done && !op.faulted;
-        else if (op.mtype == MOP_STORE) ready = op.done && op.data_issued && stores < 2;
-        else ready = stores < 2;
+        if (op.faulted) break;
+        case (op.mtype)
+          MOP_LOAD, MOP_PREFETCH: ready = op.done;
+          MOP_STORE: ready = op.done && op.data_issued && stores < 2;
+          MOP_CBO: ready = op.done && stores < 2;
+          MOP_AMO, MOP_LR, MOP_SC: begin
+            // Commit the SQ slot at the head, then hold the head until the result
+            if (!op.sq_committed) begin
+              if (stores >= 2 || !op.addr_issued || (op.needs_data() && !op.data_issued)) break;
+              op.sq_committed = 1;
+              op.sq_commit_cycle = sfl_tb_log::cycle;
+              stores++;
+              sfl_tb_log::debug($sformatf("core %0d: commit %s", hart, op.describe()));
+              last_progress_cycle = sfl_tb_log::cycle;
+              break;
+            end
+            ready = op.done;
+          end
+          default: ready = stores < 2;
+        endcase
         if (!ready) break;
-        if (mop_uses_sq(op.mtype)) begin
+        if (mop_uses_sq(op.mtype) && !op.is_atomic()) begin
           stores++;
           if (op.mtype == MOP_STORE) begin
             sfl_tb_log::debug($sformatf("core %0d: commit store %0d %s data %h", hart, op.store_id, op.describe(),
                                         op.data));
             refmodel.store_commit(hart, op.store_id);
             committed_stores++;
+            touch_reservation(op.pa[47:6], "own store");
+          end else if (op.mtype == MOP_CBO) begin
+            commit_cbo(op);
           end
-        end else begin
+        end else if (op.mtype == MOP_LOAD) begin
           check_retiring_load(op);
-          refmodel.load_retire(hart, op.va[47:0], op.seen);
-          if (keep_retired) retired_ops.push_back(op);
+          refmodel.load_retire(hart, op.pa, op.seen);
           retired_loads++;
         end
+        if (keep_retired) retired_ops.push_back(op);
         by_rob.delete(int'(op.rob));
         void'(stream.pop_front());
         dispatched_count--;
@@ -301,10 +398,22 @@ class sfl_tb_core;
     vif.rob_head = dispatched_count != 0 ? stream[0].rob : rob_idx_t'(rob_next);
   endfunction
 
+  // A CBO.ZERO writes its line; CBO.FLUSH and CBO.INVAL take the line out of the cache. Tests run
+  // CBO.INVAL only on clean lines, because on a dirty line the specification lets it drop the data.
+  function void commit_cbo(sfl_tb_op op);
+    cbos_done++;
+    if (op.cbo_op == CBO_ZERO) begin
+      refmodel.store_commit(hart, op.store_id);
+      committed_stores++;
+    end
+    if (op.cbo_op inside {CBO_FLUSH, CBO_INVAL}) lose_reservation(op.pa[47:6], $sformatf("%s", op.cbo_op.name()));
+  endfunction
+
   // Kill on a replay, on a faulted load at the head, or on a random misprediction
   function void drive_kill();
     int first = -1;
     bit discard = 0;
+    bit drop_head = 0;
     if (replay_pending) begin
       for (int i = 0; i < dispatched_count; i++) begin
         if (stream[i].rob == replay_pending_rob) first = i;
@@ -317,9 +426,23 @@ class sfl_tb_core;
         kill_now_value = '{rob: replay_pending_rob, inclusive: 1'b1};
         replays++;
       end
-    end else if (dispatched_count != 0 && stream[0].mtype == MOP_LOAD && stream[0].faulted) begin
+    end else if (dispatched_count != 0 && stream[0].faulted) begin
       first = 0;
       kill_now_value = '{rob: stream[0].rob, inclusive: 1'b1};
+      // The trap handler skips an op whose fault the test expected; a bus error runs it again
+      drop_head = stream[0].expect_fault.valid || stream[0].fault_free;
+    end else if (forced_kill_order >= 0) begin
+      // A directed wrong path: kill from one op on and never dispatch it again
+      for (int i = 0; i < dispatched_count; i++) if (stream[i].order == forced_kill_order) first = i;
+      if (first >= 0) begin
+        kill_now_value = '{rob: stream[first].rob, inclusive: 1'b1};
+        discard = 1;
+        kills++;
+      end else begin
+        sfl_tb_log::error($sformatf("core %0d: forced kill of order %0d, which is not in flight", hart,
+                                    forced_kill_order));
+      end
+      forced_kill_order = -1;
     end else if (knobs.kill_pct != 0 && dispatched_count > 1 && sfl_tb_random::chance(knobs.kill_pct)) begin
       int point = $urandom_range(dispatched_count - 1);
       if (sfl_tb_random::chance(knobs.kill_inclusive_pct)) begin
@@ -339,6 +462,7 @@ class sfl_tb_core;
     replay_pending = 0;
     vif.kill_valid = 1'b1;
     vif.kill = kill_now_value;
+    if (drop_head) trapped_ops.push_back(stream[first]);
     refmodel.kill(hart, stream[first].order);
     rob_next = stream[first].rob;
     lq_tail = stream[first].lq_ptr;
@@ -349,6 +473,7 @@ class sfl_tb_core;
       stream[i] = stream[i].copy_static();
     end
     dispatched_count = first;
+    if (drop_head) stream.delete(first);
     if (discard) begin
       while (stream.size() > first) void'(stream.pop_back());
     end
@@ -362,13 +487,13 @@ class sfl_tb_core;
     for (int i = 0; i < dispatched_count; i++) begin
       sfl_tb_op op = stream[i];
       if (want_load) begin
-        if (op.mtype != MOP_LOAD || op.addr_issued || op.addr_on_port) continue;
+        if (!op.on_load_port() || op.addr_issued || op.addr_on_port) continue;
         if (sfl_tb_log::cycle < op.addr_ready_cycle) continue;
       end else if (!want_data) begin
-        if (op.mtype != MOP_STORE || op.addr_issued || op.addr_on_port) continue;
+        if (!op.on_store_port() || op.addr_issued || op.addr_on_port) continue;
         if (sfl_tb_log::cycle < op.addr_ready_cycle) continue;
       end else begin
-        if (op.mtype != MOP_STORE || op.data_issued || op.data_on_port) continue;
+        if (!op.needs_data() || op.data_issued || op.data_on_port) continue;
         if (sfl_tb_log::cycle < op.data_ready_cycle) continue;
       end
       if ((want_data ? op.data_delay : op.addr_delay) >= 0 || (!want_data && op.issue_at != 0)) return op;
@@ -446,9 +571,17 @@ class sfl_tb_core;
       uop.lq_ptr = lq;
       uop.sq_ptr = sq;
       uop.pc = op.pc;
+      uop.aq = op.aq;
+      uop.rl = op.rl;
+      uop.amo_op = op.amo_op;
+      uop.cbo_op = op.cbo_op;
+      uop.prefetch_write = op.prefetch_write;
       if (op.mtype == MOP_FENCE) begin
-        uop.fence_pred = '{i: 1'b1, o: 1'b1, r: 1'b1, w: 1'b1};
-        uop.fence_succ = '{i: 1'b1, o: 1'b1, r: 1'b1, w: 1'b1};
+        uop.fence_pred = op.fence_pred;
+        uop.fence_succ = op.fence_succ;
+      end else if (op.mtype == MOP_FENCE_TSO) begin
+        uop.fence_pred = '{i: 1'b0, o: 1'b0, r: 1'b1, w: 1'b1};
+        uop.fence_succ = '{i: 1'b0, o: 1'b0, r: 1'b1, w: 1'b1};
       end
       vif.dispatch_uop[s] = uop;
       vif.dispatch_valid[s] = 1'b1;
@@ -469,6 +602,25 @@ class sfl_tb_core;
     sample_results();
   endfunction
 
+  // Expected fault and physical address of an op at dispatch
+  function void expect_outcome(sfl_tb_op op);
+    op.pa = op.va[47:0];
+    op.expect_fault = '0;
+    op.expect_tval = '0;
+    if (op.is_atomic() && (op.va & 64'(op.bytes() - 1)) != 0) begin
+      op.expect_fault = '{valid: 1'b1, cause: op.mtype == MOP_LR ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED};
+      op.expect_tval = op.va;
+      return;
+    end
+    if (translator != null) translator.expect_access(op);
+    if (op.mtype == MOP_PREFETCH) op.expect_fault = '0;
+  endfunction
+
+  function bit atomic_in_flight();
+    for (int i = 0; i < dispatched_count; i++) if (stream[i].is_atomic() && !stream[i].done) return 1;
+    return 0;
+  endfunction
+
   function void accept_op(sfl_tb_op op);
     longint unsigned now = sfl_tb_log::cycle;
     op.dispatched = 1;
@@ -479,14 +631,19 @@ class sfl_tb_core;
     op.data_ready_cycle = now + (op.data_delay >= 0 ? op.data_delay : $urandom_range(knobs.issue_delay_max));
     op.imm = imm_t'($urandom());
     op.base = op.va - {{52{op.imm[11]}}, op.imm};
+    expect_outcome(op);
     if (op.mtype == MOP_LOAD) begin
       logic [63:0] raw;
-      refmodel.load_expect(hart, op.va[47:0], op.bytes(), raw, op.own_mask);
+      refmodel.load_expect(hart, op.pa, op.bytes(), raw, op.own_mask);
       op.expected = extend(raw, op.size, op.is_unsigned);
+      op.expect_at_retire = atomic_in_flight();
     end else if (op.mtype == MOP_STORE) begin
       op.store_id = refmodel.new_store_id();
-      refmodel.store_dispatch(hart, op.store_id, op.order, op.va[47:0], op.bytes(), op.data);
-    end else begin
+      refmodel.store_dispatch(hart, op.store_id, op.order, op.pa, op.bytes(), op.data);
+    end else if (op.mtype == MOP_CBO && op.cbo_op == CBO_ZERO) begin
+      op.store_id = refmodel.new_store_id();
+      refmodel.store_dispatch(hart, op.store_id, op.order, {op.pa[47:6], 6'h0}, 64, 64'h0);
+    end else if (!mop_uses_lq(op.mtype) && op.mtype != MOP_STORE && op.mtype != MOP_CBO) begin
       op.done = 1;
     end
     by_rob[int'(op.rob)] = op;
@@ -561,48 +718,81 @@ class sfl_tb_core;
     end
     if (vif.st_done_valid === 1'b1) sample_store_done(vif.st_done);
     if (vif.replay_valid === 1'b1) sample_replay(vif.replay_rob);
-    if (vif.amo_done_valid === 1'b1)
-      sfl_tb_log::error($sformatf("core %0d: AMO result for rob %0d.%0d, but no AMO was dispatched", hart,
-                                  vif.amo_done.rob.wrap, vif.amo_done.rob.idx));
+    if (vif.amo_done_valid === 1'b1) sample_amo_done(vif.amo_done);
+    else if (vif.amo_done_valid !== 1'b0) sfl_tb_log::error($sformatf("core %0d: amo_done_valid_o is unknown", hart));
+    observe_l2();
+  endfunction
+
+  // Compare a reported fault with the expected one; returns 1 when the op took an allowed fault
+  function bit check_fault(sfl_tb_op op, fault_t fault, logic [63:0] tval, string port);
+    op.seen_fault = fault;
+    op.seen_tval = tval;
+    if (fault.valid) faults_seen[int'(fault.cause)]++;
+    if (!fault.valid) begin
+      if (op.expect_fault.valid && !op.fault_free)
+        sfl_tb_log::error($sformatf("core %0d: %s completes on %s without the expected fault %s (tval %h)", hart,
+                                    op.describe(), port, op.expect_fault.cause.name(), op.expect_tval));
+      return 0;
+    end
+    if (fault.cause == EXC_LOAD_ACCESS && fault_allowed(op) && !op.expect_fault.valid) return 1;
+    if (op.fault_free && !op.expect_fault.valid) return 1;
+    if (!op.expect_fault.valid) begin
+      sfl_tb_log::error($sformatf("core %0d: %s faults on %s with cause %0d, tval %h, but no fault was expected (pa %h)",
+                                  hart, op.describe(), port, fault.cause, tval, op.pa));
+      return 1;
+    end
+    if (fault.cause != op.expect_fault.cause || tval != op.expect_tval)
+      sfl_tb_log::error($sformatf("core %0d: %s faults on %s with cause %0d, tval %h; expected cause %0d, tval %h", hart,
+                                  op.describe(), port, fault.cause, tval, op.expect_fault.cause, op.expect_tval));
+    return 1;
+  endfunction
+
+  function bit result_for(rob_idx_t rob, string port, output sfl_tb_op op);
+    op = null;
+    if (!by_rob.exists(int'(rob))) begin
+      if (!killed_recently(rob))
+        sfl_tb_log::error($sformatf("core %0d: %s names rob %0d.%0d, which is not in flight", hart, port, rob.wrap,
+                                    rob.idx));
+      return 0;
+    end
+    op = by_rob[int'(rob)];
+    if (!op.addr_issued) begin
+      sfl_tb_log::error($sformatf("core %0d: %s for %s before its issue", hart, port, op.describe()));
+      return 0;
+    end
+    if (op.done || op.faulted) begin
+      sfl_tb_log::error($sformatf("core %0d: %s for %s a second time", hart, port, op.describe()));
+      return 0;
+    end
+    return 1;
   endfunction
 
   function void sample_writeback(int p, load_wb_t wb);
     sfl_tb_op op;
-    string why;
-    if (!by_rob.exists(int'(wb.rob))) begin
-      if (!killed_recently(wb.rob))
-        sfl_tb_log::error($sformatf("core %0d: pipe %0d writes back rob %0d.%0d, which is not in flight", hart, p,
-                                    wb.rob.wrap, wb.rob.idx));
+    string port = $sformatf("ld_wb[%0d]", p);
+    if (!result_for(wb.rob, port, op)) return;
+    if (!(op.mtype inside {MOP_LOAD, MOP_PREFETCH})) begin
+      sfl_tb_log::error($sformatf("core %0d: %s writes back %s", hart, port, op.describe()));
       return;
     end
-    op = by_rob[int'(wb.rob)];
-    if (op.mtype != MOP_LOAD) begin
-      sfl_tb_log::error($sformatf("core %0d: pipe %0d writes back %s", hart, p, op.describe()));
-      return;
-    end
-    if (!op.addr_issued) begin
-      sfl_tb_log::error($sformatf("core %0d: pipe %0d writes back %s before its issue", hart, p, op.describe()));
-      return;
-    end
-    if (op.done) begin
-      sfl_tb_log::error($sformatf("core %0d: pipe %0d writes back %s a second time", hart, p, op.describe()));
-      return;
-    end
-    op.done = 1;
     op.done_cycle = sfl_tb_log::cycle;
     op.seen = wb.data;
     loads_done++;
     wb_per_pipe[p]++;
     last_progress_cycle = sfl_tb_log::cycle;
-    if (wb.fault.valid) begin
-      if (wb.fault.cause == EXC_LOAD_ACCESS && fault_allowed(op)) begin
-        op.faulted = 1;
-        return;
-      end
-      sfl_tb_log::error($sformatf("core %0d: %s faults with cause %0d, tval %h", hart, op.describe(),
-                                  wb.fault.cause, wb.tval));
+    if (op.mtype == MOP_PREFETCH) begin
+      op.done = 1;
+      prefetches_done++;
+      if (wb.fault.valid || wb.data != 0)
+        sfl_tb_log::error($sformatf("core %0d: %s writes back data %h, fault %0d (cause %0d); a prefetch returns zero and never faults",
+                                    hart, op.describe(), wb.data, wb.fault.valid, wb.fault.cause));
       return;
     end
+    if (check_fault(op, wb.fault, wb.tval, port)) begin
+      op.faulted = 1;
+      return;
+    end
+    op.done = 1;
     latency[op.tag][int'(op.done_cycle - op.addr_issue_cycle)]++;
   endfunction
 
@@ -610,38 +800,135 @@ class sfl_tb_core;
   function void check_retiring_load(sfl_tb_op op);
     string why;
     longint unsigned now = sfl_tb_log::cycle;
+    if (op.expect_at_retire && !refmodel.shared_words)
+      op.expected = extend(refmodel.committed_view(hart, op.pa, op.bytes()), op.size, op.is_unsigned);
     sfl_tb_log::cycle = op.done_cycle;
-    if (!refmodel.check_load(hart, op.va[47:0], op.bytes(), op.expected, op.own_mask, op.seen, why))
+    if (!refmodel.check_load(hart, op.pa, op.bytes(), op.expected, op.own_mask, op.seen, why))
       sfl_tb_log::error($sformatf("core %0d: load %s issued in cycle %0d, written back in cycle %0d, retired in cycle %0d without a replay: %s",
                                   hart, op.describe(), op.addr_issue_cycle, op.done_cycle, now, why));
     sfl_tb_log::cycle = now;
   endfunction
 
   function bit fault_allowed(sfl_tb_op op);
-    logic [47:0] last = op.va[47:0] + 48'(op.bytes() - 1);
-    return fault_allowed_line.exists(op.va[47:6]) || fault_allowed_line.exists(last[47:6]);
+    logic [47:0] last = op.pa + 48'(op.bytes() - 1);
+    return fault_allowed_line.exists(op.pa[47:6]) || fault_allowed_line.exists(last[47:6]);
   endfunction
 
   function void sample_store_done(store_done_t done);
     sfl_tb_op op;
-    if (!by_rob.exists(int'(done.rob))) begin
-      if (!killed_recently(done.rob))
-        sfl_tb_log::error($sformatf("core %0d: store completion for rob %0d.%0d, which is not in flight", hart,
-                                    done.rob.wrap, done.rob.idx));
+    if (!result_for(done.rob, "st_done", op)) return;
+    if (!op.on_store_port()) begin
+      sfl_tb_log::error($sformatf("core %0d: store completion for %s", hart, op.describe()));
       return;
     end
-    op = by_rob[int'(done.rob)];
-    if (op.mtype != MOP_STORE || !op.addr_issued || op.done) begin
-      sfl_tb_log::error($sformatf("core %0d: unexpected store completion for %s (issued %0d, done %0d)", hart,
-                                  op.describe(), op.addr_issued, op.done));
-      return;
-    end
-    if (done.fault.valid)
-      sfl_tb_log::error($sformatf("core %0d: %s faults with cause %0d", hart, op.describe(), done.fault.cause));
-    op.done = 1;
     op.done_cycle = sfl_tb_log::cycle;
     stores_done++;
     last_progress_cycle = sfl_tb_log::cycle;
+    if (check_fault(op, done.fault, done.tval, "st_done")) op.faulted = 1;
+    else op.done = 1;
+  endfunction
+
+  // AMO old value, LR value or SC result, checked at the head against the committed memory
+  function void sample_amo_done(amo_done_t done);
+    sfl_tb_op op;
+    logic [63:0] old_raw;
+    logic [63:0] expected;
+    bit unknown;
+    if (!result_for(done.rob, "amo_done", op)) return;
+    if (!op.is_atomic()) begin
+      sfl_tb_log::error($sformatf("core %0d: AMO result for %s", hart, op.describe()));
+      return;
+    end
+    op.seen = done.data;
+    op.done_cycle = sfl_tb_log::cycle;
+    amo_results++;
+    last_progress_cycle = sfl_tb_log::cycle;
+    if (check_fault(op, done.fault, done.tval, "amo_done")) begin
+      op.faulted = 1;
+      if (op.sq_committed)
+        sfl_tb_log::error($sformatf("core %0d: %s reports a fault after its SQ slot was committed", hart,
+                                    op.describe()));
+      return;
+    end
+    if (!op.sq_committed) begin
+      sfl_tb_log::error($sformatf("core %0d: %s returns %h before its SQ slot was committed", hart, op.describe(),
+                                  done.data));
+      return;
+    end
+    op.done = 1;
+    unknown = refmodel.shared_words || refmodel.line_unknown(hart, op.pa, op.bytes());
+    old_raw = refmodel.committed_view(hart, op.pa, op.bytes());
+    expected = extend(old_raw, op.size, 1'b0);
+    case (op.mtype)
+      MOP_LR: begin
+        if (!unknown && done.data != expected)
+          sfl_tb_log::error($sformatf("core %0d: %s returns %h, expected %h", hart, op.describe(), done.data,
+                                      expected));
+        reservation = RES_VALID;
+        reservation_addr = op.pa;
+        reservation_cycle = sfl_tb_log::cycle;
+        reservation_why = "";
+      end
+      MOP_AMO: begin
+        if (!unknown && done.data != expected)
+          sfl_tb_log::error($sformatf("core %0d: %s returns old value %h, expected %h", hart, op.describe(), done.data,
+                                      expected));
+        if (unknown) old_raw = done.data;
+        if (!refmodel.shared_words)
+          void'(refmodel.atomic_write(hart, op.order, op.pa, op.bytes(),
+                                      sfl_tb_refmodel::amo_compute(op.amo_op, old_raw, op.data, op.size)));
+        touch_reservation(op.pa[47:6], "own AMO");
+      end
+      default: begin
+        bit exact = reservation inside {RES_VALID, RES_EITHER} && reservation_addr == op.pa;
+        bit same_line = reservation inside {RES_VALID, RES_EITHER} && reservation_addr[47:6] == op.pa[47:6];
+        if (done.data > 1)
+          sfl_tb_log::error($sformatf("core %0d: %s returns %h, not 0 or 1", hart, op.describe(), done.data));
+        else if (done.data == 0 && !same_line)
+          sfl_tb_log::error($sformatf("core %0d: %s succeeds without a reservation (%s%s)", hart, op.describe(),
+                                      reservation.name(), reservation_why));
+        else if (done.data == 1 && knobs.sc_strict && exact && reservation == RES_VALID)
+          sfl_tb_log::error($sformatf("core %0d: %s fails with a valid reservation from cycle %0d at %h", hart,
+                                      op.describe(), reservation_cycle, reservation_addr));
+        sc_results[done.data[0]]++;
+        if (done.data == 0 && !refmodel.shared_words)
+          void'(refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), op.data));
+        reservation = RES_NONE;
+      end
+    endcase
+  endfunction
+
+  // The reservation ends when its line leaves the cache
+  function void lose_reservation(logic [41:0] line, string why);
+    if (reservation != RES_VALID || reservation_addr[47:6] != line) return;
+    reservation = sc_in_progress() ? RES_EITHER : RES_GONE;
+    reservation_why = $sformatf(", lost to %s in cycle %0d", why, sfl_tb_log::cycle);
+  endfunction
+
+  // An event whose effect on the reservation the specification leaves open
+  function void touch_reservation(logic [41:0] line, string why);
+    if (reservation != RES_VALID || reservation_addr[47:6] != line) return;
+    reservation = RES_EITHER;
+    reservation_why = $sformatf(", %s in cycle %0d", why, sfl_tb_log::cycle);
+  endfunction
+
+  function bit sc_in_progress();
+    return dispatched_count != 0 && stream[0].mtype == MOP_SC && stream[0].sq_committed;
+  endfunction
+
+  // Watch the L2 port for the events that end a reservation
+  function void observe_l2();
+    if (vif.l2_snp_valid === 1'b1 && vif.l2_snp_ready === 1'b1) snoop_line[int'(vif.l2_snp.id)] = vif.l2_snp.addr;
+    if (vif.l2_snp_rsp_valid === 1'b1 && vif.l2_snp_rsp_ready === 1'b1 && vif.l2_snp_rsp.last &&
+        snoop_line.exists(int'(vif.l2_snp_rsp.id))) begin
+      logic [41:0] line = snoop_line[int'(vif.l2_snp_rsp.id)];
+      if (vif.l2_snp_rsp.state == MESI_I) lose_reservation(line, "a snoop");
+      else touch_reservation(line, "SnpToShared");
+      snoop_line.delete(int'(vif.l2_snp_rsp.id));
+    end
+    if (vif.l2_req_valid === 1'b1 && vif.l2_req_ready === 1'b1 && !vif.l2_req.beat &&
+        vif.l2_req.op inside {L2_WRITEBACK, L2_EVICT})
+      lose_reservation(vif.l2_req.addr, vif.l2_req.op.name());
   endfunction
 
   function void sample_replay(rob_idx_t rob);

@@ -101,7 +101,8 @@ class sfl_tb_refmodel;
     store_by_id[id] = record;
     for (int b = 0; b < size; b++) begin
       sfl_tb_byte_version_t version;
-      version.value = data[b*8 +: 8];
+      // A line store (CBO.ZERO) repeats the doubleword
+      version.value = data[(b % 8)*8 +: 8];
       version.store_id = id;
       version.order = order;
       version.committed = 0;
@@ -211,6 +212,95 @@ class sfl_tb_refmodel;
   function bit line_unknown(int hart, logic [47:0] addr, int unsigned size);
     return harts[hart].unknown_line.exists(addr[47:6]) ||
            harts[hart].unknown_line.exists(addr[47:6] + 42'((addr[5:0] + size - 1) >> 6));
+  endfunction
+
+  // Newest committed bytes of a hart, which at the ROB head are the program-order value
+  function logic [63:0] committed_view(int hart, logic [47:0] addr, int unsigned size);
+    sfl_tb_hart_ref ref_hart = harts[hart];
+    logic [63:0] value = '0;
+    for (int b = 0; b < size; b++) begin
+      logic [47:0] byte_addr = addr + 48'(b);
+      if (ref_hart.spec.exists(byte_addr) && ref_hart.spec[byte_addr].size() != 0 &&
+          ref_hart.spec[byte_addr][0].committed)
+        value[b*8 +: 8] = ref_hart.spec[byte_addr][0].value;
+      else value[b*8 +: 8] = base.read_byte(byte_addr);
+    end
+    return value;
+  endfunction
+
+  // Write of an AMO or a successful SC, performed at the head below every younger store
+  function int unsigned atomic_write(int hart, longint unsigned order, logic [47:0] addr, int unsigned size,
+                                     logic [63:0] data);
+    sfl_tb_hart_ref ref_hart = harts[hart];
+    sfl_tb_store_t record;
+    int position = ref_hart.stores.size();
+    record.store_id = new_store_id();
+    record.hart = hart;
+    record.order = order;
+    record.addr = addr;
+    record.size = size;
+    record.data = data;
+    record.committed = 1;
+    record.commit_cycle = sfl_tb_log::cycle;
+    foreach (ref_hart.stores[i]) begin
+      if (!ref_hart.stores[i].committed) begin
+        position = i;
+        break;
+      end
+    end
+    if (position < ref_hart.stores.size() && ref_hart.stores[position].order < order)
+      sfl_tb_log::error($sformatf("refmodel: hart %0d atomic write at order %0d passes uncommitted store %0d", hart,
+                                  order, ref_hart.stores[position].store_id));
+    ref_hart.stores.insert(position, record);
+    store_by_id[record.store_id] = record;
+    stores_committed++;
+    for (int b = 0; b < size; b++) begin
+      logic [47:0] byte_addr = addr + 48'(b);
+      sfl_tb_byte_version_t versions[$];
+      sfl_tb_byte_version_t version;
+      logic [7:0] values[$];
+      if (ref_hart.spec.exists(byte_addr)) versions = ref_hart.spec[byte_addr];
+      while (versions.size() != 0 && versions[0].committed) void'(versions.pop_front());
+      version.value = data[b*8 +: 8];
+      version.store_id = record.store_id;
+      version.order = order;
+      version.committed = 1;
+      versions.push_front(version);
+      ref_hart.spec[byte_addr] = versions;
+      if (ref_hart.history.exists(byte_addr)) values = ref_hart.history[byte_addr];
+      else values.push_back(base.read_byte(byte_addr));
+      values.push_back(data[b*8 +: 8]);
+      ref_hart.history[byte_addr] = values;
+      ref_hart.last_store[byte_addr] = record.store_id;
+      ref_hart.last_commit[byte_addr] = sfl_tb_log::cycle;
+    end
+    if (shared_words) append_event(ref_hart, addr[47:3], '{1, record.store_id});
+    return record.store_id;
+  endfunction
+
+  // New memory value of an RV64A AMO; word operations use the low 32 bits
+  static function logic [63:0] amo_compute(amo_op_e amo_op, logic [63:0] old, logic [63:0] operand, mem_size_e size);
+    logic [63:0] a = old;
+    logic [63:0] b = operand;
+    logic [63:0] result;
+    if (size == SIZE_W) begin
+      a = {{32{old[31]}}, old[31:0]};
+      b = {{32{operand[31]}}, operand[31:0]};
+    end
+    case (amo_op)
+      AMO_SWAP: result = b;
+      AMO_ADD:  result = a + b;
+      AMO_XOR:  result = a ^ b;
+      AMO_AND:  result = a & b;
+      AMO_OR:   result = a | b;
+      AMO_MIN:  result = $signed(a) < $signed(b) ? a : b;
+      AMO_MAX:  result = $signed(a) > $signed(b) ? a : b;
+      AMO_MINU: result = size == SIZE_W ? (a[31:0] < b[31:0] ? a : b) : (a < b ? a : b);
+      AMO_MAXU: result = size == SIZE_W ? (a[31:0] > b[31:0] ? a : b) : (a > b ? a : b);
+      default:  result = 'x;
+    endcase
+    if (size == SIZE_W) result = {32'h0, result[31:0]};
+    return result;
   endfunction
 
   // Check one load writeback against its program-order value

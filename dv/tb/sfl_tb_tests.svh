@@ -69,6 +69,23 @@ class sfl_tb_tests;
       "lsu_throughput": throughput();
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
+      "xl_sv39_pages": xlate_pages(SATP_SV39);
+      "xl_sv48_pages": xlate_pages(SATP_SV48);
+      "xl_permissions": xlate_permissions();
+      "xl_split_fault": xlate_split_fault();
+      "xl_pmp_pma": xlate_pmp_pma();
+      "xl_walks": xlate_walks();
+      "xl_sfence_asid": xlate_sfence_asid();
+      "dr10_remap": dr10_remap();
+      "sr5_sfence_split_superpage": sr5_sfence_split_superpage();
+      "sr6_speculative_dirty": sr6_speculative_dirty();
+      "amo_ops": amo_ops();
+      "amo_lrsc": amo_lrsc();
+      "amo_cbo": amo_cbo();
+      "amo_prefetch": amo_prefetch();
+      "amo_random": amo_random();
+      "dr12_lrsc_way_disable": dr12_lrsc_way_disable();
+      "sr4_sc_aq_sb": sr4_sc_aq_sb();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -1018,4 +1035,6 @@ class sfl_tb_tests;
   // Model self-checks
   // -------------------------------------------------------------------------
 
+`include "sfl_tb_tests_xlate.svh"
+`include "sfl_tb_tests_amo.svh"
 endclass
