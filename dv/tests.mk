@@ -35,7 +35,12 @@ LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
              dr11_split_late_store lsu_throughput sr1_refetch_during_writeback sr2_stale_tag_fill \
              sr3_corr_unresolved dr02_snoop_stage test_l2_snoop_invalid_clean_exclusive
 LSU4_TESTS := dr05_reader_writer mh_random
+LSU4_TESTS += sr4_sc_aq_sb
 LSU_MIN_TESTS := lsu_min_random
+# Translation and protection, atomics and CBOs
+LSU_TESTS += xl_sv39_pages xl_sv48_pages xl_permissions xl_split_fault xl_pmp_pma xl_walks xl_sfence_asid \
+             dr10_remap sr5_sfence_split_superpage sr6_speculative_dirty \
+             amo_ops amo_lrsc amo_cbo amo_prefetch amo_random dr12_lrsc_way_disable
 TESTS += $(LSU_TESTS) $(LSU_MIN_TESTS)
 SLOW_TESTS += $(LSU4_TESTS)
 $(foreach t,$(LSU_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
@@ -69,6 +74,17 @@ ARGS_tb_ideal_store_load_gap := +TEST=dr02_store_load_gap
 ARGS_tb_ideal_reset := +TEST=reset_mid_traffic
 ARGS_tb_ideal_mh_random := +TEST=mh_random
 ARGS_tb_ideal_reader_writer := +TEST=dr05_reader_writer
+
+# The translation and atomics tests against the behavioral LSU; checks of the walker port, the L2
+# port and the register port are skipped there
+IDEAL_FEATURE_TESTS := xl_sv39_pages xl_sv48_pages xl_permissions xl_split_fault xl_pmp_pma xl_walks \
+                       xl_sfence_asid dr10_remap sr5_sfence_split_superpage sr6_speculative_dirty \
+                       amo_ops amo_lrsc amo_cbo amo_prefetch amo_random
+TESTS += $(foreach t,$(IDEAL_FEATURE_TESTS),tb_ideal_$(t)) tb_ideal_sr4_sc_aq_sb
+$(foreach t,$(IDEAL_FEATURE_TESTS),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal)$(eval TOP_tb_ideal_$(t) := sfl_tb_top)$(eval ARGS_tb_ideal_$(t) := +TEST=$(t)))
+BENCH_tb_ideal_sr4_sc_aq_sb := dv/tests/ideal4
+TOP_tb_ideal_sr4_sc_aq_sb := sfl_tb_top
+ARGS_tb_ideal_sr4_sc_aq_sb := +TEST=sr4_sc_aq_sb
 
 # Seeds on which a test failed once; each stays in the suite
 SEED_CASES := dr03_snoop_sb_nonhead_seed2 dr03_snoop_sb_nonhead_seed5

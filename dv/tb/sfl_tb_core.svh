@@ -207,6 +207,8 @@ class sfl_tb_core;
   bit keep_retired;
   sfl_tb_op retired_ops[$];
   longint forced_kill_order = -1;
+  bit trap_pending;
+  rob_idx_t trap_rob;
   sfl_tb_op trapped_ops[$];
 
   // Translation reference, or none for Bare with no faults
@@ -250,6 +252,7 @@ class sfl_tb_core;
     kill_now = 0;
     kill_last = 0;
     replay_pending = 0;
+    trap_pending = 0;
     dispatch_slots.delete();
     reservation = RES_NONE;
     snoop_line.delete();
@@ -311,7 +314,7 @@ class sfl_tb_core;
 
   function int unsigned sq_uncommitted();
     int unsigned count = 0;
-    for (int i = 0; i < dispatched_count; i++) if (mop_uses_sq(stream[i].mtype)) count++;
+    for (int i = 0; i < dispatched_count; i++) if (mop_uses_sq(stream[i].mtype) && !stream[i].sq_committed) count++;
     return count;
   endfunction
 
@@ -340,6 +343,18 @@ class sfl_tb_core;
         sfl_tb_op op = stream[0];
         bit ready;
         if (replay_pending && op.rob == replay_pending_rob) break;
+
+        // An atomic that faults after its commit traps at the head; younger ops are killed next
+        if (op.faulted && op.sq_committed) begin
+          trapped_ops.push_back(op);
+          trap_pending = 1;
+          trap_rob = op.rob;
+          by_rob.delete(int'(op.rob));
+          void'(stream.pop_front());
+          dispatched_count--;
+          last_progress_cycle = sfl_tb_log::cycle;
+          break;
+        end
         if (op.faulted) break;
         case (op.mtype)
           MOP_LOAD, MOP_PREFETCH: ready = op.done;
@@ -372,6 +387,8 @@ class sfl_tb_core;
           end else if (op.mtype == MOP_CBO) begin
             commit_cbo(op);
           end
+        end else if (op.mtype == MOP_PREFETCH) begin
+          prefetches_done++;
         end else if (op.mtype == MOP_LOAD) begin
           check_retiring_load(op);
           refmodel.load_retire(hart, op.pa, op.seen);
@@ -426,7 +443,13 @@ class sfl_tb_core;
         kill_now_value = '{rob: replay_pending_rob, inclusive: 1'b1};
         replays++;
       end
-    end else if (dispatched_count != 0 && stream[0].faulted) begin
+    end else if (trap_pending) begin
+      trap_pending = 0;
+      if (dispatched_count != 0) begin
+        first = 0;
+        kill_now_value = '{rob: trap_rob, inclusive: 1'b0};
+      end
+    end else if (dispatched_count != 0 && stream[0].faulted && !stream[0].sq_committed) begin
       first = 0;
       kill_now_value = '{rob: stream[0].rob, inclusive: 1'b1};
       // The trap handler skips an op whose fault the test expected; a bus error runs it again
@@ -462,6 +485,9 @@ class sfl_tb_core;
     replay_pending = 0;
     vif.kill_valid = 1'b1;
     vif.kill = kill_now_value;
+    sfl_tb_log::debug($sformatf("core %0d: kill from %s, rob %0d.%0d inclusive %0d, drop %0d", hart,
+                                stream[first].describe(), kill_now_value.rob.wrap, kill_now_value.rob.idx,
+                                kill_now_value.inclusive, drop_head));
     if (drop_head) trapped_ops.push_back(stream[first]);
     refmodel.kill(hart, stream[first].order);
     rob_next = stream[first].rob;
@@ -782,7 +808,7 @@ class sfl_tb_core;
     last_progress_cycle = sfl_tb_log::cycle;
     if (op.mtype == MOP_PREFETCH) begin
       op.done = 1;
-      prefetches_done++;
+      sfl_tb_log::debug($sformatf("core %0d: %s written back on %s", hart, op.describe(), port));
       if (wb.fault.valid || wb.data != 0)
         sfl_tb_log::error($sformatf("core %0d: %s writes back data %h, fault %0d (cause %0d); a prefetch returns zero and never faults",
                                     hart, op.describe(), wb.data, wb.fault.valid, wb.fault.cause));
@@ -845,9 +871,6 @@ class sfl_tb_core;
     last_progress_cycle = sfl_tb_log::cycle;
     if (check_fault(op, done.fault, done.tval, "amo_done")) begin
       op.faulted = 1;
-      if (op.sq_committed)
-        sfl_tb_log::error($sformatf("core %0d: %s reports a fault after its SQ slot was committed", hart,
-                                    op.describe()));
       return;
     end
     if (!op.sq_committed) begin

@@ -28,8 +28,12 @@ module sfl_tb_ideal_lsu
   output load_wb_t      [LOAD_PIPES-1:0] ld_wb_o,
   output logic                           st_done_valid_o,
   output store_done_t                    st_done_o,
+  output logic                           amo_done_valid_o,
+  output amo_done_t                      amo_done_o,
   output logic                           replay_valid_o,
   output rob_idx_t                       replay_rob_o,
+  input  logic                           sfence_valid_i,
+  output logic                           sfence_ready_o,
   output logic                           l2_snp_ready_o,
   input  logic                           l2_snp_valid_i,
   input  l2_snp_t                        l2_snp_i,
@@ -42,6 +46,7 @@ module sfl_tb_ideal_lsu
   typedef struct {
     bit          valid;
     rob_idx_t    rob;
+    mop_type_e   mtype;
     mem_size_e   size;
     bit          is_unsigned;
     sq_ptr_t     sq_ptr;
@@ -49,6 +54,8 @@ module sfl_tb_ideal_lsu
     bit          performed;
     bit          waiting;
     logic [63:0] addr;
+    logic [47:0] pa;
+    logic [47:0] pa_high;
     int          pipe;
   } load_entry_t;
 
@@ -57,10 +64,16 @@ module sfl_tb_ideal_lsu
     rob_idx_t    rob;
     mop_type_e   mtype;
     mem_size_e   size;
+    amo_op_e     amo_op;
+    cbo_op_e     cbo_op;
+    lq_ptr_t     lq_ptr;
     bit          has_addr;
     bit          has_data;
     bit          committed;
+    bit          faulted;
     logic [63:0] addr;
+    logic [47:0] pa;
+    logic [47:0] pa_high;
     logic [63:0] data;
   } store_entry_t;
 
@@ -86,6 +99,10 @@ module sfl_tb_ideal_lsu
   int unsigned  lq_used;
   int unsigned  sq_used;
   l2_snp_rsp_t  snoop_answers[$];
+  amo_done_t    amo_results[$];
+  longint unsigned amo_due[$];
+  bit           reserved;
+  logic [47:0]  reserved_pa;
 
   function automatic bit covers(kill_t kill, rob_idx_t rob);
     return rob_older(kill.rob, rob) || (kill.inclusive && kill.rob == rob);
@@ -104,22 +121,47 @@ module sfl_tb_ideal_lsu
     return (s >= int'(sq_head.idx)) ? s - sq_head.idx : s + SQ_DEPTH - sq_head.idx;
   endfunction
 
+  // Physical address of byte b of an access whose parts start at pa and pa_high
+  function automatic logic [47:0] byte_pa(logic [63:0] va, logic [47:0] pa, logic [47:0] pa_high, int b);
+    int first_bytes = 8 - int'(va[2:0]);
+    if (b < first_bytes) return pa + 48'(b);
+    return pa_high + 48'(b - first_bytes);
+  endfunction
+
+  function automatic int unsigned store_bytes(int s);
+    return sq[s].mtype == MOP_CBO ? 64 : 1 << sq[s].size;
+  endfunction
+
+  // Does store s write physical byte a, and which of its bytes is it
+  function automatic int store_byte(int s, logic [47:0] a);
+    for (int b = 0; b < int'(store_bytes(s)); b++) begin
+      logic [47:0] at = sq[s].mtype == MOP_CBO ? {sq[s].pa[47:6], 6'h0} + 48'(b) :
+                        byte_pa(sq[s].addr, sq[s].pa, sq[s].pa_high, b);
+      if (at == a) return b;
+    end
+    return -1;
+  endfunction
+
   // Value of a load from older stores and memory; wait when a covering store has no data
   function automatic bit read_load(int l, output logic [63:0] value);
     logic [63:0] raw = '0;
     int unsigned bytes = 1 << lq[l].size;
     int unsigned older = sq_offset(lq[l].sq_ptr);
     for (int b = 0; b < bytes; b++) begin
-      logic [63:0] addr = lq[l].addr + 64'(b);
+      logic [47:0] addr = byte_pa(lq[l].addr, lq[l].pa, lq[l].pa_high, b);
       bit found = 0;
-      raw[b*8 +: 8] = sfl_tb_ideal_image::memory.read_byte(addr[47:0]);
+      raw[b*8 +: 8] = sfl_tb_ideal_image::memory.read_byte(addr);
       for (int k = int'(older) - 1; k >= 0 && !found; k--) begin
         int s = (int'(sq_head.idx) + k) % SQ_DEPTH;
-        if (!sq[s].valid || !sq[s].has_addr || sq[s].mtype != MOP_STORE) continue;
-        if (addr >= sq[s].addr && addr < sq[s].addr + 64'(1 << sq[s].size)) begin
+        int at;
+        if (!sq[s].valid || !sq[s].has_addr || sq[s].faulted) continue;
+        if (!(sq[s].mtype == MOP_STORE || (sq[s].mtype == MOP_CBO && sq[s].cbo_op == CBO_ZERO))) continue;
+        at = store_byte(s, addr);
+        if (at >= 0) begin
           found = 1;
-          if (!sq[s].has_data) return 0;
-          raw[b*8 +: 8] = sq[s].data[(addr - sq[s].addr)*8 +: 8];
+          if (sq[s].mtype == MOP_CBO) raw[b*8 +: 8] = 8'h00;
+          else if (!sq[s].has_data) return 0;
+          else raw[b*8 +: 8] = sq[s].data[at*8 +: 8];
         end
       end
     end
@@ -139,18 +181,32 @@ module sfl_tb_ideal_lsu
 
   function automatic void perform(int l);
     logic [63:0] value;
+    logic [63:0] tval;
     pending_wb_t item;
+    int cause;
+    item.due = cycle + 4;
+    item.pipe = lq[l].pipe;
+    item.lq_idx = l;
+    item.wb = '0;
+    item.wb.rob = lq[l].rob;
+    cause = sfl_tb_ideal_xlate::translate(lq[l].addr, 1 << lq[l].size, lq[l].mtype, CBO_CLEAN, lq[l].pa,
+                                          lq[l].pa_high, tval);
+    if (lq[l].mtype == MOP_PREFETCH || cause != 0) begin
+      lq[l].waiting = 0;
+      lq[l].performed = 1;
+      if (lq[l].mtype != MOP_PREFETCH) begin
+        item.wb.fault = '{valid: 1'b1, cause: exc_cause_e'(cause)};
+        item.wb.tval = tval;
+      end
+      wbs.push_back(item);
+      return;
+    end
     if (older_unperformed(l) || !read_load(l, value)) begin
       lq[l].waiting = 1;
       return;
     end
     lq[l].waiting = 0;
     lq[l].performed = 1;
-    item.due = cycle + 4;
-    item.pipe = lq[l].pipe;
-    item.lq_idx = l;
-    item.wb = '0;
-    item.wb.rob = lq[l].rob;
     item.wb.data = value;
     wbs.push_back(item);
   endfunction
@@ -158,14 +214,65 @@ module sfl_tb_ideal_lsu
   // Report the oldest performed younger load that overlaps a resolved store
   function automatic void store_cam(int s);
     for (int l = 0; l < LQ_DEPTH; l++) begin
-      if (!lq[l].valid || !lq[l].performed) continue;
+      bit overlap = 0;
+      if (!lq[l].valid || !lq[l].performed || lq[l].mtype != MOP_LOAD) continue;
       if (sq_offset(lq[l].sq_ptr) <= slot_offset(s)) continue;
-      if (lq[l].addr + 64'(1 << lq[l].size) <= sq[s].addr || sq[s].addr + 64'(1 << sq[s].size) <= lq[l].addr) continue;
+      for (int b = 0; b < (1 << lq[l].size); b++)
+        if (store_byte(s, byte_pa(lq[l].addr, lq[l].pa, lq[l].pa_high, b)) >= 0) overlap = 1;
+      if (!overlap) continue;
       if (!replay_held || rob_older(lq[l].rob, replay_rob)) begin
         replay_held = 1;
         replay_rob = lq[l].rob;
       end
     end
+  endfunction
+
+  // Translate an AMO, LR or SC; a fault is reported at once, the operation waits for its commit
+  function automatic void issue_atomic(int l);
+    int s = lq[l].sq_ptr.idx;
+    logic [63:0] tval;
+    int cause;
+    int unsigned bytes = 1 << lq[l].size;
+    sq[s].addr = lq[l].addr;
+    cause = sfl_tb_ideal_xlate::translate(lq[l].addr, bytes, lq[l].mtype, CBO_CLEAN, sq[s].pa, sq[s].pa_high, tval);
+    if ((lq[l].addr & 64'(bytes - 1)) != 0) begin
+      cause = lq[l].mtype == MOP_LR ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
+      tval = lq[l].addr;
+    end
+    sq[s].has_addr = 1;
+    if (cause != 0) begin
+      sq[s].faulted = 1;
+      amo_results.push_back('{rob: lq[l].rob, data: '0, fault: '{valid: 1'b1, cause: exc_cause_e'(cause)}, tval: tval});
+      amo_due.push_back(cycle + 4);
+    end
+  endfunction
+
+  // Perform an AMO, LR or SC at the head of the SQ once it is committed
+  function automatic void perform_atomic(int s);
+    int unsigned bytes = 1 << sq[s].size;
+    logic [63:0] old = sfl_tb_ideal_image::memory.read_bytes(sq[s].pa, bytes);
+    amo_done_t done = '0;
+    done.rob = sq[s].rob;
+    case (sq[s].mtype)
+      MOP_LR: begin
+        done.data = sfl_tb_core::extend(old, sq[s].size, 1'b0);
+        reserved = 1;
+        reserved_pa = sq[s].pa;
+      end
+      MOP_SC: begin
+        done.data = (reserved && reserved_pa == sq[s].pa) ? 64'h0 : 64'h1;
+        if (done.data == 0) sfl_tb_ideal_image::memory.write_bytes(sq[s].pa, bytes, sq[s].data);
+        reserved = 0;
+      end
+      default: begin
+        done.data = sfl_tb_core::extend(old, sq[s].size, 1'b0);
+        sfl_tb_ideal_image::memory.write_bytes(sq[s].pa, bytes,
+                                               sfl_tb_refmodel::amo_compute(sq[s].amo_op, old, sq[s].data, sq[s].size));
+      end
+    endcase
+    lq[sq[s].lq_ptr.idx].performed = 1;
+    amo_results.push_back(done);
+    amo_due.push_back(cycle + 3);
   endfunction
 
   // Keep every local automatic by running the cycle in a function
@@ -185,6 +292,11 @@ module sfl_tb_ideal_lsu
       dones.delete();
       done_due.delete();
       snoop_answers.delete();
+      amo_results.delete();
+      amo_due.delete();
+      reserved = 0;
+      amo_done_valid_o = 1'b0;
+      amo_done_o = '0;
       kill_last = 0;
       first_cycle = 1;
       ld_wb_valid_o = '0;
@@ -210,8 +322,17 @@ module sfl_tb_ideal_lsu
         else begin
           if (sq[s].mtype == MOP_STORE) begin
             if (!sq[s].has_addr || !sq[s].has_data) $display("ideal LSU: commit of an incomplete store");
-            sfl_tb_ideal_image::memory.write_bytes(sq[s].addr[47:0], 1 << sq[s].size, sq[s].data);
+            for (int b = 0; b < (1 << sq[s].size); b++)
+              sfl_tb_ideal_image::memory.write_byte(byte_pa(sq[s].addr, sq[s].pa, sq[s].pa_high, b),
+                                                    sq[s].data[b*8 +: 8]);
+          end else if (sq[s].mtype == MOP_CBO && sq[s].cbo_op == CBO_ZERO) begin
+            for (int b = 0; b < 64; b++) sfl_tb_ideal_image::memory.write_byte({sq[s].pa[47:6], 6'(b)}, 8'h00);
+          end else if (sq[s].mtype inside {MOP_AMO, MOP_LR, MOP_SC} && !sq[s].faulted) begin
+            perform_atomic(s);
           end
+          if (sq[s].mtype == MOP_CBO && sq[s].cbo_op inside {CBO_FLUSH, CBO_INVAL} &&
+              sq[s].pa[47:6] == reserved_pa[47:6])
+            reserved = 0;
           sq[s].valid = 0;
           sq_used--;
         end
@@ -250,6 +371,18 @@ module sfl_tb_ideal_lsu
           end
           dones = done_keep;
           done_due = due_keep;
+          begin
+            amo_done_t amo_keep[$];
+            longint unsigned amo_due_keep[$];
+            foreach (amo_results[i]) begin
+              if (!covers(kill_i, amo_results[i].rob)) begin
+                amo_keep.push_back(amo_results[i]);
+                amo_due_keep.push_back(amo_due[i]);
+              end
+            end
+            amo_results = amo_keep;
+            amo_due = amo_due_keep;
+          end
         end
         if (replay_held && covers(kill_i, replay_rob)) replay_held = 0;
       end
@@ -260,13 +393,15 @@ module sfl_tb_ideal_lsu
         dispatch_uop_t uop = dispatch_uop_i[d];
         if (d >= int'(accepted) || !dispatch_valid_i[d]) break;
         if (mop_uses_lq(uop.mtype)) begin
-          lq[uop.lq_ptr.idx] = '{valid: 1, rob: uop.rob, size: uop.size, is_unsigned: uop.is_unsigned,
-                                 sq_ptr: uop.sq_ptr, issued: 0, performed: 0, waiting: 0, addr: '0, pipe: 0};
+          lq[uop.lq_ptr.idx] = '{valid: 1, rob: uop.rob, mtype: uop.mtype, size: uop.size,
+                                 is_unsigned: uop.is_unsigned, sq_ptr: uop.sq_ptr, issued: 0, performed: 0,
+                                 waiting: 0, addr: '0, pa: '0, pa_high: '0, pipe: 0};
           lq_used++;
         end
         if (mop_uses_sq(uop.mtype)) begin
-          sq[uop.sq_ptr.idx] = '{valid: 1, rob: uop.rob, mtype: uop.mtype, size: uop.size, has_addr: 0,
-                                 has_data: 0, committed: 0, addr: '0, data: '0};
+          sq[uop.sq_ptr.idx] = '{valid: 1, rob: uop.rob, mtype: uop.mtype, size: uop.size, amo_op: uop.amo_op,
+                                 cbo_op: uop.cbo_op, lq_ptr: uop.lq_ptr, has_addr: 0, has_data: 0, committed: 0,
+                                 faulted: 0, addr: '0, pa: '0, pa_high: '0, data: '0};
           sq_used++;
         end
       end
@@ -278,10 +413,18 @@ module sfl_tb_ideal_lsu
       end
       if (st_issue_valid_i && st_issue_ready_o && sq[st_issue_i.sq_idx].valid) begin
         int s = st_issue_i.sq_idx;
+        logic [63:0] tval;
+        int cause;
         sq[s].addr = st_issue_i.base + {{52{st_issue_i.imm[11]}}, st_issue_i.imm};
+        if (sq[s].mtype == MOP_CBO) sq[s].addr = {sq[s].addr[63:6], 6'h0};
+        cause = sfl_tb_ideal_xlate::translate(sq[s].addr, store_bytes(s), sq[s].mtype, sq[s].cbo_op, sq[s].pa,
+                                              sq[s].pa_high, tval);
+        if (sq[s].mtype == MOP_CBO) tval = st_issue_i.base + {{52{st_issue_i.imm[11]}}, st_issue_i.imm};
         sq[s].has_addr = 1;
-        store_cam(s);
-        dones.push_back('{rob: sq[s].rob, fault: '0, tval: '0});
+        sq[s].faulted = cause != 0;
+        if (cause == 0) store_cam(s);
+        dones.push_back('{rob: sq[s].rob, fault: '{valid: cause != 0, cause: exc_cause_e'(cause)},
+                          tval: cause != 0 ? tval : '0});
         done_due.push_back(cycle + 4);
       end
 
@@ -296,12 +439,14 @@ module sfl_tb_ideal_lsu
           lq[l].addr = ld_issue_i[p].base + {{52{ld_issue_i[p].imm[11]}}, ld_issue_i[p].imm};
           lq[l].issued = 1;
           lq[l].pipe = p;
-          perform(l);
+          if (lq[l].mtype inside {MOP_AMO, MOP_LR, MOP_SC}) issue_atomic(l);
+          else perform(l);
         end
       end
 
       // Snoops are answered invalid without data
       if (l2_snp_rsp_valid_o && l2_snp_rsp_ready_i) void'(snoop_answers.pop_front());
+      if (l2_snp_valid_i && l2_snp_ready_o && l2_snp_i.addr == reserved_pa[47:6]) reserved = 0;
       if (l2_snp_valid_i && l2_snp_ready_o)
         snoop_answers.push_back('{id: l2_snp_i.id, state: MESI_I, has_data: 1'b0, beat: 1'b0, last: 1'b1, data: '0});
 
@@ -317,6 +462,12 @@ module sfl_tb_ideal_lsu
             break;
           end
         end
+      end
+      amo_done_valid_o = amo_due.size() != 0 && amo_due[0] <= cycle + 1;
+      amo_done_o = amo_done_valid_o ? amo_results[0] : '0;
+      if (amo_done_valid_o) begin
+        void'(amo_results.pop_front());
+        void'(amo_due.pop_front());
       end
       st_done_valid_o = done_due.size() != 0 && done_due[0] <= cycle + 1;
       st_done_o = st_done_valid_o ? dones[0] : '0;
@@ -343,6 +494,7 @@ module sfl_tb_ideal_lsu
   assign st_issue_ready_o = rst_ni && !first_cycle;
   assign std_ready_o = rst_ni && !first_cycle;
   assign replay_valid_o = rst_ni && replay_held;
+  assign sfence_ready_o = rst_ni && !first_cycle;
   assign replay_rob_o = replay_rob;
   assign l2_snp_ready_o = rst_ni && !first_cycle;
   assign l2_rsp_ready_o = rst_ni && !first_cycle;

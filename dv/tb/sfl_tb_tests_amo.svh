@@ -54,6 +54,8 @@
 
   task set_model(int h, mem_model_e model);
     bit ok;
+    // The behavioral LSU has no register port and orders every load anyway
+    if (ideal) return;
     env.configure(h, REG_MODEL, CFG_DATA_W'(model), ok);
     if (!ok) sfl_tb_log::error($sformatf("hart %0d: memory model %s could not be applied", h, model.name()));
     else sfl_tb_log::info($sformatf("hart %0d: memory model %s applied in cycle %0d", h, model.name(),
@@ -181,7 +183,8 @@
       sc_op = add_sc(list, x, SIZE_D, sfl_tb_random::word(), 0, 0, hold);
       sc_op.data_delay = 0;
       start_list(0, list);
-      while (live(0, lr_op) != null && !live(0, lr_op).done) env.step();
+      presented = sfl_tb_log::cycle;
+      while (!lr_op.done && sfl_tb_log::cycle - presented < 2000) env.step();
       repeat (late ? 84 : 2) env.step();
       answers_before = env.l2.answers.size();
       while (!env.l2.inject(0, line, SNP_TO_INVALID, "reservation")) env.step();
@@ -228,10 +231,10 @@
       for (int w = 0; w < 8; w++) void'(list.load(base + 64'(w * 8), SIZE_D, 0));
       run_stimulus(0, list);
       env.wait_quiet(20, 2000);
-      if (cbo_op inside {CBO_CLEAN, CBO_FLUSH} &&
+      if (!ideal && cbo_op inside {CBO_CLEAN, CBO_FLUSH} &&
           (env.l2.requests.exists(L2_WRITEBACK) ? env.l2.requests[L2_WRITEBACK] : 0) == writebacks_before)
         sfl_tb_log::error($sformatf("cbo: %s of dirty line %h sent no WriteBack", cbo_op.name(), lines[i]));
-      if (cbo_op inside {CBO_FLUSH, CBO_INVAL} &&
+      if (!ideal && cbo_op inside {CBO_FLUSH, CBO_INVAL} &&
           (env.l2.reads_of_line.exists(lines[i]) ? env.l2.reads_of_line[lines[i]] : 0) == reads_before)
         sfl_tb_log::error($sformatf("cbo: line %h still hit after %s", lines[i], cbo_op.name()));
       if (cbo_op == CBO_CLEAN)
@@ -262,21 +265,23 @@
   // Prefetches return zero without a fault, also to forbidden addresses and with every MSHR busy
   task amo_prefetch();
     sfl_tb_walker walker;
+    int unsigned issued = 0;
     logic [41:0] cold = 42'h274_0000;
     int unsigned reads_before;
     new_env();
     quiet_core(0);
     walker = xlate_setup(0, SATP_SV39, PRIV_S);
-    walker.map(64'h80_0000_0000, 44'he_0000, 1, pte_flags(1, 1), SATP_SV39);
-    walker.map(64'h80_0020_0000, 44'he_0200, 1, pte_flags(1, 0), SATP_SV39);
+    walker.map(64'h28_0000_0000, 44'he_0000, 1, pte_flags(1, 1), SATP_SV39);
+    walker.map(64'h28_0020_0000, 44'he_0200, 1, pte_flags(1, 0), SATP_SV39);
     start();
     for (int round = 0; round < 4; round++) begin
       sfl_tb_list_stimulus list = new();
       for (int k = 0; k < 16; k++)
-        void'(add_prefetch(list, 64'h80_0000_0000 + 64'(round * 16 + k) * 64'h1000, k % 2 == 1, 0));
+        void'(add_prefetch(list, 64'h28_0000_0000 + 64'(round * 16 + k) * 64'h1000, k % 2 == 1, 0));
+      issued += 19;
       // Unmapped, read-only for a write prefetch, non-canonical
-      void'(add_prefetch(list, 64'h81_0000_0000, 0, 0));
-      void'(add_prefetch(list, 64'h80_0020_0000 + 64'(round * 64), 1, 0));
+      void'(add_prefetch(list, 64'h29_0000_0000, 0, 0));
+      void'(add_prefetch(list, 64'h28_0020_0000 + 64'(round * 64), 1, 0));
       void'(add_prefetch(list, 64'hdead_0000_0000_0000, 0, 0));
       run_stimulus(0, list);
     end
@@ -285,20 +290,21 @@
     foreach (env.l2.requests[op]) if (op inside {L2_READ_SHARED, L2_READ_UNIQUE}) reads_before += env.l2.requests[op];
     sfl_tb_log::info($sformatf("prefetch: %0d prefetches done, %0d L2 reads", env.cores[0].prefetches_done,
                                reads_before));
-    if (reads_before == 0) sfl_tb_log::error("prefetch: no prefetch reached the L2");
+    if (reads_before == 0 && !ideal) sfl_tb_log::error("prefetch: no prefetch reached the L2");
 
     // Twelve misses hold every MSHR while prefetches arrive
     begin
       sfl_tb_list_stimulus list = new();
       env.l2.knobs.latency = 120;
-      for (int k = 0; k < 12; k++) void'(list.load(64'h80_0010_0000 + 64'(k * 64), SIZE_D, 0));
-      for (int k = 0; k < 8; k++) void'(add_prefetch(list, 64'h80_0018_0000 + 64'(k * 64), k % 2 == 1, 0));
+      for (int k = 0; k < 12; k++) void'(list.load(64'h28_0010_0000 + 64'(k * 64), SIZE_D, 0));
+      for (int k = 0; k < 8; k++) void'(add_prefetch(list, 64'h28_0018_0000 + 64'(k * 64), k % 2 == 1, 0));
+      issued += 8;
       env.cores[0].knobs.full_width = 1;
       run_stimulus(0, list);
     end
-    if (env.cores[0].prefetches_done != 4 * 19 + 8)
+    if (env.cores[0].prefetches_done != issued)
       sfl_tb_log::error($sformatf("prefetch: %0d prefetches written back, expected %0d", env.cores[0].prefetches_done,
-                                  4 * 19 + 8));
+                                  issued));
     finish_run();
   endtask
 

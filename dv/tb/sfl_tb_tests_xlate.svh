@@ -17,6 +17,7 @@
     walker.pmp_cfg[PMP_ENTRIES-1] = '{lock: 1'b0, reserved: 2'b00, match_mode: PMP_NAPOT, x: 1'b1, w: 1'b1, r: 1'b1};
     walker.pmp_addr[PMP_ENTRIES-1] = '1;
     env.cores[h].translator = walker;
+    if (ideal) sfl_tb_ideal_xlate::walker = walker;
     return walker;
   endfunction
 
@@ -46,6 +47,14 @@
     sfl_tb_log::info($sformatf("SFENCE.VMA (addr %0d %h, asid %0d %h) accepted after %0d cycles", by_addr, va,
                                by_asid, asid, sfl_tb_log::cycle - begin_cycle));
   endtask
+
+  // Check the number of ops that trapped, so that a wrong mapping cannot pass as expected faults
+  function void check_traps(int h, int unsigned low, int unsigned high, string label);
+    int unsigned count = env.cores[h].trapped_ops.size();
+    sfl_tb_log::info($sformatf("%s: %0d ops trapped", label, count));
+    if (count < low || count > high)
+      sfl_tb_log::error($sformatf("%s: %0d ops trapped, expected %0d to %0d", label, count, low, high));
+  endfunction
 
   task run_list(int h, sfl_tb_list_stimulus list);
     start_list(h, list);
@@ -97,7 +106,8 @@
     sfl_tb_log::info($sformatf("xlate %s: %0d walks, at most %0d outstanding, %0d A and %0d D update requests",
                                mode.name(), walker.walks, walker.max_outstanding, walker.accessed_requests,
                                walker.dirty_requests));
-    if (walker.walks == 0) sfl_tb_log::error("xlate: no walk was requested");
+    if (walker.walks == 0 && !ideal) sfl_tb_log::error("xlate: no walk was requested");
+    check_traps(0, 0, 0, "xlate");
     finish_run();
   endtask
 
@@ -153,8 +163,8 @@
     quiet_core(0);
     walker = xlate_setup(0, SATP_SV39, PRIV_S);
     for (int p = 0; p < 8; p++) begin
-      walker.map(64'h31_0000_0000 + 64'(p) * 64'h2000, 44'h9_1000 + 44'(p), 0, pte_flags(1, 1), SATP_SV39);
-      walker.map(64'h31_0000_0000 + 64'(p) * 64'h2000 + 64'h1000, 44'h9_2000 + 44'(p), 0,
+      walker.map(64'h31_0000_0000 + 64'(p) * 64'h2000, 44'h9_1000 + 44'(2 * p), 0, pte_flags(1, 1), SATP_SV39);
+      walker.map(64'h31_0000_0000 + 64'(p) * 64'h2000 + 64'h1000, 44'h9_1000 + 44'(2 * p + 1), 0,
                  '{d: 1'b1, a: 1'b1, g: 1'b0, u: 1'b0, x: 1'b0, w: 1'b0, r: 1'b1, v: p % 2 == 0 ? 1'b0 : 1'b1}, SATP_SV39);
     end
     walker.map(64'h32_0000_0000, 44'h9_3000, 1, pte_flags(1, 1), SATP_SV39);
@@ -236,7 +246,7 @@
 
     // S mode under Sv39: TOR regions split a 2 MiB page at 0x8040_4000, the upper part read-only
     walker.cfg = '{mode: SATP_SV39, asid: '0, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
-    walker.map(64'h40_0000_0000, 44'h8_0400, 1, pte_flags(1, 1), SATP_SV39);
+    walker.map(64'h24_0000_0000, 44'h8_0400, 1, pte_flags(1, 1), SATP_SV39);
     walker.pmp_cfg[2] = rw;
     walker.pmp_addr[2] = 46'(48'h8040_4000 >> 2);
     walker.pmp_cfg[3] = '{lock: 1'b0, reserved: 2'b00, match_mode: PMP_TOR, x: 1'b0, w: 1'b0, r: 1'b1};
@@ -248,7 +258,7 @@
     wait_sfence(0, 0, '0, 0, '0);
     list = new();
     for (int k = 0; k < 12; k++) begin
-      logic [63:0] va = 64'h40_0000_0000 + 64'(k) * 64'h1000 + 64'(k * 8);
+      logic [63:0] va = 64'h24_0000_0000 + 64'(k) * 64'h1000 + 64'(k * 8);
       void'(list.store(va, SIZE_D));
       void'(list.load(va, SIZE_D));
     end
@@ -259,7 +269,7 @@
     wait_sfence(0, 0, '0, 0, '0);
     list = new();
     for (int k = 0; k < 12; k++) begin
-      logic [63:0] va = 64'h40_0000_0000 + 64'(k) * 64'h1000 + 64'(k * 8 + 128);
+      logic [63:0] va = 64'h24_0000_0000 + 64'(k) * 64'h1000 + 64'(k * 8 + 128);
       void'(list.store(va, SIZE_D));
       void'(list.load(va, SIZE_D));
     end
@@ -271,7 +281,7 @@
     wait_sfence(0, 0, '0, 0, '0);
     list = new();
     for (int k = 0; k < 12; k++) begin
-      logic [63:0] va = 64'h40_0000_0000 + 64'(k) * 64'h1000 + 64'(k * 8 + 256);
+      logic [63:0] va = 64'h24_0000_0000 + 64'(k) * 64'h1000 + 64'(k * 8 + 256);
       void'(list.store(va, SIZE_D));
       void'(list.load(va, SIZE_D));
     end
@@ -279,6 +289,7 @@
     sfl_tb_log::info($sformatf("pmp: %0d ops trapped in all", env.cores[0].trapped_ops.size()));
     foreach (env.cores[0].faults_seen[c])
       sfl_tb_log::info($sformatf("pmp: cause %0d seen %0d times", c, env.cores[0].faults_seen[c]));
+    check_traps(0, 40, 40, "pmp");
     finish_run();
   endtask
 
@@ -294,25 +305,25 @@
     walker.latency_spread = 40;
     walker.ready_stall_pct = 0;
     for (int p = 0; p < 80; p++)
-      walker.map(64'h50_0000_0000 + 64'(p) * 64'h1000, 44'ha_0000 + 44'((p * 37) % 80), 0, pte_flags(1, 1),
+      walker.map(64'h25_0000_0000 + 64'(p) * 64'h1000, 44'ha_0000 + 44'((p * 37) % 80), 0, pte_flags(1, 1),
                  SATP_SV39);
     start();
 
     // Eight loads to one new page merge into one walk
     count_before = walker.log.size();
-    for (int k = 0; k < 8; k++) void'(list.load(64'h50_0000_0000 + 64'(k * 8), SIZE_D, 0));
+    for (int k = 0; k < 8; k++) void'(list.load(64'h25_0000_0000 + 64'(k * 8), SIZE_D, 0));
     run_list(0, list);
-    if (walks_of(0, 64'h50_0000_0000, count_before) != 1)
+    if (!ideal && walks_of(0, 64'h25_0000_0000, count_before) != 1)
       sfl_tb_log::error($sformatf("walks: eight loads of one page made %0d walks, expected 1",
-                                  walks_of(0, 64'h50_0000_0000, count_before)));
+                                  walks_of(0, 64'h25_0000_0000, count_before)));
 
     // Sixteen new pages at once fill the walk table
     list = new();
-    for (int p = 1; p <= 16; p++) void'(list.load(64'h50_0000_0000 + 64'(p) * 64'h1000 + 64'(p * 8), SIZE_D, 0));
+    for (int p = 1; p <= 16; p++) void'(list.load(64'h25_0000_0000 + 64'(p) * 64'h1000 + 64'(p * 8), SIZE_D, 0));
     env.cores[0].knobs.full_width = 1;
     run_list(0, list);
     sfl_tb_log::info($sformatf("walks: at most %0d walks outstanding", walker.max_outstanding));
-    if (walker.max_outstanding != WALK_SLOTS)
+    if (!ideal && walker.max_outstanding != WALK_SLOTS)
       sfl_tb_log::error($sformatf("walks: at most %0d walks were outstanding, expected %0d", walker.max_outstanding,
                                   WALK_SLOTS));
 
@@ -320,7 +331,7 @@
     begin
       logic [41:0] lines[$];
       sfl_tb_random_stimulus stimulus;
-      for (int p = 0; p < 80; p++) lines.push_back((64'h50_0000_0000 >> 6) + 42'(p * 64 + (p % 32)));
+      for (int p = 0; p < 80; p++) lines.push_back((64'h25_0000_0000 >> 6) + 42'(p * 64 + (p % 32)));
       stimulus = random_source(lines, 4000);
       stimulus.page_cross_pct = 0;
       stimulus.line_cross_pct = 0;
@@ -329,14 +340,15 @@
     end
     sfl_tb_log::info($sformatf("walks: %0d walks in all, at most %0d outstanding", walker.walks,
                                walker.max_outstanding));
+    check_traps(0, 0, 0, "walks");
     finish_run();
   endtask
 
   // ASID-tagged entries, global entries and SFENCE.VMA by address, ASID, both and all
   task xlate_sfence_asid();
     sfl_tb_walker walker;
-    logic [63:0] private_va = 64'h60_0000_0000;
-    logic [63:0] global_va = 64'h60_0010_0000;
+    logic [63:0] private_va = 64'h26_0000_0000;
+    logic [63:0] global_va = 64'h26_0010_0000;
     int unsigned mark;
     new_env();
     quiet_core(0);
@@ -371,10 +383,10 @@
       void'(list.load(global_va, SIZE_D));
       run_list(0, list);
     end
-    if (walks_of(0, private_va, mark) != 1)
+    if (!ideal && walks_of(0, private_va, mark) != 1)
       sfl_tb_log::error($sformatf("sfence: ASID fence left the private entry (%0d walks after it)",
                                   walks_of(0, private_va, mark)));
-    if (walks_of(0, global_va, mark) != 0)
+    if (!ideal && walks_of(0, global_va, mark) != 0)
       sfl_tb_log::error("sfence: ASID fence removed a global entry");
 
     // Remap the private page, fence by address and ASID, then by address only
@@ -398,15 +410,16 @@
       void'(list.load(global_va, SIZE_D));
       run_list(0, list);
     end
-    if (walks_of(0, global_va, mark) != 1) sfl_tb_log::error("sfence: a full fence kept the global entry");
+    if (!ideal && walks_of(0, global_va, mark) != 1) sfl_tb_log::error("sfence: a full fence kept the global entry");
+    check_traps(0, 0, 0, "sfence");
     finish_run();
   endtask
 
   // The OS writes a PTE, runs SFENCE.VMA and loads through the new mapping
   task dr10_remap();
     sfl_tb_walker walker;
-    logic [63:0] table_va = 64'h70_0800_0000;
-    logic [63:0] data_va = 64'h70_0000_0000;
+    logic [63:0] table_va = 64'h27_0800_0000;
+    logic [63:0] data_va = 64'h27_0000_0000;
     logic [47:0] pte_at;
     new_env();
     quiet_core(0);
@@ -441,6 +454,7 @@
     end
     sfl_tb_log::info($sformatf("dr10: %0d walks, %0d snoops taken back PTE lines", walker.walks,
                                walker.snoops_for_walks));
+    check_traps(0, 0, 0, "dr10");
     finish_run();
   endtask
 
@@ -453,6 +467,7 @@
     logic [63:0] old_word;
     sfl_tb_list_stimulus list = new();
     sfl_tb_op store_op;
+    sfl_tb_memory memory;
     new_env();
     quiet_core(0);
     walker = xlate_setup(0, SATP_SV39, PRIV_S);
@@ -486,13 +501,15 @@
     run_list(0, list);
     sfl_tb_log::info($sformatf("sr5: store to 0x40005000 dispatched with PA %h (new frame 0x80600000)",
                                live(0, store_op) == null ? store_op.pa : live(0, store_op).pa));
+    check_traps(0, 0, 0, "sr5");
     env.drain_and_compare();
-    if (env.l2_memory.read_bytes(48'h8000_5000, 8) != old_word)
+    memory = ideal ? sfl_tb_ideal_image::memory : env.l2_memory;
+    if (memory.read_bytes(48'h8000_5000, 8) != old_word)
       sfl_tb_log::error($sformatf("sr5: the store reached the old frame, PA 0x80005000 holds %h (was %h)",
-                                  env.l2_memory.read_bytes(48'h8000_5000, 8), old_word));
-    if (env.l2_memory.read_bytes(48'h8060_5000, 8) != store_op.data)
+                                  memory.read_bytes(48'h8000_5000, 8), old_word));
+    if (memory.read_bytes(48'h8060_5000, 8) != store_op.data)
       sfl_tb_log::error($sformatf("sr5: PA 0x80605000 holds %h, the store wrote %h",
-                                  env.l2_memory.read_bytes(48'h8060_5000, 8), store_op.data));
+                                  memory.read_bytes(48'h8060_5000, 8), store_op.data));
     env.finish();
   endtask
 
@@ -545,11 +562,12 @@
       if (clean_flags.d)
         sfl_tb_log::error($sformatf("sr6 round %0d: D set in memory for page %h by a killed store", round,
                                     clean_va + 64'(round) * 64'h1000));
-      if (!commit_flags.d)
+      if (!commit_flags.d && !ideal)
         sfl_tb_log::error($sformatf("sr6 round %0d: D not set for page %h after a committed store", round,
                                     commit_va + 64'(round) * 64'h1000));
     end
     sfl_tb_log::info($sformatf("sr6: %0d D and %0d A update requests, %0d kills", walker.dirty_requests,
                                walker.accessed_requests, env.cores[0].kills));
+    check_traps(0, 0, 0, "sr6");
     finish_run();
   endtask

@@ -58,8 +58,12 @@ module sfl_tb_top
         .ld_wb_o           (port_if.ld_wb),
         .st_done_valid_o   (port_if.st_done_valid),
         .st_done_o         (port_if.st_done),
+        .amo_done_valid_o  (port_if.amo_done_valid),
+        .amo_done_o        (port_if.amo_done),
         .replay_valid_o    (port_if.replay_valid),
         .replay_rob_o      (port_if.replay_rob),
+        .sfence_valid_i    (port_if.sfence_valid),
+        .sfence_ready_o    (port_if.sfence_ready),
         .l2_snp_ready_o    (port_if.l2_snp_ready),
         .l2_snp_valid_i    (port_if.l2_snp_valid),
         .l2_snp_i          (port_if.l2_snp),
@@ -68,9 +72,6 @@ module sfl_tb_top
         .l2_snp_rsp_o      (port_if.l2_snp_rsp),
         .l2_rsp_ready_o    (port_if.l2_rsp_ready)
       );
-      assign port_if.amo_done_valid = 1'b0;
-      assign port_if.amo_done = '0;
-      assign port_if.sfence_ready = 1'b0;
       assign port_if.walk_req_valid = 1'b0;
       assign port_if.walk_req = '0;
       assign port_if.walk_fill_ready = 1'b0;

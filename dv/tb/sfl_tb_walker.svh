@@ -434,3 +434,29 @@ class sfl_tb_walker;
     end
   endfunction
 endclass
+
+// Translation reference shared with the behavioral LSU
+class sfl_tb_ideal_xlate;
+  static sfl_tb_walker walker;
+
+  // Physical address of every byte of an access and its fault cause (0 without a fault)
+  static function int translate(logic [63:0] va, int unsigned bytes, mop_type_e mtype, cbo_op_e cbo_op,
+                                output logic [47:0] pa, output logic [47:0] pa_high, output logic [63:0] tval);
+    int unsigned first_bytes = bytes;
+    int cause;
+    logic [63:0] high_va;
+    if (mtype != MOP_CBO && (va[2:0] + bytes) > 8) first_bytes = 8 - va[2:0];
+    high_va = {va[63:3] + 61'd1, 3'b000};
+    tval = va;
+    if (walker == null) begin
+      pa = va[47:0];
+      pa_high = high_va[47:0];
+      return 0;
+    end
+    cause = walker.part_outcome(va, first_bytes, mtype, cbo_op, pa);
+    pa_high = pa + 48'(first_bytes);
+    if (cause != 0 || first_bytes == bytes) return cause;
+    tval = high_va;
+    return walker.part_outcome(high_va, bytes - first_bytes, mtype, cbo_op, pa_high);
+  endfunction
+endclass
