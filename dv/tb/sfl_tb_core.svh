@@ -383,7 +383,6 @@ class sfl_tb_core;
                                         op.data));
             refmodel.store_commit(hart, op.store_id);
             committed_stores++;
-            touch_reservation(op.pa[47:6], "own store");
           end else if (op.mtype == MOP_CBO) begin
             commit_cbo(op);
           end
@@ -415,15 +414,14 @@ class sfl_tb_core;
     vif.rob_head = dispatched_count != 0 ? stream[0].rob : rob_idx_t'(rob_next);
   endfunction
 
-  // A CBO.ZERO writes its line; CBO.FLUSH and CBO.INVAL take the line out of the cache. Tests run
-  // CBO.INVAL only on clean lines, because on a dirty line the specification lets it drop the data.
+  // A CBO.ZERO writes its line; the other CBOs end a reservation of their line
   function void commit_cbo(sfl_tb_op op);
     cbos_done++;
     if (op.cbo_op == CBO_ZERO) begin
       refmodel.store_commit(hart, op.store_id);
       committed_stores++;
     end
-    if (op.cbo_op inside {CBO_FLUSH, CBO_INVAL}) lose_reservation(op.pa[47:6], $sformatf("%s", op.cbo_op.name()));
+    if (op.cbo_op != CBO_ZERO) lose_reservation(op.pa[47:6], $sformatf("%s", op.cbo_op.name()));
   endfunction
 
   // Kill on a replay, on a faulted load at the head, or on a random misprediction
@@ -485,6 +483,14 @@ class sfl_tb_core;
     replay_pending = 0;
     vif.kill_valid = 1'b1;
     vif.kill = kill_now_value;
+    // A kill clears the reservation, unless a committed SC may already have used it
+    if (reservation == RES_VALID && sc_in_progress()) begin
+      reservation = RES_EITHER;
+      reservation_why = $sformatf(", kill in cycle %0d while the SC performed", sfl_tb_log::cycle);
+    end else if (reservation != RES_NONE) begin
+      reservation = RES_GONE;
+      reservation_why = $sformatf(", cleared by the kill in cycle %0d", sfl_tb_log::cycle);
+    end
     sfl_tb_log::debug($sformatf("core %0d: kill from %s, rob %0d.%0d inclusive %0d, drop %0d", hart,
                                 stream[first].describe(), kill_now_value.rob.wrap, kill_now_value.rob.idx,
                                 kill_now_value.inclusive, drop_head));
@@ -900,17 +906,15 @@ class sfl_tb_core;
         if (!refmodel.shared_words)
           void'(refmodel.atomic_write(hart, op.order, op.pa, op.bytes(),
                                       sfl_tb_refmodel::amo_compute(op.amo_op, old_raw, op.data, op.size)));
-        touch_reservation(op.pa[47:6], "own AMO");
       end
       default: begin
-        bit exact = reservation inside {RES_VALID, RES_EITHER} && reservation_addr == op.pa;
         bit same_line = reservation inside {RES_VALID, RES_EITHER} && reservation_addr[47:6] == op.pa[47:6];
         if (done.data > 1)
           sfl_tb_log::error($sformatf("core %0d: %s returns %h, not 0 or 1", hart, op.describe(), done.data));
         else if (done.data == 0 && !same_line)
           sfl_tb_log::error($sformatf("core %0d: %s succeeds without a reservation (%s%s)", hart, op.describe(),
                                       reservation.name(), reservation_why));
-        else if (done.data == 1 && knobs.sc_strict && exact && reservation == RES_VALID)
+        else if (done.data == 1 && knobs.sc_strict && same_line && reservation == RES_VALID)
           sfl_tb_log::error($sformatf("core %0d: %s fails with a valid reservation from cycle %0d at %h", hart,
                                       op.describe(), reservation_cycle, reservation_addr));
         sc_results[done.data[0]]++;
@@ -928,13 +932,6 @@ class sfl_tb_core;
     reservation_why = $sformatf(", lost to %s in cycle %0d", why, sfl_tb_log::cycle);
   endfunction
 
-  // An event whose effect on the reservation the specification leaves open
-  function void touch_reservation(logic [41:0] line, string why);
-    if (reservation != RES_VALID || reservation_addr[47:6] != line) return;
-    reservation = RES_EITHER;
-    reservation_why = $sformatf(", %s in cycle %0d", why, sfl_tb_log::cycle);
-  endfunction
-
   function bit sc_in_progress();
     return dispatched_count != 0 && stream[0].mtype == MOP_SC && stream[0].sq_committed;
   endfunction
@@ -945,8 +942,8 @@ class sfl_tb_core;
     if (vif.l2_snp_rsp_valid === 1'b1 && vif.l2_snp_rsp_ready === 1'b1 && vif.l2_snp_rsp.last &&
         snoop_line.exists(int'(vif.l2_snp_rsp.id))) begin
       logic [41:0] line = snoop_line[int'(vif.l2_snp_rsp.id)];
-      if (vif.l2_snp_rsp.state == MESI_I) lose_reservation(line, "a snoop");
-      else touch_reservation(line, "SnpToShared");
+      // The reserved line is held in E or M, so either snoop takes it
+      lose_reservation(line, vif.l2_snp_rsp.state == MESI_I ? "SnpToInvalid" : "SnpToShared");
       snoop_line.delete(int'(vif.l2_snp_rsp.id));
     end
     if (vif.l2_req_valid === 1'b1 && vif.l2_req_ready === 1'b1 && !vif.l2_req.beat &&

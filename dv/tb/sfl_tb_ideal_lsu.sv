@@ -330,7 +330,7 @@ module sfl_tb_ideal_lsu
           end else if (sq[s].mtype inside {MOP_AMO, MOP_LR, MOP_SC} && !sq[s].faulted) begin
             perform_atomic(s);
           end
-          if (sq[s].mtype == MOP_CBO && sq[s].cbo_op inside {CBO_FLUSH, CBO_INVAL} &&
+          if (sq[s].mtype == MOP_CBO && sq[s].cbo_op != CBO_ZERO &&
               sq[s].pa[47:6] == reserved_pa[47:6])
             reserved = 0;
           sq[s].valid = 0;
@@ -385,6 +385,7 @@ module sfl_tb_ideal_lsu
           end
         end
         if (replay_held && covers(kill_i, replay_rob)) replay_held = 0;
+        reserved = 0;
       end
 
       // Dispatch

@@ -57,6 +57,7 @@
     // The behavioral LSU has no register port and orders every load anyway
     if (ideal) return;
     env.configure(h, REG_MODEL, CFG_DATA_W'(model), ok);
+    if (env.cores[h].reservation != RES_NONE) env.cores[h].reservation = RES_GONE;
     if (!ok) sfl_tb_log::error($sformatf("hart %0d: memory model %s could not be applied", h, model.name()));
     else sfl_tb_log::info($sformatf("hart %0d: memory model %s applied in cycle %0d", h, model.name(),
                                     sfl_tb_log::cycle));
@@ -266,6 +267,7 @@
   task amo_prefetch();
     sfl_tb_walker walker;
     int unsigned issued = 0;
+    int unsigned busy_reads = 0;
     logic [41:0] cold = 42'h274_0000;
     int unsigned reads_before;
     new_env();
@@ -274,6 +276,14 @@
     walker.map(64'h28_0000_0000, 44'he_0000, 1, pte_flags(1, 1), SATP_SV39);
     walker.map(64'h28_0020_0000, 44'he_0200, 1, pte_flags(1, 0), SATP_SV39);
     start();
+
+    // Load once from each superpage so that the prefetches hit the DTLB
+    begin
+      sfl_tb_list_stimulus list = new();
+      void'(list.load(64'h28_0000_0000, SIZE_D, 0));
+      void'(list.load(64'h28_0020_0000, SIZE_D, 0));
+      run_stimulus(0, list);
+    end
     for (int round = 0; round < 4; round++) begin
       sfl_tb_list_stimulus list = new();
       for (int k = 0; k < 16; k++)
@@ -301,6 +311,9 @@
       issued += 8;
       env.cores[0].knobs.full_width = 1;
       run_stimulus(0, list);
+      for (int k = 0; k < 8; k++)
+        if (env.l2.reads_of_line.exists(42'((64'h28_0018_0000 + 64'(k * 64)) >> 6))) busy_reads++;
+      sfl_tb_log::info($sformatf("prefetch: %0d of 8 prefetches behind twelve misses reached the L2", busy_reads));
     end
     if (env.cores[0].prefetches_done != issued)
       sfl_tb_log::error($sformatf("prefetch: %0d prefetches written back, expected %0d", env.cores[0].prefetches_done,

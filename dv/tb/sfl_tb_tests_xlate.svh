@@ -210,16 +210,21 @@
     quiet_core(0);
     walker = xlate_setup(0, SATP_BARE, PRIV_M);
 
-    // PMA: 0xA000_0000 uncached, 0xA010_0000 read-only, 0xA020_0000 without atomics
+    // PMA without overlaps: 0xA000_0000 uncached, 0xA010_0000 read-only, 0xA020_0000 without atomics
+    walker.pma[0] = '{valid: 1'b1, base: 36'h0, mask: 36'hf_fff8_0000, readable: 1'b1, writable: 1'b1,
+                      cacheable: 1'b1, atomic: 1'b1};
     walker.pma[1] = '{valid: 1'b1, base: 36'h0_000a_0000, mask: 36'hf_ffff_ff00, readable: 1'b1, writable: 1'b1,
                       cacheable: 1'b0, atomic: 1'b1};
     walker.pma[2] = '{valid: 1'b1, base: 36'h0_000a_0100, mask: 36'hf_ffff_ff00, readable: 1'b1, writable: 1'b0,
                       cacheable: 1'b1, atomic: 1'b1};
     walker.pma[3] = '{valid: 1'b1, base: 36'h0_000a_0200, mask: 36'hf_ffff_ff00, readable: 1'b1, writable: 1'b1,
                       cacheable: 1'b1, atomic: 1'b0};
-    // Region 0 must come last because the first match decides
-    walker.pma[4] = walker.pma[0];
-    walker.pma[0] = '0;
+    walker.pma[4] = '{valid: 1'b1, base: 36'h0_0008_0000, mask: 36'hf_fffe_0000, readable: 1'b1, writable: 1'b1,
+                      cacheable: 1'b1, atomic: 1'b1};
+    walker.pma[5] = '{valid: 1'b1, base: 36'h0_000b_0000, mask: 36'hf_ffff_0000, readable: 1'b1, writable: 1'b1,
+                      cacheable: 1'b1, atomic: 1'b1};
+    walker.pma[6] = '{valid: 1'b1, base: 36'h0_000c_0000, mask: 36'hf_fffc_0000, readable: 1'b1, writable: 1'b1,
+                      cacheable: 1'b1, atomic: 1'b1};
 
     // PMP: a locked read-only NAPOT region of 16 KiB binds M mode, an unlocked one does not
     walker.pmp_cfg[0] = '{lock: 1'b1, reserved: 2'b00, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b0, r: 1'b1};

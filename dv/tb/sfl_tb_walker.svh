@@ -50,6 +50,7 @@ class sfl_tb_walker;
   int unsigned dirty_requests;
   int unsigned accessed_requests;
   int unsigned snoops_for_walks;
+  bit request_seen;
 
   function new(virtual sfl_lsu_if port, sfl_tb_memory image, logic [43:0] root);
     vif = port;
@@ -205,8 +206,8 @@ class sfl_tb_walker;
   // Translation reference
   // ---------------------------------------------------------------------------
 
-  // PMP check of one access, as the privileged specification gives it
-  function bit pmp_allows(logic [47:0] pa, int unsigned bytes, bit need_read, bit need_write, bit either);
+  // PMP check of one access at the 4 KiB granularity of the specification
+  function bit pmp_allows(logic [47:0] pa, int unsigned bytes, bit need_read, bit need_write);
     for (int i = 0; i < PMP_ENTRIES; i++) begin
       logic [49:0] low;
       logic [49:0] high;
@@ -214,17 +215,18 @@ class sfl_tb_walker;
       case (pmp_cfg[i].match_mode)
         PMP_OFF: continue;
         PMP_TOR: begin
-          low = i == 0 ? '0 : {pmp_addr[i-1], 2'b00};
-          high = {pmp_addr[i], 2'b00};
+          low = i == 0 ? '0 : {pmp_addr[i-1] & ~46'h3ff, 2'b00};
+          high = {pmp_addr[i] & ~46'h3ff, 2'b00};
         end
         PMP_NA4: begin
-          low = {pmp_addr[i], 2'b00};
-          high = low + 4;
+          low = {pmp_addr[i] & ~46'h3ff, 2'b00};
+          high = low + 50'h1000;
         end
         default: begin
+          pmp_addr_t encoded = pmp_addr[i] | 46'h1ff;
           int ones = 0;
-          while (ones < PA_W - 2 && pmp_addr[i][ones]) ones++;
-          low = {pmp_addr[i] & ~((46'(1) << ones) - 1), 2'b00};
+          while (ones < PA_W - 2 && encoded[ones]) ones++;
+          low = {encoded & ~((46'(1) << ones) - 1), 2'b00};
           high = low + (50'(1) << (ones + 3));
         end
       endcase
@@ -232,7 +234,6 @@ class sfl_tb_walker;
       if (inside_count == 0) continue;
       if (inside_count != bytes) return 0;
       if (cfg.priv == PRIV_M && !pmp_cfg[i].lock) return 1;
-      if (either) return pmp_cfg[i].r || pmp_cfg[i].w;
       return (!need_read || pmp_cfg[i].r) && (!need_write || pmp_cfg[i].w);
     end
     return cfg.priv == PRIV_M;
@@ -248,15 +249,15 @@ class sfl_tb_walker;
     return 0;
   endfunction
 
-  // Translate one part of an access; returns the cause, or 0 without a fault
+  // Translate one part of an access; returns the cause, or 0 without a fault. Every CBO is checked as a store.
   function int part_outcome(logic [63:0] va, int unsigned bytes, mop_type_e mtype, cbo_op_e cbo_op,
                             output logic [47:0] pa);
-    bit is_write = mtype inside {MOP_STORE, MOP_AMO, MOP_SC} || (mtype == MOP_CBO && cbo_op == CBO_ZERO);
-    bit is_cbo = mtype == MOP_CBO && cbo_op != CBO_ZERO;
-    bit need_read = mtype inside {MOP_LOAD, MOP_LR, MOP_PREFETCH, MOP_AMO};
+    bit is_write = mtype inside {MOP_STORE, MOP_AMO, MOP_SC, MOP_CBO};
+    bit page_read = mtype inside {MOP_LOAD, MOP_LR, MOP_PREFETCH};
+    bit pmp_read = mtype inside {MOP_LOAD, MOP_LR, MOP_PREFETCH, MOP_AMO};
     bit need_atomic = mtype inside {MOP_AMO, MOP_LR, MOP_SC};
-    int page_cause = (is_write || is_cbo) ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
-    int access_cause = (is_write || is_cbo) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    int page_cause = is_write ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
+    int access_cause = is_write ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
     pa = va[47:0];
     if (cfg.mode != SATP_BARE && cfg.priv != PRIV_M) begin
       logic [63:0] leaf;
@@ -272,12 +273,8 @@ class sfl_tb_walker;
       flags = leaf[7:0];
       if (cfg.priv == PRIV_U && !flags.u) return page_cause;
       if (cfg.priv == PRIV_S && flags.u && !cfg.sum) return page_cause;
-      if (is_cbo) begin
-        if (!flags.r && !flags.w) return page_cause;
-      end else begin
-        if (is_write && !flags.w) return page_cause;
-        if (need_read && !(flags.r || (cfg.mxr && flags.x))) return page_cause;
-      end
+      if (is_write && !flags.w) return page_cause;
+      if (page_read && !(flags.r || (cfg.mxr && flags.x))) return page_cause;
       if (access_fault_vpn.exists(va[47:12])) return access_cause;
       full_pa = {leaf[53:10], 12'h0};
       for (int k = 0; k < level; k++) full_pa[12 + 9 * k +: 9] = va[12 + 9 * k +: 9];
@@ -287,8 +284,8 @@ class sfl_tb_walker;
     end else if (va[63:48] != 0) begin
       return access_cause;
     end
-    if (!pma_allows(pa, need_read, is_write || is_cbo, need_atomic)) return access_cause;
-    if (!pmp_allows(pa, bytes, need_read || (mtype == MOP_LR), is_write, is_cbo)) return access_cause;
+    if (!pma_allows(pa, mtype inside {MOP_LOAD, MOP_LR, MOP_PREFETCH}, is_write, need_atomic)) return access_cause;
+    if (!pmp_allows(pa, bytes, pmp_read, is_write)) return access_cause;
     return 0;
   endfunction
 
@@ -357,14 +354,25 @@ class sfl_tb_walker;
     if (drive_xlate && (req.mode != cfg.mode || req.asid != cfg.asid))
       sfl_tb_log::error($sformatf("walker %0d: walk of vpn %h with mode %s asid %h, active %s asid %h", hart, req.vpn,
                                   req.mode.name(), req.asid, cfg.mode.name(), cfg.asid));
+    if (!req.set_accessed)
+      sfl_tb_log::error($sformatf("walker %0d: walk of vpn %h without set_accessed", hart, req.vpn));
     if (req.set_accessed) accessed_requests++;
+    if (req.set_dirty) dirty_requests++;
+    entry.req = req;
+    entry.cycle = sfl_tb_log::cycle;
+    entry.head = vif.rob_head;
+    log.push_back(entry);
+  endfunction
+
+  // A D update is presented only for the store-type op that is the ROB head
+  function void check_presented(walk_req_t req);
     if (req.set_dirty) begin
-      dirty_requests++;
+      if (!req.is_store)
+        sfl_tb_log::error($sformatf("walker %0d: D update for vpn %h without is_store", hart, req.vpn));
       if (core != null) begin
         sfl_tb_op head = core.dispatched_count != 0 ? core.stream[0] : null;
         logic [63:0] last = head == null ? '0 : head.va + 64'(head.bytes() - 1);
-        if (head == null || !head.writes() || (head.mtype == MOP_CBO && head.cbo_op != CBO_ZERO) ||
-            (head.va[47:12] != req.vpn && last[47:12] != req.vpn))
+        if (head == null || !head.writes() || (head.va[47:12] != req.vpn && last[47:12] != req.vpn))
           sfl_tb_log::error($sformatf("walker %0d: D-bit update for vpn %h while the ROB head is %s", hart, req.vpn,
                                       head == null ? "empty" : head.describe()));
         else if (head.rob != vif.rob_head)
@@ -372,10 +380,6 @@ class sfl_tb_walker;
                                       head.describe(), vif.rob_head.wrap, vif.rob_head.idx));
       end
     end
-    entry.req = req;
-    entry.cycle = sfl_tb_log::cycle;
-    entry.head = vif.rob_head;
-    log.push_back(entry);
   endfunction
 
   // PTE lines the LSU holds must be taken back before a coherent walk reads them
@@ -401,6 +405,7 @@ class sfl_tb_walker;
       fill_queue.delete();
       walking.delete();
       id_busy.delete();
+      request_seen = 0;
       return;
     end
     if (fill_driven && vif.walk_fill_ready === 1'b1) begin
@@ -421,6 +426,8 @@ class sfl_tb_walker;
       break;
     end
 
+    if (vif.walk_req_valid === 1'b1 && !request_seen) check_presented(vif.walk_req);
+    request_seen = vif.walk_req_valid === 1'b1 && !vif.walk_req_ready;
     if (vif.walk_req_valid === 1'b1 && vif.walk_req_ready) begin
       sfl_tb_walk_t item;
       walks++;
