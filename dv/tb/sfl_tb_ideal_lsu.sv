@@ -315,7 +315,8 @@ module sfl_tb_ideal_lsu
       int unsigned accepted;
       cycle++;
 
-      // Commit and retire
+      // Commit and retire; a kill in the same cycle clears the reservation first
+      if (kill_valid_i) reserved = 0;
       for (int c = 0; c < int'(st_commit_count_i); c++) begin
         int s = sq_head.idx;
         if (!sq[s].valid) $display("ideal LSU: commit with an empty SQ head");
