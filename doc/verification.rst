@@ -46,9 +46,14 @@ the models in a fixed order, which keeps a run deterministic for a seed.
        settable. The snoop injector picks lines that the L1 holds, is
        filling, is writing back, or does not hold.
    * - ``sfl_tb_walker``
-     - Sv39 and Sv48 walker over sparse memory, with page mapping and A/D
-       updates. It is connected, but the tests run satp Bare because
-       translation is not built yet.
+     - Sv39 and Sv48 walker over sparse memory, with page mapping per ASID,
+       A and D updates in memory and fills in any order after a settable
+       latency. It also drives the translation inputs (satp mode, ASID,
+       privilege, SUM, MXR, PMP, PMA and SFENCE.VMA) and holds the translation
+       reference that gives each op its physical address, fault and ``tval``
+       at dispatch. In coherent mode the page tables live in the L2 memory,
+       and before a walk reads a PTE line that an L1 holds, the walker takes
+       it back with SnpToInvalid, as a walker behind the L2 would.
    * - ``sfl_tb_memory``
      - Sparse byte memory whose unwritten words hold a pattern derived from
        the address.
@@ -74,6 +79,23 @@ the check that no uncommitted store is ever seen by another agent. At the end
 of a test the testbench waits for the L2 channels to go quiet, recalls every
 line with SnpToInvalid, and compares the L2 memory with the last committed
 value of every stored byte, so each committed store must have reached memory.
+
+AMO, LR and SC are checked when their result arrives. By then the op is the
+ROB head, so the value it must return is the newest committed value of its
+bytes. The AMO's new value, or the data of a successful SC, is then entered as
+a committed store placed ahead of every younger store. A load dispatched while
+an AMO, LR or SC is in flight takes its expected value when it retires, which
+for a single hart is again the newest committed value. CBO.ZERO is a 64-byte
+store of zeros. The core model keeps the hart's reservation as seen at the
+ports: set by an LR result, cleared by an SC, a kill, a model change, a CBO of
+the line, a snoop answer or WriteBack or Evict of the line, and left open when
+such an event comes while a committed SC is performing. An SC that succeeds
+without a reservation for its line is an error, and so is an SC that fails
+with a reservation that nothing cleared (turned off in random tests). Faults
+are compared by cause and ``tval``. An op that takes the fault the reference
+expected traps: it is dropped and the younger ops are dispatched again. An AMO
+whose fault arrives after its commit is retired and everything younger is
+killed.
 
 For multi-hart runs each hart's retired loads and committed stores form a
 per-word trace in program order. The model builds the order these traces
@@ -342,6 +364,133 @@ and of the self-checks on the behavioral LSU.
      - PM-2
      - passes
 
+Translation and atomics tests
+-----------------------------
+
+These tests drive translation from the walker model and dispatch AMO, LR, SC,
+CBO and prefetch ops. Every one also runs against the behavioral LSU, which
+translates through the same reference and performs AMO, LR and SC at commit,
+as ``tb_ideal_<test>`` (``sr4_sc_aq_sb`` on the four-LSU behavioral bench).
+There the checks of the walker port, the L2 port and the register port are
+skipped, so those runs check the tests and models, not a design. The status
+column gives the run on the RTL named in the text below the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 10 20
+
+   * - test
+     - what it checks
+     - review row
+     - status
+   * - ``xl_sv39_pages``, ``xl_sv48_pages``
+     - S mode with ASID 5. Eight 4 KiB pages on reversed frames, a 2 MiB and
+       a 1 GiB page and a second mapping of one frame, random loads, stores
+       and FENCEs with kills, walk fills 20 to 50 cycles late in any order.
+       No access may fault.
+     -
+     - see below
+   * - ``xl_permissions``
+     - Every access type (load, store, AMO, LR, SC, CBO, prefetch) on pages
+       that are read-only, read-write, execute-only, user, RWX, W-only
+       (reserved) and invalid, in S mode, S with SUM, S with MXR and U mode.
+       Cause and ``tval`` of each fault, and no fault where none is due.
+     -
+     - see below
+   * - ``xl_split_fault``
+     - A split load whose first part forwards from an older store and whose
+       second part falls in an unmapped page (page fault, ``tval`` the next
+       page) or a read-only page, and split stores into a read-only page.
+       Exactly 36 ops must trap.
+     - DR-11
+     - see below
+   * - ``xl_pmp_pma``
+     - M mode under Bare: uncached, read-only and non-atomic PMA regions, a
+       locked read-only NAPOT region, an unlocked one and an address above
+       48 bits. S mode under Sv39: a TOR boundary inside a 2 MiB page with
+       the upper part read-only, then the PMP changed to writable and back,
+       each change followed by SFENCE.VMA. Exactly 40 ops must trap.
+     - DR-08
+     - see below
+   * - ``xl_walks``
+     - Eight loads of one new page make one walk. Sixteen new pages at once
+       must keep all four walk IDs busy. Random traffic over 80 pages, more
+       than the 48 entries.
+     -
+     - see below
+   * - ``xl_sfence_asid``
+     - One VA on different frames under two ASIDs and a global page in both.
+       SFENCE.VMA by ASID must remove the private entry (one new walk) and
+       keep the global one (no walk). Remaps fenced by address and ASID and
+       by address. A full fence removes the global entry.
+     -
+     - see below
+   * - ``dr10_remap``
+     - Coherent page tables. The hart stores a new PTE through a mapping of
+       the page table, runs SFENCE.VMA (by address, by ASID or all), and
+       loads and stores through the new frame. Ten rounds.
+     - DR-10
+     - see below
+   * - ``sr5_sfence_split_superpage``
+     - A 2 MiB page at VA 0x40000000 with a PMP TOR boundary at PA
+       0x80004000. Loads of 0x40000000 and 0x40005000, the hart's store of a
+       PTE for a new frame, SFENCE.VMA by 0x40000000, then a store to
+       0x40005000, which must reach PA 0x80605000 and leave 0x80005000 as it
+       was.
+     - SR-5
+     - see below
+   * - ``sr6_speculative_dirty``
+     - A store to a clean writable page behind a held cold miss is killed
+       before it reaches the ROB head. D must stay clear in memory, and every
+       D update must be presented while its store is the ROB head. A
+       committed store to another clean page must set D.
+     - SR-6
+     - see below
+   * - ``amo_ops``
+     - Every AMO, .W and .D, with aq and rl, after an older store to the word
+       and before younger loads of the word and a younger store, in RVWMO and
+       then TSO. 144 AMOs.
+     - DR-04
+     - see below
+   * - ``amo_lrsc``
+     - LR/SC success, SC without LR, SC to another line, a second LR, LR
+       then CBO.FLUSH or CBO.CLEAN, LR then loads that evict its line, aq and
+       rl with an own store between, misaligned LR and SC. Then SnpToInvalid
+       2 cycles into the window and 84 cycles after the LR, with the SC
+       released after it. SC must both succeed and fail.
+     - DR-12
+     - see below
+   * - ``amo_cbo``
+     - CBO.CLEAN, CBO.FLUSH, CBO.INVAL (after a CLEAN) and CBO.ZERO on dirty
+       lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
+       INVAL, then 200 CBOs mixed with loads and stores.
+     -
+     - see below
+   * - ``amo_prefetch``
+     - PREFETCH.R and PREFETCH.W write back zero without a fault, also to an
+       unmapped page, a read-only page and a non-canonical address; some must
+       reach the L2. Eight more behind twelve misses with a 120-cycle L2.
+     -
+     - see below
+   * - ``amo_random``
+     - 2,500 random loads, stores, AMOs, LR/SC pairs, CBOs, prefetches and
+       FENCEs per model with kills and snoops, in RVWMO and then TSO.
+     - DR-04
+     - see below
+   * - ``dr12_lrsc_way_disable``
+     - LR, then WAY_ENABLE set to way 0 only or to every way but 0, then SC.
+       The SC result must follow whether the line left the cache.
+     - DR-12
+     - see below
+   * - ``sr4_sc_aq_sb``
+     - Four-LSU bench, harts 0 and 1, 300 rounds on fresh zeroed words. 150
+       rounds of LR, SC.aqrl of 1 and a load of the other word, 150 of a
+       store of 1, FENCE W,R and a load of the other word. Both loads
+       returning 0 is an error (with both SCs succeeding in the LR/SC
+       rounds). Runs with ``make test SLOW=1``.
+     - SR-4
+     - see below
+
 Measurements
 ------------
 
@@ -387,10 +536,14 @@ The failing tests above are in the known-failing list with their reasons.
 
 The testbench has these limits:
 
-* Translation, PMP and PMA faults, AMOs, LR/SC, CBOs, prefetches, FENCE.TSO and
-  every reconfiguration other than the one mode switch below are not
-  exercised. The walker model has only been compiled,
-  not run against the LSU.
+* FENCE.TSO and every reconfiguration other than the mode switches and the
+  way mask of the atomics tests are not exercised.
+* AMO, LR and SC values are checked only in single-hart runs. In multi-hart
+  runs the AMO write is not entered into the reference model, so those runs
+  must not mix AMOs with checked loads of the same words. ``sr4_sc_aq_sb``
+  checks its own outcome instead.
+* The walker model answers every request. An access fault from the walker is
+  only produced for pages a test lists, and no test lists one.
 * Only ``dr02_snoop_stage`` switches the memory model (to TSO, once, with the
   queues empty). Every other test runs in the reset mode (RVWMO). Preserved
   program order beyond coherence is not checked by the reference model, so a
