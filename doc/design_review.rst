@@ -52,7 +52,8 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - AMO and SC entries take their address from the load pipe, run the
        store-address CAM and never forward. Overlapping younger loads wait.
-     - ``dr04_amo_then_load``
+     - ``amo_ops`` (every AMO with younger loads in RVWMO and TSO),
+       ``amo_random``
      - not yet run (atomics not built)
    * - DR-05
      - A load missing on a line another hart writes every 35 cycles was woken
@@ -100,8 +101,9 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - PMP and PMA results are kept per DTLB entry. Tag compare and
        arbitration move to E3 and the data read to E4.
-     - ``make synth`` timing report; DTLB tests with PMP regions splitting a
-       superpage
+     - ``make synth`` timing report; ``xl_pmp_pma`` (PMP boundary in a
+       superpage, PMP changes followed by SFENCE.VMA),
+       ``sr5_sfence_split_superpage``
      - not yet run (translation not built, synthesis not run)
    * - DR-09
      - SB data and the SSIT need more read ports than any macro has.
@@ -118,7 +120,8 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - SFENCE.VMA closes the SB epoch, and it is not accepted until the
        stores committed before it have drained.
-     - ``dr10_remap_after_sfence``
+     - ``dr10_remap`` (the PTE line is dirty in the hart's own L1, not
+       shared with another hart)
      - not yet run (translation not built)
    * - DR-11
      - A split load's first part forwarded from a younger store and the
@@ -127,7 +130,7 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - The LQ keeps address, mask, forwarding source and performed bit per
        part, and every CAM checks each part on its own.
-     - ``dr11_split_late_store``, ``split_forward_page_fault``
+     - ``dr11_split_late_store``, ``xl_split_fault``
      - ``dr11_split_late_store`` passes; the page-fault case needs translation
    * - DR-12
      - The flush engine evicted an S line with an Upgrade outstanding, and a
@@ -135,7 +138,8 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - The flush engine waits at any line with a live MSHR, and a
        reservation is cleared whenever its line leaves the cache.
-     - ``dr12_flush_during_upgrade``, protocol model ``make model``
+     - ``dr12_flush_during_upgrade``, protocol model ``make model``; LR/SC
+       window: ``amo_lrsc``, ``dr12_lrsc_way_disable``
      - model passes; test not yet run
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
