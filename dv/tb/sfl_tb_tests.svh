@@ -49,6 +49,7 @@ class sfl_tb_tests;
       "reset_first_access": reset_first_access();
       "reset_mid_traffic": reset_mid_traffic();
       "lsu_hit_miss": hit_miss();
+      "cfg_smoke": cfg_smoke();
       "lsu_forward": forward();
       "lsu_split": split();
       "dr02_store_load_gap": store_load_gap();
@@ -86,6 +87,8 @@ class sfl_tb_tests;
       "amo_random": amo_random();
       "dr12_lrsc_way_disable": dr12_lrsc_way_disable();
       "sr4_sc_aq_sb": sr4_sc_aq_sb();
+      "dtlb_smoke": dtlb_smoke();
+      "amo_smoke": amo_smoke();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -1031,10 +1034,15 @@ class sfl_tb_tests;
     finish_run();
   endtask
 
+  `include "sfl_tb_tests_dtlb_smoke.svh"
+  `include "sfl_tb_tests_cfg_smoke.svh"
+
   // -------------------------------------------------------------------------
   // Model self-checks
   // -------------------------------------------------------------------------
 
 `include "sfl_tb_tests_xlate.svh"
 `include "sfl_tb_tests_amo.svh"
+`include "sfl_tb_tests_amo_smoke.svh"
+
 endclass
