@@ -69,9 +69,9 @@
     return count;
   endfunction
 
-  // Lines of the first half of each page, so that no access crosses into an unrelated page
+  // Lines inside a page away from both ends, because a random load may start a few bytes below its store
   static function void page_lines(logic [63:0] va, int unsigned count, ref logic [41:0] lines[$]);
-    for (int i = 0; i < count; i++) lines.push_back(va[47:6] + 42'(i));
+    for (int i = 1; i <= count; i++) lines.push_back(va[47:6] + 42'(i));
   endfunction
 
   // Random traffic over 4 KiB, 2 MiB and 1 GiB pages, with an alias of one frame
@@ -336,7 +336,7 @@
     begin
       logic [41:0] lines[$];
       sfl_tb_random_stimulus stimulus;
-      for (int p = 0; p < 80; p++) lines.push_back((64'h25_0000_0000 >> 6) + 42'(p * 64 + (p % 32)));
+      for (int p = 0; p < 80; p++) lines.push_back((64'h25_0000_0000 >> 6) + 42'(p * 64 + 1 + (p % 32)));
       stimulus = random_source(lines, 4000);
       stimulus.page_cross_pct = 0;
       stimulus.line_cross_pct = 0;
