@@ -55,8 +55,8 @@ lands. The status column is updated whenever the test suite runs.
      - ``amo_ops`` (every AMO with younger loads in RVWMO and TSO),
        ``amo_random``; ``amo_smoke`` (an AMO with a younger load of its word
        issued before it performs)
-     - ``amo_smoke`` passes (``make test``); ``amo_ops`` and ``amo_random``
-       not yet run
+     - ``amo_smoke`` and ``amo_ops`` pass; ``amo_random`` fails (known
+       issue)
    * - DR-05
      - A load missing on a line another hart writes every 35 cycles was woken
        after the fill, but a SnpToInvalid right after the last beat took the
@@ -109,7 +109,8 @@ lands. The status column is updated whenever the test suite runs.
        a TOR bound, PMP change clearing the DTLB); ``xl_pmp_pma`` (PMP
        boundary in a superpage, PMP changes followed by SFENCE.VMA),
        ``sr5_sfence_split_superpage``
-     - ``dtlb`` passes; synthesis timing not run; ``xl_pmp_pma`` not yet run
+     - ``dtlb``, ``xl_pmp_pma`` and ``sr5_sfence_split_superpage`` pass;
+       synthesis timing not run
    * - DR-09
      - SB data and the SSIT need more read ports than any macro has.
      - medium
@@ -130,7 +131,7 @@ lands. The status column is updated whenever the test suite runs.
      - ``dtlb`` unit test (fence held while a committed store waits, stale
        fill dropped); ``dr10_remap`` at the top level (the PTE line is dirty
        in the hart's own L1, not shared with another hart)
-     - ``dtlb`` passes; ``dr10_remap`` not yet run
+     - ``dtlb`` and ``dr10_remap`` pass
    * - DR-11
      - A split load's first part forwarded from a younger store and the
        older store to its second part resolved late. The exclusion for
@@ -139,7 +140,7 @@ lands. The status column is updated whenever the test suite runs.
      - The LQ keeps address, mask, forwarding source and performed bit per
        part, and every CAM checks each part on its own.
      - ``dr11_split_late_store``, ``xl_split_fault``
-     - ``dr11_split_late_store`` passes; the page-fault case needs translation
+     - ``dr11_split_late_store`` and ``xl_split_fault`` pass
    * - DR-12
      - The flush engine evicted an S line with an Upgrade outstanding, and a
        reservation survived its line's writeback.
@@ -152,8 +153,9 @@ lands. The status column is updated whenever the test suite runs.
        ``amo_smoke`` (mode switch while an SC waits behind a full store
        buffer, and an SC after a mode switch); LR/SC window: ``amo_lrsc``,
        ``dr12_lrsc_way_disable`` (way flush during a reservation)
-     - model and ``amo_smoke`` pass; ``dr12_flush_during_upgrade`` not yet
-       run; ``amo_lrsc`` and ``dr12_lrsc_way_disable`` not yet run
+     - model, ``amo_smoke`` and ``dr12_lrsc_way_disable`` pass;
+       ``amo_lrsc`` fails (known issue); ``dr12_flush_during_upgrade`` not
+       yet run
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
        MSHR and sends ReadShared, which can reach the L2 before the
@@ -193,8 +195,10 @@ lands. The status column is updated whenever the test suite runs.
      - ``sr4_sc_aq_sb``, ``litmus_sb_fence``; LQ side in the ``lq`` bench
        (order_wait and sq_order_block); ``amo_smoke`` (a load after SC.aqrl
        on one hart performs only after the SC has failed)
-     - LQ side passes (``make test ONLY=lq``); ``amo_smoke`` passes; the
-       two-hart ``sr4_sc_aq_sb`` and ``litmus_sb_fence`` not yet run
+     - LQ side passes (``make test ONLY=lq``); ``amo_smoke`` passes;
+       ``sr4_sc_aq_sb`` (LR/SC.aqrl rounds and FENCE W,R rounds) passes on
+       the four-LSU behavioral bench and is not yet run on the RTL;
+       ``litmus_sb_fence`` not yet run
    * - SR-5
      - A superpage split into 4 KiB pieces by a PMP boundary kept a stale
        piece after SFENCE.VMA by address.
@@ -203,8 +207,10 @@ lands. The status column is updated whenever the test suite runs.
        and uses the 4 KiB size only for lookup.
      - ``dtlb`` unit test (2 MiB leaf at VA 0x40000000 split by a PMP bound,
        pieces at 0x40000000 and 0x40005000, leaf moved to another frame,
-       fence at 0x40000000, store to 0x40005008 uses the new frame)
-     - passes
+       fence at 0x40000000, store to 0x40005008 uses the new frame);
+       ``sr5_sfence_split_superpage`` at the top level (the hart stores the
+       new PTE itself)
+     - both pass
    * - SR-6
      - A wrong-path store set the D bit through an A/D update and was then
        killed.
@@ -215,8 +221,10 @@ lands. The status column is updated whenever the test suite runs.
        owner releases the slot unsent.
      - ``dtlb`` unit test (no D update before the head or for a younger op,
        none for a killed store); ``dtlb_smoke`` (Sv39 random traffic with D
-       updates at the head)
-     - ``dtlb`` passes; ``dtlb_smoke`` see the test report
+       updates at the head); ``sr6_speculative_dirty`` at the top level
+       (eight killed stores to clean pages, D checked in memory)
+     - ``dtlb`` and ``sr6_speculative_dirty`` pass; ``dtlb_smoke`` see the
+       test report
    * - PM-1
      - An Evict overtook the L1's snoop response of S for the same line, and
        the directory recorded a dropped line as shared.

@@ -372,8 +372,12 @@ CBO and prefetch ops. Every one also runs against the behavioral LSU, which
 translates through the same reference and performs AMO, LR and SC at commit,
 as ``tb_ideal_<test>`` (``sr4_sc_aq_sb`` on the four-LSU behavioral bench).
 There the checks of the walker port, the L2 port and the register port are
-skipped, so those runs check the tests and models, not a design. The status
-column gives the run on the RTL named in the text below the table.
+skipped, so those runs check the tests and models, not a design. Every
+``tb_ideal_*`` version passes. The status column gives one run of each test on
+seed 1 against the RTL as merged from the integration branch with the DTLB and
+the atomics unit (``dv/tests/lsu``), except ``sr4_sc_aq_sb``, whose four-LSU
+RTL bench was not built. The failures are in the known-failing list with the
+cycle and operation where each first went wrong.
 
 .. list-table::
    :header-rows: 1
@@ -389,21 +393,21 @@ column gives the run on the RTL named in the text below the table.
        and FENCEs with kills, walk fills 20 to 50 cycles late in any order.
        No access may fault.
      -
-     - see below
+     - fail: a load never writes back (watchdog)
    * - ``xl_permissions``
      - Every access type (load, store, AMO, LR, SC, CBO, prefetch) on pages
        that are read-only, read-write, execute-only, user, RWX, W-only
        (reserved) and invalid, in S mode, S with SUM, S with MXR and U mode.
        Cause and ``tval`` of each fault, and no fault where none is due.
      -
-     - see below
+     - fails: a second ``amo_done`` for a faulting SC
    * - ``xl_split_fault``
      - A split load whose first part forwards from an older store and whose
        second part falls in an unmapped page (page fault, ``tval`` the next
        page) or a read-only page, and split stores into a read-only page.
        Exactly 36 ops must trap.
      - DR-11
-     - see below
+     - passes
    * - ``xl_pmp_pma``
      - M mode under Bare: uncached, read-only and non-atomic PMA regions, a
        locked read-only NAPOT region, an unlocked one and an address above
@@ -411,26 +415,26 @@ column gives the run on the RTL named in the text below the table.
        the upper part read-only, then the PMP changed to writable and back,
        each change followed by SFENCE.VMA. Exactly 40 ops must trap.
      - DR-08
-     - see below
+     - passes
    * - ``xl_walks``
      - Eight loads of one new page make one walk. Sixteen new pages at once
        must keep all four walk IDs busy. Random traffic over 80 pages, more
        than the 48 entries.
      -
-     - see below
+     - not run on the RTL since a testbench fix
    * - ``xl_sfence_asid``
      - One VA on different frames under two ASIDs and a global page in both.
        SFENCE.VMA by ASID must remove the private entry (one new walk) and
        keep the global one (no walk). Remaps fenced by address and ASID and
        by address. A full fence removes the global entry.
      -
-     - see below
+     - passes
    * - ``dr10_remap``
      - Coherent page tables. The hart stores a new PTE through a mapping of
        the page table, runs SFENCE.VMA (by address, by ASID or all), and
        loads and stores through the new frame. Ten rounds.
      - DR-10
-     - see below
+     - passes
    * - ``sr5_sfence_split_superpage``
      - A 2 MiB page at VA 0x40000000 with a PMP TOR boundary at PA
        0x80004000. Loads of 0x40000000 and 0x40005000, the hart's store of a
@@ -438,20 +442,20 @@ column gives the run on the RTL named in the text below the table.
        0x40005000, which must reach PA 0x80605000 and leave 0x80005000 as it
        was.
      - SR-5
-     - see below
+     - passes
    * - ``sr6_speculative_dirty``
      - A store to a clean writable page behind a held cold miss is killed
        before it reaches the ROB head. D must stay clear in memory, and every
        D update must be presented while its store is the ROB head. A
        committed store to another clean page must set D.
      - SR-6
-     - see below
+     - passes (8 D updates, 8 killed stores)
    * - ``amo_ops``
      - Every AMO, .W and .D, with aq and rl, after an older store to the word
        and before younger loads of the word and a younger store, in RVWMO and
        then TSO. 144 AMOs.
      - DR-04
-     - see below
+     - passes
    * - ``amo_lrsc``
      - LR/SC success, SC without LR, SC to another line, a second LR, LR
        then CBO.FLUSH or CBO.CLEAN, LR then loads that evict its line, aq and
@@ -459,29 +463,29 @@ column gives the run on the RTL named in the text below the table.
        2 cycles into the window and 84 cycles after the LR, with the SC
        released after it. SC must both succeed and fail.
      - DR-12
-     - see below
+     - fails: a second ``amo_done`` after a kill, then a hang
    * - ``amo_cbo``
      - CBO.CLEAN, CBO.FLUSH, CBO.INVAL (after a CLEAN) and CBO.ZERO on dirty
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
        INVAL, then 200 CBOs mixed with loads and stores.
      -
-     - see below
+     - fails: a load after a CBO hangs
    * - ``amo_prefetch``
      - PREFETCH.R and PREFETCH.W write back zero without a fault, also to an
        unmapped page, a read-only page and a non-canonical address; some must
        reach the L2. Eight more behind twelve misses with a 120-cycle L2.
      -
-     - see below
+     - passes
    * - ``amo_random``
      - 2,500 random loads, stores, AMOs, LR/SC pairs, CBOs, prefetches and
        FENCEs per model with kills and snoops, in RVWMO and then TSO.
      - DR-04
-     - see below
+     - fails: SQ assertion ``a_alloc_at_tail``
    * - ``dr12_lrsc_way_disable``
      - LR, then WAY_ENABLE set to way 0 only or to every way but 0, then SC.
        The SC result must follow whether the line left the cache.
      - DR-12
-     - see below
+     - passes (2 SCs succeed, 6 fail)
    * - ``sr4_sc_aq_sb``
      - Four-LSU bench, harts 0 and 1, 300 rounds on fresh zeroed words. 150
        rounds of LR, SC.aqrl of 1 and a load of the other word, 150 of a
@@ -489,7 +493,7 @@ column gives the run on the RTL named in the text below the table.
        returning 0 is an error (with both SCs succeeding in the LR/SC
        rounds). Runs with ``make test SLOW=1``.
      - SR-4
-     - see below
+     - not run on the RTL; passes on the behavioral bench
 
 Measurements
 ------------
