@@ -393,7 +393,7 @@ cycle and operation where each first went wrong.
        and FENCEs with kills, walk fills 20 to 50 cycles late in any order.
        No access may fault.
      -
-     - fail: a load never writes back (watchdog)
+     - fail: the hart stops making progress (watchdog)
    * - ``xl_permissions``
      - Every access type (load, store, AMO, LR, SC, CBO, prefetch) on pages
        that are read-only, read-write, execute-only, user, RWX, W-only
@@ -421,7 +421,7 @@ cycle and operation where each first went wrong.
        must keep all four walk IDs busy. Random traffic over 80 pages, more
        than the 48 entries.
      -
-     - not run on the RTL since a testbench fix
+     - passes (at most 4 walks outstanding)
    * - ``xl_sfence_asid``
      - One VA on different frames under two ASIDs and a global page in both.
        SFENCE.VMA by ASID must remove the private entry (one new walk) and
