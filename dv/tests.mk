@@ -79,6 +79,28 @@ SEED_dr03_snoop_sb_nonhead_seed2 := 2
 ARGS_dr03_snoop_sb_nonhead_seed5 := +TEST=dr03_snoop_sb_nonhead
 SEED_dr03_snoop_sb_nonhead_seed5 := 5
 
+# Reconfiguration and throughput tests
+CFG_TESTS := lsu_throughput_way0 dr07_way_disable_dirty dr12_flush_during_upgrade cfg_mode_switch_time \
+             cfg_mode_random cfg_fwd_random cfg_mdp_random cfg_lq_limit_random cfg_sq_limit_random \
+             cfg_mshr_limit_random cfg_way_random cfg_all_random cfg_reject cfg_back_to_back cfg_reset_mid_apply \
+             cfg_reset_mid_flush cfg_flush_snoop_all cfg_flush_sb_owner cfg_way_disable_fill cfg_way_capacity \
+             cfg_fwd_disable_inflight cfg_mode_switch_busy
+CFG4_TESTS := dr01_mode_switch_mp
+TESTS += $(CFG_TESTS)
+SLOW_TESTS += $(CFG4_TESTS)
+$(foreach t,$(CFG_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
+$(foreach t,$(CFG4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
+$(foreach t,$(CFG_TESTS) $(CFG4_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# The same tests against the behavioral LSU, where it models what they need
+CFG_IDEAL := cfg_mode_random cfg_fwd_random cfg_lq_limit_random cfg_sq_limit_random cfg_all_random cfg_reject \
+             cfg_back_to_back cfg_reset_mid_apply cfg_fwd_disable_inflight cfg_mode_switch_time lsu_throughput
+CFG_IDEAL4 := dr01_mode_switch_mp
+TESTS += $(foreach t,$(CFG_IDEAL) $(CFG_IDEAL4),tb_ideal_$(t))
+$(foreach t,$(CFG_IDEAL),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal))
+$(foreach t,$(CFG_IDEAL4),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal4))
+$(foreach t,$(CFG_IDEAL) $(CFG_IDEAL4),$(eval TOP_tb_ideal_$(t) := sfl_tb_top)$(eval ARGS_tb_ideal_$(t) := +TEST=$(t)))
+
 # Multi-hart tests join the run with SLOW=1
 ifeq ($(SLOW),1)
 TESTS += $(SLOW_TESTS)

@@ -36,7 +36,15 @@ module sfl_tb_ideal_lsu
   output logic                           l2_snp_rsp_valid_o,
   input  logic                           l2_snp_rsp_ready_i,
   output l2_snp_rsp_t                    l2_snp_rsp_o,
-  output logic                           l2_rsp_ready_o
+  output logic                           l2_rsp_ready_o,
+  input  logic                           cfg_req_valid_i,
+  output logic                           cfg_req_ready_o,
+  input  cfg_req_t                       cfg_req_i,
+  output logic                           cfg_rsp_valid_o,
+  output logic          [CFG_DATA_W-1:0] cfg_rsp_rdata_o,
+  input  logic                           cfg_apply_req_i,
+  output logic                           cfg_apply_ack_o,
+  output apply_status_e                  cfg_apply_status_o
 );
 
   typedef struct {
@@ -50,6 +58,7 @@ module sfl_tb_ideal_lsu
     bit          waiting;
     logic [63:0] addr;
     int          pipe;
+    bit          fwd_disable;
   } load_entry_t;
 
   typedef struct {
@@ -87,6 +96,16 @@ module sfl_tb_ideal_lsu
   int unsigned  sq_used;
   l2_snp_rsp_t  snoop_answers[$];
 
+  // Configuration: shadow and active sets, apply in progress
+  localparam int unsigned IDEAL_MSHRS = MSHR_COUNT_MAX;
+  localparam int unsigned IDEAL_WAYS = WAYS_MAX;
+  lsu_cfg_t     cfg_shadow;
+  lsu_cfg_t     cfg_active;
+  lsu_cfg_t     cfg_target;
+  bit           cfg_busy;
+  bit           cfg_rejected;
+  bit           cfg_req_seen;
+
   function automatic bit covers(kill_t kill, rob_idx_t rob);
     return rob_older(kill.rob, rob) || (kill.inclusive && kill.rob == rob);
   endfunction
@@ -118,7 +137,7 @@ module sfl_tb_ideal_lsu
         if (!sq[s].valid || !sq[s].has_addr || sq[s].mtype != MOP_STORE) continue;
         if (addr >= sq[s].addr && addr < sq[s].addr + 64'(1 << sq[s].size)) begin
           found = 1;
-          if (!sq[s].has_data) return 0;
+          if (!sq[s].has_data || lq[l].fwd_disable) return 0;
           raw[b*8 +: 8] = sq[s].data[(addr - sq[s].addr)*8 +: 8];
         end
       end
@@ -195,7 +214,80 @@ module sfl_tb_ideal_lsu
       lq_used = 0;
       sq_used = 0;
       cycle = 0;
+      cfg_active = '{model: MODEL_RVWMO, fwd_disable: 1'b0, mdp_disable: 1'b0, lq_limit: LQ_LIMIT_W'(LQ_DEPTH),
+                     sq_limit: SQ_LIMIT_W'(SQ_DEPTH), mshr_limit: MSHR_LIMIT_W'(IDEAL_MSHRS),
+                     way_enable: 8'((1 << IDEAL_WAYS) - 1)};
+      cfg_shadow = cfg_active;
+      cfg_busy = 0;
+      cfg_rejected = 0;
+      cfg_req_seen = 0;
+      cfg_apply_ack_o = 1'b0;
+      cfg_apply_status_o = APPLY_OK;
+      cfg_rsp_valid_o = 1'b0;
+      cfg_rsp_rdata_o = '0;
     end
+  endfunction
+
+  // Register port and apply: a change waits for the queues it narrows, a model change for both to empty
+  function automatic logic [CFG_DATA_W-1:0] cfg_read(logic [CFG_ADDR_W-1:0] addr);
+    lsu_cfg_t value = addr >= REG_ACTIVE_OFFSET ? cfg_active : cfg_shadow;
+    case (addr >= REG_ACTIVE_OFFSET && addr < REG_STATUS ? addr - REG_ACTIVE_OFFSET : addr)
+      REG_MODEL: return CFG_DATA_W'(value.model);
+      REG_CTRL: return CFG_DATA_W'({value.mdp_disable, value.fwd_disable});
+      REG_LQ_LIMIT: return CFG_DATA_W'(value.lq_limit);
+      REG_SQ_LIMIT: return CFG_DATA_W'(value.sq_limit);
+      REG_MSHR_LIMIT: return CFG_DATA_W'(value.mshr_limit);
+      REG_WAY_ENABLE: return CFG_DATA_W'(value.way_enable);
+      REG_STATUS: return CFG_DATA_W'({cfg_rejected, cfg_busy});
+      REG_BUILD: return CFG_DATA_W'({8'(IDEAL_WAYS), 8'(IDEAL_MSHRS), 8'(SQ_DEPTH), 8'(LQ_DEPTH)});
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic void cfg_step();
+    lsu_cfg_t next = cfg_shadow;
+    bit done;
+    cfg_apply_ack_o = 1'b0;
+    cfg_rsp_valid_o = 1'b0;
+    if (cfg_req_valid_i && cfg_req_ready_o) begin
+      if (!cfg_req_i.write) begin
+        cfg_rsp_valid_o = 1'b1;
+        cfg_rsp_rdata_o = cfg_read(cfg_req_i.addr);
+      end else begin
+        case (cfg_req_i.addr)
+          REG_MODEL: cfg_shadow.model = mem_model_e'(cfg_req_i.wdata[0]);
+          REG_CTRL: {cfg_shadow.mdp_disable, cfg_shadow.fwd_disable} = cfg_req_i.wdata[1:0];
+          REG_LQ_LIMIT: cfg_shadow.lq_limit = cfg_req_i.wdata[LQ_LIMIT_W-1:0];
+          REG_SQ_LIMIT: cfg_shadow.sq_limit = cfg_req_i.wdata[SQ_LIMIT_W-1:0];
+          REG_MSHR_LIMIT: cfg_shadow.mshr_limit = cfg_req_i.wdata[MSHR_LIMIT_W-1:0];
+          REG_WAY_ENABLE: cfg_shadow.way_enable = cfg_req_i.wdata[7:0] & 8'((1 << IDEAL_WAYS) - 1);
+          default: ;
+        endcase
+      end
+    end
+    if (!cfg_apply_req_i) cfg_req_seen = 0;
+    if (cfg_apply_req_i && !cfg_busy && !cfg_req_seen) begin
+      cfg_req_seen = 1;
+      if (next.way_enable == 0 || next.lq_limit == 0 || next.lq_limit > LQ_DEPTH || next.sq_limit == 0 ||
+          next.sq_limit > SQ_DEPTH || next.mshr_limit == 0 || next.mshr_limit > IDEAL_MSHRS) begin
+        cfg_rejected = 1;
+        cfg_apply_ack_o = 1'b1;
+        cfg_apply_status_o = APPLY_REJECTED;
+        return;
+      end
+      cfg_busy = 1;
+      cfg_target = next;
+    end
+    if (!cfg_busy) return;
+    done = 1;
+    if (cfg_target.model != cfg_active.model && (lq_used != 0 || sq_used != 0)) done = 0;
+    if (lq_used > cfg_target.lq_limit || sq_used > cfg_target.sq_limit) done = 0;
+    if (!done) return;
+    cfg_active = cfg_target;
+    cfg_busy = 0;
+    cfg_rejected = 0;
+    cfg_apply_ack_o = 1'b1;
+    cfg_apply_status_o = APPLY_OK;
   endfunction
 
   function automatic void clock_step();
@@ -261,7 +353,8 @@ module sfl_tb_ideal_lsu
         if (d >= int'(accepted) || !dispatch_valid_i[d]) break;
         if (mop_uses_lq(uop.mtype)) begin
           lq[uop.lq_ptr.idx] = '{valid: 1, rob: uop.rob, size: uop.size, is_unsigned: uop.is_unsigned,
-                                 sq_ptr: uop.sq_ptr, issued: 0, performed: 0, waiting: 0, addr: '0, pipe: 0};
+                                 sq_ptr: uop.sq_ptr, issued: 0, performed: 0, waiting: 0, addr: '0, pipe: 0,
+                                 fwd_disable: cfg_active.fwd_disable};
           lq_used++;
         end
         if (mop_uses_sq(uop.mtype)) begin
@@ -326,6 +419,7 @@ module sfl_tb_ideal_lsu
       end
       kill_last = kill_valid_i;
       first_cycle = 0;
+      cfg_step();
     end
   endfunction
 
@@ -333,9 +427,9 @@ module sfl_tb_ideal_lsu
   always_comb begin
     int unsigned room;
     room = 3;
-    if (LQ_DEPTH - lq_used < room) room = LQ_DEPTH - lq_used;
-    if (SQ_DEPTH - sq_used < room) room = SQ_DEPTH - sq_used;
-    if (!rst_ni || first_cycle || kill_valid_i || kill_last) room = 0;
+    if (cfg_active.lq_limit < lq_used + room) room = cfg_active.lq_limit > lq_used ? cfg_active.lq_limit - lq_used : 0;
+    if (cfg_active.sq_limit < sq_used + room) room = cfg_active.sq_limit > sq_used ? cfg_active.sq_limit - sq_used : 0;
+    if (!rst_ni || first_cycle || kill_valid_i || kill_last || cfg_busy) room = 0;
     dispatch_ready_o = 2'(room);
   end
 
@@ -346,6 +440,7 @@ module sfl_tb_ideal_lsu
   assign replay_rob_o = replay_rob;
   assign l2_snp_ready_o = rst_ni && !first_cycle;
   assign l2_rsp_ready_o = rst_ni && !first_cycle;
+  assign cfg_req_ready_o = rst_ni && !first_cycle;
   assign l2_snp_rsp_valid_o = rst_ni && snoop_answers.size() != 0;
   assign l2_snp_rsp_o = snoop_answers.size() != 0 ? snoop_answers[0] : '0;
 

@@ -66,7 +66,15 @@ module sfl_tb_top
         .l2_snp_rsp_valid_o(port_if.l2_snp_rsp_valid),
         .l2_snp_rsp_ready_i(port_if.l2_snp_rsp_ready),
         .l2_snp_rsp_o      (port_if.l2_snp_rsp),
-        .l2_rsp_ready_o    (port_if.l2_rsp_ready)
+        .l2_rsp_ready_o    (port_if.l2_rsp_ready),
+        .cfg_req_valid_i   (port_if.cfg_req_valid),
+        .cfg_req_ready_o   (port_if.cfg_req_ready),
+        .cfg_req_i         (port_if.cfg_req),
+        .cfg_rsp_valid_o   (port_if.cfg_rsp_valid),
+        .cfg_rsp_rdata_o   (port_if.cfg_rsp_rdata),
+        .cfg_apply_req_i   (port_if.cfg_apply_req),
+        .cfg_apply_ack_o   (port_if.cfg_apply_ack),
+        .cfg_apply_status_o(port_if.cfg_apply_status)
       );
       assign port_if.amo_done_valid = 1'b0;
       assign port_if.amo_done = '0;
@@ -76,11 +84,6 @@ module sfl_tb_top
       assign port_if.walk_fill_ready = 1'b0;
       assign port_if.l2_req_valid = 1'b0;
       assign port_if.l2_req = '0;
-      assign port_if.cfg_req_ready = 1'b0;
-      assign port_if.cfg_rsp_valid = 1'b0;
-      assign port_if.cfg_rsp_rdata = '0;
-      assign port_if.cfg_apply_ack = 1'b0;
-      assign port_if.cfg_apply_status = APPLY_OK;
       assign port_if.bus_err_valid = 1'b0;
       assign port_if.bus_err_line = '0;
     end else begin : g_rtl
