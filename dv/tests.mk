@@ -92,10 +92,22 @@ $(foreach t,$(CFG_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(CFG4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
 $(foreach t,$(CFG_TESTS) $(CFG4_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 
+# Store buffer order and dependence predictor tests
+SB_MDP_TESTS := sb_epoch_fence sb_epoch_fence_tso sb_epoch_mode_change sb_tso_order sb_rvwmo_coalesce \
+                mdp_pair_trains mdp_disable_traffic mdp_clear mdp_kill_reuse mdp_replay_count
+SB4_TESTS := sb_tso_order_mh dr05_sb_head_writer
+TESTS += $(SB_MDP_TESTS)
+SLOW_TESTS += $(SB4_TESTS)
+$(foreach t,$(SB_MDP_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
+$(foreach t,$(SB4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
+$(foreach t,$(SB_MDP_TESTS) $(SB4_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
 # The same tests against the behavioral LSU, where it models what they need
 CFG_IDEAL := cfg_mode_random cfg_fwd_random cfg_lq_limit_random cfg_sq_limit_random cfg_all_random cfg_reject \
-             cfg_back_to_back cfg_reset_mid_apply cfg_fwd_disable_inflight cfg_mode_switch_time lsu_throughput
-CFG_IDEAL4 := dr01_mode_switch_mp
+             cfg_back_to_back cfg_reset_mid_apply cfg_fwd_disable_inflight cfg_mode_switch_time lsu_throughput \
+             sb_epoch_fence sb_epoch_fence_tso sb_epoch_mode_change sb_tso_order mdp_pair_trains \
+             mdp_disable_traffic mdp_kill_reuse mdp_replay_count
+CFG_IDEAL4 := dr01_mode_switch_mp sb_tso_order_mh dr05_sb_head_writer
 TESTS += $(foreach t,$(CFG_IDEAL) $(CFG_IDEAL4),tb_ideal_$(t))
 $(foreach t,$(CFG_IDEAL),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal))
 $(foreach t,$(CFG_IDEAL4),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal4))

@@ -149,6 +149,11 @@ class sfl_tb_core;
   bit keep_retired;
   sfl_tb_op retired_ops[$];
 
+  // Committed and retired ops in program order, and a kill placed by a directed test
+  bit log_commits;
+  sfl_tb_op committed_ops[$];
+  longint directed_kill_order = -1;
+
   function new(int index, virtual sfl_lsu_if port, sfl_tb_refmodel model, int unsigned lq_size,
                int unsigned sq_size);
     hart = index;
@@ -282,6 +287,7 @@ class sfl_tb_core;
           retired_loads++;
         end
         by_rob.delete(int'(op.rob));
+        if (log_commits) committed_ops.push_back(op);
         void'(stream.pop_front());
         dispatched_count--;
         retired++;
@@ -320,6 +326,14 @@ class sfl_tb_core;
     end else if (dispatched_count != 0 && stream[0].mtype == MOP_LOAD && stream[0].faulted) begin
       first = 0;
       kill_now_value = '{rob: stream[0].rob, inclusive: 1'b1};
+    end else if (directed_kill_order >= 0) begin
+      for (int i = 0; i < dispatched_count; i++) if (stream[i].order == directed_kill_order) first = i;
+      if (first >= 0) begin
+        kill_now_value = '{rob: stream[first].rob, inclusive: 1'b1};
+        discard = 1;
+        kills++;
+        directed_kill_order = -1;
+      end
     end else if (knobs.kill_pct != 0 && dispatched_count > 1 && sfl_tb_random::chance(knobs.kill_pct)) begin
       int point = $urandom_range(dispatched_count - 1);
       if (sfl_tb_random::chance(knobs.kill_inclusive_pct)) begin

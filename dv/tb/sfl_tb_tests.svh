@@ -1,6 +1,8 @@
 // Top-level tests
 
 typedef class sfl_tb_cfg_tests;
+typedef class sfl_tb_sb_tests;
+typedef class sfl_tb_mdp_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -78,6 +80,17 @@ class sfl_tb_tests;
         sfl_tb_cfg_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_cfg();
+      end
+      "sb_epoch_fence", "sb_epoch_fence_tso", "sb_epoch_mode_change", "sb_tso_order", "sb_rvwmo_coalesce",
+      "sb_tso_order_mh", "dr05_sb_head_writer": begin
+        sfl_tb_sb_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_sb();
+      end
+      "mdp_pair_trains", "mdp_disable_traffic", "mdp_clear", "mdp_kill_reuse", "mdp_replay_count": begin
+        sfl_tb_mdp_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_mdp();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1055,3 +1068,5 @@ class sfl_tb_tests;
 endclass
 
 `include "sfl_tb_tests_cfg.svh"
+`include "sfl_tb_tests_sb.svh"
+`include "sfl_tb_tests_mdp.svh"

@@ -137,7 +137,7 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
   // Cycle loop with the configuration monitor
   // -------------------------------------------------------------------------
 
-  task tick();
+  virtual task tick();
     env.step();
     monitor();
     if (sfl_tb_log::cycle / 5000 != last_progress_report) begin
