@@ -511,8 +511,15 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
   task cfg_init();
     cfg = new[env.num_harts];
     foreach (cfg[h]) begin
-      logic [CFG_DATA_W-1:0] build;
       cfg[h] = new(h);
+      cfg[h].build_lq = lq_depth;
+      cfg[h].build_sq = sq_depth;
+      cfg[h].build_mshr = MSHR_COUNT_MAX;
+      cfg[h].build_ways = WAYS_MAX;
+      set_reset_value(h);
+    end
+    foreach (cfg[h]) begin
+      logic [CFG_DATA_W-1:0] build;
       if (!env.active[h]) continue;
       read_reg(h, REG_BUILD, build);
       cfg[h].build_lq = build[BUILD_LQ_DEPTH_LSB+:BUILD_FIELD_W];
@@ -523,13 +530,17 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
           cfg[h].build_mshr > MSHR_COUNT_MAX || cfg[h].build_ways < 4 || cfg[h].build_ways > WAYS_MAX)
         sfl_tb_log::error($sformatf("hart %0d: BUILD reads %h, build is LQ %0d SQ %0d", h, build, lq_depth,
                                     sq_depth));
-      cfg[h].reset_value = '{model: MODEL_RVWMO, fwd_disable: 1'b0, mdp_disable: 1'b0,
-                             lq_limit: LQ_LIMIT_W'(cfg[h].build_lq), sq_limit: SQ_LIMIT_W'(cfg[h].build_sq),
-                             mshr_limit: MSHR_LIMIT_W'(cfg[h].build_mshr), way_enable: cfg[h].ways_mask()};
-      cfg[h].restart();
+      set_reset_value(h);
       check_active(h);
     end
   endtask
+
+  function void set_reset_value(int h);
+    cfg[h].reset_value = '{model: MODEL_RVWMO, fwd_disable: 1'b0, mdp_disable: 1'b0,
+                           lq_limit: LQ_LIMIT_W'(cfg[h].build_lq), sq_limit: SQ_LIMIT_W'(cfg[h].build_sq),
+                           mshr_limit: MSHR_LIMIT_W'(cfg[h].build_mshr), way_enable: cfg[h].ways_mask()};
+    cfg[h].restart();
+  endfunction
 
   // Read ACTIVE_* and STATUS back and compare with the model
   task check_active(int h, bit rejected_last = 0);
