@@ -27,7 +27,8 @@ lands. The status column is updated whenever the test suite runs.
      - Every memory-model change waits until the LQ, SQ and SB are empty.
      - ``dr01_mode_switch_mp`` (multi-hart MP with switches in both
        directions between the data and flag stores)
-     - not yet run
+     - passes on the behavioral four-LSU bench (``tb_ideal_dr01_mode_switch_mp``);
+       not run on the RTL
    * - DR-02
      - A load issued 0 to 2 cycles after an overlapping store searched the SQ
        before the store's address was written, and the store's CAM saw only
@@ -73,7 +74,8 @@ lands. The status column is updated whenever the test suite runs.
        It lasts until the waiting store buffer entry starts writing the line,
        and never longer than 12 cycles, which keeps the 40-cycle snoop bound.
      - ``dr05_sb_head_writer`` with the cycle watchdog
-     - not yet run
+     - passes on the behavioral four-LSU bench (``tb_ideal_dr05_sb_head_writer``);
+       not run on the RTL
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -93,7 +95,7 @@ lands. The status column is updated whenever the test suite runs.
        the next.
      - ``dr07_way_disable_dirty`` (measures against 600 cycles with the L2
        at 30 cycles)
-     - not yet run
+     - fails on the RTL before the reworked flush was merged (644 cycles)
    * - DR-08
      - E2 chained the DTLB CAM, PMP compares, tag compare and macro setup,
        about 2.5 to 2.9 ns against 2.604 ns.
@@ -135,8 +137,10 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - The flush engine waits at any line with a live MSHR, and a
        reservation is cleared whenever its line leaves the cache.
-     - ``dr12_flush_during_upgrade``, protocol model ``make model``
-     - model passes; test not yet run
+     - ``dr12_flush_during_upgrade`` (flush during an Upgrade; the LR/SC
+       window needs atomics in the core model), protocol model ``make model``
+     - model passes; the Upgrade part of the test passes on the RTL before
+       the reworked flush was merged
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
        MSHR and sends ReadShared, which can reach the L2 before the

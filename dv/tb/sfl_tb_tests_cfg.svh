@@ -1085,11 +1085,18 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
         sfl_tb_log::error($sformatf("round %0d: line %h filled into the leaving way left the L1 %0d times", round, line,
                                     release_count(0, line, cfg[0].apply_cycle)));
 
-      // With one way left, a second line of the set must evict the first
-      probe.delete();
-      probe.push_back(other);
-      probe.push_back(line);
-      if (!ideal) reload_missing(0, probe, $sformatf("round %0d", round));
+      // With one way left, a fresh line of the set must evict another; the missed line may have refilled there
+      if (!ideal) begin
+        probe.delete();
+        probe.push_back(other);
+        warm_lines(0, probe, 0);
+        probe.delete();
+        probe.push_back(other + 42'd128);
+        warm_lines(0, probe, 0);
+        probe.delete();
+        probe.push_back(other);
+        reload_missing(0, probe, $sformatf("round %0d", round));
+      end
     end
     env.l2.knobs.latency = 30;
     apply_ways(0, cfg[0].ways_mask());
