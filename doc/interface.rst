@@ -318,7 +318,7 @@ replayed internally, only in these cases:
   running;
 * the oldest committed SQ entry cannot move because it waits for the buffer
   (a fence, AMO, LR or SC at the SQ head);
-* its oldest waiting word has been refused four cycles in a row.
+* all its offered words have been refused four cycles in a row.
 
 Results
 -------
@@ -482,9 +482,8 @@ Misses and walks
 A translated part that finds no matching entry misses. A miss waits in its
 queue (the LQ for loads, AMO, LR and SC, the SQ for stores and CBOs) on a walk
 ID, and executes again once that walk has been written into the DTLB or
-dropped. The load then takes at least the walk latency plus four cycles from
-the fill to its writeback. The walk ID is chosen as follows, in pipe order
-(load pipe 0, load pipe 1, store pipe) within a cycle:
+dropped, a few cycles after the fill. The walk ID is chosen as follows, in
+pipe order (load pipe 0, load pipe 1, store pipe) within a cycle:
 
 #. If a walk for the same VPN, ASID and mode is outstanding and is not a D
    update, the part waits on it. This includes a walk started by an earlier
@@ -501,9 +500,9 @@ A fill that is not dropped is written into the DTLB. A fill with
 ``page_fault`` or ``access_fault`` is written as a fault entry for the 4 KiB
 page, so that the waiting parts take the fault when they execute again: a
 page fault or an access fault of their own access type. Fault entries are
-removed by every kill, by SFENCE.VMA as below and by a PMP or PMA change,
-because the privileged specification lets a page fault be cached only until
-the trap handler can change the PTE. A PPN with bits at or above bit 36 set
+removed by every kill, by SFENCE.VMA as below and by a PMP or PMA change.
+The trap that a page fault causes is a kill, so a handler that fixes the PTE
+never meets the old fault again, even without SFENCE.VMA. A PPN with bits at or above bit 36 set
 (a physical address wider than 48 bits) gives an entry that takes an access
 fault.
 
@@ -646,8 +645,8 @@ translation. In the cycle of the handshake the entries below are removed.
 The address is compared at the page size of the leaf PTE, not the size used
 for lookup. A fence naming any address in a superpage therefore removes
 every 4 KiB piece made from that leaf. Every walk whose request was accepted
-before the handshake is marked stale, whatever its address, and its fill is
-dropped. Its waiting parts walk again.
+before or in the cycle of the handshake is marked stale, whatever its address,
+and its fill is dropped. Its waiting parts walk again.
 
 PMP and PMA
 ^^^^^^^^^^^
@@ -949,8 +948,9 @@ one cycle and every AMO, LR and SC that is not killed gets exactly one.
 
 A faulting AMO, LR or SC never performs. Its fault is reported on
 ``amo_done_o`` when its SQ entry is the oldest, whether or not it has been
-committed, and the core must then kill it (``inclusive``). The faults, in
-priority order, are:
+committed. The core then kills it (``inclusive``), or commits it, in which
+case the SQ entry leaves without performing. The faults, in priority order,
+are:
 
 .. list-table::
    :header-rows: 1
@@ -969,6 +969,11 @@ priority order, are:
        and SC)
      - ``EXC_LOAD_ACCESS``
      - ``EXC_STORE_ACCESS``
+
+If the L2 answers the ReadUnique or Upgrade of a committed AMO, LR or SC with
+an error, the op writes nothing and ends with ``EXC_LOAD_ACCESS`` (LR) or
+``EXC_STORE_ACCESS`` (AMO, SC) on ``amo_done_o``, and ``bus_err_valid_o``
+pulses for its line as for a store buffer entry.
 
 Ordering
 ~~~~~~~~
@@ -1008,7 +1013,7 @@ Line lock
 ~~~~~~~~~
 
 From the read of its line until its word is written, an AMO or a successful
-SC holds the line, at most 8 cycles. A snoop, eviction or way flush of the
+SC holds the line, at most 12 cycles. A snoop, eviction or way flush of the
 held line is retried at the coherence port and served after the write. No
 request from another client changes the line in between, so the read and
 the write are atomic.
@@ -1025,7 +1030,8 @@ During the window the reservation resists the loss of its line. A snoop to
 the reserved line is held for at most 8 cycles, counted from the first cycle
 in which a snoop to that line is refused. If the SC performs within that
 time the snoop is served after it, otherwise the snoop is then served and the
-reservation is cleared. Victim selection skips the reserved line, and a way
+reservation is cleared. An SC that starts after the reservation has let a
+held snoop go fails. Victim selection skips the reserved line, and a way
 flush of it waits, until the window closes or a held snoop has been served.
 After the window no request waits for the reservation.
 
@@ -1045,7 +1051,8 @@ After the window no request waits for the reservation.
    * - way flush of the line's way
      - the flush waits while the window is open
    * - any kill (``kill_valid_i``)
-     - whatever ROB index it names
+     - whatever ROB index it names, also in the cycle an LR sets the
+       reservation
    * - an apply that changes the memory model
      - applied in the cycle of ``cfg_apply_ack_o``
    * - reset
@@ -1519,7 +1526,7 @@ Where requests meet
        40-cycle bound; the buffer takes priority over loads while the snoop
        waits
    * - a snoop to a line that an AMO or SC holds between its read and write
-     - retried and served after the write, at most 8 cycles later
+     - retried and served after the write, at most 12 cycles later
    * - a snoop to the reserved line while the window is open
      - held until the SC performs, at most 8 cycles from its first refusal;
        an SC that performs first can succeed, otherwise the snoop takes the

@@ -89,7 +89,8 @@ woken.
      - ``LD_WAIT_MSHR_FREE``
    * - ``walk_done``
      - ``sfl_dtlb``
-     - a walk fill was written (or dropped after SFENCE.VMA)
+     - a walk ended (fill written or dropped, or D update released), two
+       cycles after the last part could join it
      - ``LD_WAIT_WALK`` with the same ``walk_id``
    * - ``sq_order_block``
      - ``sfl_sq``
@@ -175,6 +176,72 @@ replays the part after ``walk_done``. ``cacheable`` is cleared for a region
 without the cacheable attribute, which raises an access fault because the L2
 port carries only line transfers.
 
+.. list-table:: DTLB sub-modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``sfl_dtlb``
+     - E2 checks for the three pipes, PMP and PMA change detection, the fill
+       stage, the E3 register
+   * - ``sfl_dtlb_array``
+     - 48 entries in flops, three search ports, fence and fault-entry
+       invalidation, overlap removal at fill, replacement
+   * - ``sfl_dtlb_walk``
+     - four walk slots, attach in pipe order, the request and fill registers,
+       D-update ownership, ``walk_done``
+   * - ``sfl_dtlb_phys``, ``sfl_dtlb_pmp``, ``sfl_dtlb_pma``
+     - PMP and PMA result of one 4 KiB page, per access kind
+   * - ``sfl_dtlb_span``
+     - search for a PMP or PMA boundary inside a superpage
+
+The E2 path of a translated part is the 52-bit compare of VPN and ASID against
+every entry, the one-hot AND-OR select of the matching entry, the page
+permission check on the selected R, W, X and U bits, and the walk-ID choice
+on a miss. The PMP and PMA result is read from the entry as five bits, one per
+access kind (load, LR, store, SC, AMO), so no physical compare follows the
+CAM. An untranslated part runs the PMP and PMA check on its VA in parallel
+with the CAM, which it does not use. Every entry matches at its lookup size,
+and a fill removes every entry that overlaps the new one, so at most one entry
+matches and the select needs no priority.
+
+Replacement takes the first invalid entry, and otherwise the first entry not
+used since the last sweep. A used bit is set by every hit and every fill, and
+all bits are cleared when every valid entry has one.
+
+A fill is registered when it arrives and written one cycle later. In that
+cycle the fill stage forms the accessed 4 KiB page from the leaf PPN and the
+request VPN, computes its PMP and PMA result for an S-mode access (PMP treats
+S and U alike), and searches every PMP entry and PMA region for a boundary
+inside the leaf. A TOR bound splits the leaf when it falls strictly inside it.
+A NAPOT, NA4 or PMA region splits it when it is smaller than the leaf and lies
+inside it. The search is conservative: a region that is shadowed by a
+higher-priority one still splits. A split leaf is written as its accessed
+piece, with lookup size 4 KiB and leaf size kept for SFENCE.VMA.
+
+A walk slot is busy from allocation until the cycle in which its fill stage
+runs, its D update is released, or its owner is killed. That cycle closes the
+slot, and ``walk_done`` for it is presented two cycles later, chosen round
+robin among closed slots. Parts may join a slot up to and including its
+closing cycle, because the fill is not visible to lookups before the next
+cycle. A load reports its wait in E4 and a store in E3, so the two-cycle delay
+lets every part that joined reach its queue before the event. A slot freed at
+close can be taken again at once. A late ``walk_done`` of its previous walk
+then wakes the new walk's parts early, and they simply miss again.
+
+A D update is a slot with the dirty kind and an owner ROB index, the oldest
+part waiting on it. Its request is loaded into the request register only in a
+cycle in which the owner equals ``rob_head_i`` and no kill is presented. A
+part that finds every slot busy releases an unsent D update owned by a younger
+op. Without this, four D updates for young stores could hold every slot while
+an older miss waited behind them. The request register loads at most one slot
+a cycle, lowest index first, and holds it until accepted. No request is loaded
+while ``sfence_valid_i`` is high.
+
+Each cycle the PMP and PMA inputs are compared with a registered copy. A
+difference turns every lookup of that cycle into a miss, clears the array and
+drops a fill written in that cycle.
+
 The SQ and SB start their page-offset match on ``pipe_e2`` in E2.
 
 E3: tags, arbitration and forwarding
@@ -195,12 +262,21 @@ way).
      - waits never; others on the same macro lose
    * - coherence port read (snoop, eviction, flush)
      - stalls at the coherence port
-   * - SB drain write or its merge read
-     - ``drain_ready`` low
+   * - SB drain word or merge write, when urgent
+     - its ``drain_accept`` bit low
    * - load, older first
      - ``LD_REPLAY``
+   * - SB drain word or merge write, otherwise
+     - its ``drain_accept`` bit low
 
-Two loads to the same macro and row share the read. The SQ and the SB finish
+Two loads to the same macro and row share the read. The E3 tag compare gives
+each load's bank and way in the cycle of its macro read, so an SB word is
+written only into a macro that no load reads in that cycle. The drain is urgent
+(``drain_write_t.urgent``) when the SB holds 12 or more entries, when all its
+offered words have been refused for four cycles in a row, when dispatch is
+stopped for an apply, the flush engine is running or the SQ head waits for the
+SB, and (``drain_hold`` in ``sfl_dcache``) from the cycle a coherence lookup
+finds the set of the SB's busy line until that entry is finished. The SQ and the SB finish
 their searches (``fwd_result_t``, registered into E4). A miss becomes a
 request to the MSHRs in E4.
 
@@ -216,7 +292,9 @@ ordering (``LD_WAIT_ORDER`` when ``order_wait`` is set), SQ search
 miss (``LD_WAIT_FILL`` with the MSHR, or ``LD_WAIT_MSHR_FREE``), hit
 (``LD_DONE``). A prefetch always reports ``LD_DONE``, writes back zero and never
 faults; its miss allocates an MSHR only while two are free under the active
-limit.
+limit. The LQ presents the entry's ``prefetch_write`` bit for the
+op in E3 of each load pipe, and the miss of a PREFETCH.W is sent as
+``MISS_PREFETCH_WRITE``, which allocates a ReadUnique.
 
 ``ld_result.forwarded`` is set only when every byte of the part came from the
 SQ store at ``fwd_sq_ptr``. It is clear for SB forwarding and for cache data,
@@ -332,28 +410,63 @@ empty mask. A split store, AMO, SC or CBO never forwards, and a load that
 overlaps it gets ``FWD_WAIT_DRAIN``. So does any overlap when the load's
 ``fwd_disable`` is set.
 
-``sq_order_block`` names the oldest FENCE, FENCE.TSO, or AMO, LR or SC with
-aq (every AMO in TSO), that has not completed. A fence completes when it has
+``sq_order_block`` names the oldest FENCE, FENCE.TSO, LR, AMO with aq (every
+AMO in TSO) or SC with aq that has not completed. A fence completes when it has
 committed, reached the head and every older store has drained from the SB.
 
 Store buffer
 ------------
 
+Entries are allocated at the tail in order and may finish in any order. The
+head moves to the oldest live entry, so a slot freed out of order is reused
+once the head has passed it, and the occupancy that backpressures the SQ counts
+those slots. Each entry keeps a line, a byte mask, its data, the way, its
+ownership state, its epoch and the words already written (``sent``). An entry
+allocated while older entries of its line are live records them in a wait
+vector and is not offered until they are finished, and a store combines only
+into the youngest entry of its line.
+
 An entry asks for ownership with ``COH_OWN_CHECK`` as soon as it is allocated.
 On ``M`` or ``E`` it is owned and keeps the way. Otherwise it sends
 ``MISS_OWN`` (``have_shared`` and ``way`` set for a line in S) and checks again
 after the MSHR's ``fill_done``. A ``line_lost`` event clears the owned bit of
-every entry of that line. The draining entry presents its line on
-``busy_line``, and the coherence port holds snoops to that line until the entry
-is released. Each drained word is a ``drain_write_t``, and the data cache
-performs the read and merge for a partial mask.
+every entry of that line. A lost entry asks again at the drain point, which is
+the head under TSO and the oldest epoch under RVWMO.
+
+Each cycle the SB ranks up to four entries (``rank`` 0 to 3). The one partly
+written entry, if any, is rank 0. Under TSO the ranks are consecutive live
+entries from the head, and the chain stops at the first entry that is not
+owned. Under RVWMO they are the owned entries of the oldest epoch, oldest
+first. Each bank gets the lowest pending word of the first ranked entry that
+has one there, and a later entry is offered only when every entry before it
+fits whole into the offer (``last``). The data cache accepts a rank only when
+every word of the ranks before it is accepted and those entries are finished,
+so at most one entry is ever partly written. That entry's line is
+``busy_line``, which the coherence port uses to retry snoops, evictions and
+cleans. A word with a partial byte mask is read into the single merge stage,
+one a cycle, and written back once its macro is free. An entry offered in a
+cycle takes no more stores in that cycle.
+
+Finished entries queue their ``sb_release`` events, which leave one a cycle.
+A CBO.CLEAN, CBO.FLUSH or CBO.INVAL entry is presented on ``cbo_valid`` and
+``cbo`` when it is the head, is held, and is freed in the cycle of
+``cbo_done``.
 
 Data cache and coherence port
 -----------------------------
 
-The coherence port serves one ``coh_req_t`` at a time from its clients, in the
+The coherence port takes ``coh_req_t`` requests from its clients in the
 priority snoop, victim, SB, flush, AMO, and answers on ``coh_rsp`` with the
-client's code. It uses the third tag copy.
+client's code. It uses the third tag copy. A request is looked up in the cycle
+after it is accepted, and a line that returns data then spends two cycles in
+the read stage, one row of four words a cycle, and is answered two cycles
+after its last row. A request that reads no data is answered in the cycle
+after its lookup. Ownership checks and lookups are accepted back to back. A
+flush request is also accepted in the first read cycle of an earlier line, so
+its lookup overlaps the second row. If it then needs the read stage while the
+earlier line still holds it, it gets ``retry``. Only the flush client's
+answers can therefore come out of request order, and the answers of every
+other client stay in order.
 
 .. list-table:: Coherence operations
    :header-rows: 1
@@ -374,6 +487,8 @@ client's code. It uses the third tag copy.
      - M becomes E with data returned
    * - ``COH_LOOKUP``
      - state and way only
+   * - ``COH_ATOMIC``
+     - state and way; the line is read and returned when it is E or M
 
 ``coh_rsp`` reports the state and dirty bit as found before the operation,
 and ``released`` when a ``COH_EVICT`` from any client dropped a valid line, so
@@ -387,9 +502,77 @@ still waiting for its merge write. A ``COH_EVICT`` by way from the flush
 client also gets ``retry`` while a live MSHR targets that set and way. The
 client presents the request again. A SnpToShared that downgrades E or M is
 reported on ``line_lost``, so every SB entry of the line gives up ownership.
-``drain_ready`` is low while the drained line is not in E or M. ``victim_way`` picks, for ``victim_set``, an invalid enabled
+A drain word is refused while its line is not in E or M. ``victim_way`` picks, for ``victim_set``, an invalid enabled
 way first, then the pseudo-LRU way, among enabled ways that are not in
 ``victim_exclude`` and do not hold a busy line.
+
+Atomics unit
+------------
+
+``sfl_amo`` performs the AMO, LR or SC at the SQ head and the CBO line
+operation at the SB head, one at a time, through the coherence port client
+``COH_CLIENT_AMO``. The SQ presents its head on ``amo_head`` when the entry is
+an AMO, LR or SC that has committed with its address and data, or that has a
+fault. ``amo_head_done`` frees the entry in that cycle, and the SQ presents
+``sq_drain_evt`` for it in the next, which releases the loads that
+``sq_order_block`` held.
+
+.. list-table:: Head hand-off and array write
+   :header-rows: 1
+
+   * - signal
+     - from
+     - content
+   * - ``amo_head_valid``, ``amo_head``
+     - ``sfl_sq``
+     - ``amo_head_t``: type, AMO op, size, commit and fault state, ROB
+       index, SQ position, physical and virtual address, rs2
+   * - ``amo_head_done``
+     - ``sfl_amo``
+     - frees the head entry
+   * - ``amo_wr``, ``amo_wr_ready``
+     - ``sfl_amo``
+     - one full doubleword (``drain_word_t`` with every mask bit set); the
+       data cache offers it alone and urgent on the drain port of the data
+       arrays, and the SB's words wait in that cycle
+
+.. list-table:: Atomic sequence
+   :header-rows: 1
+
+   * - step
+     - action
+   * - start
+     - head committed, no fault, ``sb_empty``; an SC without a matching
+       reservation finishes at once with 1
+   * - read
+     - ``COH_ATOMIC`` on the line; an AMO or SC sets the line lock when the
+       port takes the request
+   * - ownership
+     - a line found in S or I sends ``MISS_OWN`` on ``amo_miss`` and looks
+       the line up again after ``fill_done``; ``fill_error`` ends the op with
+       an access fault
+   * - execute
+     - ``sfl_amo_alu`` computes the old value and the new doubleword from the
+       registered word; LR sets the reservation
+   * - write
+     - the new doubleword on ``amo_wr``; the lock drops when it is taken
+   * - done
+     - ``amo_done`` for one cycle and ``amo_head_done``
+
+``busy_line`` names the locked line, or else the reserved line while the
+reservation resists snoops. The coherence port retries a snoop, eviction or
+flush of that line, and the data cache keeps its way out of victim selection.
+The reservation counts down its 64-cycle window, and it starts an 8-cycle
+count when the port answers a snoop of the reserved line with ``retry``.
+When either runs out the reserved line leaves ``busy_line``.
+
+A CBO.CLEAN sends ``COH_LOOKUP`` and, for a line in M, ``COH_EVICT`` by
+address. CBO.FLUSH and CBO.INVAL send ``COH_EVICT`` at once. The eviction is
+presented only while the writeback buffer has space, and the coherence port
+answers it with ``retry`` while a live MSHR targets the line's way. The
+MSHRs send the WriteBack or Evict of a released line as for a victim.
+``cbo_done`` pulses after the answer, and the unit ignores ``cbo_valid`` for
+one cycle after it.
 
 MSHRs
 -----
@@ -407,3 +590,36 @@ ReadShared, ReadUnique or Upgrade. Fill beats are written as they arrive, and
 the last beat is followed by ``install`` and then ``fill_done``. A read
 response with the error flag installs nothing and presents ``fill_done`` with
 ``fill_error``.
+
+The victim engine and the way flush share the writeback buffer and the
+tracker. The flush engine reports ``flush_pending``, the lines it has
+presented and not yet seen answered without retry, and the victim engine
+evicts only while the free buffer and tracker entries exceed that count.
+``release_credit`` is the smaller of the free buffer and tracker entries, less
+one while the victim engine is busy, and the flush engine presents a new line
+only while ``flush_pending`` is below it. A WriteBack or Evict acknowledge
+with the error flag frees its tracker entry like any other and queues the
+line for ``bus_err``, behind a fill error of the same cycle.
+
+After a fill without error that had waiting requesters, the snoop unit keeps
+the line for 12 cycles and holds snoops to it, each for at most 12 cycles of
+its own wait. The hold ends early when the fill had no merged loads and the
+store buffer presents the line on ``busy_line``, because its drain has
+started and the busy-line rule takes over.
+
+Configuration
+-------------
+
+The configuration unit samples the shadow set when it sees the apply request
+and raises ``dispatch_stop`` from the next cycle. Leaving ways drop out of
+``way_enable`` and a lower MSHR limit takes effect at once. The other fields
+move when the unit writes the whole active set, in the cycle after every wait
+of the apply has been met, and the acknowledge follows in the next cycle.
+
+The flush engine walks the leaving ways set by set and presents one
+``COH_EVICT`` by set and way a cycle through a request register. A line that
+is answered with ``retry`` goes into a four-entry retry queue and is presented
+again ahead of new lines. The answer of a retried line carries its set in the
+low bits of ``line`` and its way, because answers can come back out of order.
+At most four lines are pending at once. The flush is done when the walk has
+passed the last set and no line is pending.

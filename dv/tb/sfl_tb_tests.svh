@@ -53,6 +53,7 @@ class sfl_tb_tests;
       "reset_first_access": reset_first_access();
       "reset_mid_traffic": reset_mid_traffic();
       "lsu_hit_miss": hit_miss();
+      "cfg_smoke": cfg_smoke();
       "lsu_forward": forward();
       "lsu_split": split();
       "dr02_store_load_gap": store_load_gap();
@@ -94,6 +95,8 @@ class sfl_tb_tests;
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
+      "dtlb_smoke": dtlb_smoke();
+      "amo_smoke": amo_smoke();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -1061,9 +1064,14 @@ class sfl_tb_tests;
     finish_run();
   endtask
 
+  `include "sfl_tb_tests_dtlb_smoke.svh"
+  `include "sfl_tb_tests_cfg_smoke.svh"
+
   // -------------------------------------------------------------------------
   // Model self-checks
   // -------------------------------------------------------------------------
+
+`include "sfl_tb_tests_amo_smoke.svh"
 
 endclass
 

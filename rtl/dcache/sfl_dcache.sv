@@ -15,6 +15,7 @@ module sfl_dcache
   input  fwd_result_t   [ LOAD_PIPES-1:0]                sq_fwd_i,
   input  fwd_result_t   [ LOAD_PIPES-1:0]                sb_fwd_i,
   input  xdata_t        [ LOAD_PIPES-1:0]                split_data_i,
+  input  logic          [ LOAD_PIPES-1:0]                prefetch_write_i,
   output logic          [ LOAD_PIPES-1:0]                miss_valid_o,
   output miss_req_t     [ LOAD_PIPES-1:0]                miss_req_o,
   input  miss_rsp_t     [ LOAD_PIPES-1:0]                miss_rsp_i,
@@ -23,6 +24,8 @@ module sfl_dcache
   output load_wb_t      [ LOAD_PIPES-1:0]                ld_wb_o,
   input  drain_write_t                                   drain_i,
   output logic          [      BANKS-1:0]                drain_accept_o,
+  input  drain_word_t                                    amo_wr_i,
+  output logic                                           amo_wr_ready_o,
   input  logic                                           fill_wr_valid_i,
   input  fill_write_t                                    fill_wr_i,
   input  logic                                           install_valid_i,
@@ -76,6 +79,8 @@ module sfl_dcache
   logic        [     BANKS-1:0]               drain_owned;
   logic        [     BANKS-1:0]               drain_blocked;
   set_idx_t    [     BANKS-1:0]               drain_set;
+  drain_write_t                               array_wr;
+  logic        [     BANKS-1:0]               array_accept;
   way_t        [     BANKS-1:0]               drain_way;
   logic                                       drain_hold_q;
   line_event_t                                merge_line;
@@ -148,6 +153,7 @@ module sfl_dcache
       .sq_fwd_i         (sq_fwd_i[pipe]),
       .sb_fwd_i         (sb_fwd_i[pipe]),
       .split_data_i     (split_data_i[pipe]),
+      .prefetch_write_i (prefetch_write_i[pipe]),
       .miss_valid_o     (miss_valid_o[pipe]),
       .miss_req_o       (miss_req_o[pipe]),
       .miss_rsp_i       (miss_rsp_i[pipe]),
@@ -160,10 +166,23 @@ module sfl_dcache
   // Give the older load by LQ position the shared macro
   assign load0_older = lq_ptr_older(e3_i[0].req.lq_ptr, e3_i[1].req.lq_ptr);
 
+  // Offer an AMO word write alone and urgent, ahead of the store buffer
+  always_comb begin
+    array_wr = drain_i;
+    if (amo_wr_i.valid) begin
+      array_wr        = '0;
+      array_wr.urgent = 1'b1;
+      array_wr.word[amo_wr_i.word[BANK_W-1:0]] = amo_wr_i;
+    end
+  end
+
+  assign amo_wr_ready_o = amo_wr_i.valid && array_accept[amo_wr_i.word[BANK_W-1:0]];
+  assign drain_accept_o = amo_wr_i.valid ? '0 : array_accept;
+
   // Hold drains off a set while the coherence port decides on it
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain
-    assign drain_set[bank]     = drain_i.word[bank].line[SET_W-1:0];
-    assign drain_way[bank]     = drain_i.word[bank].way;
+    assign drain_set[bank]     = array_wr.word[bank].line[SET_W-1:0];
+    assign drain_way[bank]     = array_wr.word[bank].way;
     assign drain_blocked[bank] = coh_lookup_active && (drain_set[bank] == coh_lookup_set);
   end
 
@@ -190,9 +209,9 @@ module sfl_dcache
     .coh_way_i      (coh_read_way),
     .coh_row_i      (coh_read_row),
     .coh_read_go_o  (coh_read_go),
-    .drain_i        (drain_i),
+    .drain_i        (array_wr),
     .drain_hold_i   (drain_hold_q),
-    .drain_accept_o (drain_accept_o),
+    .drain_accept_o (array_accept),
     .drain_owned_i  (drain_owned),
     .drain_blocked_i(drain_blocked),
     .merge_line_o   (merge_line),
@@ -227,7 +246,7 @@ module sfl_dcache
     .drain_set_i       (drain_set),
     .drain_way_i       (drain_way),
     .drain_owned_o     (drain_owned),
-    .drain_write_i     (drain_accept_o),
+    .drain_write_i     (array_accept),
     .touch_valid_i     (touch_valid),
     .touch_set_i       (touch_set),
     .touch_way_i       (touch_way),
@@ -347,6 +366,8 @@ module sfl_dcache
   // Checks
   `SFL_ASSERT_INIT(a_ways_in_range, (NUM_WAYS >= 2) && (NUM_WAYS <= WAYS_MAX))
   `SFL_ASSERT(a_no_ready_in_reset_exit, !active_q |-> ((drain_accept_o == '0) && (coh_req_ready_o == '0)))
+  `SFL_ASSERT(a_amo_word_whole, amo_wr_i.valid |-> ((amo_wr_i.mask == '1) && amo_wr_i.last
+                                                    && (amo_wr_i.rank == '0)))
   `SFL_ASSERT(a_victim_in_mask, victim_found_o |-> victim_eligible[victim_way_o[WayIdxW-1:0]])
   `SFL_ASSERT(a_line_lost_one_slot, !line_lost_o[1].valid)
 
