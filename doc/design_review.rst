@@ -97,7 +97,7 @@ lands. The status column is updated whenever the test suite runs.
        the next.
      - ``dr07_way_disable_dirty`` (measures against 600 cycles with the L2
        at 30 cycles)
-     - fails on the RTL before the reworked flush was merged (644 cycles)
+     - passes: 432 cycles (``make test``, earlier flush 644 cycles)
    * - DR-08
      - E2 chained the DTLB CAM, PMP compares, tag compare and macro setup,
        about 2.5 to 2.9 ns against 2.604 ns.
@@ -149,9 +149,8 @@ lands. The status column is updated whenever the test suite runs.
      - ``dr12_flush_during_upgrade`` (flush during an Upgrade), protocol
        model ``make model``; ``amo_smoke`` (mode switch while an SC waits
        behind a full store buffer, and an SC after a mode switch)
-     - model and ``amo_smoke`` pass; the Upgrade part of
-       ``dr12_flush_during_upgrade`` passes on the RTL before the reworked
-       flush was merged; a way flush during a reservation not yet run
+     - model, ``amo_smoke`` and ``dr12_flush_during_upgrade`` (Upgrade part)
+       pass; a way flush during a reservation not yet run
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
        MSHR and sends ReadShared, which can reach the L2 before the

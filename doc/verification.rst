@@ -282,7 +282,8 @@ and of the self-checks on the behavioral LSU.
      - 20,000 cycles of non-aliasing L1-hit traffic per figure, described
        under Throughput below.
      -
-     - ``lsu_throughput`` passes on the earlier RTL (95.6%, 98.1%, 95.5%, 98.1%); ``lsu_throughput_way0`` fails there (69.9% sequential)
+     - ``lsu_throughput_way0`` passes (96.6% sequential, 82.1% random);
+       ``lsu_throughput`` THROUGHPUT_RESULT
    * - ``dr05_reader_writer``
      - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's
@@ -395,11 +396,11 @@ acknowledge cycle on. It then checks these rules:
      - a WriteBack or Evict of a line while the same LSU has a read or Upgrade
        of that line outstanding is an error (the flush waits at a live MSHR)
 
-The status in the tables of this section and the three below is from one
-run on seed 1 against the RTL before the reworked store buffer, dependence
-predictor and DTLB were merged (the earlier RTL), built with Verilator at
-``-O1``. On the merged RTL every LSU test stops at cycle 0 on a store buffer
-assertion, so none of them ran there. Every test was also run on the
+The status in the tables of this section and the ones below is from one run
+on seed 1 against the RTL with the reworked configuration controller, store
+buffer, dependence predictor, atomics and DTLB merged, built with Verilator at
+``-O1``. The four-LSU tests were run on the behavioral four-LSU bench only,
+because the four-LSU RTL bench was not built. Every test was also run on the
 behavioral LSU where it models what the test needs (the ``tb_ideal_*``
 entries of ``dv/tests.mk``), and passes there.
 
@@ -421,70 +422,73 @@ specified figure.
        cycles and no backpressure. Measures *t* to acknowledge against 600
        cycles, checks that each line leaves exactly once with a WriteBack and
        that every line misses when loaded again.
-     - fails on the earlier RTL: 644 cycles against 600
+     - passes: 432 cycles
    * - ``cfg_mode_switch_time``
      - Sixteen memory model switches, alternating direction, under L1-hit
        traffic with the L2 at 30 cycles. Measures the acknowledge against
        150 cycles after the last older commit.
-     - passes on the earlier RTL: at most 17 cycles (RVWMO to TSO) and 12 cycles (TSO to RVWMO) after the last older commit
+     - passes: at most 17 cycles (RVWMO to TSO) and 10 cycles (TSO to RVWMO) after the last older commit
    * - ``cfg_mode_random``, ``cfg_fwd_random``, ``cfg_mdp_random``,
        ``cfg_lq_limit_random``, ``cfg_sq_limit_random``,
        ``cfg_mshr_limit_random``, ``cfg_way_random``, ``cfg_all_random``
      - 7,000 random ops over 52 lines (12 of them in one set) with kills,
        fences and snoops, and an apply every 150 to 700 cycles that changes
        the named field (both directions), or up to three fields at once.
-     - passes on the earlier RTL (each of the eight)
+     - fail: ``cfg_fwd_random``, ``cfg_lq_limit_random``, ``cfg_sq_limit_random``,
+       ``cfg_way_random`` and ``cfg_mdp_random`` on the MSHR snoop assertion
+       ``a_snoop_bound`` (which ``lsu_random`` also hits), the other three
+       on a load that is issued and never written back
    * - ``cfg_reject``
      - Seven invalid sets (no way, each limit zero or above the build) and a
        write of unbuilt ways only, under traffic, then a valid apply that
        clears STATUS bit 1.
-     - passes on the earlier RTL
+     - fails: a load is issued and never written back, and the watchdog stops the test (every rejected apply was acknowledged in *t+1* as specified)
    * - ``cfg_back_to_back``
      - Twelve pairs of applies with the request low for one cycle between
        them, then an apply that changes nothing.
-     - passes on the earlier RTL
+     - fails: a load is issued and never written back, and the watchdog stops the test
    * - ``cfg_reset_mid_apply``, ``cfg_reset_mid_flush``
      - A reset during an apply that waits for a model change and an LQ
        limit of 4, or during the flush of a dirty way 0. After reset the
        active and shadow sets must read their reset values, and the same
        apply must then succeed under traffic.
-     - passes on the earlier RTL (both)
+     - fail: a load is issued and never written back, and the watchdog stops the test
    * - ``cfg_flush_snoop_all``
      - Way 0 filled with 64 dirty and 64 clean lines, then disabled, with a
        snoop (SnpToShared or SnpToInvalid) to every one of the 128 lines
        while the flush runs. Reports the worst snoop answer time during the
        flush.
-     - passes on the earlier RTL: worst answer 19 cycles during the flush
+     - passes: worst answer 17 cycles during the flush
    * - ``cfg_flush_sb_owner``
      - TSO, a store buffer head waiting 250 cycles for ReadUnique while 12
        younger entries own lines of way 0, and way 0 disabled meanwhile.
-     - fails on the earlier RTL: the WriteBack tracker assertion a_tracker_no_overflow fires during the flush
+     - passes
    * - ``cfg_way_disable_fill``
      - One way enabled, a load (and a store in odd rounds) missing into it,
        and the way disabled while the read is open. The acknowledge must come
        after the fill, the line must leave once, and with one way left a
        second line of the set must evict the first.
-     - failed on the earlier RTL through a fault in the test (the missed line may legitimately refill into the enabled way); the corrected probe has not been run on the RTL
+     - passes
    * - ``cfg_way_capacity``
      - Ten way masks. With *k* ways enabled a fresh set keeps *k* lines, and
        line *k+1* releases exactly one of them.
-     - passes on the earlier RTL
+     - passes
    * - ``cfg_fwd_disable_inflight``
      - A forwarded load held unretired behind an older store without an
        address while forwarding is disabled (or enabled), then younger loads
        of the same bytes dispatched under the new setting.
-     - passes on the earlier RTL
+     - passes
    * - ``cfg_mode_switch_busy``
      - A model switch while 24 committed stores to missing lines fill the
        store buffer, the L2 answers in 150 cycles and a SnpToInvalid meets a
        load miss whose read is open. The SC part of this corner case needs
        atomics in the core model and is not run.
-     - passes on the earlier RTL without the SC part
+     - passes without the SC part
    * - ``dr12_flush_during_upgrade``
      - A line made shared in way 0, a store to it that sends an Upgrade, and
        way 0 disabled while the Upgrade is open (L2 at 120 to 260 cycles).
        The LR/SC window part needs atomics in the core model and is not run.
-     - passes on the earlier RTL without the LR/SC part
+     - passes without the LR/SC part
    * - ``dr01_mode_switch_mp``
      - Four-LSU bench. Hart 0 stores data, switches its model and stores the
        flag, 40 times, alternating the direction. Hart 1, in TSO, loads the
@@ -521,25 +525,25 @@ behavioral LSU the memory image is observed every cycle instead.
        24 lines that miss (L2 at 60 to 100 cycles), the boundary, then
        stores to 8 owned lines, with snoops to held and filling lines at 6%
        of cycles.
-     - passes on the earlier RTL (both)
+     - pass (1,310 checks decided in ``sb_epoch_fence``)
    * - ``sb_epoch_mode_change``
      - The same groups with no fence, and a model switch applied at random
        points while the stores flow.
-     - passes on the earlier RTL (both)MODE
+     - fails: a switch to RVWMO requested in cycle 4324 is not acknowledged within 3,000 cycles
    * - ``sb_tso_order``
      - The same groups in TSO with no boundary, so every store is ordered.
-     - passes on the earlier RTL
+     - passes
    * - ``sb_rvwmo_coalesce``
      - 150 stores alternating between two lines that wait 400 cycles for
        ReadUnique. RVWMO combines them into two entries, so more than the SQ
        depth plus 16 must commit before the first answer; TSO may not
        combine past the youngest entry, so no more than that may.
-     - fails on the earlier RTL, which does not combine in RVWMO (64 stores in both modes)
+     - passes: 150 stores in RVWMO, 64 in TSO
    * - ``sb_tso_order_mh``
      - Four-LSU bench, both harts in TSO. Hart 0 stores 8 words in order 60
        times; hart 1 loads them in reverse order 200 times. A later word of
        iteration *k* followed by an earlier word older than *k* is an error.
-     - passes on the earlier RTLMH
+     - passes on the behavioral four-LSU bench; not run on the RTL
    * - ``dr05_sb_head_writer``
      - Four-LSU bench. Hart 0 runs 150 groups of store, FENCE and load of one
        word while hart 1 stores to it every 35 cycles. The watchdog stops the
@@ -581,27 +585,27 @@ the load. Pairs are dispatched 80 cycles apart, more than the 8 cycles after
      - status
    * - ``mdp_pair_trains``
      - Twenty pairs. The first must replay and none after it.
-     - fails on the earlier RTL, which has no predictor (every pair replays)
+     - passes
    * - ``mdp_disable_traffic``
      - Pairs with other traffic between them: trained, then a pair whose load
        waits while the disable is applied (it must keep its wait), then four
        pairs with the predictor disabled (each must replay), then enabled
        again (the first replays, the rest do not).
-     - fails on the earlier RTL, which has no predictor (every pair replays)
+     - passes
    * - ``mdp_clear``
      - Pairs every 500 cycles up to 3,000 cycles past the clearing 65,536
        cycles after reset. Exactly one pair around the clearing may replay
        besides the first.
-     - runs 68,000 cycles; on the earlier RTL every pair replays, so it fails there
+     - passes: one replay around the clearing in cycle 65,545
    * - ``mdp_kill_reuse``
      - A trained pair whose store has no address is killed, and an unrelated
        store takes the same SQ slot with its address 150 cycles late. The
        load of the pair, dispatched again, must not wait for that store.
-     - passes on the earlier RTL
+     - passes
    * - ``mdp_replay_count``
      - One 5,000-op random program whose PCs repeat in a 97-instruction loop,
        run with the predictor on and then off. Reports both replay counts.
-     - runs on the earlier RTL: 221 replays with the predictor bit clear and 206 with it set, on RTL without a predictor
+     - fails: a load is issued and never written back, and the watchdog stops the test
 
 Measurements
 ------------
@@ -637,24 +641,25 @@ tests on the default build (the runs behind ``make test``).
    * - 2-load 1-store throughput, every line in way 0, sequential and random
      - ``lsu_throughput_way0``
      - 90% of the peak (sequential); random reported only
-     - 69.9% and 68.9% (earlier RTL)
+     - 96.6% and 82.1%
    * - one fully dirty way disabled, L2 at 30 cycles, from *t* to the
        acknowledge
      - ``dr07_way_disable_dirty``
      - 600 cycles
-     - 644 cycles (earlier RTL)
+     - 432 cycles
    * - memory model switch, from the last older commit to the acknowledge
      - ``cfg_mode_switch_time``
      - 150 cycles after the drain
-     - 17 cycles RVWMO to TSO, 12 cycles TSO to RVWMO (earlier RTL)
+     - 17 cycles RVWMO to TSO, 10 cycles TSO to RVWMO
    * - largest snoop response time during a way flush
      - ``cfg_flush_snoop_all``
      - 40 cycles
-     - 19 cycles (earlier RTL)
+     - 17 cycles
    * - replays of one random program, predictor on and off
      - ``mdp_replay_count``
      - reported only
-     - 221 and 206 (earlier RTL, which has no predictor)
+     - not measured on the merged RTL (the run stops on a load that is never
+       written back); 221 and 206 on the earlier RTL, which has no predictor
    * - largest snoop response time
      - every test with snoops
      - 40 cycles
@@ -673,8 +678,11 @@ tests on the default build (the runs behind ``make test``).
      - 150 cycles after the drain
      - 9 cycles in both directions
 
-The rows marked earlier RTL come from the runs described under
-Reconfiguration tests.
+The rows above that name the tests of the reconfiguration, store buffer,
+throughput and predictor sections come from the runs described under
+Reconfiguration tests. The earlier RTL, before the reworked units were
+merged, gave 644 cycles for the way disable and 69.9% and 68.9% for the way 0
+throughput.
 
 Known issues and limits
 -----------------------
