@@ -283,7 +283,8 @@ and of the self-checks on the behavioral LSU.
        under Throughput below.
      -
      - ``lsu_throughput_way0`` passes (96.6% sequential, 82.1% random);
-       ``lsu_throughput`` THROUGHPUT_RESULT
+       ``lsu_throughput`` passes (95.6% and 98.1% in RVWMO, 95.3% and 98.1%
+       in TSO)
    * - ``dr05_reader_writer``
      - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's
@@ -636,12 +637,12 @@ tests on the default build (the runs behind ``make test``).
    * - 2-load 1-store throughput, warm cache, random addresses, RVWMO and TSO
      - ``lsu_throughput``
      - 90% of the peak
-     - 95.6% and 95.5% (earlier RTL)
+     - 95.6% and 95.3%
    * - 2-load 1-store throughput, warm cache, sequential addresses, RVWMO and
        TSO
      - ``lsu_throughput``
      - 90% of the peak
-     - 98.1% and 98.1% (earlier RTL)
+     - 98.1% and 98.1%
    * - 2-load 1-store throughput, every line in way 0, sequential and random
      - ``lsu_throughput_way0``
      - 90% of the peak (sequential); random reported only
