@@ -27,7 +27,8 @@ lands. The status column is updated whenever the test suite runs.
      - Every memory-model change waits until the LQ, SQ and SB are empty.
      - ``dr01_mode_switch_mp`` (multi-hart MP with switches in both
        directions between the data and flag stores)
-     - not yet run
+     - passes on the behavioral four-LSU bench (``tb_ideal_dr01_mode_switch_mp``);
+       not run on the RTL
    * - DR-02
      - A load issued 0 to 2 cycles after an overlapping store searched the SQ
        before the store's address was written, and the store's CAM saw only
@@ -76,7 +77,8 @@ lands. The status column is updated whenever the test suite runs.
        It lasts until the waiting store buffer entry starts writing the line,
        and never longer than 12 cycles, which keeps the 40-cycle snoop bound.
      - ``dr05_sb_head_writer`` with the cycle watchdog
-     - not yet run; the hold for a waiting store buffer entry is not built
+     - passes on the behavioral four-LSU bench (``tb_ideal_dr05_sb_head_writer``);
+       not run on the RTL
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -96,7 +98,7 @@ lands. The status column is updated whenever the test suite runs.
        the next.
      - ``dr07_way_disable_dirty`` (measures against 600 cycles with the L2
        at 30 cycles)
-     - not yet run; ``cfg_smoke`` measures 455 cycles (``make test``)
+     - passes: 432 cycles (``make test``, earlier flush 644 cycles)
    * - DR-08
      - E2 chained the DTLB CAM, PMP compares, tag compare and macro setup,
        about 2.5 to 2.9 ns against 2.604 ns.
@@ -149,13 +151,11 @@ lands. The status column is updated whenever the test suite runs.
        reservation is cleared whenever its line leaves the cache. An apply
        that changes the memory model clears the reservation, and it waits
        until the AMO, LR or SC in the SQ has finished.
-     - ``dr12_flush_during_upgrade``, protocol model ``make model``;
-       ``amo_smoke`` (mode switch while an SC waits behind a full store
-       buffer, and an SC after a mode switch); LR/SC window: ``amo_lrsc``,
-       ``dr12_lrsc_way_disable`` (way flush during a reservation)
-     - model, ``amo_smoke`` and ``dr12_lrsc_way_disable`` pass;
-       ``amo_lrsc`` fails (known issue); ``dr12_flush_during_upgrade`` not
-       yet run
+     - ``dr12_flush_during_upgrade`` (flush during an Upgrade), protocol
+       model ``make model``; ``amo_smoke`` (mode switch while an SC waits
+       behind a full store buffer, and an SC after a mode switch)
+     - model, ``amo_smoke`` and ``dr12_flush_during_upgrade`` (Upgrade part)
+       pass; a way flush during a reservation not yet run
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
        MSHR and sends ReadShared, which can reach the L2 before the

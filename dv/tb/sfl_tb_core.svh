@@ -226,6 +226,10 @@ class sfl_tb_core;
   int unsigned prefetches_done;
   int unsigned cbos_done;
 
+  // Committed ops in program order
+  bit log_commits;
+  sfl_tb_op committed_ops[$];
+
   function new(int index, virtual sfl_lsu_if port, sfl_tb_refmodel model, int unsigned lq_size,
                int unsigned sq_size);
     hart = index;
@@ -395,6 +399,7 @@ class sfl_tb_core;
         end
         if (keep_retired) retired_ops.push_back(op);
         by_rob.delete(int'(op.rob));
+        if (log_commits) committed_ops.push_back(op);
         void'(stream.pop_front());
         dispatched_count--;
         retired++;
