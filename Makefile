@@ -28,8 +28,13 @@ WAIVERS := lint/verilator_waivers.vlt
 LINT_FLAGS := --lint-only -Wall $(WAIVERS)
 SLANG_FLAGS := -q --error-limit=100 -Werror
 SIM_JOBS ?= $(NPROC)
+# Benches run for seconds but take minutes to compile, so the C++ is built at
+# -O1, the run-once construction code at -O0, and long functions are split so
+# that no single file dominates a parallel compile
+SIM_OPT ?= -O1
 SIM_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-             -CFLAGS -O2 -j $(SIM_JOBS) $(WAIVERS)
+             -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
+             --output-split-cfuncs 2000 -j $(SIM_JOBS) $(WAIVERS)
 
 # Tests
 TESTS :=

@@ -27,8 +27,7 @@
 TESTS += common
 
 # Top-level tests: one binary per build, the test picked by +TEST. Single-hart
-# tests use a one-LSU bench; multi-hart tests use a four-LSU bench whose
-# build takes far longer, so they run only with SLOW=1 (outside CI).
+# tests use a one-LSU bench and multi-hart tests a four-LSU bench.
 LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
              lsu_hit_miss lsu_forward lsu_split dr02_store_load_gap lsu_kill lsu_macro_conflict \
              lsu_random lsu_snoop dr03_snoop_sb_nonhead dr03_thrash_during_drain dr06_replay_storm \
@@ -36,8 +35,7 @@ LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
              sr3_corr_unresolved dr02_snoop_stage test_l2_snoop_invalid_clean_exclusive
 LSU4_TESTS := dr05_reader_writer mh_random
 LSU_MIN_TESTS := lsu_min_random
-TESTS += $(LSU_TESTS) $(LSU_MIN_TESTS)
-SLOW_TESTS += $(LSU4_TESTS)
+TESTS += $(LSU_TESTS) $(LSU4_TESTS) $(LSU_MIN_TESTS)
 $(foreach t,$(LSU_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(LSU4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
 $(foreach t,$(LSU_MIN_TESTS),$(eval BENCH_$(t) := dv/tests/lsu_min))
@@ -79,7 +77,39 @@ SEED_dr03_snoop_sb_nonhead_seed2 := 2
 ARGS_dr03_snoop_sb_nonhead_seed5 := +TEST=dr03_snoop_sb_nonhead
 SEED_dr03_snoop_sb_nonhead_seed5 := 5
 
-# Multi-hart tests join the run with SLOW=1
-ifeq ($(SLOW),1)
-TESTS += $(SLOW_TESTS)
+# Axiom check of the reference model against hand-written traces
+TESTS += tb_axioms_check
+BENCH_tb_axioms_check := dv/tests/ideal
+TOP_tb_axioms_check := sfl_tb_top
+ARGS_tb_axioms_check := +TEST=tb_axioms_check
+
+# Litmus tests on the four-LSU bench: each runs its plain and fenced forms,
+# or its atomic form, in RVWMO and then TSO, 150 iterations per form.
+# make litmus runs them with 2,500 iterations per form, outside CI.
+LITMUS_SHAPES := mp sb lb iriw 2p2w corr
+LITMUS_TESTS := $(foreach s,$(LITMUS_SHAPES),litmus_$(s) litmus_$(s)_atomic)
+LITMUS_ITERATIONS ?= 2500
+TESTS += $(LITMUS_TESTS)
+$(foreach t,$(LITMUS_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4)$(eval TOP_$(t) := sfl_tb_top))
+$(foreach t,$(LITMUS_TESTS),$(eval ARGS_$(t) := +TEST=$(t)))
+ifeq ($(LITMUS_LONG),1)
+$(foreach t,$(LITMUS_TESTS),$(eval ARGS_$(t) += +LITMUS_ITERATIONS=$(LITMUS_ITERATIONS))$(eval TIMEOUT_$(t) := 7200))
 endif
+
+.PHONY: litmus
+litmus:
+	@$(MAKE) --no-print-directory test ONLY="$(LITMUS_TESTS)" LITMUS_LONG=1
+
+# Litmus forms on the behavioral LSU, which check the tests themselves
+IDEAL_LITMUS_TESTS := $(foreach s,$(LITMUS_SHAPES),tb_ideal_litmus_$(s))
+TESTS += $(IDEAL_LITMUS_TESTS)
+$(foreach s,$(LITMUS_SHAPES),$(eval BENCH_tb_ideal_litmus_$(s) := dv/tests/ideal4)$(eval TOP_tb_ideal_litmus_$(s) := sfl_tb_top)$(eval ARGS_tb_ideal_litmus_$(s) := +TEST=litmus_$(s)))
+
+# Program replay: one test per trace listed in dv/tests/cases/programs.list
+REPLAY_PROGRAMS := $(shell grep -v '^\#' dv/tests/cases/programs.list 2>/dev/null)
+REPLAY_TESTS := $(addprefix replay_,$(REPLAY_PROGRAMS))
+TESTS += $(if $(REPLAY_TESTS),$(REPLAY_TESTS),replay_list_missing)
+$(foreach p,$(REPLAY_PROGRAMS),$(eval BENCH_replay_$(p) := dv/tests/lsu)$(eval TOP_replay_$(p) := sfl_tb_top)$(eval ARGS_replay_$(p) := +TEST=replay +TRACE=dv/tests/cases/$(p).trace))
+BENCH_replay_list_missing := dv/tests/lsu
+TOP_replay_list_missing := sfl_tb_top
+ARGS_replay_list_missing := +TEST=replay

@@ -2,7 +2,10 @@
 package sfl_tb_pkg;
   import sfl_pkg::*;
 
+  typedef class sfl_tb_mh_tests;
+
   `include "sfl_tb_base.svh"
+  `include "sfl_tb_axioms.svh"
   `include "sfl_tb_refmodel.svh"
   `include "sfl_tb_core.svh"
   `include "sfl_tb_stimulus.svh"
@@ -12,4 +15,9 @@ package sfl_tb_pkg;
   `include "sfl_tb_env.svh"
   `include "sfl_tb_selfcheck.svh"
   `include "sfl_tb_tests.svh"
+  `include "sfl_tb_axioms_check.svh"
+  `include "sfl_tb_litmus.svh"
+  `include "sfl_tb_trace.svh"
+  `include "sfl_tb_replay.svh"
+  `include "sfl_tb_tests_mh.svh"
 endpackage

@@ -52,6 +52,12 @@ class sfl_tb_refmodel;
   sfl_tb_store_t store_by_id[int unsigned];
   int unsigned amo_pairs[$][2];
 
+  // Axiom check of multi-hart runs; byte_values allows loads and stores of any size
+  sfl_tb_axioms axioms;
+  mem_model_e axiom_model = MODEL_RVWMO;
+  bit byte_values;
+  int unsigned byte_writer[logic [55:0]];
+
   int unsigned loads_checked;
   int unsigned stores_committed;
   int unsigned l2_bytes_checked;
@@ -107,7 +113,9 @@ class sfl_tb_refmodel;
       version.committed = 0;
       append_version(ref_hart, addr + 48'(b), version);
     end
-    if (shared_words) begin
+    if (shared_words && byte_values) begin
+      for (int b = 0; b < size; b++) byte_writer[{addr + 48'(b), data[b*8 +: 8]}] = id;
+    end else if (shared_words) begin
       if (value_owner.exists(data))
         sfl_tb_log::error($sformatf("refmodel: store value %h is not unique", data));
       value_owner[data] = id;
@@ -131,7 +139,9 @@ class sfl_tb_refmodel;
           ref_hart.spec[addr] = versions;
         end
       end
-      if (shared_words) value_owner.delete(record.data);
+      if (shared_words && byte_values) begin
+        for (int b = 0; b < record.size; b++) byte_writer.delete({record.addr + 48'(b), record.data[b*8 +: 8]});
+      end else if (shared_words) value_owner.delete(record.data);
       store_by_id.delete(record.store_id);
     end
   endfunction
@@ -187,7 +197,7 @@ class sfl_tb_refmodel;
     // Drop committed records from the front of the store list
     while (ref_hart.stores.size() > 1 && ref_hart.stores[0].committed && ref_hart.stores[1].committed)
       void'(ref_hart.stores.pop_front());
-    if (shared_words)
+    if (shared_words && !byte_values)
       append_event(harts[hart], commit_addr[47:3], '{1, id});
   endfunction
 
@@ -234,6 +244,7 @@ class sfl_tb_refmodel;
                                  logic [7:0] own_mask, logic [63:0] seen_raw, output string why);
     sfl_tb_store_t writer;
     why = "";
+    if (byte_values) return check_shared_bytes(hart, addr, size, expected_raw, own_mask, seen_raw, why);
     if (size != 8 || addr[2:0] != 0) begin
       why = "multi-hart checks take aligned doubleword loads only";
       return 0;
@@ -265,10 +276,58 @@ class sfl_tb_refmodel;
     return 1;
   endfunction
 
+  // Multi-hart loads of any size: each byte from the own youngest older store or a committed store of another hart
+  function bit check_shared_bytes(int hart, logic [47:0] addr, int unsigned size, logic [63:0] expected_raw,
+                                  logic [7:0] own_mask, logic [63:0] seen_raw, output string why);
+    why = "";
+    for (int b = 0; b < size; b++) begin
+      logic [47:0] byte_addr = addr + 48'(b);
+      logic [7:0] value = seen_raw[b*8 +: 8];
+      sfl_tb_store_t writer;
+      if (value == expected_raw[b*8 +: 8]) continue;
+      if (!byte_writer.exists({byte_addr, value})) begin
+        if (value == base.read_byte(byte_addr) && !own_mask[b]) continue;
+        why = $sformatf("byte %h holds %h, which no store of a hart wrote after the own view %h", byte_addr, value,
+                        expected_raw[b*8 +: 8]);
+        return 0;
+      end
+      writer = store_by_id[byte_writer[{byte_addr, value}]];
+      if (writer.hart == hart) begin
+        why = $sformatf("byte %h holds %h of own store %0d, but the youngest older own store wrote %h", byte_addr,
+                        value, writer.store_id, expected_raw[b*8 +: 8]);
+        return 0;
+      end
+      if (!writer.committed || writer.commit_cycle > sfl_tb_log::cycle) begin
+        why = $sformatf("byte %h holds %h of hart %0d store %0d prior to its commit", byte_addr, value, writer.hart,
+                        writer.store_id);
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Pass every retired op to the axiom check
+  function void retire_event(int hart, mop_type_e mtype, logic [47:0] addr, int unsigned size, logic [63:0] seen,
+                             logic [63:0] data, amo_op_e amo_op, bit aq, bit rl, fence_set_t pred,
+                             fence_set_t succ);
+    if (axioms == null) return;
+    case (mtype)
+      MOP_LOAD: void'(axioms.record(hart, AX_LOAD, addr, size, seen, '0));
+      MOP_STORE: void'(axioms.record(hart, AX_STORE, addr, size, '0, data));
+      MOP_FENCE: void'(axioms.record(hart, AX_FENCE, '0, 0, '0, '0, 0, 0, pred, succ));
+      MOP_FENCE_TSO: axioms.record_fence_tso(hart);
+      MOP_AMO:
+      void'(axioms.record(hart, AX_AMO, addr, size, seen, sfl_tb_axioms::amo_value(amo_op, seen, data, size), aq, rl));
+      MOP_LR: void'(axioms.record(hart, AX_LR, addr, size, seen, '0, aq, rl));
+      MOP_SC: if (seen == 0) void'(axioms.record(hart, AX_SC, addr, size, '0, data, aq, rl));
+      default: ;
+    endcase
+  endfunction
+
   // Record a retired load in the hart's coherence trace
   function void load_retire(int hart, logic [47:0] addr, logic [63:0] seen_raw);
     int unsigned id = 0;
-    if (!shared_words) return;
+    if (!shared_words || byte_values) return;
     if (value_owner.exists(seen_raw)) id = value_owner[seen_raw];
     append_event(harts[hart], addr[47:3], '{0, id});
   endfunction
@@ -315,6 +374,7 @@ class sfl_tb_refmodel;
 
   // Multi-hart bytes: any committed store's byte, or the initial value
   function void check_shared_byte(int hart, logic [47:0] addr, logic [7:0] value, string source);
+    if (axioms != null) axioms.observe(addr, value);
     if (value == base.read_byte(addr)) return;
     foreach (harts[h]) begin
       if (harts[h].history.exists(addr)) begin
@@ -361,6 +421,7 @@ class sfl_tb_refmodel;
     logic [44:0] words[$];
     int unsigned checked = 0;
     int bad = 0;
+    if (axioms != null) void'(axioms.check_and_report(axiom_model, "run"));
     foreach (harts[h]) foreach (harts[h].trace[w]) words.push_back(w);
     words = words.unique();
     foreach (words[i]) begin

@@ -70,8 +70,12 @@ class sfl_tb_tests;
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
       default: begin
-        $display("TEST FAILED: unknown test %s", name);
-        $finish;
+        bit known;
+        sfl_tb_mh_tests::run(this, known);
+        if (!known) begin
+          $display("TEST FAILED: unknown test %s", name);
+          $finish;
+        end
       end
     endcase
   endtask
