@@ -113,3 +113,8 @@ $(foreach p,$(REPLAY_PROGRAMS),$(eval BENCH_replay_$(p) := dv/tests/lsu)$(eval T
 BENCH_replay_list_missing := dv/tests/lsu
 TOP_replay_list_missing := sfl_tb_top
 ARGS_replay_list_missing := +TEST=replay
+
+# L2 error responses on each request type, with snoops crossing them
+ERROR_TESTS := err_read_shared err_read_unique err_upgrade err_writeback err_evict err_mixed
+TESTS += $(ERROR_TESTS)
+$(foreach t,$(ERROR_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))

@@ -23,11 +23,6 @@ class sfl_tb_op;
   longint unsigned dispatch_at;
   longint unsigned issue_at;
   int              pair_id = -1;
-  bit              aq;
-  bit              rl;
-  amo_op_e         amo_op = AMO_SWAP;
-  fence_set_t      fence_pred = '1;
-  fence_set_t      fence_succ = '1;
 
   // Dispatch state
   bit              dispatched;
@@ -69,11 +64,6 @@ class sfl_tb_op;
     twin.dispatch_at = dispatch_at;
     twin.issue_at = issue_at;
     twin.pair_id = pair_id;
-    twin.aq = aq;
-    twin.rl = rl;
-    twin.amo_op = amo_op;
-    twin.fence_pred = fence_pred;
-    twin.fence_succ = fence_succ;
     return twin;
   endfunction
 
@@ -291,8 +281,6 @@ class sfl_tb_core;
           if (keep_retired) retired_ops.push_back(op);
           retired_loads++;
         end
-        refmodel.retire_event(hart, op.mtype, op.va[47:0], op.bytes(), op.seen, op.data, op.amo_op, op.aq,
-                              op.rl, op.fence_pred, op.fence_succ);
         by_rob.delete(int'(op.rob));
         void'(stream.pop_front());
         dispatched_count--;
@@ -458,12 +446,9 @@ class sfl_tb_core;
       uop.lq_ptr = lq;
       uop.sq_ptr = sq;
       uop.pc = op.pc;
-      uop.aq = op.aq;
-      uop.rl = op.rl;
-      uop.amo_op = op.amo_op;
-      if (op.mtype inside {MOP_FENCE, MOP_FENCE_TSO}) begin
-        uop.fence_pred = op.fence_pred;
-        uop.fence_succ = op.fence_succ;
+      if (op.mtype == MOP_FENCE) begin
+        uop.fence_pred = '{i: 1'b1, o: 1'b1, r: 1'b1, w: 1'b1};
+        uop.fence_succ = '{i: 1'b1, o: 1'b1, r: 1'b1, w: 1'b1};
       end
       vif.dispatch_uop[s] = uop;
       vif.dispatch_valid[s] = 1'b1;

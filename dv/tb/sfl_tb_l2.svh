@@ -9,6 +9,10 @@ class sfl_tb_l2_knobs;
   int unsigned snp_rsp_stall_max = 4;
   int unsigned read_error_pct = 0;
   int unsigned unique_error_pct = 0;
+  int unsigned upgrade_error_pct = 0;
+  int unsigned writeback_error_pct = 0;
+  int unsigned evict_error_pct = 0;
+  int unsigned bus_error_window = 3;
   int unsigned snoop_pct = 0;
   int unsigned snoop_after_fill_pct = 0;
   int unsigned snoop_held_weight = 4;
@@ -53,6 +57,8 @@ endclass
 typedef struct {
   l2_rsp_t      beat;
   sfl_tb_l2_txn txn;
+  l2_req_op_e   release_op;
+  logic [41:0]  release_line;
 } sfl_tb_rsp_beat_t;
 
 typedef struct {
@@ -67,7 +73,19 @@ typedef struct {
 typedef struct {
   longint unsigned due;
   l2_txn_t         id;
+  bit              error;
+  l2_req_op_e      op;
+  logic [41:0]     line;
 } sfl_tb_ack_t;
+
+// An error response that owes, or may owe, one bus-error pulse
+typedef struct {
+  int              hart;
+  logic [41:0]     line;
+  l2_req_op_e      op;
+  longint unsigned accepted;
+  bit              required;
+} sfl_tb_bus_error_t;
 
 typedef struct {
   int              hart;
@@ -139,6 +157,9 @@ class sfl_tb_l2;
   int unsigned snoops_injected;
   int unsigned snoop_categories[string];
   int unsigned errors_sent;
+  int unsigned errors_by_op[l2_req_op_e];
+  int unsigned bus_errors_seen;
+  sfl_tb_bus_error_t bus_errors_owed[$];
   int unsigned awaited_expired;
   int unsigned max_snoop_response;
   int unsigned snoop_budget = 40;
@@ -216,6 +237,11 @@ class sfl_tb_l2;
     port.release_line.delete();
     port.wb_open = 0;
     error_line[hart].delete();
+    begin
+      sfl_tb_bus_error_t keep[$];
+      foreach (bus_errors_owed[i]) if (bus_errors_owed[i].hart != hart) keep.push_back(bus_errors_owed[i]);
+      bus_errors_owed = keep;
+    end
     retire_done();
   endfunction
 
@@ -310,14 +336,21 @@ class sfl_tb_l2;
     mesi_e grant;
     bit with_data = 1;
     bit others;
-    int error_pct = txn.op == L2_READ_SHARED ? knobs.read_error_pct : knobs.unique_error_pct;
+    int error_pct;
+    case (txn.op)
+      L2_READ_SHARED: error_pct = knobs.read_error_pct;
+      L2_READ_UNIQUE: error_pct = knobs.unique_error_pct;
+      default: error_pct = knobs.upgrade_error_pct;
+    endcase
     txn.state = TXN_RESPONDING;
     sfl_tb_log::debug($sformatf("l2 %0d: respond %s line %h owner %0d sharers %b", txn.hart, txn.op.name(), txn.line,
                                 entry.owner, entry.sharers));
     others = (entry.owner >= 0 && entry.owner != txn.hart) || (entry.sharers & ~(4'b1 << txn.hart)) != 0;
     txn.error = sfl_tb_random::chance(error_pct);
+    if (txn.op == L2_UPGRADE && entry.sharers[txn.hart]) with_data = 0;
     if (txn.error) begin
       errors_sent++;
+      errors_by_op[txn.op]++;
       error_line[txn.hart][txn.line] = 1;
       if (cores.size() > txn.hart) cores[txn.hart].fault_allowed_line[txn.line] = 1;
       grant = MESI_I;
@@ -325,21 +358,20 @@ class sfl_tb_l2;
       grant = MESI_S;
       entry.sharers[txn.hart] = 1;
     end else begin
-      if (txn.op == L2_UPGRADE && entry.sharers[txn.hart]) with_data = 0;
       grant = (txn.op != L2_READ_SHARED && sfl_tb_random::chance(knobs.grant_modified_pct)) ? MESI_M : MESI_E;
       entry.sharers = '0;
       entry.owner = txn.hart;
     end
-    if (txn.error) with_data = 0;
-    for (int b = 0; b < (with_data ? 2 : 1); b++) begin
+    // An error keeps the opcode the request would have received and carries no data
+    for (int b = 0; b < (with_data && !txn.error ? 2 : 1); b++) begin
       sfl_tb_rsp_beat_t item;
       beat = '0;
-      beat.op = (with_data || txn.error) ? L2_RSP_DATA : L2_RSP_GRANT;
+      beat.op = with_data ? L2_RSP_DATA : L2_RSP_GRANT;
       beat.txn = txn.id;
       beat.grant = grant;
       beat.error = txn.error;
       beat.beat = 1'(b);
-      beat.last = !with_data || b == 1;
+      beat.last = !with_data || txn.error || b == 1;
       beat.data = txn.error ? beat_data_t'(0) : data[b*256 +: 256];
       item.beat = beat;
       item.txn = beat.last ? txn : null;
@@ -428,8 +460,11 @@ class sfl_tb_l2;
       item.beat = '0;
       item.beat.op = L2_RSP_WB_ACK;
       item.beat.txn = port.acks[0].id;
+      item.beat.error = port.acks[0].error;
       item.beat.last = 1'b1;
       item.txn = null;
+      item.release_op = port.acks[0].op;
+      item.release_line = port.acks[0].line;
       port.rsp_queue.push_back(item);
       void'(port.acks.pop_front());
     end
@@ -458,7 +493,28 @@ class sfl_tb_l2;
 
   function void sample();
     foreach (ports[h]) sample_port(ports[h]);
+    check_bus_errors();
     retire_done();
+  endfunction
+
+  function void owe_bus_error(int hart, logic [41:0] line, l2_req_op_e op, bit required);
+    bus_errors_owed.push_back('{hart, line, op, sfl_tb_log::cycle, required});
+  endfunction
+
+  // Each error on a release, ReadUnique or Upgrade gives one pulse within the window
+  function void check_bus_errors();
+    sfl_tb_bus_error_t keep[$];
+    foreach (bus_errors_owed[i]) begin
+      if (sfl_tb_log::cycle <= bus_errors_owed[i].accepted + knobs.bus_error_window) begin
+        keep.push_back(bus_errors_owed[i]);
+        continue;
+      end
+      if (bus_errors_owed[i].required)
+        sfl_tb_log::error($sformatf("l2 %0d: no bus error for line %h within %0d cycles of its %s error response",
+                                    bus_errors_owed[i].hart, bus_errors_owed[i].line, knobs.bus_error_window,
+                                    bus_errors_owed[i].op.name()));
+    end
+    bus_errors_owed = keep;
   endfunction
 
   function void sample_port(sfl_tb_l2_port port);
@@ -470,6 +526,11 @@ class sfl_tb_l2;
       sfl_tb_rsp_beat_t item = port.rsp_queue.pop_front();
       if (item.beat.op == L2_RSP_WB_ACK) port.release_line.delete(int'(item.beat.txn));
       else if (item.beat.last) port.read_open.delete(int'(item.beat.txn));
+      // A release error always owes a bus error, a read error only when a store waited on it
+      if (item.beat.error && item.beat.op == L2_RSP_WB_ACK)
+        owe_bus_error(port.hart, item.release_line, item.release_op, 1);
+      else if (item.beat.error && item.txn != null)
+        owe_bus_error(port.hart, item.txn.line, item.txn.op, item.txn.op != L2_READ_SHARED);
       if (item.txn != null) begin
         sfl_tb_dir_line entry = dir(item.txn.line);
         fill_done_cycle[item.txn.line] = sfl_tb_log::cycle;
@@ -490,9 +551,23 @@ class sfl_tb_l2;
     if (vif.l2_req_valid === 1'b1 && vif.l2_req_ready) sample_request(port, vif.l2_req);
     if (vif.l2_snp_rsp_valid === 1'b1) sample_snoop_response(port, vif.l2_snp_rsp, port.snp_rsp_ready);
     if (vif.bus_err_valid === 1'b1) begin
-      if (!error_line[port.hart].exists(vif.bus_err_line))
-        sfl_tb_log::error($sformatf("l2 %0d: bus error for line %h, which got no error response", port.hart,
-                                    vif.bus_err_line));
+      int owed = -1;
+      foreach (bus_errors_owed[i]) begin
+        if (bus_errors_owed[i].hart == port.hart && bus_errors_owed[i].line == vif.bus_err_line) begin
+          owed = i;
+          break;
+        end
+      end
+      if (owed < 0) begin
+        sfl_tb_log::error($sformatf("l2 %0d: bus error for line %h, which has no error response left to report",
+                                    port.hart, vif.bus_err_line));
+      end else begin
+        sfl_tb_log::debug($sformatf("l2 %0d: bus error for line %h, %0d cycles after the %s error", port.hart,
+                                    vif.bus_err_line, sfl_tb_log::cycle - bus_errors_owed[owed].accepted,
+                                    bus_errors_owed[owed].op.name()));
+        bus_errors_owed.delete(owed);
+        bus_errors_seen++;
+      end
       if (refmodel != null) refmodel.mark_unknown(port.hart, vif.bus_err_line);
     end
   endfunction
@@ -585,15 +660,23 @@ class sfl_tb_l2;
     if (port.release_line.exists(int'(id)))
       sfl_tb_log::error($sformatf("l2 %0d: %s reuses unacknowledged tracker id %0d", hart, op.name(), id));
     port.release_line[int'(id)] = line;
+    ack.error = sfl_tb_random::chance(op == L2_WRITEBACK ? knobs.writeback_error_pct : knobs.evict_error_pct);
+    ack.op = op;
+    ack.line = line;
+    if (ack.error) begin
+      errors_sent++;
+      errors_by_op[op]++;
+    end
     sfl_tb_log::debug($sformatf("l2 %0d: %s line %h txn %0d owner %0d sharers %b", hart, op.name(), line, id,
                                 entry.owner, entry.sharers));
     if (op == L2_WRITEBACK) begin
       if (refmodel != null) refmodel.observe_l2_data(hart, line, data, "WriteBack");
+      // A WriteBack that ends in an error loses its data
       if (entry.owner == hart) begin
-        memory.write_line(line, data);
+        if (!ack.error) memory.write_line(line, data);
         entry.owner = -1;
       end else if (entry.awaited[hart]) begin
-        memory.write_line(line, data);
+        if (!ack.error) memory.write_line(line, data);
         entry.awaited[hart] = 0;
       end else begin
         sfl_tb_log::error($sformatf("l2 %0d: WriteBack of line %h, which it does not own (or which came %0d cycles after its snoop answer)",

@@ -19,5 +19,6 @@ package sfl_tb_pkg;
   `include "sfl_tb_litmus.svh"
   `include "sfl_tb_trace.svh"
   `include "sfl_tb_replay.svh"
+  `include "sfl_tb_tests_errors.svh"
   `include "sfl_tb_tests_mh.svh"
 endpackage

@@ -31,7 +31,10 @@ class sfl_tb_mh_tests;
         sfl_tb_replay replay = new(tests);
         replay.run();
       end
-      default: known = 0;
+      default: begin
+        sfl_tb_error_tests errors = new(tests);
+        errors.run(tests.name, known);
+      end
     endcase
   endtask
 endclass
