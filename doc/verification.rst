@@ -75,12 +75,48 @@ of a test the testbench waits for the L2 channels to go quiet, recalls every
 line with SnpToInvalid, and compares the L2 memory with the last committed
 value of every stored byte, so each committed store must have reached memory.
 
-For multi-hart runs each hart's retired loads and committed stores form a
-per-word trace in program order. The model builds the order these traces
-require (read after read, read after own write, write after read, write after
-write, and the initial value first) and reports a cycle as a word without a
-single coherence order. AMO pairs can be recorded, and a store that falls
-between an AMO's read and write is reported. No test dispatches AMOs yet.
+Multi-hart runs are checked against the axioms of the active memory model.
+Every store writes a value whose every byte differs from the initial byte and
+from every other store to that byte, so each byte that a load, LR or AMO
+returns names the store it came from (reads-from). The model records each
+hart's retired loads, committed stores, fences, AMOs, LR and successful SC in
+program order, and then checks the run in three steps:
+
+1. Coherence, per byte. Each hart's accesses to a byte in program order give
+   coherence edges (read after read from different stores, read after own
+   write, write after read, write after write), and so does the order in
+   which the L2 saw the byte's versions leave an L1 (WriteBack and snoop
+   data). The initial value comes first. A cycle means that the byte has no
+   single coherence order.
+2. Preserved program order. The edges of the active model, together with
+   external reads-from, coherence and from-read edges, must form no cycle.
+   For TSO the preserved order is every pair except a store before a later
+   load, and an AMO or a fence with ``w`` before and ``r`` after orders
+   everything. For RVWMO it is the part the LSU is responsible for: any
+   access before a later store to an overlapping byte, two loads of one byte
+   that return different stores, a load that reads the own hart's AMO or SC,
+   FENCE (``FENCE.TSO`` as its two parts), acquire, release and the LR/SC
+   pair. Dependencies are left out, because the core model issues no
+   dependent operations.
+3. Atomicity. No store of another hart may fall between the read and the
+   write of an AMO, or between an LR and its successful SC, in the coherence
+   order of any byte.
+
+The coherence order is derived, not observed, so the check finds only
+cycles that every order consistent with the trace would contain. An AMO is
+one event that both reads and writes. A multi-hart load of any size is also
+checked at retirement byte by byte: each byte comes from the own youngest
+older store or from a committed store of another hart (AMO and SC writes of
+other harts are left to the axiom check).
+
+The test ``tb_axioms_check`` feeds the checker 21 hand-written traces, 14 of
+which break one rule each (relaxed MP, SB with fences, LB and IRIW under
+TSO, MP with fences and with release and acquire, IRIW with fences, 2+2W,
+CoRR on one byte of a doubleword, CoRR against the L2's order, an unwritten
+value, a store inside an AMO and inside an LR/SC pair). Each must give the
+violation named, and the seven allowed traces (for example SB without fences
+in both models, MP and LB without fences in RVWMO, and SB with FENCE.TSO)
+must give none.
 
 Running the tests
 -----------------

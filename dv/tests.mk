@@ -118,3 +118,27 @@ ARGS_replay_list_missing := +TEST=replay
 ERROR_TESTS := err_read_shared err_read_unique err_upgrade err_writeback err_evict err_mixed
 TESTS += $(ERROR_TESTS)
 $(foreach t,$(ERROR_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# Directed tests from the protocol model counterexamples
+PROTOCOL_TESTS := test_l2_evict_after_snoop_response test_mshr_miss_held_behind_writeback \
+                  test_mshr_victim_vs_drain_select test_mshr_victim_vs_snoop test_snoop_oldest_first_budget \
+                  test_mshr_fill_hold_reader_progress
+TESTS += $(PROTOCOL_TESTS)
+$(foreach t,$(PROTOCOL_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# Random top-level tests on five fixed seeds: seed 1 under the plain name and
+# seeds 2 to 5 as <name>_seed<n>. A seed that failed once stays in the list.
+SEEDED_TESTS := reset_mid_traffic lsu_split lsu_kill lsu_random lsu_snoop dr03_thrash_during_drain \
+                dr06_replay_storm lsu_min_random mh_random err_mixed litmus_mp litmus_sb
+EXTRA_SEEDS := 2 3 4 5
+define seeded_test
+TESTS += $(1)_seed$(2)
+BENCH_$(1)_seed$(2) := $$(BENCH_$(1))
+TOP_$(1)_seed$(2) := sfl_tb_top
+ARGS_$(1)_seed$(2) := $$(ARGS_$(1))
+SEED_$(1)_seed$(2) := $(2)
+endef
+$(foreach t,$(SEEDED_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
+
+# dr03_snoop_sb_nonhead already keeps seeds 2 and 5, which failed once
+$(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))

@@ -216,27 +216,6 @@ class sfl_tb_axioms;
     endcase
   endfunction
 
-  // Value an AMO writes, from the old value and the operand
-  static function logic [63:0] amo_value(amo_op_e op, logic [63:0] old, logic [63:0] operand, int unsigned size);
-    logic [63:0] a = size == 4 ? {{32{old[31]}}, old[31:0]} : old;
-    logic [63:0] b = size == 4 ? {{32{operand[31]}}, operand[31:0]} : operand;
-    logic [63:0] a_unsigned = size == 4 ? {32'h0, old[31:0]} : old;
-    logic [63:0] b_unsigned = size == 4 ? {32'h0, operand[31:0]} : operand;
-    logic [63:0] result;
-    case (op)
-      AMO_ADD: result = a + b;
-      AMO_XOR: result = a ^ b;
-      AMO_AND: result = a & b;
-      AMO_OR: result = a | b;
-      AMO_MIN: result = $signed(a) < $signed(b) ? a : b;
-      AMO_MAX: result = $signed(a) > $signed(b) ? a : b;
-      AMO_MINU: result = a_unsigned < b_unsigned ? a : b;
-      AMO_MAXU: result = a_unsigned > b_unsigned ? a : b;
-      default: result = b;
-    endcase
-    return size == 4 ? {32'h0, result[31:0]} : result;
-  endfunction
-
   function void violation(string kind, string message);
     violations.push_back(message);
     violation_kinds.push_back(kind);

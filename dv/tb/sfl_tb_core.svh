@@ -377,6 +377,8 @@ class sfl_tb_core;
           refmodel.load_retire(hart, op.pa, op.seen);
           retired_loads++;
         end
+        refmodel.retire_event(hart, op.mtype, op.pa, op.bytes(), op.seen, op.data, op.amo_op, op.aq, op.rl,
+                              op.fence_pred, op.fence_succ);
         if (keep_retired) retired_ops.push_back(op);
         by_rob.delete(int'(op.rob));
         void'(stream.pop_front());

@@ -20,5 +20,6 @@ package sfl_tb_pkg;
   `include "sfl_tb_trace.svh"
   `include "sfl_tb_replay.svh"
   `include "sfl_tb_tests_errors.svh"
+  `include "sfl_tb_tests_protocol.svh"
   `include "sfl_tb_tests_mh.svh"
 endpackage

@@ -377,6 +377,8 @@ class sfl_tb_refmodel;
       if (value == expected_raw[b*8 +: 8]) continue;
       if (!byte_writer.exists({byte_addr, value})) begin
         if (value == base.read_byte(byte_addr) && !own_mask[b]) continue;
+        // AMO and SC writes of other harts are known only to the axiom check, which judges this byte
+        if (axioms != null && !own_mask[b]) continue;
         why = $sformatf("byte %h holds %h, which no store of a hart wrote after the own view %h", byte_addr, value,
                         expected_raw[b*8 +: 8]);
         return 0;
@@ -407,7 +409,8 @@ class sfl_tb_refmodel;
       MOP_FENCE: void'(axioms.record(hart, AX_FENCE, '0, 0, '0, '0, 0, 0, pred, succ));
       MOP_FENCE_TSO: axioms.record_fence_tso(hart);
       MOP_AMO:
-      void'(axioms.record(hart, AX_AMO, addr, size, seen, sfl_tb_axioms::amo_value(amo_op, seen, data, size), aq, rl));
+      void'(axioms.record(hart, AX_AMO, addr, size, seen, amo_compute(amo_op, seen, data, size == 4 ? SIZE_W : SIZE_D),
+                          aq, rl));
       MOP_LR: void'(axioms.record(hart, AX_LR, addr, size, seen, '0, aq, rl));
       MOP_SC: if (seen == 0) void'(axioms.record(hart, AX_SC, addr, size, '0, data, aq, rl));
       default: ;

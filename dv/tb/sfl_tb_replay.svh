@@ -81,7 +81,7 @@ class sfl_tb_replay;
     foreach (env.cores[0].retired_ops[r]) retired[env.cores[0].retired_ops[r].pair_id] = env.cores[0].retired_ops[r];
     foreach (trace.records[r]) begin
       sfl_tb_trace_rec_t rec = trace.records[r];
-      if (rec.mtype != MOP_LOAD) continue;
+      if (!(rec.mtype inside {MOP_LOAD, MOP_AMO, MOP_LR, MOP_SC})) continue;
       loads++;
       if (!retired.exists(int'(rec.seq))) begin
         sfl_tb_log::error($sformatf("replay: %s never retired", trace.describe(rec)));
@@ -95,7 +95,8 @@ class sfl_tb_replay;
       end
       matched++;
     end
-    sfl_tb_log::info($sformatf("replay: %s: %0d of %0d loads returned the logged value", trace.name, matched, loads));
+    sfl_tb_log::info($sformatf("replay: %s: %0d of %0d loads, AMO, LR and SC results matched the log", trace.name,
+                               matched, loads));
     if (loads == 0) sfl_tb_log::error($sformatf("replay: %s has no load to check", trace.name));
     tests.finish_run();
   endtask

@@ -33,7 +33,9 @@ class sfl_tb_mh_tests;
       end
       default: begin
         sfl_tb_error_tests errors = new(tests);
+        sfl_tb_protocol_tests protocol = new(tests);
         errors.run(tests.name, known);
+        if (!known) protocol.run(tests.name, known);
       end
     endcase
   endtask
