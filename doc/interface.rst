@@ -255,6 +255,71 @@ core rolls its own tail copies back to the oldest killed slot. Commits and a
 kill may come in the same cycle, and the core never commits an op that the
 kill covers.
 
+Committed stores
+----------------
+
+Committed stores leave the SQ in program order, one a cycle, into a store
+buffer of 16 entries. Each entry holds one 64-byte line with a byte mask. A
+store either combines into an entry that already holds its line or takes a new
+entry. CBO.ZERO is a store of 64 zero bytes. CBO.CLEAN, CBO.FLUSH and
+CBO.INVAL take an entry of their own that holds no data. Every entry asks for
+ownership of its line (E or M) as soon as it is allocated, whatever its
+position, and it writes into the L1 only while it owns the line. A fence and a
+mode change take no entry.
+
+A store is visible to the hart's own loads from the cycle after it enters the
+buffer (they forward from the entry or wait for it). It becomes visible to
+other harts when its word is written into the L1. A snoop to a line whose
+entry has written some of its words and not all is held until the last word is
+written, so another hart sees an entry all at once.
+
+.. list-table:: Store buffer order by memory model
+   :header-rows: 1
+
+   * - rule
+     - TSO
+     - RVWMO
+   * - a store combines into
+     - the youngest entry, if it holds the same line, is in the current epoch
+       and has not begun to write
+     - any entry of the current epoch that holds the same line and has not
+       begun to write
+   * - entries write into the L1
+     - oldest first, in program order
+     - any entry of the oldest open epoch, owned entries first, with stores to
+       the same line kept in program order
+   * - entries written in one cycle
+     - consecutive entries from the oldest, in order
+     - any entries of the oldest epoch
+
+The buffer divides stores into epochs. An entry of a later epoch writes only
+after every entry of earlier epochs has been written. The current epoch is
+closed by FENCE with W in its predecessor set, FENCE.TSO, AMO, LR, SC, any
+access with rl, SFENCE.VMA, CBO.CLEAN, CBO.FLUSH, CBO.INVAL and a mode change.
+An AMO, LR or SC performs only after the buffer has written every store that
+the active model orders before it, and a mode change waits until the buffer is
+empty.
+
+A CBO.CLEAN, CBO.FLUSH or CBO.INVAL entry performs its line operation when it
+is the oldest entry and every older store has been written, in either mode. It
+closes the epoch, so younger stores write only after the operation has
+finished.
+
+The buffer writes up to one 64-bit word into each of the four data banks a
+cycle (four words in all), only into data macros that no load reads in that
+cycle, so a write never causes a load to be replayed. A word with a partial
+byte mask is read first and merged, and the read also takes only a macro that
+no load uses. The buffer takes a macro ahead of a load, and that load is
+replayed internally, only in these cases:
+
+* it holds 12 or more entries (the high-water mark);
+* a snoop is held on the line it is writing;
+* dispatch is stopped for a configuration apply, or the way-flush engine is
+  running;
+* the oldest committed SQ entry cannot move because it waits for the buffer
+  (a fence, AMO, LR or SC at the SQ head);
+* its oldest waiting word has been refused four cycles in a row.
+
 Results
 -------
 
@@ -331,37 +396,321 @@ Translation and walker
      - in / out
      - ``sfence_t``
      - SFENCE.VMA with optional address and ASID
-   * - ``walk_req_*``
-     - out
+   * - ``walk_req_valid_o`` / ``walk_req_ready_i``, ``walk_req_o``
+     - out / in
      - ``walk_req_t``
-     - walk request with 2-bit ID and A/D update request
-   * - ``walk_fill_*``
-     - in
+     - walk request, also used for A and D updates
+   * - ``walk_fill_valid_i`` / ``walk_fill_ready_o``, ``walk_fill_i``
+     - in / out
      - ``walk_fill_t``
      - leaf PTE, level and fault for a walk ID
 
-An access must fall in a valid PMA region that allows it (readable for loads,
-LR and prefetches, writable for stores, AMO, SC and CBO, atomic for AMO, LR and
-SC) and that is cacheable, because the L2 port carries only line transfers.
-Otherwise it raises an access fault. PMP follows the privileged specification.
-Fault priority is misaligned, then page fault, then access fault. An AMO, LR or
-SC that is not aligned to its size raises a misaligned fault (LR as a load,
-AMO and SC as a store/AMO fault). Every other misaligned access is split in
-hardware into two parts at the 8-byte boundary.
+Every load-pipe and store-pipe part is translated in E2. An access is
+translated when ``xlate_cfg_i.mode`` is Sv39 or Sv48 and ``priv`` is S or U.
+In Bare mode, and always in M mode, the physical address is VA[47:0], and
+VA[63:48] must be zero or the access takes an access fault. The inputs are
+sampled by each part in its E2 cycle, so the core changes them only between
+ops, as the privileged specification requires for satp, privilege, SUM and
+MXR.
+
+The DTLB holds 48 translations in a fully associative array searched by all
+three pipes in the same cycle. An entry holds the VPN, the ASID, the global
+bit, the PPN, the R, W, X, U, A and D bits, the page size used for lookup, the
+page size of the leaf PTE it was made from, and the PMP and PMA result of its
+page. The page sizes are 4 KiB, 2 MiB, 1 GiB and, in Sv48, 512 GiB. An entry
+matches an access when the VPN bits above its lookup size are equal and the
+entry is global or its ASID equals ``xlate_cfg_i.asid``. The DTLB never holds
+two entries that can match one access. Reset empties the DTLB and the walk
+table.
+
+Walker port
+^^^^^^^^^^^
+
+.. list-table:: ``walk_req_t``
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``id``
+     - walk ID, 0 to 3
+   * - ``vpn``
+     - VA[47:12] of the access (in Sv39, VA[47:39] equal VA[38])
+   * - ``asid``, ``mode``
+     - ASID and satp mode of the access
+   * - ``is_store``
+     - the access is a store, AMO, SC or CBO
+   * - ``set_accessed``
+     - set A in the leaf; 1 in every request
+   * - ``set_dirty``
+     - set D (and A) in the leaf; only in a D update
+
+.. list-table:: ``walk_fill_t``
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``id``
+     - the ID of the request being answered
+   * - ``ppn``
+     - leaf PPN (44 bits)
+   * - ``flags``
+     - leaf V, R, W, X, U, G, A, D after the walker's update
+   * - ``level``
+     - level of the leaf (``LEVEL_4K`` to ``LEVEL_512G``)
+   * - ``page_fault``
+     - no valid leaf was found: V clear, W set without R, a misaligned
+       superpage, or no leaf at level 0
+   * - ``access_fault``
+     - a PTE read failed its PMP or PMA check or returned an error
+
+The walker walks the page table of ``mode`` from the root that satp names, as
+the privileged specification describes. When it finds a valid leaf it sets A,
+and D when ``set_dirty`` is 1, atomically in memory, and returns the leaf as
+written. The DTLB sends ``set_dirty`` only for a leaf that it holds with W set.
+
+A walk ID is busy from the cycle its request is accepted to the cycle its fill
+is accepted, and each ID has at most one walk outstanding. Fills may come in
+any order and at any time from the cycle after the request. The walker must
+answer every accepted request with exactly one fill, and must not send a fill
+for an ID that is not busy. ``walk_fill_ready_o`` is high in every cycle from
+the second cycle after reset. A presented request stays stable until it is
+accepted, and at most one request is accepted a cycle.
+
+Misses and walks
+^^^^^^^^^^^^^^^^
+
+A translated part that finds no matching entry misses. A miss waits in its
+queue (the LQ for loads, AMO, LR and SC, the SQ for stores and CBOs) on a walk
+ID, and executes again once that walk has been written into the DTLB or
+dropped. The load then takes at least the walk latency plus four cycles from
+the fill to its writeback. The walk ID is chosen as follows, in pipe order
+(load pipe 0, load pipe 1, store pipe) within a cycle:
+
+#. If a walk for the same VPN, ASID and mode is outstanding and is not a D
+   update, the part waits on it. This includes a walk started by an earlier
+   pipe in the same cycle. No request is sent.
+#. Otherwise a free walk ID is taken and a request is sent for it.
+#. If all four IDs are busy, the part waits on a busy ID and misses again
+   when that walk ends. No request is sent and nothing is lost.
+
+Requests are sent one at a time, and the order between pending requests is
+free. While an SFENCE.VMA is presented and not yet accepted, no new request is
+presented.
+
+A fill that is not dropped is written into the DTLB. A fill with
+``page_fault`` or ``access_fault`` is written as a fault entry for the 4 KiB
+page, so that the waiting parts take the fault when they execute again: a
+page fault or an access fault of their own access type. Fault entries are
+removed by every kill, by SFENCE.VMA as below and by a PMP or PMA change,
+because the privileged specification lets a page fault be cached only until
+the trap handler can change the PTE. A PPN with bits at or above bit 36 set
+(a physical address wider than 48 bits) gives an entry that takes an access
+fault.
+
+A leaf becomes one entry when PMP and PMA give the same result for every
+4 KiB page of the leaf. Otherwise the DTLB writes only the 4 KiB piece that
+was accessed, with the PPN of that piece, and keeps the leaf's page size for
+SFENCE.VMA. Other pieces of the same leaf are walked and written when they are
+accessed.
+
+A prefetch that misses starts a walk when it can merge or an ID is free, and
+completes at once without a cache access in every case. Its walk warms the
+DTLB.
+
+Faults and permissions
+^^^^^^^^^^^^^^^^^^^^^^
+
+A translated access hitting an entry is checked against the leaf bits, the
+privilege, SUM and MXR, as the privileged specification describes.
+
+.. list-table:: Checks by access type
+   :header-rows: 1
+
+   * - access
+     - page permission
+     - PMP
+     - PMA
+     - A and D needed
+     - fault causes
+   * - load
+     - R, or X with MXR
+     - R
+     - readable
+     - A
+     - 13, 5
+   * - LR
+     - R, or X with MXR
+     - R
+     - readable, atomic
+     - A
+     - 13, 5
+   * - prefetch
+     - R, or X with MXR
+     - R
+     - readable
+     - none
+     - never faults
+   * - store, SC
+     - W
+     - W
+     - writable (SC also atomic)
+     - A and D
+     - 15, 7
+   * - AMO
+     - W
+     - R and W
+     - writable, atomic
+     - A and D
+     - 15, 7
+   * - CBO
+     - W
+     - W
+     - writable
+     - A and D
+     - 15, 7
+
+Every access also needs a cacheable PMA region, because the L2 port moves
+only whole lines. A U-mode access needs U set. An S-mode access to a page with
+U set needs SUM. The address pipes do not carry the CBO operation, so every
+CBO, including CBO.CLEAN, CBO.FLUSH and CBO.INVAL, is checked as a store and
+sets D.
+
+An AMO, LR or SC that is not aligned to its size raises a misaligned fault
+(LR as a load, AMO and SC as a store/AMO fault). Every other misaligned access
+is split in hardware into two parts at the 8-byte boundary, and each part is
+translated on its own.
+
+Faults are taken in this order: misaligned (AMO, LR and SC), then page fault,
+then access fault. A page fault is raised by a VA that is not sign-extended
+from bit 38 (Sv39) or bit 47 (Sv48), by a fault entry of a page fault, or by a
+failed page permission. An access fault is raised by a fault entry of an
+access fault, by a physical address above 48 bits, or by a failed PMP or PMA
+check. A part that faults requests no A or D update. ``tval`` is the virtual
+address of the faulting part: the access address for a single part, and the
+first byte of the next 8-byte word for the second part of a split access. A
+prefetch never faults. It is dropped instead.
+
+A and D updates
+^^^^^^^^^^^^^^^
+
+Every walk request sets A, so A may be set speculatively, even for a part that
+is later killed. A part that hits an entry with A clear and passes its checks
+starts a walk with ``set_accessed`` (merging as a miss does) and executes again
+after it.
+
+A store, AMO, SC or CBO that hits an entry with W set and D clear, and passes
+its checks, needs a D update. It waits on a walk ID that is reserved for the
+update, and the request is not presented until ``rob_head_i`` equals the ROB
+index of the oldest op waiting on that ID in a cycle without ``kill_valid_i``.
+The request, with ``is_store``, ``set_accessed`` and ``set_dirty`` set, is
+presented from the next cycle. Once presented it completes even if a kill
+(for example an interrupt) then covers the op. A killed op never has its D
+update presented, so D is set only for a store, AMO, SC or CBO that was the
+non-speculative ROB head. The core must name an op on ``rob_head_i`` only when
+no older op is left.
+
+Later parts that need D on the same page and ASID wait on the same ID, and the
+oldest of them is the one that must reach the head. A part needing a walk ID
+when all four are busy releases a D update that has not been presented and is
+held for a younger op. Its waiting parts execute again and ask for D anew.
+
+SFENCE.VMA
+^^^^^^^^^^
 
 ``sfence_ready_o`` is high once every store committed before the SFENCE.VMA
-has drained, so a later walk sees the hart's own page-table writes.
+has drained to the cache, so a later walk sees the hart's own page-table
+writes. It is low during reset and in the first cycle after it. The core
+presents SFENCE.VMA when it is the oldest op and kills or has not issued every
+younger op, because an op issued before the handshake may use the old
+translation. In the cycle of the handshake the entries below are removed.
 
-A superpage that a PMP or PMA boundary splits is held as 4 KiB pieces, and
-each piece remembers the size of its leaf PTE. SFENCE.VMA with an address
-removes every piece made from a leaf that maps that address. Accessed-bit
-updates may be requested speculatively. A store, AMO or SC that needs the
-dirty bit set waits until ``rob_head_i`` equals its ROB index and then sends
-the update, so a killed store never sets D.
+.. list-table:: Entries removed by SFENCE.VMA
+   :header-rows: 1
 
-Translation (Sv39 and Sv48, the DTLB and the walker port) is not built yet.
-Every access is treated as satp Bare, the walker ports stay idle, and PMA and
-PMP are checked on the address directly.
+   * - ``by_addr``
+     - ``by_asid``
+     - removed
+   * - 0
+     - 0
+     - every entry, global entries included
+   * - 0
+     - 1
+     - every non-global entry of ``asid``
+   * - 1
+     - 0
+     - every entry whose leaf page contains ``vaddr``, any ASID
+   * - 1
+     - 1
+     - every non-global entry of ``asid`` whose leaf page contains ``vaddr``
+
+The address is compared at the page size of the leaf PTE, not the size used
+for lookup. A fence naming any address in a superpage therefore removes
+every 4 KiB piece made from that leaf. Every walk whose request was accepted
+before the handshake is marked stale, whatever its address, and its fill is
+dropped. Its waiting parts walk again.
+
+PMP and PMA
+^^^^^^^^^^^
+
+PMP has 16 entries and a granularity of 4 KiB (G = 10), so every 4 KiB page
+has one PMP result. The checks follow the privileged specification:
+
+* OFF matches nothing. TOR entry *i* matches the pages from pmpaddr[*i*-1] up
+  to but not including pmpaddr[*i*], with pmpaddr bits [9:0] read as zero and
+  0 below entry 0. NAPOT matches the naturally aligned region that its
+  trailing ones encode, with bits [8:0] read as ones, so the smallest region
+  is 4 KiB. NA4 cannot be selected at this granularity, and an NA4 entry
+  matches the 4 KiB page that holds its address.
+* The lowest-numbered matching entry decides. An M-mode access succeeds
+  unless that entry has L set and denies it. An S-mode or U-mode access
+  succeeds only if an entry matches and allows it. X and the reserved bits are
+  ignored.
+
+An access must also fall in a valid PMA region that allows it, as the checks
+table says, and that is cacheable. Untranslated accesses are checked on their
+address in E2. Translated accesses use the result kept in their entry,
+computed from the inputs of the cycle in which the fill is written. When any
+PMP or PMA input changes, every lookup in that cycle misses, every entry is
+removed at the end of it, and a fill written in that cycle is dropped. The
+privileged specification asks for SFENCE.VMA after a PMP write as well.
+
+Requests that meet
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two misses to one 4 KiB page, same ASID, in one cycle or while the
+       walk is outstanding
+     - one request; both parts execute after its fill
+   * - misses to two 4 KiB pages of one superpage
+     - two requests. The second fill replaces the first entry if it covers
+       the same page
+   * - all four walk IDs busy
+     - the part waits for a busy walk and then misses again
+   * - SFENCE.VMA with walks outstanding
+     - the walks are marked stale and their fills dropped; their parts walk
+       again after the handshake
+   * - SFENCE.VMA presented while a miss occurs
+     - the request waits until the handshake
+   * - a fill whose every waiting part was killed
+     - written as usual; the walk ID is freed
+   * - a kill covering the op that holds an unsent D update
+     - the update is never sent; older parts waiting on it execute again
+   * - a kill after a D update was presented
+     - the update completes and D stays set
+   * - a fault fill, then a kill before the waiting part executes again
+     - the fault entry is removed; the part walks again
+   * - a PMP or PMA input change while walks are outstanding
+     - entries are removed; fills written after the change use the new inputs
+   * - a PMP or PMA change in the cycle a fill is written
+     - the fill is dropped; its parts walk again
+   * - a split load whose first part forwarded and whose second part
+       faults
+     - the load writes back the fault of the second part with its
+       ``tval`` and no data
 
 Coherent L2 port
 ----------------
@@ -421,9 +770,63 @@ one transaction outstanding.
 
 The two beats of a response or a WriteBack are contiguous on their channel.
 An error response is one transfer with ``error`` and ``last`` set and no data.
-The L1 installs nothing for it, loads waiting on the line complete with a load
-access fault, and a committed store or CBO that needed the line is dropped and
-raises ``bus_err_valid_o`` with the line address for one cycle.
+Its opcode is the one the request would have received (``L2_RSP_DATA`` or
+``L2_RSP_GRANT`` for a read or an Upgrade, ``L2_RSP_WB_ACK`` for a WriteBack
+or Evict), and it closes the transaction ID like any other response. An error
+never leaves the L2 with more state than it granted: after an error on a read
+the L1 holds the line in the state it had before the request.
+
+.. list-table:: Outcome of an error response by request
+   :header-rows: 1
+
+   * - request
+     - line in the L1 afterwards
+     - waiting loads and prefetches
+     - waiting store buffer entry or CBO
+     - ``bus_err_valid_o``
+   * - ReadShared
+     - I (nothing installed)
+     - every load merged on the miss completes with a load access fault; a
+       prefetch completes without a fault
+     - the entry's stores are dropped
+     - pulsed if a store buffer entry or CBO was waiting
+   * - ReadUnique
+     - I (nothing installed)
+     - as for ReadShared
+     - the entry's stores are dropped
+     - pulsed if a store buffer entry or CBO was waiting
+   * - Upgrade
+     - S if the S copy was still present, otherwise I
+     - as for ReadShared
+     - the entry's stores are dropped
+     - pulsed if a store buffer entry or CBO was waiting
+   * - WriteBack
+     - I (the line had already left)
+     - none affected
+     - none affected
+     - pulsed, because the line's dirty data may be lost
+   * - Evict
+     - I (the line had already left)
+     - none affected
+     - none affected
+     - pulsed
+
+``bus_err_valid_o`` is high for one cycle per error with the line address on
+``bus_err_line_o``. When two errors are reported in one cycle, one is delayed,
+so each error gives exactly one pulse, at most three cycles after its
+response. Dropped stores are committed stores that never reach the L1, which
+is the imprecise outcome that the bus error reports; the store buffer goes on
+with its younger entries, and a younger store to the same line asks for the
+line again. A miss or ownership request that was held behind an erroring
+WriteBack or Evict is sent after that response, as after a normal
+acknowledge.
+
+A snoop that crosses a request is answered by the crossing rules below
+whether the request ends in an error or not. A snoop waiting on a line whose
+read ends in an error waits for the error response, then answers from the
+state the line is left in (I, or S after an Upgrade error). A snoop to a line
+whose WriteBack or Evict is outstanding is answered I without data, also when
+that release later ends in an error.
 
 The L2 must obey these rules:
 
@@ -468,6 +871,244 @@ The L1 obeys these:
    * - I, or WriteBack or Evict outstanding
      - I
      - I
+
+After-fill hold
+~~~~~~~~~~~~~~~
+
+A line that another hart writes often could be taken by a snoop after every
+fill before the requester that missed on it has used it. To avoid this
+starvation, a fill that ends without an error and had waiting requesters
+opens a hold on its line, and a snoop to that line waits while the hold is
+open. The hold is tied to the requesters that waited on the MSHR:
+
+.. list-table::
+   :header-rows: 1
+
+   * - requester waiting on the MSHR
+     - released when
+   * - loads merged on the miss
+     - they have been replayed once through a load pipe; they replay ahead of
+       every other load, and the release is taken 12 cycles after the fill,
+       which covers 16 merged loads at two a cycle
+   * - a store buffer entry that asked for ownership
+     - the entry starts writing the line, after which the rule for a line that
+       a store buffer entry is writing applies
+   * - no requester left (prefetch only, or every store dropped)
+     - at once
+
+The hold closes when every requester is released, and never later than
+12 cycles after the fill. A snoop held by it therefore waits at most 12 cycles
+before the lookup, and with the at most 12 cycles of a store buffer write that
+follows, its answer stays within the 40-cycle bound. A fill that ends in an
+error opens no hold.
+
+Atomics and cache-block operations
+----------------------------------
+
+AMO, LR and SC are performed one at a time at the head of the SQ. The
+address operation on a load pipe only translates and checks the address. The
+op performs once all of these hold: its SQ entry is the oldest, the core has
+committed it, its store data has arrived (AMO and SC), and the store buffer
+is empty, in both memory models. Because the core commits the op only at the
+head of the ROB, every older load has retired and every older store is in
+the L1 when it performs, so ``rl`` needs no further action. The op then
+obtains its line in E or M (ReadUnique for a line in I, Upgrade for a line in
+S), reads it, and for AMO and a successful SC writes the new word. Its SQ
+entry leaves the SQ in the cycle after ``amo_done_valid_o``, and the core
+commits no younger store before it has seen ``amo_done``.
+
+.. list-table:: Results on ``amo_done_o``
+   :header-rows: 1
+
+   * - op
+     - ``data``
+     - memory after the op
+   * - AMO ``.D``
+     - the old 64-bit value
+     - *op*\ (old, rs2)
+   * - AMO ``.W``
+     - the old 32-bit value, sign extended
+     - the 32-bit *op*\ (old, rs2[31:0]); the other word of the doubleword is
+       unchanged
+   * - LR
+     - the loaded value (``.W`` sign extended)
+     - unchanged; the reservation is set
+   * - SC, success
+     - 0
+     - rs2 (``.W``: rs2[31:0])
+   * - SC, failure
+     - 1
+     - unchanged
+   * - any, fault
+     - 0, with ``fault`` and ``tval`` (the virtual address)
+     - unchanged
+
+MIN and MAX compare as signed numbers and MINU and MAXU as unsigned numbers
+of the access size. ``amo_done_o.rob`` names the op. A result is presented for
+one cycle and every AMO, LR and SC that is not killed gets exactly one.
+
+A faulting AMO, LR or SC never performs. Its fault is reported on
+``amo_done_o`` when its SQ entry is the oldest, whether or not it has been
+committed, and the core must then kill it (``inclusive``). The faults, in
+priority order, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - LR
+     - AMO, SC
+   * - address not aligned to the access size
+     - ``EXC_LOAD_MISALIGNED``
+     - ``EXC_STORE_MISALIGNED``
+   * - page fault
+     - ``EXC_LOAD_PAGE``
+     - ``EXC_STORE_PAGE``
+   * - PMP denies the access, or the PMA region is missing, not cacheable,
+       or lacks the atomic attribute (or readable for LR, writable for AMO
+       and SC)
+     - ``EXC_LOAD_ACCESS``
+     - ``EXC_STORE_ACCESS``
+
+Ordering
+~~~~~~~~
+
+An AMO, LR or SC holds younger loads of the same hart until its SQ entry has
+left the SQ, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - RVWMO
+     - TSO
+   * - AMO
+     - with ``aq``
+     - always
+   * - LR
+     - always
+     - always
+   * - SC
+     - with ``aq``
+     - with ``aq``
+
+An LR holds younger loads even without ``aq``, because it reads its line only
+at the SQ head and a younger load of the same location must not read an
+older value. An SC with ``aq`` holds them until it has succeeded or failed,
+so two harts that each run LR, SC.aqrl and a load of the other's location
+never both see their SC succeed and both loads return the initial value.
+
+A younger load that overlaps an AMO or SC never takes data from it. It waits
+until the op has left the SQ and then reads the L1, so it returns the value
+the op wrote (or the old value after a failed SC). If the load performed
+before the op's address was known, it is named on ``replay_rob_o`` as for a
+store.
+
+Line lock
+~~~~~~~~~
+
+From the read of its line until its word is written, an AMO or a successful
+SC holds the line, at most 8 cycles. A snoop, eviction or way flush of the
+held line is retried at the coherence port and served after the write. No
+request from another client changes the line in between, so the read and
+the write are atomic.
+
+Reservation
+~~~~~~~~~~~
+
+The hart has one reservation: a valid bit, a 64-byte line address and a
+window counter. An LR sets it on the line it reads and starts a window of 64
+cycles. SC succeeds only if the reservation is valid and its line is the SC's
+line when the SC performs. Any size of SC in the line matches.
+
+During the window the reservation resists the loss of its line. A snoop to
+the reserved line is held for at most 8 cycles, counted from the first cycle
+in which a snoop to that line is refused. If the SC performs within that
+time the snoop is served after it, otherwise the snoop is then served and the
+reservation is cleared. Victim selection skips the reserved line, and a way
+flush of it waits, until the window closes or a held snoop has been served.
+After the window no request waits for the reservation.
+
+.. list-table:: Events that clear the reservation
+   :header-rows: 1
+
+   * - event
+     - note
+   * - SC, whether it succeeds or fails
+     - a failing SC writes nothing
+   * - another LR
+     - the new LR sets the reservation on its own line
+   * - SnpToInvalid of the line, or SnpToShared that takes it from E or M
+     - held as described above while the window is open
+   * - eviction of the line, or a CBO.CLEAN, CBO.FLUSH or CBO.INVAL of it
+     - the eviction waits while the window is open
+   * - way flush of the line's way
+     - the flush waits while the window is open
+   * - any kill (``kill_valid_i``)
+     - whatever ROB index it names
+   * - an apply that changes the memory model
+     - applied in the cycle of ``cfg_apply_ack_o``
+   * - reset
+     -
+
+A store or an AMO by the hart itself to the reserved line does not clear the
+reservation. An SC without a valid reservation for its line
+fails without accessing the L1.
+
+Cache-block operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+CBO.CLEAN, CBO.FLUSH and CBO.INVAL are issued on the store pipe and report
+their address operation on ``st_done_o``. After commit each becomes a store
+buffer entry of its own. Its line operation starts when it is the oldest
+entry of the store buffer and every older store has been written, and every
+younger store to any line writes after it. The line operation acts on the
+line's L1 state at that time:
+
+.. list-table:: Line operations by L1 state
+   :header-rows: 1
+
+   * - op
+     - M
+     - E
+     - S
+     - I
+   * - CBO.CLEAN
+     - WriteBack, line invalidated
+     - nothing
+     - nothing
+     - nothing
+   * - CBO.FLUSH, CBO.INVAL
+     - WriteBack, line invalidated
+     - Evict, line invalidated
+     - Evict, line invalidated
+     - nothing
+
+A cleaned dirty line is invalidated too, because the L2 port has no request
+that writes a line back and leaves it in the L1. CBO.INVAL is performed as
+CBO.FLUSH, the outcome that the Zicbom specification gives when the
+invalidate is carried out as a flush, so dirty data is never discarded. A line
+operation waits while a live MSHR (a fill or an Upgrade) targets the line, and
+while the line is held by an AMO lock or an open reservation window. A miss
+to the line after the operation is held until the L2 has acknowledged the
+WriteBack or Evict.
+
+CBO.ZERO is a store of 64 zero bytes to the line and behaves as any other
+store. A CBO needs the permission that a store needs, and its faults are
+store faults. The enable bits that decide whether CBO instructions are
+legal belong to the core.
+
+Prefetch
+~~~~~~~~
+
+PREFETCH.R and PREFETCH.W (``MOP_PREFETCH`` with ``prefetch_write`` clear or
+set) write back zero on ``ld_wb_o`` with no fault, four cycles after issue,
+whatever happens to the prefetch. On an L1 miss a prefetch allocates an MSHR
+only when at least two MSHRs are free under the active limit. The MSHR sends
+ReadShared for PREFETCH.R and ReadUnique for PREFETCH.W. A prefetch does
+nothing when the line is present in any state, when an MSHR for the line is
+live, when fewer than two MSHRs are free, or when translation misses or the
+access would fault.
 
 Configuration
 -------------
@@ -543,30 +1184,154 @@ at least one cycle before the next request.
      - build values
 
 A write to a read-only or unknown address is ignored, and an unknown address
-reads zero. An apply with no enabled way, a limit of zero or above the build
-size is rejected without any change.
+reads zero. Bits of WAY_ENABLE at and above ``NUM_WAYS`` are dropped when
+written.
 
-.. list-table:: What an apply waits for
+Apply point
+~~~~~~~~~~~
+
+Call *t* the first cycle in which ``cfg_apply_req_i`` is high while no apply
+is in progress. The shadow set is sampled in cycle *t*, so register writes
+accepted after *t* belong to the next apply. Ops accepted on the dispatch port
+in or before cycle *t* are older than the change and run under the old
+settings. ``dispatch_ready_o`` is zero from *t+1* up to and including the
+cycle before the acknowledge, and ops accepted in or after the acknowledge
+cycle are younger and run under the new settings. The active set is written in
+the cycle before the acknowledge, so ACTIVE_* and every unit read the new
+values from the acknowledge cycle on.
+
+STATUS bit 0 reads one from *t+1* through the acknowledge cycle. The
+acknowledge of an accepted apply carries ``APPLY_OK`` and clears STATUS bit 1.
+
+Each field waits for what its change needs, and an apply that changes several
+fields waits for all of them and then writes them together. A field written
+with its active value counts as unchanged.
+
+.. list-table:: What each change waits for
    :header-rows: 1
 
    * - change
-     - wait before the active set is written
-   * - memory model, either direction
-     - LQ, SQ and store buffer empty
-   * - forwarding or prediction disable
-     - none; each load keeps the setting it was dispatched with
+     - before the active set is written
+     - older ops
+     - younger ops
+   * - memory model, RVWMO to TSO or TSO to RVWMO
+     - the LQ, SQ and store buffer are empty: every older load has retired
+       and every older store has drained to the L1
+     - ran and drained under the old model
+     - run under the new model
+   * - forwarding disable
+     - nothing
+     - keep forwarding; each load keeps the setting it was dispatched with,
+       also one whose forwarded value is still in flight
+     - never forward; a load that overlaps an older store waits until the
+       store has drained and reads the L1
+   * - forwarding enable
+     - nothing
+     - keep the disable they were dispatched with
+     - may forward
+   * - dependence prediction disable or enable
+     - nothing
+     - keep the predictor lookup made at their dispatch
+     - look up the predictor only if enabled
    * - LQ or SQ limit reduced
-     - occupancy at or below the new limit
+     - the occupancy of that queue is at or below the new limit
+     - keep their entries, including entries beyond the new limit
+     - are accepted only while the occupancy is below the new limit
+   * - LQ or SQ limit raised
+     - nothing
+     - unaffected
+     - may use the larger limit
    * - MSHR limit reduced
-     - MSHRs in use at or below the new limit (new misses are capped at once)
+     - the number of MSHRs in use is at or below the new limit; new MSHRs
+       are capped at the new limit from *t+1*, also for older ops
+     - misses already holding an MSHR keep it
+     - capped at the new limit
+   * - MSHR limit raised
+     - nothing
+     - capped at the old limit until the acknowledge
+     - may use the larger limit
    * - way disabled
-     - the way leaves victim selection at once, and its dirty lines are written
-       back and every line invalidated; snoops are served throughout
-   * - limit raised, way enabled
+     - every line of the way has been flushed (see the way flush below); the
+       way leaves victim selection from *t+1*
+     - may still hit lines of the way that the flush has not reached, and a
+       fill already bound for the way completes before the flush takes the
+       line
+     - never hit in the way and never fill into it
+   * - way enabled
+     - nothing; the way holds no valid line
+     - never fill into the way
+     - may fill into the way
+
+An apply is rejected when, after the masking above, WAY_ENABLE of the shadow
+set has no bit set or a limit is zero or above its build size. A rejected
+apply changes no active field and never stops dispatch. Its acknowledge comes
+in cycle *t+1* with ``APPLY_REJECTED``, and STATUS bit 1 stays set until the
+next accepted apply. The shadow registers keep the values that were written.
+
+Way flush
+~~~~~~~~~
+
+A way disable walks every set of each leaving way, in set order, and presents
+one (set, way) a cycle to the L1's coherence port. Several lines are in
+flight at once. The number is bounded by the free entries of the writeback
+buffer and of the 16-entry WriteBack and Evict tracker, so the L1 never has to
+refuse a line that the flush has dropped. The flush takes each line out of the
+L1 as a victim would:
+
+.. list-table:: Flush of one line
+   :header-rows: 1
+
+   * - line state
+     - L2 requests
+   * - M
+     - one WriteBack with two beats
+   * - E or S
+     - one Evict
+   * - I
      - none
 
-Because dispatch stops when the apply is seen, every op dispatched before it
-runs under the old settings and every op dispatched after it under the new.
+The acknowledge is given once every line of the leaving ways has been
+invalidated and its WriteBack or Evict has been queued. WriteBacks and Evicts
+may still await their L2 acknowledge at that point, and a miss to such a line
+waits for it as after any release. Lines of the flushed ways leave the L1 in
+no particular order on the request channel.
+
+The flush passes a line only when nothing else is using it:
+
+.. list-table:: Lines the flush waits at
+   :header-rows: 1
+
+   * - line
+     - what the flush does
+   * - the set and way have a live MSHR (a fill into the way, or an Upgrade of
+       an S copy in it)
+     - waits until the MSHR has finished, then flushes the line it installed
+   * - a store buffer entry is writing the line, or an AMO holds it
+     - waits until the write or the AMO ends, then flushes it
+   * - a store buffer entry owns the line but is not writing it
+     - flushes it; the entry loses ownership and asks again when it next
+       drains, which brings the line into an enabled way
+   * - an LR reservation is set on the line
+     - flushes it and clears the reservation, so a later SC fails
+
+Snoops keep priority over the flush on the coherence port. A snoop to a line
+that the flush has not reached is answered from its state, and a snoop to a
+line that the flush has released is answered I without data while its
+WriteBack or Evict is outstanding. Every snoop is answered within 40 cycles
+during a flush as at any other time.
+
+With one fully dirty way of 128 lines and the L2 answering in 30 cycles, a way
+disable completes within 600 cycles of *t*. A memory model change completes
+within 150 cycles of the drain of the last older committed store, when the
+older loads have already retired.
+
+Reset during an apply
+~~~~~~~~~~~~~~~~~~~~~
+
+A reset abandons an apply or a flush in progress without an acknowledge. The
+active and shadow sets return to their reset values, and the L1 holds no line
+afterwards, so WriteBacks and Evicts that were queued and not yet sent are
+lost with the rest of the L1 contents. Software repeats the apply after reset.
 
 Reset
 -----
@@ -614,12 +1379,59 @@ Where requests meet
    * - SnpToInvalid to an S line with an Upgrade outstanding
      - the line is invalidated; the Upgrade's response brings data
    * - a snoop to a line that a store buffer entry is writing or an AMO holds
-     - served after the write, within the 40-cycle bound
-   * - a snoop to a line just filled whose waiting loads have not read it
-     - held until they have read it once, at most 16 cycles
+     - served after the entry's last word or the AMO's write, within the
+       40-cycle bound; the buffer takes priority over loads while the snoop
+       waits
+   * - a snoop to a line that an AMO or SC holds between its read and write
+     - retried and served after the write, at most 8 cycles later
+   * - a snoop to the reserved line while the window is open
+     - held until the SC performs, at most 8 cycles from its first refusal;
+       an SC that performs first can succeed, otherwise the snoop takes the
+       line and the SC fails
+   * - a snoop to the reserved line after the window
+     - served at once; the reservation is cleared and a later SC fails
+   * - an AMO, LR or SC and older stores of the same hart, any line
+     - the op performs after every older store is in the L1, in both models
+   * - an AMO or SC and a younger load of the same hart to the same bytes
+     - the load returns the value the op left in memory
+   * - an LR and a younger load of the same hart
+     - the load performs after the LR
+   * - a kill while a reservation is valid
+     - the reservation is cleared, so the next SC fails
+   * - a way disable and the reserved line
+     - the flush waits until the window closes or a held snoop has been
+       served, then evicts the line and clears the reservation
+   * - a memory-model apply while an AMO, LR or SC is in the SQ
+     - the apply waits until the op has performed and left the SQ, then
+       clears the reservation
+   * - a memory-model apply while an SC waits at the SQ head, a snoop waits
+       for a filling MSHR and the store buffer is full
+     - the store buffer drains, the snoop is answered within 40 cycles after
+       the fill, the SC succeeds or fails under the old model, and the apply
+       follows when the queues are empty
+   * - a CBO.CLEAN, CBO.FLUSH or CBO.INVAL and a line that a live MSHR fills
+       or upgrades
+     - the line operation waits until the MSHR has finished
+   * - a CBO line operation and a younger load of the same hart to the line
+     - free; the load may read the line before or after the operation, and
+       the value is the same
+   * - a prefetch and a miss to the same line
+     - the prefetch allocates nothing if the MSHR for the line is live; a
+       miss merges into a prefetch's MSHR as into any other
+   * - a snoop to a line just filled for waiting loads or a waiting store
+       buffer entry
+     - held after the fill until the waiting requesters have used the line,
+       at most 12 cycles after the fill (see the after-fill hold above)
    * - two committed stores to the same bytes
-     - the younger one's bytes remain; in TSO every store becomes visible in
-       program order
+     - the younger one's bytes remain, in both modes; in TSO every store
+       becomes visible in program order
+   * - a committed store to a line whose store buffer entry has begun to write
+     - the store takes a new entry, which writes after the older one
+   * - a load and a store buffer write on the same data macro in one cycle
+     - the load reads and the write waits, except in the priority cases
+       listed under Committed stores, where the load is replayed internally
+   * - a CBO.CLEAN, CBO.FLUSH or CBO.INVAL and older stores to any line
+     - the line operation starts after every older store has been written
    * - a kill and a dispatch in the same cycle
      - dispatch is not accepted (``dispatch_ready_o`` is zero)
    * - a kill and a commit in the same cycle
@@ -634,5 +1446,5 @@ Where requests meet
    * - the order of writebacks of different loads
      - free
    * - the order in which committed stores to different lines become visible
-     - TSO: program order. RVWMO: free, except across FENCE, FENCE.TSO, AMO,
-       release and SFENCE.VMA
+     - TSO: program order. RVWMO: free within an epoch; stores of an earlier
+       epoch become visible first (see the epoch rules above)
