@@ -256,6 +256,17 @@ missing file are refused, and then reads every listed program trace and replays 
 its ``init`` lines, checking every load, LR and AMO value and every SC result.
 This in-order replay checks the traces and the reader, not the LSU.
 
+Replay on the LSU
+-----------------
+
+``make test`` runs one test per listed trace, ``replay_<program>``, on the
+one-LSU bench. The core model issues the operations out of order with random
+delays, mispredictions and snoops, and every load value, AMO old value, LR
+value and SC result must equal the trace (Verification, "Program replay").
+An empty or missing ``programs.list`` leaves the test
+``replay_list_missing``, which fails. The traces of the ``atomic_`` programs
+need AMO, LR and SC in the LSU.
+
 Rebuilding the traces
 ---------------------
 

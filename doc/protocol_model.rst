@@ -374,8 +374,8 @@ Counterexamples and directed tests
 ----------------------------------
 
 Each counterexample found while the models were written is a directed test
-for the testbench. Cases MSG-1 to PIPE-3 failed the models before the rule
-above was added. Cases PROBE-1 and PROBE-2 were run on modified copies of
+of ``make test`` on the one-LSU bench, named in the table below. Cases
+MSG-1 to PIPE-3 failed the models before the rule above was added. Cases PROBE-1 and PROBE-2 were run on modified copies of
 the models in ``build/model`` (deliberate test changes, never part of the
 models) to confirm that the models catch the loss of a rule the
 specification already has. In the pipeline cases, enable one way of the
@@ -386,7 +386,7 @@ set through the way mask so that the victim is forced.
 
    * - case
      - trace summary
-     - planned test name
+     - test
    * - MSG-1
      - L1 A holds X in E. L1 B sends ReadShared, and the L2 sends
        SnpToShared to A. A answers S, then evicts X and sends Evict. The L2
