@@ -134,8 +134,7 @@ seed with ``+seed=<n>`` (or ``+SEED=<n>``).
      - one LSU, default parameters
      - every single-hart LSU test
    * - ``dv/tests/lsu4``
-     - four LSUs, default parameters, the LSU kept as one module shared by
-       the four instances
+     - four LSUs, default parameters
      - every multi-hart and litmus test
    * - ``dv/tests/lsu_min``
      - one LSU with LQ 16, SQ 12, 4 MSHRs and 4 ways
@@ -508,8 +507,12 @@ Build and run times
 
 The benches are built at ``-O1`` (``SIM_OPT``), with the run-once
 construction code at ``-O0`` and long functions split, instead of ``-O2``
-everywhere. The four-LSU bench keeps ``sfl_lsu`` as one module that its four
-instances share. A hierarchical build (``hier_block``), which would compile
+everywhere. Verilator groups the generated C++ into as many files as it has
+build jobs (``SIM_JOBS``, by default the number of cores), so a build is only
+as parallel as that setting. The four-LSU bench generates about 3.5 times the
+C++ of the one-LSU bench (220 MB against 63 MB), because Verilator 5.052
+schedules every instance of ``sfl_lsu`` on its own, even when the module is
+not inlined. A hierarchical build (``hier_block``), which would compile
 ``sfl_lsu`` once as a library, is refused by Verilator 5.052 for this design
 (``--lib-create with --timing and delays``), because the testbench needs
 ``--timing`` and the LSU contains a construct that Verilator treats as a

@@ -1,6 +1,5 @@
 -F ../../../rtl/common/macros/macros_sim.f
 -F ../../../rtl/sfl_lsu.f
-../../tb/sfl_tb_build.vlt
 +incdir+../../tb
 ../../tb/sfl_lsu_if.sv
 ../../tb/sfl_tb_pkg.sv
