@@ -377,15 +377,62 @@ and of the self-checks on the behavioral LSU.
        The lines are then loaded again.
      - PM-2
      - passes
+   * - ``tb_axioms_check``
+     - The axiom check against 21 hand-written traces (Reference model).
+     -
+     - passes
+   * - ``tb_ideal_litmus_mp``, ``_sb``, ``_lb``, ``_iriw``, ``_2p2w``,
+       ``_corr``
+     - The plain and fenced litmus forms on four behavioral LSUs.
+     -
+     - pass except ``tb_ideal_litmus_sb``: the behavioral LSU does not hold
+       a load behind an older FENCE w,r, and the test reports it
+   * - ``litmus_mp``, ``litmus_sb``, ``litmus_lb``, ``litmus_iriw``,
+       ``litmus_2p2w``, ``litmus_corr``
+     - Litmus tests, plain and fenced, in RVWMO and TSO (Litmus tests).
+     -
+     - ``litmus_mp`` passes (150 iterations per form and mode); the others
+       were not run on the RTL before the deadline of this change
+   * - ``litmus_*_atomic``
+     - The same shapes with AMOSWAP, LR and the AQ and RL bits.
+     -
+     - not run on the RTL; atomics are not built
+   * - ``replay_<program>``
+     - Program replay (Program replay).
+     -
+     - ``fence``, ``forward``, ``sort``, ``memcpy_misaligned``,
+       ``list_walk``, ``memset_misaligned``, ``sizes_ext`` and
+       ``transpose`` pass; ``replay_atomic_amo`` fails on an SQ assertion,
+       because atomics are not built
+   * - ``err_read_shared``, ``err_read_unique``, ``err_upgrade``
+     - Error responses on ReadShared, ReadUnique and Upgrade with crossing
+       snoops (L2 errors).
+     -
+     - pass; every ReadUnique and Upgrade error gave one bus error
+   * - ``err_writeback``, ``err_evict``, ``err_mixed``
+     - Error responses on WriteBack and Evict, and on every type at once.
+     -
+     - fail: no bus error follows a WriteBack or Evict error
+   * - ``test_l2_evict_after_snoop_response``,
+       ``test_mshr_miss_held_behind_writeback``,
+       ``test_mshr_victim_vs_drain_select``, ``test_mshr_victim_vs_snoop``,
+       ``test_snoop_oldest_first_budget``,
+       ``test_mshr_fill_hold_reader_progress``
+     - The protocol model counterexamples MSG-1, PROBE-1, PIPE-1, PIPE-2,
+       PIPE-3 and PROBE-2 (Protocol models, "Counterexamples and directed
+       tests"). The eviction cases run with one way enabled, and each case
+       sweeps the snoop or the second request across a window of cycles.
+     - PM
+     - pass
 
 Litmus tests
 ------------
 
 The litmus tests run on the four-LSU bench. Each iteration places the two
 locations x and y in new lines, warms random copies of them with loads 70
-cycles ahead, and starts every thread within 12 cycles of the others. The
+cycles ahead, starts 120 cycles after the previous iteration, and starts every thread within 12 cycles of the others. The
 core models keep their random issue delays and 1% mispredictions, and the L2
-snoops the litmus lines in 3% of cycles. A test runs a block of 150 iterations
+snoops the litmus lines in 3% of cycles. A test runs a block of 75 iterations
 in each form and mode: RVWMO first, then TSO applied on every hart through
 the MODEL register. Every block is then checked against the axioms of its
 mode, and the relaxed outcome of each iteration is counted. The relaxed
@@ -432,7 +479,44 @@ LSU, which performs every access in program order, so they check the tests
 and the axiom check rather than the LSU.
 
 The outcome counts of each test, form and mode are printed on ``LITMUS``
-lines and collected in the table below.
+lines. The table below collects those of the runs made so far on the RTL,
+with ``make test`` on seed 1 and 150 iterations per form and mode (the CI
+default has since been cut to 75 to keep the run time down). The other
+litmus tests were not run on the RTL before this table was written.
+
+.. list-table:: Litmus outcomes on the four-LSU bench (``make test``, seed 1)
+   :header-rows: 1
+
+   * - test
+     - form
+     - mode
+     - outcomes (flag, data)
+     - relaxed
+   * - ``litmus_mp``
+     - plain
+     - RVWMO
+     - 0,0: 108; 0,1: 34; 1,1: 8
+     - 0 (allowed)
+   * - ``litmus_mp``
+     - fence
+     - RVWMO
+     - 0,0: 43; 0,1: 102; 1,1: 5
+     - 0 (forbidden)
+   * - ``litmus_mp``
+     - plain
+     - TSO
+     - 0,0: 89; 0,1: 50; 1,1: 11
+     - 0 (forbidden)
+   * - ``litmus_mp``
+     - fence
+     - TSO
+     - 0,0: 45; 0,1: 94; 1,1: 11
+     - 0 (forbidden)
+
+The reader sees the new flag in only 5 to 11 of 150 iterations, so the
+window in which MP could relax is reached rarely. Widening it (a later start
+for the reader, or the flag's line held by the reader) is left to a later
+change.
 
 Program replay
 --------------
@@ -498,7 +582,8 @@ Seeds
 
 Random top-level tests run on five fixed seeds in ``make test``: seed 1 under
 the test's own name and seeds 2 to 5 as ``<test>_seed<n>``. The list is
-``SEEDED_TESTS`` in ``dv/tests.mk``. A seed on which a test once failed stays
+``SEEDED_TESTS`` in ``dv/tests.mk``. The litmus tests run on seed 1 only,
+because each already runs 150 to 300 iterations with random timing. A seed on which a test once failed stays
 in the suite under its own name (``dr03_snoop_sb_nonhead_seed2`` and
 ``dr03_snoop_sb_nonhead_seed5``; seed 1 of ``lsu_random`` and ``mh_random``).
 

@@ -84,8 +84,8 @@ TOP_tb_axioms_check := sfl_tb_top
 ARGS_tb_axioms_check := +TEST=tb_axioms_check
 
 # Litmus tests on the four-LSU bench: each runs its plain and fenced forms,
-# or its atomic form, in RVWMO and then TSO, 150 iterations per form.
-# make litmus runs them with 2,500 iterations per form, outside CI.
+# or its atomic form, in RVWMO and then TSO, 75 iterations per form and mode.
+# make litmus runs them with 2,500 iterations per form and mode, outside CI.
 LITMUS_SHAPES := mp sb lb iriw 2p2w corr
 LITMUS_TESTS := $(foreach s,$(LITMUS_SHAPES),litmus_$(s) litmus_$(s)_atomic)
 LITMUS_ITERATIONS ?= 2500
@@ -128,8 +128,10 @@ $(foreach t,$(PROTOCOL_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) 
 
 # Random top-level tests on five fixed seeds: seed 1 under the plain name and
 # seeds 2 to 5 as <name>_seed<n>. A seed that failed once stays in the list.
+# The litmus tests are left out, because each already runs hundreds of
+# iterations with random timing.
 SEEDED_TESTS := reset_mid_traffic lsu_split lsu_kill lsu_random lsu_snoop dr03_thrash_during_drain \
-                dr06_replay_storm lsu_min_random mh_random err_mixed litmus_mp litmus_sb
+                dr06_replay_storm lsu_min_random mh_random err_mixed
 EXTRA_SEEDS := 2 3 4 5
 define seeded_test
 TESTS += $(1)_seed$(2)

@@ -671,7 +671,8 @@ class sfl_tb_l2;
                                 entry.owner, entry.sharers));
     if (op == L2_WRITEBACK) begin
       if (refmodel != null) refmodel.observe_l2_data(hart, line, data, "WriteBack");
-      // A WriteBack that ends in an error loses its data
+      // A WriteBack that ends in an error loses its data, so the line's values are no longer known
+      if (ack.error && refmodel != null) refmodel.mark_unknown(hart, line);
       if (entry.owner == hart) begin
         if (!ack.error) memory.write_line(line, data);
         entry.owner = -1;
