@@ -154,7 +154,9 @@ It exists only to check the core model and the reference model, and the
 
 ``make test`` builds the benches with ``--x-assign unique --x-initial unique``
 and runs each test with ``+verilator+rand+reset+2`` on its fixed seed. To run
-a subset, use ``make test ONLY="lsu_random dr05_reader_writer"``.
+a subset, use ``make test ONLY="lsu_random dr05_reader_writer"``. ``make
+litmus`` runs the litmus tests with 2,500 iterations per form and mode, outside
+CI (set ``LITMUS_ITERATIONS`` for another count).
 
 A test prints its progress every 5,000 cycles, its measurements on lines that
 begin with ``MEASURE``, and ends with ``TEST PASSED`` or a line that begins
@@ -602,6 +604,40 @@ not inlined. A hierarchical build (``hier_block``), which would compile
 (``--lib-create with --timing and delays``), because the testbench needs
 ``--timing`` and the LSU contains a construct that Verilator treats as a
 delay.
+
+The figures below were measured with ``make test BUILD=<folder> SIM_JOBS=2
+ONLY=<tests>`` while other jobs kept the eight-core machine at a load of 13
+to 25, so they are upper bounds for an idle machine. Wall times of builds
+at ``SIM_JOBS=2`` use two compile jobs only. The full ``.ci/run`` was not run
+on this shared machine.
+
+.. list-table:: Build and run times (loaded machine, ``SIM_JOBS=2``)
+   :header-rows: 1
+
+   * - item
+     - before (``-O2``)
+     - after (``-O1``)
+   * - one-LSU bench build, wall (Verilator, C++)
+     - 669 s (39 s, 628 s)
+     - 389 s (58 s, 323 s)
+   * - one-LSU bench build, CPU
+     - 840 s
+     - 240 s
+   * - four-LSU bench build, wall (Verilator, C++)
+     - not measured
+     - 1,747 s (173 s, 1,549 s)
+   * - ``lsu_random`` run, CPU
+     - 3.9 s
+     - 4.2 s
+   * - ``lsu_throughput`` run, CPU
+     - 13.7 s
+     - 17.7 s
+   * - ``mh_random`` run, wall
+     - not measured
+     - 211 s
+   * - ``litmus_mp`` run with 150 iterations per form and mode, wall
+     - not measured
+     - 445 s
 
 Measurements
 ------------
