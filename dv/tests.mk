@@ -91,7 +91,7 @@ LITMUS_TESTS := $(foreach s,$(LITMUS_SHAPES),litmus_$(s) litmus_$(s)_atomic)
 LITMUS_ITERATIONS ?= 2500
 TESTS += $(LITMUS_TESTS)
 $(foreach t,$(LITMUS_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4)$(eval TOP_$(t) := sfl_tb_top))
-$(foreach t,$(LITMUS_TESTS),$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(LITMUS_TESTS),$(eval ARGS_$(t) := +TEST=$(t))$(eval TIMEOUT_$(t) := 1800))
 ifeq ($(LITMUS_LONG),1)
 $(foreach t,$(LITMUS_TESTS),$(eval ARGS_$(t) += +LITMUS_ITERATIONS=$(LITMUS_ITERATIONS))$(eval TIMEOUT_$(t) := 7200))
 endif
@@ -141,6 +141,7 @@ ARGS_$(1)_seed$(2) := $$(ARGS_$(1))
 SEED_$(1)_seed$(2) := $(2)
 endef
 $(foreach t,$(SEEDED_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
+$(foreach t,mh_random $(addprefix mh_random_seed,$(EXTRA_SEEDS)),$(eval TIMEOUT_$(t) := 1800))
 
 # dr03_snoop_sb_nonhead already keeps seeds 2 and 5, which failed once
 $(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))
