@@ -432,9 +432,11 @@ Litmus tests
 
 The litmus tests run on the four-LSU bench. Each iteration places the two
 locations x and y in new lines, warms random copies of them with loads 70
-cycles ahead, starts 120 cycles after the previous iteration, and starts every thread within 12 cycles of the others. The
-core models keep their random issue delays and 1% mispredictions, and the L2
-snoops the litmus lines in 3% of cycles. A test runs a block of 75 iterations
+cycles ahead, and begins 120 cycles after the previous iteration. The
+writing threads start within 12 cycles of that point and the reading threads
+of MP, IRIW and CoRR within 40, so that loads often meet the stores in
+flight. The core models keep their random issue delays and 1%
+mispredictions, and the L2 snoops the litmus lines in 3% of cycles. A test runs a block of 75 iterations
 in each form and mode: RVWMO first, then TSO applied on every hart through
 the MODEL register. Every block is then checked against the axioms of its
 mode, and the relaxed outcome of each iteration is counted. The relaxed
@@ -515,10 +517,10 @@ litmus tests were not run on the RTL before this table was written.
      - 0,0: 45; 0,1: 94; 1,1: 11
      - 0 (forbidden)
 
-The reader sees the new flag in only 5 to 11 of 150 iterations, so the
-window in which MP could relax is reached rarely. Widening it (a later start
-for the reader, or the flag's line held by the reader) is left to a later
-change.
+In these runs the reader started within 12 cycles of the writer, like the
+writer, and saw the new flag in only 5 to 11 of 150 iterations, so the window
+in which MP could relax was reached rarely. The readers now start up to 40
+cycles later. That change was checked on the behavioral LSU only.
 
 Program replay
 --------------

@@ -51,6 +51,15 @@ class sfl_tb_litmus;
     return model == MODEL_TSO || variant != LITMUS_PLAIN;
   endfunction
 
+  // Threads that only load in the message-passing shapes
+  function bit is_reader(int thread);
+    case (shape)
+      "mp", "corr": return thread == 1;
+      "iriw": return thread >= 2;
+      default: return 0;
+    endcase
+  endfunction
+
   // Pick a store value whose every byte differs from the initial bytes and from the other value
   function logic [63:0] pick_value(logic [47:0] addr, logic [7:0] avoid);
     for (int candidate = 8'h11; candidate < 8'hff; candidate += 8'h11) begin
@@ -121,7 +130,8 @@ class sfl_tb_litmus;
     value_of[k][1] = pick_value(y, 8'h00);
     value_of[k][2] = pick_value(x, value_of[k][0][7:0]);
     value_of[k][3] = pick_value(y, value_of[k][1][7:0]);
-    foreach (at[t]) at[t] = start + longint'($urandom_range(12));
+    // Start readers up to 40 cycles after the writers, so that they often meet the stores in flight
+    foreach (at[t]) at[t] = start + longint'($urandom_range(is_reader(t) ? 40 : 12));
 
     // Warm some copies so that the stores meet sharers and owners
     foreach (lists[t]) begin
