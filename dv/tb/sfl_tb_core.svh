@@ -207,6 +207,8 @@ class sfl_tb_core;
   bit keep_retired;
   sfl_tb_op retired_ops[$];
   longint forced_kill_order = -1;
+  bit trap_pending;
+  rob_idx_t trap_rob;
   sfl_tb_op trapped_ops[$];
 
   // Translation reference, or none for Bare with no faults
@@ -250,6 +252,7 @@ class sfl_tb_core;
     kill_now = 0;
     kill_last = 0;
     replay_pending = 0;
+    trap_pending = 0;
     dispatch_slots.delete();
     reservation = RES_NONE;
     snoop_line.delete();
@@ -311,7 +314,7 @@ class sfl_tb_core;
 
   function int unsigned sq_uncommitted();
     int unsigned count = 0;
-    for (int i = 0; i < dispatched_count; i++) if (mop_uses_sq(stream[i].mtype)) count++;
+    for (int i = 0; i < dispatched_count; i++) if (mop_uses_sq(stream[i].mtype) && !stream[i].sq_committed) count++;
     return count;
   endfunction
 
@@ -340,6 +343,18 @@ class sfl_tb_core;
         sfl_tb_op op = stream[0];
         bit ready;
         if (replay_pending && op.rob == replay_pending_rob) break;
+
+        // An atomic that faults after its commit traps at the head; younger ops are killed next
+        if (op.faulted && op.sq_committed) begin
+          trapped_ops.push_back(op);
+          trap_pending = 1;
+          trap_rob = op.rob;
+          by_rob.delete(int'(op.rob));
+          void'(stream.pop_front());
+          dispatched_count--;
+          last_progress_cycle = sfl_tb_log::cycle;
+          break;
+        end
         if (op.faulted) break;
         case (op.mtype)
           MOP_LOAD, MOP_PREFETCH: ready = op.done;
@@ -368,10 +383,11 @@ class sfl_tb_core;
                                         op.data));
             refmodel.store_commit(hart, op.store_id);
             committed_stores++;
-            touch_reservation(op.pa[47:6], "own store");
           end else if (op.mtype == MOP_CBO) begin
             commit_cbo(op);
           end
+        end else if (op.mtype == MOP_PREFETCH) begin
+          prefetches_done++;
         end else if (op.mtype == MOP_LOAD) begin
           check_retiring_load(op);
           refmodel.load_retire(hart, op.pa, op.seen);
@@ -400,15 +416,14 @@ class sfl_tb_core;
     vif.rob_head = dispatched_count != 0 ? stream[0].rob : rob_idx_t'(rob_next);
   endfunction
 
-  // A CBO.ZERO writes its line; CBO.FLUSH and CBO.INVAL take the line out of the cache. Tests run
-  // CBO.INVAL only on clean lines, because on a dirty line the specification lets it drop the data.
+  // A CBO.ZERO writes its line; the other CBOs end a reservation of their line
   function void commit_cbo(sfl_tb_op op);
     cbos_done++;
     if (op.cbo_op == CBO_ZERO) begin
       refmodel.store_commit(hart, op.store_id);
       committed_stores++;
     end
-    if (op.cbo_op inside {CBO_FLUSH, CBO_INVAL}) lose_reservation(op.pa[47:6], $sformatf("%s", op.cbo_op.name()));
+    if (op.cbo_op != CBO_ZERO) lose_reservation(op.pa[47:6], $sformatf("%s", op.cbo_op.name()));
   endfunction
 
   // Kill on a replay, on a faulted load at the head, or on a random misprediction
@@ -428,7 +443,13 @@ class sfl_tb_core;
         kill_now_value = '{rob: replay_pending_rob, inclusive: 1'b1};
         replays++;
       end
-    end else if (dispatched_count != 0 && stream[0].faulted) begin
+    end else if (trap_pending) begin
+      trap_pending = 0;
+      if (dispatched_count != 0) begin
+        first = 0;
+        kill_now_value = '{rob: trap_rob, inclusive: 1'b0};
+      end
+    end else if (dispatched_count != 0 && stream[0].faulted && !stream[0].sq_committed) begin
       first = 0;
       kill_now_value = '{rob: stream[0].rob, inclusive: 1'b1};
       // The trap handler skips an op whose fault the test expected; a bus error runs it again
@@ -464,6 +485,17 @@ class sfl_tb_core;
     replay_pending = 0;
     vif.kill_valid = 1'b1;
     vif.kill = kill_now_value;
+    // A kill clears the reservation, unless a committed SC may already have used it
+    if (reservation == RES_VALID && sc_in_progress()) begin
+      reservation = RES_EITHER;
+      reservation_why = $sformatf(", kill in cycle %0d while the SC performed", sfl_tb_log::cycle);
+    end else if (reservation != RES_NONE) begin
+      reservation = RES_GONE;
+      reservation_why = $sformatf(", cleared by the kill in cycle %0d", sfl_tb_log::cycle);
+    end
+    sfl_tb_log::debug($sformatf("core %0d: kill from %s, rob %0d.%0d inclusive %0d, drop %0d", hart,
+                                stream[first].describe(), kill_now_value.rob.wrap, kill_now_value.rob.idx,
+                                kill_now_value.inclusive, drop_head));
     if (drop_head) trapped_ops.push_back(stream[first]);
     refmodel.kill(hart, stream[first].order);
     rob_next = stream[first].rob;
@@ -784,7 +816,7 @@ class sfl_tb_core;
     last_progress_cycle = sfl_tb_log::cycle;
     if (op.mtype == MOP_PREFETCH) begin
       op.done = 1;
-      prefetches_done++;
+      sfl_tb_log::debug($sformatf("core %0d: %s written back on %s", hart, op.describe(), port));
       if (wb.fault.valid || wb.data != 0)
         sfl_tb_log::error($sformatf("core %0d: %s writes back data %h, fault %0d (cause %0d); a prefetch returns zero and never faults",
                                     hart, op.describe(), wb.data, wb.fault.valid, wb.fault.cause));
@@ -847,9 +879,6 @@ class sfl_tb_core;
     last_progress_cycle = sfl_tb_log::cycle;
     if (check_fault(op, done.fault, done.tval, "amo_done")) begin
       op.faulted = 1;
-      if (op.sq_committed)
-        sfl_tb_log::error($sformatf("core %0d: %s reports a fault after its SQ slot was committed", hart,
-                                    op.describe()));
       return;
     end
     if (!op.sq_committed) begin
@@ -879,17 +908,15 @@ class sfl_tb_core;
         if (!refmodel.shared_words)
           void'(refmodel.atomic_write(hart, op.order, op.pa, op.bytes(),
                                       sfl_tb_refmodel::amo_compute(op.amo_op, old_raw, op.data, op.size)));
-        touch_reservation(op.pa[47:6], "own AMO");
       end
       default: begin
-        bit exact = reservation inside {RES_VALID, RES_EITHER} && reservation_addr == op.pa;
         bit same_line = reservation inside {RES_VALID, RES_EITHER} && reservation_addr[47:6] == op.pa[47:6];
         if (done.data > 1)
           sfl_tb_log::error($sformatf("core %0d: %s returns %h, not 0 or 1", hart, op.describe(), done.data));
         else if (done.data == 0 && !same_line)
           sfl_tb_log::error($sformatf("core %0d: %s succeeds without a reservation (%s%s)", hart, op.describe(),
                                       reservation.name(), reservation_why));
-        else if (done.data == 1 && knobs.sc_strict && exact && reservation == RES_VALID)
+        else if (done.data == 1 && knobs.sc_strict && same_line && reservation == RES_VALID)
           sfl_tb_log::error($sformatf("core %0d: %s fails with a valid reservation from cycle %0d at %h", hart,
                                       op.describe(), reservation_cycle, reservation_addr));
         sc_results[done.data[0]]++;
@@ -907,13 +934,6 @@ class sfl_tb_core;
     reservation_why = $sformatf(", lost to %s in cycle %0d", why, sfl_tb_log::cycle);
   endfunction
 
-  // An event whose effect on the reservation the specification leaves open
-  function void touch_reservation(logic [41:0] line, string why);
-    if (reservation != RES_VALID || reservation_addr[47:6] != line) return;
-    reservation = RES_EITHER;
-    reservation_why = $sformatf(", %s in cycle %0d", why, sfl_tb_log::cycle);
-  endfunction
-
   function bit sc_in_progress();
     return dispatched_count != 0 && stream[0].mtype == MOP_SC && stream[0].sq_committed;
   endfunction
@@ -924,8 +944,8 @@ class sfl_tb_core;
     if (vif.l2_snp_rsp_valid === 1'b1 && vif.l2_snp_rsp_ready === 1'b1 && vif.l2_snp_rsp.last &&
         snoop_line.exists(int'(vif.l2_snp_rsp.id))) begin
       logic [41:0] line = snoop_line[int'(vif.l2_snp_rsp.id)];
-      if (vif.l2_snp_rsp.state == MESI_I) lose_reservation(line, "a snoop");
-      else touch_reservation(line, "SnpToShared");
+      // The reserved line is held in E or M, so either snoop takes it
+      lose_reservation(line, vif.l2_snp_rsp.state == MESI_I ? "SnpToInvalid" : "SnpToShared");
       snoop_line.delete(int'(vif.l2_snp_rsp.id));
     end
     if (vif.l2_req_valid === 1'b1 && vif.l2_req_ready === 1'b1 && !vif.l2_req.beat &&
