@@ -126,6 +126,9 @@ litmus:
 IDEAL_LITMUS_TESTS := $(foreach s,$(LITMUS_SHAPES),tb_ideal_litmus_$(s))
 TESTS += $(IDEAL_LITMUS_TESTS)
 $(foreach s,$(LITMUS_SHAPES),$(eval BENCH_tb_ideal_litmus_$(s) := dv/tests/ideal4)$(eval TOP_tb_ideal_litmus_$(s) := sfl_tb_top)$(eval ARGS_tb_ideal_litmus_$(s) := +TEST=litmus_$(s)))
+IDEAL_LITMUS_ATOMIC_TESTS := $(foreach s,$(LITMUS_SHAPES),tb_ideal_litmus_$(s)_atomic)
+TESTS += $(IDEAL_LITMUS_ATOMIC_TESTS)
+$(foreach s,$(LITMUS_SHAPES),$(eval BENCH_tb_ideal_litmus_$(s)_atomic := dv/tests/ideal4)$(eval TOP_tb_ideal_litmus_$(s)_atomic := sfl_tb_top)$(eval ARGS_tb_ideal_litmus_$(s)_atomic := +TEST=litmus_$(s)_atomic))
 
 # Program replay: one test per trace listed in dv/tests/cases/programs.list
 REPLAY_PROGRAMS := $(shell grep -v '^\#' dv/tests/cases/programs.list 2>/dev/null)
