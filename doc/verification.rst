@@ -415,19 +415,22 @@ and of the self-checks on the behavioral LSU.
        ``litmus_2p2w``, ``litmus_corr``
      - Litmus tests, plain and fenced, in RVWMO and TSO (Litmus tests).
      -
-     - ``litmus_mp`` passes (150 iterations per form and mode); the others
-       were not run on the RTL before the deadline of this change
+     - ``litmus_mp`` and ``litmus_sb`` pass (150 iterations per form and
+       mode); the others were not run on the RTL before this table was
+       written
    * - ``litmus_*_atomic``
      - The same shapes with AMOSWAP, LR and the AQ and RL bits.
      -
-     - not run on the RTL; atomics are not built
+     - ``litmus_mp_atomic`` fails on an SQ assertion, because atomics are
+       not built; the others were not run on the RTL
    * - ``replay_<program>``
      - Program replay (Program replay).
      -
      - ``fence``, ``forward``, ``sort``, ``memcpy_misaligned``,
-       ``list_walk``, ``memset_misaligned``, ``sizes_ext`` and
-       ``transpose`` pass; ``replay_atomic_amo`` fails on an SQ assertion,
-       because atomics are not built
+       ``memset_misaligned``, ``sizes_ext`` and ``transpose`` pass;
+       ``list_walk`` fails on the MSHR assertion ``a_snoop_bound``; the
+       ``atomic_`` programs fail on an SQ assertion, because atomics are not
+       built
    * - ``err_read_shared``, ``err_read_unique``, ``err_upgrade``
      - Error responses on ReadShared, ReadUnique and Upgrade with crossing
        snoops (L2 errors).
@@ -507,8 +510,9 @@ and the axiom check rather than the LSU.
 The outcome counts of each test, form and mode are printed on ``LITMUS``
 lines. The table below collects those of the runs made so far on the RTL,
 with ``make test`` on seed 1 and 150 iterations per form and mode (the CI
-default has since been cut to 75 to keep the run time down). The other
-litmus tests were not run on the RTL before this table was written.
+default has since been cut to 75 to keep the run time down). SB relaxes
+where both models allow it and never with fences. The other litmus tests
+were not run on the RTL before this table was written.
 
 .. list-table:: Litmus outcomes on the four-LSU bench (``make test``, seed 1)
    :header-rows: 1
@@ -537,6 +541,26 @@ litmus tests were not run on the RTL before this table was written.
      - fence
      - TSO
      - 0,0: 45; 0,1: 94; 1,1: 11
+     - 0 (forbidden)
+   * - ``litmus_sb``
+     - plain
+     - RVWMO
+     - 0,0: 82; 0,1: 27; 1,0: 30; 1,1: 11
+     - 82 (allowed)
+   * - ``litmus_sb``
+     - fence
+     - RVWMO
+     - 0,1: 33; 1,0: 20; 1,1: 97
+     - 0 (forbidden)
+   * - ``litmus_sb``
+     - plain
+     - TSO
+     - 0,0: 87; 0,1: 22; 1,0: 32; 1,1: 9
+     - 87 (allowed)
+   * - ``litmus_sb``
+     - fence
+     - TSO
+     - 0,1: 27; 1,0: 24; 1,1: 99
      - 0 (forbidden)
 
 In these runs the reader started within 12 cycles of the writer, like the
