@@ -411,6 +411,11 @@ and of the self-checks on the behavioral LSU.
      -
      - pass except ``tb_ideal_litmus_sb``: the behavioral LSU does not hold
        a load behind an older FENCE w,r, and the test reports it
+   * - ``tb_ideal_litmus_*_atomic``
+     - The atomic litmus forms on four behavioral LSUs.
+     -
+     - ``tb_ideal_litmus_mp_atomic`` passes; the others were not run before
+       this table was written
    * - ``litmus_mp``, ``litmus_sb``, ``litmus_lb``, ``litmus_iriw``,
        ``litmus_2p2w``, ``litmus_corr``
      - Litmus tests, plain and fenced, in RVWMO and TSO (Litmus tests).
@@ -503,9 +508,8 @@ outcome in a form that the mode forbids fails the test.
 Each test name runs the plain and fenced forms, and ``<test>_atomic`` runs the
 form with AMOs, LR and the AQ and RL bits. ``make litmus`` runs every litmus
 test with 2,500 iterations per form and mode, outside CI. The
-``tb_ideal_litmus_*`` tests run the plain and fenced forms on the behavioral
-LSU, which performs every access in program order, so they check the tests
-and the axiom check rather than the LSU.
+``tb_ideal_litmus_*`` tests run every form on the behavioral LSU, so they
+check the tests and the axiom check rather than the LSU.
 
 The outcome counts of each test, form and mode are printed on ``LITMUS``
 lines. The table below collects those of the runs made so far on the RTL,
