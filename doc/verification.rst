@@ -97,12 +97,48 @@ expected traps: it is dropped and the younger ops are dispatched again. An AMO
 whose fault arrives after its commit is retired and everything younger is
 killed.
 
-For multi-hart runs each hart's retired loads and committed stores form a
-per-word trace in program order. The model builds the order these traces
-require (read after read, read after own write, write after read, write after
-write, and the initial value first) and reports a cycle as a word without a
-single coherence order. AMO pairs can be recorded, and a store that falls
-between an AMO's read and write is reported. No test dispatches AMOs yet.
+Multi-hart runs are checked against the axioms of the active memory model.
+Every store writes a value whose every byte differs from the initial byte and
+from every other store to that byte, so each byte that a load, LR or AMO
+returns names the store it came from (reads-from). The model records each
+hart's retired loads, committed stores, fences, AMOs, LR and successful SC in
+program order, and then checks the run in three steps:
+
+1. Coherence, per byte. Each hart's accesses to a byte in program order give
+   coherence edges (read after read from different stores, read after own
+   write, write after read, write after write), and so does the order in
+   which the L2 saw the byte's versions leave an L1 (WriteBack and snoop
+   data). The initial value comes first. A cycle means that the byte has no
+   single coherence order.
+2. Preserved program order. The edges of the active model, together with
+   external reads-from, coherence and from-read edges, must form no cycle.
+   For TSO the preserved order is every pair except a store before a later
+   load, and an AMO or a fence with ``w`` before and ``r`` after orders
+   everything. For RVWMO it is the part the LSU is responsible for: any
+   access before a later store to an overlapping byte, two loads of one byte
+   that return different stores, a load that reads the own hart's AMO or SC,
+   FENCE (``FENCE.TSO`` as its two parts), acquire, release and the LR/SC
+   pair. Dependencies are left out, because the core model issues no
+   dependent operations.
+3. Atomicity. No store of another hart may fall between the read and the
+   write of an AMO, or between an LR and its successful SC, in the coherence
+   order of any byte.
+
+The coherence order is derived, not observed, so the check finds only
+cycles that every order consistent with the trace would contain. An AMO is
+one event that both reads and writes. A multi-hart load of any size is also
+checked at retirement byte by byte: each byte comes from the own youngest
+older store or from a committed store of another hart (AMO and SC writes of
+other harts are left to the axiom check).
+
+The test ``tb_axioms_check`` feeds the checker 21 hand-written traces, 14 of
+which break one rule each (relaxed MP, SB with fences, LB and IRIW under
+TSO, MP with fences and with release and acquire, IRIW with fences, 2+2W,
+CoRR on one byte of a doubleword, CoRR against the L2's order, an unwritten
+value, a store inside an AMO and inside an LR/SC pair). Each must give the
+violation named, and the seven allowed traces (for example SB without fences
+in both models, MP and LB without fences in RVWMO, and SB with FENCE.TSO)
+must give none.
 
 Running the tests
 -----------------
@@ -121,7 +157,7 @@ seed with ``+seed=<n>`` (or ``+SEED=<n>``).
      - every single-hart LSU test
    * - ``dv/tests/lsu4``
      - four LSUs, default parameters
-     - ``dr05_reader_writer`` and ``mh_random``, run with ``make test SLOW=1``
+     - every multi-hart and litmus test
    * - ``dv/tests/lsu_min``
      - one LSU with LQ 16, SQ 12, 4 MSHRs and 4 ways
      - ``lsu_min_random``
@@ -140,7 +176,9 @@ It exists only to check the core model and the reference model, and the
 
 ``make test`` builds the benches with ``--x-assign unique --x-initial unique``
 and runs each test with ``+verilator+rand+reset+2`` on its fixed seed. To run
-a subset, use ``make test ONLY="lsu_random dr05_reader_writer"``.
+a subset, use ``make test ONLY="lsu_random dr05_reader_writer"``. ``make
+litmus`` runs the litmus tests with 2,500 iterations per form and mode, outside
+CI (set ``LITMUS_ITERATIONS`` for another count).
 
 A test prints its progress every 5,000 cycles, its measurements on lines that
 begin with ``MEASURE``, and ends with ``TEST PASSED`` or a line that begins
@@ -375,6 +413,336 @@ and of the self-checks on the behavioral LSU.
        from the last ownership fill.
      - DR-07
      - passes
+   * - ``tb_axioms_check``
+     - The axiom check against 21 hand-written traces (Reference model).
+     -
+     - passes
+   * - ``tb_ideal_litmus_mp``, ``_sb``, ``_lb``, ``_iriw``, ``_2p2w``,
+       ``_corr``
+     - The plain and fenced litmus forms on four behavioral LSUs.
+     -
+     - pass except ``tb_ideal_litmus_sb``: the behavioral LSU does not hold
+       a load behind an older FENCE w,r, and the test reports it
+   * - ``tb_ideal_litmus_*_atomic``
+     - The atomic litmus forms on four behavioral LSUs.
+     -
+     - ``tb_ideal_litmus_mp_atomic`` passes; the others were not run before
+       this table was written
+   * - ``litmus_mp``, ``litmus_sb``, ``litmus_lb``, ``litmus_iriw``,
+       ``litmus_2p2w``, ``litmus_corr``
+     - Litmus tests, plain and fenced, in RVWMO and TSO (Litmus tests).
+     -
+     - pass (``litmus_mp`` and ``litmus_sb`` with 150 iterations per form
+       and mode, the others with 75)
+   * - ``litmus_*_atomic``
+     - The same shapes with AMOSWAP, LR and the AQ and RL bits.
+     -
+     - ``litmus_mp_atomic`` fails on an SQ assertion, because atomics are
+       not built; the others were not run on the RTL
+   * - ``replay_<program>``
+     - Program replay (Program replay).
+     -
+     - ``fence``, ``forward``, ``sort``, ``memcpy_misaligned``,
+       ``memset_misaligned``, ``sizes_ext`` and ``transpose`` pass;
+       ``list_walk`` fails on the MSHR assertion ``a_snoop_bound``; the
+       ``atomic_`` programs fail on an SQ assertion, because atomics are not
+       built
+   * - ``err_read_shared``, ``err_read_unique``, ``err_upgrade``
+     - Error responses on ReadShared, ReadUnique and Upgrade with crossing
+       snoops (L2 errors).
+     -
+     - pass; every ReadUnique and Upgrade error gave one bus error
+   * - ``err_writeback``, ``err_evict``, ``err_mixed``
+     - Error responses on WriteBack and Evict, and on every type at once.
+     -
+     - fail: no bus error follows a WriteBack or Evict error
+   * - ``test_l2_evict_after_snoop_response``,
+       ``test_mshr_miss_held_behind_writeback``,
+       ``test_mshr_victim_vs_drain_select``, ``test_mshr_victim_vs_snoop``,
+       ``test_snoop_oldest_first_budget``,
+       ``test_mshr_fill_hold_reader_progress``
+     - The protocol model counterexamples MSG-1, PROBE-1, PIPE-1, PIPE-2,
+       PIPE-3 and PROBE-2 (Protocol models, "Counterexamples and directed
+       tests"). The eviction cases run with one way enabled, and each case
+       sweeps the snoop or the second request across a window of cycles.
+     - PM
+     - pass
+
+Litmus tests
+------------
+
+The litmus tests run on the four-LSU bench. Each iteration places the two
+locations x and y in new lines, warms random copies of them with loads 70
+cycles ahead, and begins 120 cycles after the previous iteration. The
+writing threads start within 12 cycles of that point and the reading threads
+of MP, IRIW and CoRR within 40, so that loads often meet the stores in
+flight. The core models keep their random issue delays and 1%
+mispredictions, and the L2 snoops the litmus lines in 3% of cycles. A test runs a block of 75 iterations
+in each form and mode: RVWMO first, then TSO applied on every hart through
+the MODEL register. Every block is then checked against the axioms of its
+mode, and the relaxed outcome of each iteration is counted. The relaxed
+outcome in a form that the mode forbids fails the test.
+
+.. list-table:: Litmus shapes
+   :header-rows: 1
+
+   * - test
+     - threads
+     - relaxed outcome
+     - forbidden in
+   * - ``litmus_mp``
+     - st x; st y || ld y; ld x
+     - y new, x old
+     - TSO in every form, RVWMO with ``fence w,w`` and ``fence r,r`` or with
+       AMOSWAP.RL and LR.AQ
+   * - ``litmus_sb``
+     - st x; ld y || st y; ld x
+     - both old
+     - both modes with ``fence w,r`` or with AMOSWAP.AQRL for the stores
+   * - ``litmus_lb``
+     - ld x; st y || ld y; st x
+     - both new
+     - TSO in every form, RVWMO with ``fence r,w`` or with AMOSWAP.RL
+   * - ``litmus_iriw``
+     - st x || st y || ld x; ld y || ld y; ld x
+     - the readers see the stores in opposite orders
+     - TSO in every form, RVWMO with ``fence r,r`` or with LR.AQ first
+   * - ``litmus_2p2w``
+     - st x=1; st y=2 || st y=1; st x=2
+     - final x=1 and y=1
+     - TSO in every form, RVWMO with ``fence w,w`` or with AMOSWAP.RL
+   * - ``litmus_corr``
+     - st x || ld x; ld x
+     - new, then old
+     - always
+
+Each test name runs the plain and fenced forms, and ``<test>_atomic`` runs the
+form with AMOs, LR and the AQ and RL bits. ``make litmus`` runs every litmus
+test with 2,500 iterations per form and mode, outside CI. The
+``tb_ideal_litmus_*`` tests run every form on the behavioral LSU, so they
+check the tests and the axiom check rather than the LSU.
+
+The outcome counts of each test, form and mode are printed on ``LITMUS``
+lines. The table below collects those of the runs made so far on the RTL,
+with ``make test`` on seed 1 and 150 iterations per form and mode (the CI
+default has since been cut to 75 to keep the run time down), and for
+``litmus_2p2w`` and ``litmus_corr`` 75 iterations. SB relaxes where both
+models allow it and never with fences. ``litmus_lb`` and ``litmus_iriw`` were
+also run with 75 iterations per form and mode and never relaxed. In every
+block the axiom check found no violation.
+
+.. list-table:: Litmus outcomes on the four-LSU bench (seed 1)
+   :header-rows: 1
+
+   * - test
+     - form
+     - mode
+     - outcomes (flag, data)
+     - relaxed
+   * - ``litmus_mp``
+     - plain
+     - RVWMO
+     - 0,0: 108; 0,1: 34; 1,1: 8
+     - 0 (allowed)
+   * - ``litmus_mp``
+     - fence
+     - RVWMO
+     - 0,0: 43; 0,1: 102; 1,1: 5
+     - 0 (forbidden)
+   * - ``litmus_mp``
+     - plain
+     - TSO
+     - 0,0: 89; 0,1: 50; 1,1: 11
+     - 0 (forbidden)
+   * - ``litmus_mp``
+     - fence
+     - TSO
+     - 0,0: 45; 0,1: 94; 1,1: 11
+     - 0 (forbidden)
+   * - ``litmus_sb``
+     - plain
+     - RVWMO
+     - 0,0: 82; 0,1: 27; 1,0: 30; 1,1: 11
+     - 82 (allowed)
+   * - ``litmus_sb``
+     - fence
+     - RVWMO
+     - 0,1: 33; 1,0: 20; 1,1: 97
+     - 0 (forbidden)
+   * - ``litmus_sb``
+     - plain
+     - TSO
+     - 0,0: 87; 0,1: 22; 1,0: 32; 1,1: 9
+     - 87 (allowed)
+   * - ``litmus_sb``
+     - fence
+     - TSO
+     - 0,1: 27; 1,0: 24; 1,1: 99
+     - 0 (forbidden)
+   * - ``litmus_2p2w``
+     - plain
+     - RVWMO
+     - x,y 1,2: 14; 2,1: 28; 2,2: 33
+     - 0 (allowed)
+   * - ``litmus_2p2w``
+     - fence
+     - RVWMO
+     - x,y 1,2: 7; 2,1: 11; 2,2: 57
+     - 0 (forbidden)
+   * - ``litmus_2p2w``
+     - plain
+     - TSO
+     - x,y 1,2: 28; 2,1: 15; 2,2: 32
+     - 0 (forbidden)
+   * - ``litmus_2p2w``
+     - fence
+     - TSO
+     - x,y 1,2: 11; 2,1: 7; 2,2: 57
+     - 0 (forbidden)
+   * - ``litmus_corr``
+     - plain
+     - RVWMO
+     - 0,0: 55; 1,1: 20
+     - 0 (forbidden)
+   * - ``litmus_corr``
+     - fence
+     - RVWMO
+     - 0,0: 51; 1,1: 24
+     - 0 (forbidden)
+   * - ``litmus_corr``
+     - plain
+     - TSO
+     - 0,0: 54; 1,1: 21
+     - 0 (forbidden)
+   * - ``litmus_corr``
+     - fence
+     - TSO
+     - 0,0: 58; 1,1: 17
+     - 0 (forbidden)
+
+In these runs the reader started within 12 cycles of the writer, like the
+writer, and saw the new flag in only 5 to 11 of 150 iterations, so the window
+in which MP could relax was reached rarely. The readers now start up to 40
+cycles later. That change was checked on the behavioral LSU only.
+
+Program replay
+--------------
+
+The test ``replay_<program>`` reads ``dv/tests/cases/<program>.trace``
+(Programs and traces), places the trace's initial doublewords in the L2 and
+in the reference model, and hands the operations to the core model of the
+one-LSU bench in program order. The core model issues them out of order with
+random delays of up to 12 cycles, mispredicts in 2% of cycles (the killed
+operations are dispatched again, as after a refetch), and the L2 snoops the
+program's lines in 2% of cycles. Every load value, AMO old value, LR value
+and SC result must equal the trace, and every load of the trace must retire.
+The reference model checks the same loads against its own program-order
+view.
+
+L2 errors
+---------
+
+The L2 model can answer each request type with an error, at a rate set per
+type, and its snoop injector then favors lines that are filling or being
+released, so that snoops cross the erroring requests. It checks the outcome
+that the interface specification gives for each type. An error response
+keeps the opcode the request would have received and has no data. A
+WriteBack that ends in an error loses its data in the L2. Every error on a
+ReadUnique, Upgrade, WriteBack or Evict must be followed by exactly one pulse
+of ``bus_err_valid_o`` with its line within three cycles of the response,
+and a pulse that no error response owes is an error. A load may fault only
+on a line that had an error response. The reference model stops checking the
+values of a line once the bus error for it is seen. The L2 model also checks
+that a line keeps the state the error left it in: a read from the L1 of a
+line that the directory still records as shared (after an Upgrade error) is
+an error.
+
+.. list-table:: Error tests
+   :header-rows: 1
+
+   * - test
+     - traffic
+     - errors on
+   * - ``err_read_shared``
+     - 75% loads over 40 lines
+     - 15% of ReadShared
+   * - ``err_read_unique``
+     - 70% stores over 96 lines
+     - 20% of ReadUnique
+   * - ``err_upgrade``
+     - lines loaded, made shared by SnpToShared, then stored to
+     - 25% of Upgrade
+   * - ``err_writeback``
+     - 60% stores over 24 lines of one set
+     - 20% of WriteBack
+   * - ``err_evict``
+     - 95% loads over 24 lines of one set
+     - 20% of Evict
+   * - ``err_mixed``
+     - random traffic with fences and mispredictions
+     - 3% of every request type
+
+Each test fails when no error of its type was sent.
+
+Seeds
+-----
+
+Random top-level tests run on five fixed seeds in ``make test``: seed 1 under
+the test's own name and seeds 2 to 5 as ``<test>_seed<n>``. The list is
+``SEEDED_TESTS`` in ``dv/tests.mk``. The litmus tests run on seed 1 only,
+because each already runs 150 to 300 iterations with random timing. A seed on which a test once failed stays
+in the suite under its own name (``dr03_snoop_sb_nonhead_seed2`` and
+``dr03_snoop_sb_nonhead_seed5``; seed 1 of ``lsu_random`` and ``mh_random``).
+
+Build and run times
+-------------------
+
+The benches are built at ``-O1`` (``SIM_OPT``), with the run-once
+construction code at ``-O0`` and long functions split, instead of ``-O2``
+everywhere. Verilator groups the generated C++ into as many files as it has
+build jobs (``SIM_JOBS``, by default the number of cores), so a build is only
+as parallel as that setting. The four-LSU bench generates about 3.5 times the
+C++ of the one-LSU bench (220 MB against 63 MB), because Verilator 5.052
+schedules every instance of ``sfl_lsu`` on its own, even when the module is
+not inlined. A hierarchical build (``hier_block``), which would compile
+``sfl_lsu`` once as a library, is refused by Verilator 5.052 for this design
+(``--lib-create with --timing and delays``), because the testbench needs
+``--timing`` and the LSU contains a construct that Verilator treats as a
+delay.
+
+The figures below were measured with ``make test BUILD=<folder> SIM_JOBS=2
+ONLY=<tests>`` while other jobs kept the eight-core machine at a load of 13
+to 25, so they are upper bounds for an idle machine. Wall times of builds
+at ``SIM_JOBS=2`` use two compile jobs only. The full ``.ci/run`` was not run
+on this shared machine.
+
+.. list-table:: Build and run times (loaded machine, ``SIM_JOBS=2``)
+   :header-rows: 1
+
+   * - item
+     - before (``-O2``)
+     - after (``-O1``)
+   * - one-LSU bench build, wall (Verilator, C++)
+     - 669 s (39 s, 628 s)
+     - 389 s (58 s, 323 s)
+   * - one-LSU bench build, CPU
+     - 840 s
+     - 240 s
+   * - four-LSU bench build, wall (Verilator, C++)
+     - not measured
+     - 1,747 s (173 s, 1,549 s)
+   * - ``lsu_random`` run, CPU
+     - 3.9 s
+     - 4.2 s
+   * - ``lsu_throughput`` run, CPU
+     - 13.7 s
+     - 17.7 s
+   * - ``mh_random`` run, wall
+     - not measured
+     - 211 s
+   * - ``litmus_mp`` run with 150 iterations per form and mode, wall
+     - not measured
+     - 445 s
 
 Translation and atomics tests
 -----------------------------
@@ -852,16 +1220,24 @@ The testbench has these limits:
   way mask of the atomics tests are not exercised.
 * AMO, LR and SC values are checked only in single-hart runs. In multi-hart
   runs the AMO write is not entered into the reference model, so those runs
-  must not mix AMOs with checked loads of the same words. ``sr4_sc_aq_sb``
-  checks its own outcome instead.
+  must not mix AMOs with checked loads of the same words, except where the
+  axiom check judges them (the litmus tests). ``sr4_sc_aq_sb`` checks its own
+  outcome instead.
 * The walker model answers every request. An access fault from the walker is
   only produced for pages a test lists, and no test lists one.
-* Apart from the reconfiguration, store buffer and throughput tests and
-  ``dr02_snoop_stage``, every test runs in the reset mode (RVWMO). Preserved
-  program order beyond coherence is not checked by the reference model, so a
-  relaxation that the active model forbids but that keeps one coherence order
-  per word passes unnoticed unless a directed test checks it. The store order
-  checker of the store buffer tests covers stores of one hart only.
+* Single-hart tests other than the reconfiguration, store buffer and
+  throughput tests run in the reset mode (RVWMO), and ``dr02_snoop_stage``
+  switches to TSO once with the queues empty. The
+  litmus tests switch all four harts between RVWMO and TSO between blocks.
+  The axiom check derives the coherence order from the trace and the L2's
+  view, so it reports only cycles that every order consistent with them
+  would contain, and it leaves out the dependency rules of RVWMO.
+* Whether a store-buffer entry waited on a ReadShared that ended in an error
+  cannot be seen at the ports, so such an error may give a bus error but need
+  not. Every error on a ReadUnique, Upgrade, WriteBack or Evict must give
+  exactly one.
+* The store order checker of the store buffer tests covers stores of one
+  hart only.
 * The forwarding check finds a forwarded value by comparing it with the
   store's bytes, so a one-byte load whose store wrote the byte the cache
   already held cannot be told apart, and the store buffer drain is not seen,
@@ -869,8 +1245,6 @@ The testbench has these limits:
 * Way placement is not visible at the ports. It is checked through capacity
   (``cfg_way_capacity``) and through lines that were placed while only one
   way was enabled.
-* Store error responses (and so ``bus_err_valid_o``) are supported by the L2
-  model but no test enables them.
 * A committed store is checked to reach memory through the final value of each
   byte and through the order of the versions the L2 sees. A store written
   twice with the same bytes at its own place in that order cannot be told
@@ -887,7 +1261,5 @@ The testbench has these limits:
   comes later is reported as an error.
 * A release that overtakes the line's snoop answer is reported as a protocol
   error, as the interface specification requires.
-* The four-LSU bench takes about 50 minutes to build on a loaded eight-core
-  machine, so its tests run only with ``make test SLOW=1``. The whole
-  ``make test`` took 14 minutes on the same loaded machine, above the
-  ten-minute aim.
+* The builds and runs are timed in "Build and run times" above. They were
+  measured while other jobs loaded the machine.

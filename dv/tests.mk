@@ -27,8 +27,7 @@
 TESTS += common
 
 # Top-level tests: one binary per build, the test picked by +TEST. Single-hart
-# tests use a one-LSU bench; multi-hart tests use a four-LSU bench whose
-# build takes far longer, so they run only with SLOW=1 (outside CI).
+# tests use a one-LSU bench and multi-hart tests a four-LSU bench.
 LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
              lsu_hit_miss lsu_forward lsu_split dr02_store_load_gap lsu_kill lsu_macro_conflict \
              lsu_random lsu_snoop dr03_snoop_sb_nonhead dr03_thrash_during_drain dr06_replay_storm \
@@ -42,8 +41,7 @@ LSU_MIN_TESTS := lsu_min_random
 LSU_TESTS += xl_sv39_pages xl_sv48_pages xl_permissions xl_split_fault xl_pmp_pma xl_walks xl_sfence_asid \
              dr10_remap sr5_sfence_split_superpage sr6_speculative_dirty \
              amo_ops amo_lrsc amo_cbo amo_prefetch amo_random dr12_lrsc_way_disable
-TESTS += $(LSU_TESTS) $(LSU_MIN_TESTS)
-SLOW_TESTS += $(LSU4_TESTS)
+TESTS += $(LSU_TESTS) $(LSU4_TESTS) $(LSU_MIN_TESTS)
 $(foreach t,$(LSU_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(LSU4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
 $(foreach t,$(LSU_MIN_TESTS),$(eval BENCH_$(t) := dv/tests/lsu_min))
@@ -140,3 +138,75 @@ $(foreach t,$(CFG_IDEAL) $(CFG_IDEAL4),$(eval TOP_tb_ideal_$(t) := sfl_tb_top)$(
 ifeq ($(SLOW),1)
 TESTS += $(SLOW_TESTS)
 endif
+
+# Axiom check of the reference model against hand-written traces
+TESTS += tb_axioms_check
+BENCH_tb_axioms_check := dv/tests/ideal
+TOP_tb_axioms_check := sfl_tb_top
+ARGS_tb_axioms_check := +TEST=tb_axioms_check
+
+# Litmus tests on the four-LSU bench: each runs its plain and fenced forms,
+# or its atomic form, in RVWMO and then TSO, 75 iterations per form and mode.
+# make litmus runs them with 2,500 iterations per form and mode, outside CI.
+LITMUS_SHAPES := mp sb lb iriw 2p2w corr
+LITMUS_TESTS := $(foreach s,$(LITMUS_SHAPES),litmus_$(s) litmus_$(s)_atomic)
+LITMUS_ITERATIONS ?= 2500
+TESTS += $(LITMUS_TESTS)
+$(foreach t,$(LITMUS_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4)$(eval TOP_$(t) := sfl_tb_top))
+$(foreach t,$(LITMUS_TESTS),$(eval ARGS_$(t) := +TEST=$(t))$(eval TIMEOUT_$(t) := 1800))
+ifeq ($(LITMUS_LONG),1)
+$(foreach t,$(LITMUS_TESTS),$(eval ARGS_$(t) += +LITMUS_ITERATIONS=$(LITMUS_ITERATIONS))$(eval TIMEOUT_$(t) := 7200))
+endif
+
+.PHONY: litmus
+litmus:
+	@$(MAKE) --no-print-directory test ONLY="$(LITMUS_TESTS)" LITMUS_LONG=1
+
+# Litmus forms on the behavioral LSU, which check the tests themselves
+IDEAL_LITMUS_TESTS := $(foreach s,$(LITMUS_SHAPES),tb_ideal_litmus_$(s))
+TESTS += $(IDEAL_LITMUS_TESTS)
+$(foreach s,$(LITMUS_SHAPES),$(eval BENCH_tb_ideal_litmus_$(s) := dv/tests/ideal4)$(eval TOP_tb_ideal_litmus_$(s) := sfl_tb_top)$(eval ARGS_tb_ideal_litmus_$(s) := +TEST=litmus_$(s)))
+IDEAL_LITMUS_ATOMIC_TESTS := $(foreach s,$(LITMUS_SHAPES),tb_ideal_litmus_$(s)_atomic)
+TESTS += $(IDEAL_LITMUS_ATOMIC_TESTS)
+$(foreach s,$(LITMUS_SHAPES),$(eval BENCH_tb_ideal_litmus_$(s)_atomic := dv/tests/ideal4)$(eval TOP_tb_ideal_litmus_$(s)_atomic := sfl_tb_top)$(eval ARGS_tb_ideal_litmus_$(s)_atomic := +TEST=litmus_$(s)_atomic))
+
+# Program replay: one test per trace listed in dv/tests/cases/programs.list
+REPLAY_PROGRAMS := $(shell grep -v '^\#' dv/tests/cases/programs.list 2>/dev/null)
+REPLAY_TESTS := $(addprefix replay_,$(REPLAY_PROGRAMS))
+TESTS += $(if $(REPLAY_TESTS),$(REPLAY_TESTS),replay_list_missing)
+$(foreach p,$(REPLAY_PROGRAMS),$(eval BENCH_replay_$(p) := dv/tests/lsu)$(eval TOP_replay_$(p) := sfl_tb_top)$(eval ARGS_replay_$(p) := +TEST=replay +TRACE=dv/tests/cases/$(p).trace))
+BENCH_replay_list_missing := dv/tests/lsu
+TOP_replay_list_missing := sfl_tb_top
+ARGS_replay_list_missing := +TEST=replay
+
+# L2 error responses on each request type, with snoops crossing them
+ERROR_TESTS := err_read_shared err_read_unique err_upgrade err_writeback err_evict err_mixed
+TESTS += $(ERROR_TESTS)
+$(foreach t,$(ERROR_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# Directed tests from the protocol model counterexamples
+PROTOCOL_TESTS := test_l2_evict_after_snoop_response test_mshr_miss_held_behind_writeback \
+                  test_mshr_victim_vs_drain_select test_mshr_victim_vs_snoop test_snoop_oldest_first_budget \
+                  test_mshr_fill_hold_reader_progress
+TESTS += $(PROTOCOL_TESTS)
+$(foreach t,$(PROTOCOL_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# Random top-level tests on five fixed seeds: seed 1 under the plain name and
+# seeds 2 to 5 as <name>_seed<n>. A seed that failed once stays in the list.
+# The litmus tests are left out, because each already runs hundreds of
+# iterations with random timing.
+SEEDED_TESTS := reset_mid_traffic lsu_split lsu_kill lsu_random lsu_snoop dr03_thrash_during_drain \
+                dr06_replay_storm lsu_min_random mh_random err_mixed
+EXTRA_SEEDS := 2 3 4 5
+define seeded_test
+TESTS += $(1)_seed$(2)
+BENCH_$(1)_seed$(2) := $$(BENCH_$(1))
+TOP_$(1)_seed$(2) := sfl_tb_top
+ARGS_$(1)_seed$(2) := $$(ARGS_$(1))
+SEED_$(1)_seed$(2) := $(2)
+endef
+$(foreach t,$(SEEDED_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
+$(foreach t,mh_random $(addprefix mh_random_seed,$(EXTRA_SEEDS)),$(eval TIMEOUT_$(t) := 1800))
+
+# dr03_snoop_sb_nonhead already keeps seeds 2 and 5, which failed once
+$(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))

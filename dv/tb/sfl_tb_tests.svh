@@ -115,8 +115,12 @@ class sfl_tb_tests;
       "dtlb_smoke": dtlb_smoke();
       "amo_smoke": amo_smoke();
       default: begin
-        $display("TEST FAILED: unknown test %s", name);
-        $finish;
+        bit known;
+        sfl_tb_mh_tests::run(this, known);
+        if (!known) begin
+          $display("TEST FAILED: unknown test %s", name);
+          $finish;
+        end
       end
     endcase
   endtask
