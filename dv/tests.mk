@@ -210,3 +210,12 @@ $(foreach t,mh_random $(addprefix mh_random_seed,$(EXTRA_SEEDS)),$(eval TIMEOUT_
 
 # dr03_snoop_sb_nonhead already keeps seeds 2 and 5, which failed once
 $(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))
+
+# The four-LSU bench takes far longer to build than the one-LSU bench (about
+# half an hour with two jobs), so every test on it runs only with SLOW=1,
+# outside CI
+FOUR_LSU_TESTS := $(foreach t,$(TESTS),$(if $(filter dv/tests/lsu4,$(BENCH_$(t))),$(t)))
+ifneq ($(SLOW),1)
+TESTS := $(filter-out $(FOUR_LSU_TESTS),$(TESTS))
+SLOW_TESTS += $(FOUR_LSU_TESTS)
+endif
