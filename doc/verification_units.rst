@@ -385,12 +385,11 @@ Checks not made
 * The LQ bench uses only untranslated addresses in one page, so the E2 match
   on VA[11:6] against lines in other pages is not exercised.
 * The SB bench sends no ``epoch_close``, CBO or ``fwd_disable`` traffic.
-* ``lq_depth16`` (``LQ_DEPTH`` 16) passes every directed case and random runs
-  0, 1 and 3 on seed 1, and fails run 2 (seed 1002) at cycle 36329: the
-  store in E3 (SQ 31) was dispatched while the LQ was full, so its
-  ``lq_ptr`` equals the head entry's (LQ entry 6) with the other wrap bit.
-  The store-address CAM and the model both take that older load as younger.
-  The LQ leaves it out only because it retires in that cycle, and the model
-  expects a training pulse for it. Both sides must treat a load whose index
-  equals the store's ``lq_ptr`` with the other wrap bit as older.
+* ``lq_depth16`` random run 2 (seed 1002) found at cycle 36329 a store
+  dispatched while the LQ was full, whose ``lq_ptr`` equals the head entry's
+  index with the other wrap bit. The store-address CAM and the model both took
+  that older load as younger. Both now treat such a load as older. Both
+  ``lq`` and ``lq_depth16`` pass on seed 1 since, run from Verilator builds
+  made by hand at -O0 with the same sources and flags otherwise;
+  ``make test ONLY="lq lq_depth16"`` was not rerun on this change.
 * Neither bench measures coverage.

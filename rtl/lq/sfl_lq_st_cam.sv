@@ -18,9 +18,14 @@ module sfl_lq_st_cam
   output logic       [PIPE_STAGES-1:0][LOAD_PIPES-1:0] target_hit_o
 );
 
-  // An AMO or SC owns the entry at its lq_ptr, so only later entries are younger
+  // An AMO or SC owns the entry at its lq_ptr, so only later entries are younger.
+  // A store dispatched into a full LQ has the head's index with the other wrap
+  // bit, and that entry is older than the store.
   function automatic logic younger(lq_ptr_t ptr);
-    return src_owns_entry_i ? lq_ptr_older(src_lq_ptr_i, ptr) : !lq_ptr_older(ptr, src_lq_ptr_i);
+    logic full_wrap;
+    full_wrap = (ptr.idx == src_lq_ptr_i.idx) && (ptr.wrap != src_lq_ptr_i.wrap);
+    return src_owns_entry_i ? lq_ptr_older(src_lq_ptr_i, ptr) :
+        (!lq_ptr_older(ptr, src_lq_ptr_i) && !full_wrap);
   endfunction
 
   // A part that took every byte from a store younger than the source saw the right data

@@ -623,6 +623,13 @@ package tb_lq_pkg;
     // ---------------------------------------------------------------------------
     // Store-address CAM
     // ---------------------------------------------------------------------------
+    // A load is younger than a store unless it is older by pointer, or is the
+    // head entry that a store dispatched into a full LQ names with the other wrap bit
+    function bit store_younger(lq_ptr_t load, lq_ptr_t store);
+      if (load.idx == store.idx && load.wrap != store.wrap) return 0;
+      return !lq_ptr_older(load, store);
+    endfunction
+
     function void store_cam(cycle_in_t in, bit killed[]);
       train_t t;
       bit any_must = 0;
@@ -634,7 +641,7 @@ package tb_lq_pkg;
       t.seen = 0;
       for (int e = 0; e < depth; e++) begin
         if (!entry[e].alloc || killed[e] || entry[e].uop.mtype != MOP_LOAD) continue;
-        if (lq_ptr_older(entry[e].uop.lq_ptr, in.store_lq_ptr)) continue;
+        if (!store_younger(entry[e].uop.lq_ptr, in.store_lq_ptr)) continue;
         for (int h = 0; h < 2; h++) begin
           part_t pt = entry[e].part[h];
           if (pt.state != PART_DONE) continue;
@@ -660,7 +667,7 @@ package tb_lq_pkg;
         for (int s = 0; s < 3; s++) begin
           int unsigned e = ops[s].lq_idx;
           if (!ops[s].valid || !entry[e].alloc || killed[e]) continue;
-          if (lq_ptr_older(entry[e].uop.lq_ptr, in.store_lq_ptr)) continue;
+          if (!store_younger(entry[e].uop.lq_ptr, in.store_lq_ptr)) continue;
           if (s < 2) begin
             watch_t w;
             if (!overlap(paddr_t'(ops[s].va), ops[s].mask, in.store_pa, in.store_mask)) continue;
