@@ -73,12 +73,13 @@ lands. The status column is updated whenever the test suite runs.
        before the head's ownership check came back, so the head never
        drained.
      - high
-     - The hold after a fill covers every requester that waited on the MSHR.
-       It lasts until the waiting store buffer entry starts writing the line,
-       and never longer than 12 cycles, which keeps the 40-cycle snoop bound.
+     - The hold after a fill is to cover every requester that waited on the
+       MSHR, until the waiting store buffer entry starts writing the line and
+       never longer than 12 cycles. This is specified but not built: the RTL
+       holds only for merged loads, for a fixed 12 cycles.
      - ``dr05_sb_head_writer`` with the cycle watchdog
      - passes on the behavioral four-LSU bench (``tb_ideal_dr05_sb_head_writer``);
-       not run on the RTL
+       not run on the RTL; the fix is not built
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -223,8 +224,8 @@ lands. The status column is updated whenever the test suite runs.
        none for a killed store); ``dtlb_smoke`` (Sv39 random traffic with D
        updates at the head); ``sr6_speculative_dirty`` at the top level
        (eight killed stores to clean pages, D checked in memory)
-     - ``dtlb`` and ``sr6_speculative_dirty`` pass; ``dtlb_smoke`` see the
-       test report
+     - ``dtlb``, ``dtlb_smoke`` and ``sr6_speculative_dirty`` pass
+       (``make test``)
    * - PM-1
      - An Evict overtook the L1's snoop response of S for the same line, and
        the directory recorded a dropped line as shared.

@@ -1216,8 +1216,6 @@ The failing tests above are in the known-failing list with their reasons.
 
 The testbench has these limits:
 
-* FENCE.TSO and every reconfiguration other than the mode switches and the
-  way mask of the atomics tests are not exercised.
 * AMO, LR and SC values are checked only in single-hart runs. In multi-hart
   runs the AMO write is not entered into the reference model, so those runs
   must not mix AMOs with checked loads of the same words, except where the

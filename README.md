@@ -4,28 +4,31 @@ Sawfish-LSU is the load-store unit of one hart of a four-wide out-of-order
 RV64 core. It has two load pipes and one store pipe, a 64-entry load queue, a
 48-entry store queue, a 16-entry committed store buffer and a 64 KiB 8-way L1
 data cache with 12 MSHRs behind a three-channel MESI port to a private L2. It
-runs on one 384 MHz clock with one active-low asynchronous reset and is
+translates through a 48-entry DTLB with PMP and PMA checks, performs RV64A
+atomics and the Zicbom, Zicboz and Zicbop operations, predicts store-load
+dependences with store sets, and switches between RVWMO and TSO at run time.
+It runs on one 384 MHz clock with one active-low asynchronous reset and is
 written in SystemVerilog for the ASAP7 PDK.
 
 ```
             dispatch (3)   load issue (2)   store issue, store data
                  |               |                 |
-            +----v---------------v-----------------v----+
-            |  sfl_agu: dispatch gate, E1 adders, split |<---- replays (LQ, SQ)
-            +----+---------------+-----------------+----+
-                 |          E2   |                 |
-            +----v---------------v-----------------v----+
-            |  sfl_dtlb: PMA and PMP (Bare mode)        |<---> walker (idle)
-            +----+---------------+-----------------+----+
-                 |          E3   |                 |
-   +--------+  +-v------+  +-----v------+  +-------v-----+  +---------+
-   | sfl_mdp|  | sfl_lq |  | sfl_dcache |  |   sfl_sq    |->|  sfl_sb |
-   +--------+  +--------+  | tags, data |  +-------------+  +----+----+
-                           | coherence  |<-------------------------+ drain, ownership
-   +--------+              +-----+------+
-   | sfl_cfg|                    |            +---------+
-   +--------+              +-----v------+     | sfl_amo |
-                           |  sfl_mshr  |     +---------+
+   +--------+  +-v---------------v-----------------v----+
+   | sfl_mdp|->|  sfl_agu: dispatch gate, E1 adders, split |<---- replays (LQ, SQ)
+   +--------+  +----+---------------+-----------------+----+
+                    |          E2   |                 |
+               +----v---------------v-----------------v----+
+               |  sfl_dtlb: 48 entries, PMP, PMA, 4 walks  |<---> page-table walker
+               +----+---------------+-----------------+----+
+                    |          E3   |                 |
+               +----v---+  +--------v---+  +----------v--+  +---------+
+               | sfl_lq |  | sfl_dcache |  |   sfl_sq    |->|  sfl_sb |
+               +--------+  | tags, data |  +------+------+  +----+----+
+                           | coherence  |<--------|--------------+ drain, ownership, CBOs
+   +--------+              +-----+------+  +------v------+
+   | sfl_cfg|  way flush --------^         |   sfl_amo   | AMO, LR/SC, CBO, prefetch
+   +--------+              +-----v------+  +-------------+
+                           |  sfl_mshr  |
                            +-----+------+
                                  |  request, response, snoop, snoop response
                                  v
@@ -37,22 +40,37 @@ written in SystemVerilog for the ASAP7 PDK.
 - Dispatch of three micro-ops a cycle against the LQ and SQ limits, two load
   pipes and one store pipe of four stages, and splitting of every access that
   crosses an 8-byte boundary into two parts.
+- Sv39 and Sv48 translation in a 48-entry DTLB searched by all three pipes in
+  E2, with 4 KiB to 512 GiB pages, ASID and global entries, four outstanding
+  walks with merging, A updates on every walk and D updates only at the ROB
+  head, SFENCE.VMA by address (matched at the leaf's page size), ASID, both
+  or all, and PMP (16 entries) and PMA results cached per entry.
 - Load queue of 64 entries with per-part state, replay of up to two loads a
-  cycle oldest first, the store-address CAM and the lost-line CAM, both also
-  checking loads in flight, and the replay output for TSO and RVWMO.
+  cycle oldest first, the store-address CAM and the lost-line CAM (both also
+  checking loads in flight), load ordering per mode, and the replay output.
 - Store queue of 48 entries with byte-masked youngest-older forwarding, two
-  commits a cycle and fence markers, and a 16-entry store buffer of 64-byte
-  entries that combines into its youngest entry, asks for ownership at
-  allocation and drains one word a cycle in order.
+  commits a cycle, fence markers and the head hand-off of atomics.
+- Store buffer of sixteen 64-byte entries. Under TSO it drains in order and
+  combines only into the youngest entry. Under RVWMO it coalesces into any
+  entry of the current epoch and drains the oldest epoch out of order, owned
+  entries first. It drains up to four words a cycle into data macros that no
+  load reads in that cycle.
 - 64 KiB 8-way L1 data cache: four data banks of one-port macros per way,
   three tag copies in register files, MESI, dirty and pseudo-LRU state in
-  flops, a read-merge-write drain, and a coherence port for snoops, ownership
-  checks, evictions and cleans.
+  flops, and a coherence port with a separate read stage for snoops,
+  ownership checks, evictions, way flushes and atomics.
 - 12 MSHRs with merging, victim selection, a four-entry writeback buffer, a
-  16-entry WriteBack and Evict tracker, and snoop sequencing against fills,
-  upgrades and releases, on the three-channel MESI port.
-- PMA and PMP checks on the physical address, and the configuration registers
-  with the apply handshake, drain waits and a way-flush engine.
+  16-entry WriteBack and Evict tracker, snoop sequencing against fills,
+  upgrades and releases, and error handling for every L2 request type.
+- RV64A AMOs, LR and SC at the SQ head with a 64-cycle reservation window,
+  CBO.CLEAN, CBO.FLUSH and CBO.INVAL as line operations, CBO.ZERO as a
+  64-byte store, and PREFETCH.R and PREFETCH.W.
+- Store-set predictor with a 1,024-entry SSIT in three register-file copies,
+  a 64-entry LFST, training on violations, clearing every 65,536 cycles and a
+  disable bit.
+- Configuration registers with the apply handshake at one point in program
+  order, drain waits per field, and a pipelined way-flush engine that keeps
+  several lines in flight.
 
 ## Documents
 
@@ -78,8 +96,9 @@ make lint test elab mutants
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build in rtl/builds and on each unit |
-| `make test` | unit and top-level tests listed in dv/tests.mk, one seed each |
-| `make test SLOW=1` | the same plus the multi-hart tests on the four-LSU bench, outside CI because that bench takes far longer to build |
+| `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds |
+| `make test SLOW=1` | the same plus the tests on the four-LSU bench (multi-hart, litmus, DR-01, SR-4), outside CI because that bench takes about half an hour to build |
+| `make litmus` | the litmus tests with 2,500 iterations per form and mode (outside CI) |
 | `make elab` | Yosys (read_slang) on the default and smallest builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units.txt |
 | `make model` | the Rumur protocol models (outside CI) |
@@ -102,65 +121,76 @@ qemu-riscv64 from Debian's qemu-user, whose CPU log the trace converter reads
 |---|---|---|---|
 | load-to-use, L1 and DTLB hit | 4 cycles | 4 cycles | `make test` (lsu_hit_miss) |
 | load-to-use, forwarded from the SQ | 5 cycles | 4 cycles | `make test` (lsu_forward) |
-| 2-load 1-store throughput, random addresses | 90% of peak | 68.9% | `make test` (lsu_throughput) |
-| 2-load 1-store throughput, sequential addresses | 90% of peak | 69.9% | `make test` (lsu_throughput) |
-| largest snoop response time | 40 cycles | 27 cycles | `make test` (lsu_snoop, which injects snoops) |
-| mode switch after the last store drains | 150 cycles | not measured | |
-| one fully dirty way disabled | 600 cycles | not measured | |
-| setup slack at 384 MHz | no negative slack | not measured (synthesis did not finish) | `make synth` |
-| protocol models | no error or deadlock | 4 runs pass | `make model` |
+| 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 95.6% / 95.3% | `make test` (lsu_throughput) |
+| 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
+| throughput with every line in way 0, sequential / random (stress case) | 90% of peak | 96.3% / 83.0% (random reported only) | `make test` (lsu_throughput_way0) |
+| largest snoop response time | 40 cycles | 29 cycles | `make test` (lsu_snoop_seed2) |
+| largest snoop response during a way flush | 40 cycles | 17 cycles | `make test` (cfg_flush_snoop_all) |
+| mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 16 / 11 cycles | `make test` (cfg_mode_switch_time) |
+| one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
+| replays of one random program, predictor on / off | none set | 144 / 227 | `make test` (mdp_replay_count) |
+| setup slack at 384 MHz | no negative slack | see doc/implementation.rst | `make synth` |
+| protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
+
+The way-0 stress case places every line in way 0 of an empty cache, so the
+loads use 4 of the 32 data macros. Its random loss is mostly two loads that
+need the same macro (5,072 of 6,963 lost load slots in the slot probe).
 
 ## Known issues
 
-Features not yet built:
-- Address translation (Sv39 and Sv48 DTLB, walks, SFENCE.VMA invalidation,
-  A/D updates). Every access is treated as satp Bare and the walker ports
-  stay idle.
-- Atomics (AMO, LR, SC). Such a micro-op waits at the head of the SQ forever,
-  so a program with atomics hangs.
-- CBO.CLEAN, CBO.FLUSH and CBO.INVAL close a store-buffer epoch but perform
-  no line operation. CBO.ZERO works as a 64-byte store of zeros.
-- The store-set dependence predictor. No load is held behind a predicted
-  store, and store-load violations are caught by replay.
-- RVWMO coalescing in the store buffer. The buffer combines and drains as in
-  TSO in both modes, which RVWMO allows.
-- Coverage, formal proofs, `make pnr` and the gate-level check are not run.
-- `.ci/run` takes about 17 minutes on an idle eight-core machine, over the
-  ten-minute aim, mostly in the Verilator build of the one-LSU bench.
-
 Failing tests and missed figures (each listed in dv/known_failing.txt):
-- Throughput misses the 90% target after two attempts. The best figures are
-  68.9% of peak on random and 69.9% on sequential addresses (lsu_throughput).
-  The first attempt gave 50.8% and 69.8%, limited by ownership checks that
-  the coherence port took only every second cycle. The remaining gap comes
-  from load replays, because SB drain writes and their merge reads take a
-  data macro ahead of loads.
-- lq and lq_depth16: the unit random runs replay LD_WAIT_SQ_DATA loads
-  without their data event, and lose order_wait for a predicted dependence
-  after a kill reuses the SQ slot. Whether the LQ or the testbench's reading
-  of the wake rule is wrong has not been decided.
-- On earlier RTL, lsu_random (seed 1) retired loads with wrong values, and
-  dr03_snoop_sb_nonhead (seeds 1 and 2) and mh_random stopped making
-  progress. An SB entry that took a miss in the cycle its MSHR finished missed
-  the fill event, which explains the stops. On the current RTL all of them
-  pass on the seeds run (lsu_random 1 to 3, dr03_snoop_sb_nonhead 1 to 5,
-  mh_random 1). Seeds beyond those have not been run.
+- Atomics: a committed SC that takes a page fault, and a misaligned LR that
+  is killed, each get a second `amo_done` after the kill (xl_permissions,
+  amo_lrsc), and random traffic with atomics trips the SQ assertion
+  a_alloc_at_tail (amo_random, replay_atomic_lrsc).
+- A TSO to RVWMO switch under store traffic and snoops is not acknowledged
+  within 3,000 cycles (sb_epoch_mode_change).
+- The program replay of list_walk trips the MSHR snoop-bound assertion under
+  snoop injection (replay_list_walk).
+- The behavioral LSU of the testbench lets SB relax across FENCE W,R and
+  returns an AMO result before its SQ slot commits (tb_ideal_litmus_sb,
+  tb_ideal_litmus_sb_atomic, tb_ideal_litmus_iriw_atomic). These are faults
+  of the testbench's reference LSU, not of the RTL.
+- The tests on the four-LSU bench run only with SLOW=1. Of them, the plain
+  and fenced litmus tests, mh_random and dr05_reader_writer were run on the
+  RTL during development. dr01_mode_switch_mp, sb_tso_order_mh,
+  dr05_sb_head_writer, sr4_sc_aq_sb and the atomic litmus forms were not run
+  on the RTL (they pass on the behavioral four-LSU bench).
 
-Weaknesses found by reasoning, a model or a helper, not yet covered by a
-test:
-- A steady writer on another hart could take a line from the store-buffer
-  head after every fill, because the hold after a fill protects only merged
-  loads (the store-side form of the DR-05 starvation).
-- The hold after a fill is timed (12 cycles) rather than tied to the replays
-  of the merged loads.
-- PMP is checked at 4-byte granularity on the raw pmpaddr values, and for
-  CBOs and prefetches only on the 8-byte word at the address. CBOs need write
-  permission, while Zicbom allows CLEAN and FLUSH with read permission.
-- The one-way flush costs a coherence-port round trip per line and has not
-  been measured against the 600-cycle target.
-- The multi-hart reference check covers same-word coherence order only, so a
-  relaxation of MP in TSO would not be noticed.
-- The TSO pipeline model takes up to about 200 s of its 300 s limit on a
-  loaded machine, so `make model` can fail on time alone.
-- The L2 model injects error responses only on ReadShared, and no test
-  covers the bus-error output.
+Not built or not run:
+- The snoop hold after a fill covers merged loads for a fixed 12 cycles. The
+  hold for a waiting store-buffer entry (the store-side form of DR-05) is
+  specified but not built.
+- Coverage, formal proofs, `make pnr` and the gate-level check are not run.
+- The four-LSU bench is not in CI. Verilator cannot build the LSU once as a
+  hierarchical block in a `--timing` bench, and the bench takes about half an
+  hour to build with two jobs.
+- The mutant rows of sfl_agu, sfl_dtlb, sfl_sq, sfl_dcache, sfl_mshr,
+  sfl_cfg and sfl_amo are drawn but not run, and sfl_lq's rows were not run
+  because its unit bench takes too long to build in CI. Only sfl_sb and
+  sfl_mdp are enabled.
+- rtl/sq/sfl_sq.sv still has its own one-hot helpers; sfl_sb, sfl_sb_fwd and
+  sfl_sq_fwd use the shared ones in rtl/common.
+
+Weaknesses found by reasoning or by a helper, not covered by a test:
+- CBO.CLEAN invalidates a dirty line after writing it back, because the L2
+  port has no write-back-and-keep request, and CBO.INVAL writes dirty data
+  back. CBO.CLEAN, FLUSH and INVAL are checked as stores in the DTLB, while
+  Zicbom also allows them with read permission.
+- The fit of the reservation's 8-cycle snoop hold, the 12-cycle line lock
+  and the after-fill hold in the 24-cycle snoop budget is argued, not proven.
+- Any kill clears the reservation, so frequent kills can make an LR/SC loop
+  fail repeatedly.
+- A D update that has been presented completes even if its store is then
+  killed by an interrupt, and the walk request carries no privilege for the
+  walker's A/D check.
+- A load held behind a split store is released when the store's first part
+  has an address, and can replay if it overlaps the second part. A violation
+  found while a training is in progress does not train.
+- Under TSO a store no longer combines into an entry once that entry is
+  offered to the drain, and a slot freed out of order is reused only when
+  the head passes it.
+- A CBO eviction and the victim engine can both take the last free
+  writeback-buffer slot in the same cycle.
+- The multi-hart reference check does not enter AMO writes, so AMO values are
+  checked in single-hart runs only.
