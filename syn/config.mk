@@ -40,3 +40,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 export NUM_CORES := $(shell nproc)
+
+# Keep the unit hierarchy, so that ABC maps each large module on its own.
+# Flat, ABC gets the whole design as one netlist and does not finish.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE = 20000
