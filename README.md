@@ -129,7 +129,7 @@ qemu-riscv64 from Debian's qemu-user, whose CPU log the trace converter reads
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 16 / 11 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 144 / 227 | `make test` (mdp_replay_count) |
-| setup slack at 384 MHz | no negative slack | see doc/implementation.rst | `make synth` |
+| setup slack at 384 MHz, slow corner | no negative slack | -1,761 ps (store-buffer drain selection), design before the last store-buffer changes | `make synth` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
@@ -158,6 +158,10 @@ Failing tests and missed figures (each listed in dv/known_failing.txt):
   on the RTL (they pass on the behavioral four-LSU bench).
 
 Not built or not run:
+- Timing misses at the slow corner on the first attempt: worst setup slack
+  -1,761 ps in the store buffer's drain selection, with the cache, the LQ,
+  the DTLB and the MSHRs also failing (doc/implementation.rst). The
+  synthesis took 104 minutes against the aim of about an hour.
 - The snoop hold after a fill covers merged loads for a fixed 12 cycles. The
   hold for a waiting store-buffer entry (the store-side form of DR-05) is
   specified but not built.
