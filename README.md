@@ -169,10 +169,12 @@ Not built or not run:
 - The four-LSU bench is not in CI. Verilator cannot build the LSU once as a
   hierarchical block in a `--timing` bench, and the bench takes about half an
   hour to build with two jobs.
-- The mutant rows of sfl_agu, sfl_dtlb, sfl_sq, sfl_dcache, sfl_mshr,
-  sfl_cfg and sfl_amo are drawn but not run, and sfl_lq's rows were not run
-  because its unit bench takes too long to build in CI. Only sfl_sb and
-  sfl_mdp are enabled.
+- Mutants: the rows of sfl_sb, sfl_mdp and sfl_dtlb run in CI. Two sfl_sb
+  rows (M013, M014) survive the sb bench and are waived without a proof of
+  equivalence (dv/mutants/waived.txt). The rows of sfl_agu, sfl_sq,
+  sfl_dcache, sfl_mshr, sfl_cfg and sfl_amo are drawn but not run, because
+  each needs a build of the one-LSU bench, and sfl_lq's rows were not run
+  because its unit bench takes too long to build in CI.
 - rtl/sq/sfl_sq.sv still has its own one-hot helpers; sfl_sb, sfl_sb_fwd and
   sfl_sq_fwd use the shared ones in rtl/common.
 
