@@ -437,16 +437,16 @@ and of the self-checks on the behavioral LSU.
    * - ``litmus_*_atomic``
      - The same shapes with AMOSWAP, LR and the AQ and RL bits.
      -
-     - ``litmus_mp_atomic`` fails on an SQ assertion, because atomics are
-       not built; the others were not run on the RTL
+     - ``litmus_mp_atomic`` failed on the SQ assertion ``a_alloc_at_tail``
+       before the atomics unit was merged; none was run on the merged RTL
    * - ``replay_<program>``
      - Program replay (Program replay).
      -
      - ``fence``, ``forward``, ``sort``, ``memcpy_misaligned``,
        ``memset_misaligned``, ``sizes_ext`` and ``transpose`` pass;
-       ``list_walk`` fails on the MSHR assertion ``a_snoop_bound``; the
-       ``atomic_`` programs fail on an SQ assertion, because atomics are not
-       built
+       ``list_walk`` fails on the MSHR assertion ``a_snoop_bound``;
+       ``atomic_amo`` passes and ``atomic_lrsc`` fails on the SQ assertion
+       ``a_alloc_at_tail`` (merged RTL, ``make test``)
    * - ``err_read_shared``, ``err_read_unique``, ``err_upgrade``
      - Error responses on ReadShared, ReadUnique and Upgrade with crossing
        snoops (L2 errors).
