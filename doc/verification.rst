@@ -773,7 +773,7 @@ cycle and operation where each first went wrong.
        and FENCEs with kills, walk fills 20 to 50 cycles late in any order.
        No access may fault.
      -
-     - fail: the hart stops making progress (watchdog)
+     - pass on seeds 1 to 45
    * - ``xl_permissions``
      - Every access type (load, store, AMO, LR, SC, CBO, prefetch) on pages
        that are read-only, read-write, execute-only, user, RWX, W-only
