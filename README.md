@@ -200,3 +200,7 @@ Weaknesses found by reasoning or by a helper, not covered by a test:
   writeback-buffer slot in the same cycle.
 - The multi-hart reference check does not enter AMO writes, so AMO values are
   checked in single-hart runs only.
+- The random aliases of dtlb_smoke can fall 1 to 3 bytes below its first
+  mapped page, where the specified page fault is taken but the test expects
+  none. Seed 1 passes on the merged design; seeds 1 and 3 failed this way on
+  an earlier testbench.
