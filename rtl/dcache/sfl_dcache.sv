@@ -297,15 +297,18 @@ module sfl_dcache
   assign line_lost_o[1] = '0;
 
   // Remember the way of the draining line and of the line the AMO holds. Of
-  // the words written in one cycle, the highest rank is the one entry that
-  // may be left partly written.
+  // the words written in one cycle, the entry that may be left partly written
+  // is the highest rank under TSO and rank 0 under RVWMO, where later ranks go
+  // only whole.
   bank_idx_t track_pick_bank;
 
   always_comb begin
     track_pick_bank = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (drain_accept_o[bank] && (drain_i.word[bank].rank >= drain_i.word[track_pick_bank].rank
-                                   || !drain_accept_o[track_pick_bank])) begin
+      if (drain_accept_o[bank] && (!drain_accept_o[track_pick_bank]
+                                   || (drain_i.in_order
+                                       ? (drain_i.word[bank].rank >= drain_i.word[track_pick_bank].rank)
+                                       : (drain_i.word[bank].rank < drain_i.word[track_pick_bank].rank)))) begin
         track_pick_bank = bank_idx_t'(bank);
       end
     end
