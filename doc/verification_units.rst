@@ -1,9 +1,9 @@
 Unit testbenches
 ================
 
-Three units have a testbench of their own: the load queue (``sfl_lq``), the
-committed store buffer (``sfl_sb``) and the dependence predictor
-(``sfl_mdp``). Each bench drives the unit's ports as the
+Four units have a testbench of their own: the load queue (``sfl_lq``), the
+committed store buffer (``sfl_sb``), the dependence predictor (``sfl_mdp``)
+and the DTLB (``sfl_dtlb``). Each bench drives the unit's ports as the
 surrounding units would, and a transaction-level model of the unit, written from
 the interface specification and the microarchitecture document, gives every
 expected value. The benches never look inside the unit. Each one runs its
@@ -370,6 +370,20 @@ cycle, which is what the register-file macro and the valid flops give.
        lookups of a row in the cycle of its write, predictions from an
        earlier slot of the same group and a clear.
      - passes (seed 1)
+
+DTLB bench
+----------
+
+The DTLB bench (``dv/unit/dtlb``, test ``dtlb``) drives the three E2 parts,
+the walker port, SFENCE.VMA, the translation inputs and ``rob_head_i``, and
+answers walks from a page table of its own. Its directed sections cover Bare
+mode, a walk and the hits after it, superpages, permissions by access type
+with SUM and MXR, page faults, D updates only at the ROB head and never for a
+killed op, a superpage split by a PMP bound and the SFENCE.VMA by address of
+one of its pieces (second-review case 5), fences by ASID and global entries,
+and a part that joins a walk in the cycle of its fill. A random run of 20,000
+cycles follows, with kills, fences, walker stalls and changes of privilege,
+SUM, MXR and ASID. The bench passes on seed 1.
 
 Known failures
 --------------
