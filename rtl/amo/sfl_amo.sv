@@ -121,9 +121,11 @@ module sfl_amo
   assign head_reserved = resv_valid_q && (resv_line_q == head_line) &&
       !(resv_snooped_q && (resv_hold_q == HoldLimit));
 
-  // Start a head operation once the store buffer is empty, or report its fault
+  // Start a head operation once the store buffer is empty, or report its fault.
+  // A fault is not reported for a head that the kill of this cycle covers,
+  // because the report would name a killed op in the cycle after the kill.
   assign head_start = head_valid_i && !head_i.fault.valid && head_i.committed && sb_empty_i;
-  assign head_fault_new = head_valid_i && head_i.fault.valid &&
+  assign head_fault_new = head_valid_i && head_i.fault.valid && !kill_covers(head_i.rob) &&
       !(reported_q && (reported_rob_q == head_i.rob));
   assign head_fault_free = head_valid_i && head_i.fault.valid && head_i.committed && reported_q
       && (reported_rob_q == head_i.rob);
@@ -352,9 +354,7 @@ module sfl_amo
       if ((state_q == AMO_IDLE) && head_fault_new) begin
         reported_q     <= 1'b1;
         reported_rob_q <= head_i.rob;
-      end else if (kill_covers(
-              reported_rob_q
-          ) || head_fault_free || ((state_q == AMO_DONE) && done_free_q)) begin
+      end else if (kill_covers(reported_rob_q) || head_done_o) begin
         reported_q <= 1'b0;
       end
 
