@@ -109,6 +109,7 @@ module sfl_amo
   logic                     resv_lost;
   logic                     head_lost;
   logic                     resv_set;
+  logic                     sc_started;
   logic                     resv_clear;
   mem_model_e               model_q;
 
@@ -394,6 +395,11 @@ module sfl_amo
       ((state_q == AMO_DONE) && (head_i.mtype == MOP_SC) && !result_q.fault.valid);
   assign resv_set = (state_q == AMO_EXEC) && (head_i.mtype == MOP_LR) && !head_lost &&
       !kill_valid_i && (active_cfg_i.model == model_q);
+  // Stop the snoop hold count once an SC has started on the reservation, so
+  // that the SC succeeds while its line lock keeps the snoop waiting
+  assign sc_started = (head_i.mtype == MOP_SC) &&
+      (((state_q == AMO_IDLE) && head_start && head_reserved) ||
+       (state_q inside {AMO_LOOKUP, AMO_READ, AMO_EXEC, AMO_WRITE}));
   assign resv_holds = resv_valid_q && (resv_window_q != '0) &&
       !(resv_snooped_q && (resv_hold_q >= HoldLimit));
 
@@ -426,7 +432,7 @@ module sfl_amo
             (coh_rsp_i.line == resv_line_q) && resv_holds) begin
           resv_snooped_q <= 1'b1;
         end
-        if (resv_snooped_q && (resv_hold_q != HoldLimit)) begin
+        if (resv_snooped_q && (resv_hold_q != HoldLimit) && !sc_started) begin
           resv_hold_q <= resv_hold_q + HoldW'(1);
         end
       end
