@@ -109,6 +109,7 @@ module sfl_amo
   logic                     resv_lost;
   logic                     head_lost;
   logic                     resv_set;
+  logic                     sc_started;
   logic                     resv_clear;
   mem_model_e               model_q;
 
@@ -121,9 +122,11 @@ module sfl_amo
   assign head_reserved = resv_valid_q && (resv_line_q == head_line) &&
       !(resv_snooped_q && (resv_hold_q == HoldLimit));
 
-  // Start a head operation once the store buffer is empty, or report its fault
+  // Start a head operation once the store buffer is empty, or report its fault.
+  // A fault is not reported for a head that the kill of this cycle covers,
+  // because the report would name a killed op in the cycle after the kill.
   assign head_start = head_valid_i && !head_i.fault.valid && head_i.committed && sb_empty_i;
-  assign head_fault_new = head_valid_i && head_i.fault.valid &&
+  assign head_fault_new = head_valid_i && head_i.fault.valid && !kill_covers(head_i.rob) &&
       !(reported_q && (reported_rob_q == head_i.rob));
   assign head_fault_free = head_valid_i && head_i.fault.valid && head_i.committed && reported_q
       && (reported_rob_q == head_i.rob);
@@ -352,9 +355,7 @@ module sfl_amo
       if ((state_q == AMO_IDLE) && head_fault_new) begin
         reported_q     <= 1'b1;
         reported_rob_q <= head_i.rob;
-      end else if (kill_covers(
-              reported_rob_q
-          ) || head_fault_free || ((state_q == AMO_DONE) && done_free_q)) begin
+      end else if (kill_covers(reported_rob_q) || head_done_o) begin
         reported_q <= 1'b0;
       end
 
@@ -394,6 +395,11 @@ module sfl_amo
       ((state_q == AMO_DONE) && (head_i.mtype == MOP_SC) && !result_q.fault.valid);
   assign resv_set = (state_q == AMO_EXEC) && (head_i.mtype == MOP_LR) && !head_lost &&
       !kill_valid_i && (active_cfg_i.model == model_q);
+  // Stop the snoop hold count once an SC has started on the reservation, so
+  // that the SC succeeds while its line lock keeps the snoop waiting
+  assign sc_started = (head_i.mtype == MOP_SC) &&
+      (((state_q == AMO_IDLE) && head_start && head_reserved) ||
+       (state_q inside {AMO_LOOKUP, AMO_READ, AMO_EXEC, AMO_WRITE}));
   assign resv_holds = resv_valid_q && (resv_window_q != '0) &&
       !(resv_snooped_q && (resv_hold_q >= HoldLimit));
 
@@ -426,7 +432,7 @@ module sfl_amo
             (coh_rsp_i.line == resv_line_q) && resv_holds) begin
           resv_snooped_q <= 1'b1;
         end
-        if (resv_snooped_q && (resv_hold_q != HoldLimit)) begin
+        if (resv_snooped_q && (resv_hold_q != HoldLimit) && !sc_started) begin
           resv_hold_q <= resv_hold_q + HoldW'(1);
         end
       end
