@@ -139,10 +139,14 @@ need the same macro (5,072 of 6,963 lost load slots in the slot probe).
 ## Known issues
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
-- Atomics: a committed SC that takes a page fault, and a misaligned LR that
-  is killed, each get a second `amo_done` after the kill (xl_permissions,
-  amo_lrsc), and random traffic with atomics trips the SQ assertion
-  a_alloc_at_tail (amo_random, replay_atomic_lrsc).
+- amo_random: the core model kills a committed LR at the head, which the
+  interface forbids, and the SQ assertion a_alloc_at_tail then fires. This
+  is a fault of the testbench. replay_atomic_lrsc fails on the same
+  assertion, and whether it has the same cause has not been checked.
+- amo_lrsc: an SC after the reservation window fails because a snoop took
+  its line one cycle before the snoop's response appeared, and the testbench
+  counts the reservation as lost only at the response. The specification
+  does not order the two, so it must settle this.
 - A TSO to RVWMO switch under store traffic and snoops is not acknowledged
   within 3,000 cycles (sb_epoch_mode_change).
 - The program replay of list_walk trips the MSHR snoop-bound assertion under
@@ -179,6 +183,11 @@ Not built or not run:
   sfl_sq_fwd use the shared ones in rtl/common.
 
 Weaknesses found by reasoning or by a helper, not covered by a test:
+- On a tree with an earlier testbench, amo_cbo seed 1 saw a load after a
+  CBO of its line return zeros instead of the stored data (VA 0x9cc00208,
+  line written back 4090, load written back 4135). The test passes on the
+  merged design, and the cause was not found. This is a possible data
+  corruption.
 - CBO.CLEAN invalidates a dirty line after writing it back, because the L2
   port has no write-back-and-keep request, and CBO.INVAL writes dirty data
   back. CBO.CLEAN, FLUSH and INVAL are checked as stores in the DTLB, while
