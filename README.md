@@ -141,8 +141,10 @@ need the same macro (5,072 of 6,963 lost load slots in the slot probe).
 Failing tests and missed figures (each listed in dv/known_failing.txt):
 - amo_random: the core model kills a committed LR at the head, which the
   interface forbids, and the SQ assertion a_alloc_at_tail then fires. This
-  is a fault of the testbench. replay_atomic_lrsc fails on the same
-  assertion, and whether it has the same cause has not been checked.
+  is a fault of the testbench.
+- replay_atomic_lrsc: an SC fails 4 cycles after its LR set the
+  reservation, so the replayed values differ from the log. The cause was not
+  found.
 - amo_lrsc: an SC after the reservation window fails because a snoop took
   its line one cycle before the snoop's response appeared, and the testbench
   counts the reservation as lost only at the response. The specification
