@@ -56,8 +56,8 @@ lands. The status column is updated whenever the test suite runs.
      - ``amo_ops`` (every AMO with younger loads in RVWMO and TSO),
        ``amo_random``; ``amo_smoke`` (an AMO with a younger load of its word
        issued before it performs)
-     - ``amo_smoke`` and ``amo_ops`` pass; ``amo_random`` fails (known
-       issue)
+     - ``amo_smoke`` and ``amo_ops`` pass; ``amo_random`` fails on a
+       testbench fault (known issue)
    * - DR-05
      - A load missing on a line another hart writes every 35 cycles was woken
        after the fill, but a SnpToInvalid right after the last beat took the
@@ -152,11 +152,13 @@ lands. The status column is updated whenever the test suite runs.
        reservation is cleared whenever its line leaves the cache. An apply
        that changes the memory model clears the reservation, and it waits
        until the AMO, LR or SC in the SQ has finished.
-     - ``dr12_flush_during_upgrade`` (flush during an Upgrade), protocol
-       model ``make model``; ``amo_smoke`` (mode switch while an SC waits
-       behind a full store buffer, and an SC after a mode switch)
-     - model, ``amo_smoke`` and ``dr12_flush_during_upgrade`` (Upgrade part)
-       pass; a way flush during a reservation not yet run
+     - ``dr12_flush_during_upgrade`` (flush during an Upgrade),
+       ``dr12_lrsc_way_disable`` (way disable during an LR/SC window),
+       protocol model ``make model``; ``amo_smoke`` (mode switch while an SC
+       waits behind a full store buffer, and an SC after a mode switch)
+     - ``amo_smoke``, ``dr12_flush_during_upgrade`` and
+       ``dr12_lrsc_way_disable`` pass (``make test``); the model passed when
+       it was last run
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
        MSHR and sends ReadShared, which can reach the L2 before the
