@@ -172,6 +172,9 @@ Not built or not run:
   hold for a waiting store-buffer entry (the store-side form of DR-05) is
   specified but not built.
 - Coverage, formal proofs, `make pnr` and the gate-level check are not run.
+- `.ci/run` took 758 s on an eight-core machine (lint 74 s, test 253 s, elab
+  about 270 s, mutants 161 s), over the ten-minute aim. Its time on a
+  two-core machine has not been measured.
 - The four-LSU bench is not in CI. Verilator cannot build the LSU once as a
   hierarchical block in a `--timing` bench, and the bench takes about half an
   hour to build with two jobs.
