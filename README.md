@@ -187,7 +187,7 @@ Not built or not run:
 - rtl/sq/sfl_sq.sv still has its own one-hot helpers; sfl_sb, sfl_sb_fwd and
   sfl_sq_fwd use the shared ones in rtl/common.
 
-Weaknesses found by reasoning or by a helper, not covered by a test:
+Weaknesses found by reasoning or by reading the code, not covered by a test:
 - On a tree with an earlier testbench, amo_cbo seed 1 saw a load after a
   CBO of its line return zeros instead of the stored data (VA 0x9cc00208,
   line written back 4090, load written back 4135). The test passes on the
