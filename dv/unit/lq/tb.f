@@ -1,3 +1,4 @@
++incdir+../common
 -F ../../../rtl/common/common.f
 ../../../rtl/sfl_pkg.sv
 -F ../../../rtl/common/macros/macros_sim.f

@@ -1,3 +1,4 @@
++incdir+../common
 +incdir+../../../rtl/common
 -F ../../../rtl/common/common.f
 ../../../rtl/sfl_pkg.sv
