@@ -54,7 +54,7 @@ help:
 	@echo "  test     every test in dv/tests.mk (ONLY=<names> runs a subset)"
 	@echo "  elab     Yosys elaboration of the default and min builds with structural checks"
 	@echo "  model    protocol models (mk/model.mk)"
-	@echo "  synth    synthesis and timing of the default build (mk/synth.mk)"
+	@echo "  synth    synthesis and timing of the default build (SYNTH_TOP=<unit> for one unit)"
 	@echo "  programs RV64 programs and their memory traces (mk/programs.mk)"
 	@echo "  mutants  mutant runs for the units in dv/mutants/enabled_units.txt"
 	@echo "  format   Verible formatting in place (FORMAT_FILES=<files> for a subset)"

@@ -18,7 +18,11 @@ You need Yosys with ``read_slang``, OpenROAD, and the flow scripts in
    make synth
 
 This synthesizes the default build (``rtl/builds/default.f``) at full size.
-``SYNTH_BUILD=min`` selects another list from ``rtl/builds``. The target is
+``SYNTH_BUILD=min`` selects another list from ``rtl/builds``, and
+``SYNTH_TOP=sfl_sb`` (or any other unit) synthesizes one unit alone from the
+same list and constraints, which takes minutes instead of the full run's
+hour and a half. A unit run times the unit's own ports against the block's
+port delays, so only its paths between flops compare with the full run. The target is
 not part of CI. It deletes and refills ``$(BUILD)/synth`` on every run, and
 it fails when the flow fails, when a report is missing or cannot be parsed,
 or when any path at either corner has negative setup slack.
@@ -31,7 +35,7 @@ or when any path at either corner has negative setup slack.
      - output
    * - read the build list, map to ASAP7 cells and macros
      - the flow's ``synth`` step (Yosys with slang, ABC)
-     - ``results/asap7/sfl_lsu/base/1_synth.odb`` and ``1_2_yosys.v``
+     - ``results/asap7/<top>/base/1_synth.odb`` and ``1_2_yosys.v``
    * - time both corners
      - OpenSTA in OpenROAD, ``syn/timing.tcl``
      - ``timing/setup_wc.rpt``, ``setup_bc.rpt``, ``hold_*.rpt``,

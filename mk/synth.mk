@@ -2,9 +2,10 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_BUILD ?= default
+SYNTH_TOP ?= sfl_lsu
 SYNTH_DIR := $(abspath $(BUILD)/synth)
 SYNTH_CONFIG := $(abspath syn/config.mk)
-SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/sfl_lsu/base
+SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/$(SYNTH_TOP)/base
 SYNTH_REPORTS := $(SYNTH_DIR)/timing
 
 # Run the flow with a clean make environment, because the project's own
@@ -12,7 +13,7 @@ SYNTH_REPORTS := $(SYNTH_DIR)/timing
 SYNTH_FLOW := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   SYNTH_REPORT_DIR=$(SYNTH_REPORTS) \
   $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYNTH_CONFIG) \
-  WORK_HOME=$(SYNTH_DIR) SYNTH_BUILD=$(SYNTH_BUILD)
+  WORK_HOME=$(SYNTH_DIR) SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_TOP=$(SYNTH_TOP)
 
 .PHONY: synth
 synth:
@@ -26,7 +27,7 @@ synth:
 	@mkdir -p $(SYNTH_REPORTS)
 
 # Synthesize
-	@echo "synth: Yosys on rtl/builds/$(SYNTH_BUILD).f, log $(SYNTH_DIR)/synth.log"
+	@echo "synth: Yosys on rtl/builds/$(SYNTH_BUILD).f, top $(SYNTH_TOP), log $(SYNTH_DIR)/synth.log"
 	@start=$$(date +%s); \
 	if ! $(SYNTH_FLOW) synth > $(SYNTH_DIR)/synth.log 2>&1; then \
 	  tail -20 $(SYNTH_DIR)/synth.log | sed 's/^/  /'; \

@@ -3,10 +3,12 @@
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 PROJECT_DIR := $(abspath $(SYN_DIR)/..)
 
-# Design
+# Design. SYNTH_TOP names one unit to synthesize it alone from the same
+# build list and constraints, with its own ports taken as block ports.
 export PLATFORM = asap7
-export DESIGN_NAME = sfl_lsu
-export DESIGN_NICKNAME = sfl_lsu
+SYNTH_TOP ?= sfl_lsu
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_TOP)
 SYNTH_BUILD ?= default
 export SYNTH_BUILD
 
