@@ -102,7 +102,7 @@ merge, widen or drop accesses.
        doubleword, loads and stores right after an AMO
      - 46
    * - ``atomic_lrsc``
-     - LR/SC retry loops, SC without a reservation and to another address
+     - LR/SC retry loops, SC without a reservation and to another line
        (both fail), compare-and-swap that succeeds and one that fails
      - 38
 

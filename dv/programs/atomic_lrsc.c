@@ -2,6 +2,7 @@
 #include "program.h"
 
 static volatile uint64_t cells[8] __attribute__((aligned(64)));
+static volatile uint64_t other_line[8] __attribute__((aligned(64)));
 
 static inline int64_t load_reserved_d(volatile void *address) {
   int64_t value;
@@ -56,10 +57,11 @@ int main(void) {
   errors += store_conditional_d(counter, 1) == 0;
   errors += *counter != 166;
 
-  // SC fails on another address than the reserved one
+  // SC fails outside the reservation set. The set may be the whole line,
+  // so the SC goes to another line.
   load_reserved_d(&cells[2]);
-  errors += store_conditional_d(&cells[3], 5) == 0;
-  errors += cells[3] != 0;
+  errors += store_conditional_d(&other_line[0], 5) == 0;
+  errors += other_line[0] != 0;
 
   // Compare-and-swap that succeeds and one that fails
   expected = 0x7fffffff;
