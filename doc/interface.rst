@@ -1024,8 +1024,10 @@ Reservation
 
 The hart has one reservation: a valid bit, a 64-byte line address and a
 window counter. An LR sets it on the line it reads and starts a window of 64
-cycles. SC succeeds only if the reservation is valid and its line is the SC's
-line when the SC performs. Any size of SC in the line matches.
+cycles. The reservation is valid from the cycle in which the LR's result is on
+``amo_done_o``, and the window covers that cycle and the 63 after it. SC
+succeeds only if the reservation is valid and its line is the SC's line when
+the SC performs. Any size of SC in the line matches.
 
 During the window the reservation resists the loss of its line. A snoop to
 the reserved line is held for at most 8 cycles, counted from the first cycle
@@ -1051,9 +1053,9 @@ After the window no request waits for the reservation.
      - the eviction waits while the window is open
    * - way flush of the line's way
      - the flush waits while the window is open
-   * - any kill (``kill_valid_i``)
-     - whatever ROB index it names, also in the cycle an LR sets the
-       reservation
+   * - a kill that covers the LR that set the reservation, while the LR is
+       at the SQ head
+     - a kill of younger ops leaves the reservation valid
    * - an apply that changes the memory model
      - applied in the cycle of ``cfg_apply_ack_o``
    * - reset
@@ -1062,6 +1064,13 @@ After the window no request waits for the reservation.
 A store or an AMO by the hart itself to the reserved line does not clear the
 reservation. An SC without a valid reservation for its line
 fails without accessing the L1.
+
+The reservation belongs to the LR that set it, so a kill of younger ops (a
+misprediction after the LR) leaves it valid for the SC on the refetched path.
+A kill that covers the LR while the LR is still at the SQ head clears it, also
+in the cycle in which the LR would have set it. An LR performs only after it
+has been committed and the core never kills a committed op, so in normal
+operation no kill clears the reservation.
 
 Cache-block operations
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1541,7 +1550,7 @@ Where requests meet
    * - an LR and a younger load of the same hart
      - the load performs after the LR
    * - a kill while a reservation is valid
-     - the reservation is cleared, so the next SC fails
+     - the reservation stays valid unless the kill covers the LR that set it
    * - a way disable and the reserved line
      - the flush waits until the window closes or a held snoop has been
        served, then evicts the line and clears the reservation

@@ -566,6 +566,10 @@ The reservation counts down its 64-cycle window, and it starts an 8-cycle
 count when the port answers a snoop of the reserved line with ``retry``.
 When either runs out the reserved line leaves ``busy_line``.
 
+The reservation is cleared by ``line_lost`` of its line, by the done cycle of
+an SC, by a change of the memory model, and by a kill that covers the LR in
+its execute or done cycle. A kill of younger ops leaves it alone.
+
 A CBO.CLEAN sends ``COH_LOOKUP`` and, for a line in M, ``COH_EVICT`` by
 address. CBO.FLUSH and CBO.INVAL send ``COH_EVICT`` at once. The eviction is
 presented only while the writeback buffer has space, and the coherence port

@@ -111,6 +111,7 @@ module sfl_amo
   logic                     resv_set;
   logic                     sc_started;
   logic                     resv_clear;
+  logic                     lr_killed;
   mem_model_e               model_q;
 
   // CBO in progress
@@ -390,11 +391,17 @@ module sfl_amo
     end
   end
 
+  // Drop the reservation on a kill only while its LR is still in the unit.
+  // The LR performs after its commit and a committed op is never killed, so
+  // a kill of younger ops leaves the reservation for the SC on the right path.
+  assign lr_killed = (head_i.mtype == MOP_LR) && kill_covers(head_i.rob) &&
+      ((state_q == AMO_EXEC) || ((state_q == AMO_DONE) && !result_q.fault.valid));
+
   // A clearing event in the cycle of an LR wins over the new reservation
-  assign resv_clear = resv_lost || kill_valid_i || (active_cfg_i.model != model_q) ||
+  assign resv_clear = resv_lost || lr_killed || (active_cfg_i.model != model_q) ||
       ((state_q == AMO_DONE) && (head_i.mtype == MOP_SC) && !result_q.fault.valid);
   assign resv_set = (state_q == AMO_EXEC) && (head_i.mtype == MOP_LR) && !head_lost &&
-      !kill_valid_i && (active_cfg_i.model == model_q);
+      !lr_killed && (active_cfg_i.model == model_q);
   // Stop the snoop hold count once an SC has started on the reservation, so
   // that the SC succeeds while its line lock keeps the snoop waiting
   assign sc_started = (head_i.mtype == MOP_SC) &&
