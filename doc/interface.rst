@@ -1072,6 +1072,29 @@ in the cycle in which the LR would have set it. An LR performs only after it
 has been committed and the core never kills a committed op, so in normal
 operation no kill clears the reservation.
 
+A snoop that takes the reserved line after the window ends the reservation in
+the cycle in which the L1's coherence port accepts the snoop for its lookup.
+An SC that checks its reservation in or after that cycle fails, and an SC
+that checked before it can succeed. The SC's check is the lookup of its own
+line on the same port, so the two are ordered there. A successful SC holds
+its line from that lookup until its write, and the snoop is served after the
+write.
+
+The SC's result and the snoop's response may appear on the ports in either
+order. At the ports you see the following:
+
+.. list-table:: SC result against a snoop that takes the reserved line
+   :header-rows: 1
+
+   * - ``amo_done_o`` of the SC
+     - SC result
+   * - before the snoop's transfer on the snoop channel
+     - success or failure, as the other rules decide
+   * - from the snoop's acceptance to its response on ``l2_snp_rsp_valid_o``
+     - success or failure
+   * - after the snoop's response
+     - failure
+
 Cache-block operations
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1542,7 +1565,8 @@ Where requests meet
        an SC that performs first can succeed, otherwise the snoop takes the
        line and the SC fails
    * - a snoop to the reserved line after the window
-     - served at once; the reservation is cleared and a later SC fails
+     - served at once; the reservation ends when the coherence port accepts
+       the snoop, and an SC whose result follows the snoop's response fails
    * - an AMO, LR or SC and older stores of the same hart, any line
      - the op performs after every older store is in the L1, in both models
    * - an AMO or SC and a younger load of the same hart to the same bytes

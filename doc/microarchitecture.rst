@@ -568,7 +568,15 @@ When either runs out the reserved line leaves ``busy_line``.
 
 The reservation is cleared by ``line_lost`` of its line, by the done cycle of
 an SC, by a change of the memory model, and by a kill that covers the LR in
-its execute or done cycle. A kill of younger ops leaves it alone.
+its execute or done cycle. A kill of younger ops leaves it alone. A snoop
+that takes the reserved line reaches ``line_lost`` two cycles after the
+coherence port accepted it, so the valid bit drops later than the point at
+which the interface specification ends the reservation. No SC can succeed in
+between. An SC whose ``COH_ATOMIC`` was accepted after the snoop is looked up
+behind it and finds the line in S or I. It then misses for ownership and
+checks the reservation again after the fill, when the bit is clear. An SC
+accepted before the snoop sets the line lock, which makes the snoop's lookup
+retry until the SC's write is done.
 
 A CBO.CLEAN sends ``COH_LOOKUP`` and, for a line in M, ``COH_EVICT`` by
 address. CBO.FLUSH and CBO.INVAL send ``COH_EVICT`` at once. The eviction is

@@ -478,6 +478,9 @@ module sfl_amo
       (state_q inside {CBO_LOOKUP, CBO_LOOKUP_RSP, CBO_EVICT, CBO_EVICT_RSP}) |-> cbo_valid_i)
   `SFL_ASSERT(a_sc_writes_reserved_line,
               (state_q == AMO_EXEC) && (head_i.mtype == MOP_SC) |-> (resv_line_q == head_line))
+  `SFL_ASSERT(a_sc_reserved_at_exec,
+              (state_q == AMO_EXEC) && (head_i.mtype == MOP_SC) |-> resv_valid_q)
+  `SFL_ASSERT(a_locked_line_kept, lock_q && (state_q inside {AMO_EXEC, AMO_WRITE}) |-> !head_lost)
   `SFL_ASSERT_KNOWN(a_state_known, state_q)
   `SFL_ASSERT_KNOWN(a_outputs_known, {amo_done_valid_o, coh_req_valid_o, miss_valid_o,
                                       word_wr_o.valid, cbo_done_o, busy_line_o.valid})
