@@ -99,6 +99,11 @@ ARGS_dr03_snoop_sb_nonhead_seed2 := +TEST=dr03_snoop_sb_nonhead
 SEED_dr03_snoop_sb_nonhead_seed2 := 2
 ARGS_dr03_snoop_sb_nonhead_seed5 := +TEST=dr03_snoop_sb_nonhead
 SEED_dr03_snoop_sb_nonhead_seed5 := 5
+SEED_CASES_CBO := amo_cbo_seed2 amo_cbo_seed4
+TESTS += $(SEED_CASES_CBO)
+$(foreach t,$(SEED_CASES_CBO),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=amo_cbo))
+SEED_amo_cbo_seed2 := 2
+SEED_amo_cbo_seed4 := 4
 
 # Reconfiguration and throughput tests
 CFG_TESTS := lsu_throughput_way0 dr07_way_disable_dirty dr12_flush_during_upgrade cfg_mode_switch_time \
