@@ -57,6 +57,7 @@ help:
 	@echo "  synth    synthesis and timing of the default build (SYNTH_TOP=<unit> for one unit)"
 	@echo "  programs RV64 programs and their memory traces (mk/programs.mk)"
 	@echo "  mutants  mutant runs for the units in dv/mutants/enabled_units.txt"
+	@echo "  formal   SymbiYosys proofs in dv/formal (mk/formal.mk)"
 	@echo "  format   Verible formatting in place (FORMAT_FILES=<files> for a subset)"
 	@echo "  clean    remove $(BUILD)"
 	@echo "Outputs go under BUILD=$(BUILD)."
@@ -245,6 +246,18 @@ include mk/model.mk
 else
 model:
 	@echo "model: FAILED, mk/model.mk is missing, so no protocol model can run" >&2
+	@exit 1
+endif
+
+# ---------------------------------------------------------------------------
+# Formal proofs
+# ---------------------------------------------------------------------------
+
+ifneq ($(wildcard mk/formal.mk),)
+include mk/formal.mk
+else
+formal:
+	@echo "formal: FAILED, mk/formal.mk is missing, so no proof can run" >&2
 	@exit 1
 endif
 

@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top formal_cfg_apply sfl_pkg.sv sfl_fifo.sv sfl_cfg.sv formal_cfg_apply.sv
+prep -top formal_cfg_apply
+
+[files]
+../../../rtl/sfl_pkg.sv
+../../../rtl/common/sfl_fifo.sv
+../../../rtl/cfg/sfl_cfg.sv
+../../../rtl/common/sfl_assert.svh
+formal_cfg_apply.sv

@@ -1,0 +1,23 @@
+[tasks]
+entries4
+entries6
+entries8
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+entries4: read_slang -D FORMAL -G N=4 --top formal_oldest_pick sfl_pkg.sv sfl_lq_age.sv sfl_oldest_pick.sv formal_oldest_pick.sv
+entries6: read_slang -D FORMAL -G N=6 --top formal_oldest_pick sfl_pkg.sv sfl_lq_age.sv sfl_oldest_pick.sv formal_oldest_pick.sv
+entries8: read_slang -D FORMAL -G N=8 --top formal_oldest_pick sfl_pkg.sv sfl_lq_age.sv sfl_oldest_pick.sv formal_oldest_pick.sv
+prep -top formal_oldest_pick
+
+[files]
+../../../rtl/sfl_pkg.sv
+../../../rtl/lq/sfl_lq_age.sv
+../../../rtl/common/sfl_oldest_pick.sv
+../../../rtl/common/sfl_assert.svh
+formal_oldest_pick.sv

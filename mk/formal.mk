@@ -1,0 +1,61 @@
+# Formal proofs (SymbiYosys)
+
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_SRC := dv/formal
+FORMAL_TIMEOUT ?= 240
+FORMAL_KNOWN_FAILING := $(FORMAL_SRC)/known_failing.txt
+
+# Each proof is <folder>/<task>, or <folder> for a proof without tasks. The
+# folder holds <folder>.sby and the harness.
+FORMAL_PROOFS := fifo/depth2 fifo/depth3 fifo/depth4 \
+                 rr_arb/ports4 rr_arb/ports5 \
+                 oldest_pick/entries4 oldest_pick/entries6 oldest_pick/entries8 \
+                 cfg_apply
+
+formal_name = $(subst /,_,$(1))
+formal_folder = $(firstword $(subst /, ,$(1)))
+formal_task = $(or $(word 2,$(subst /, ,$(1))),-)
+FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(call formal_name,$(p)))
+
+define formal_proof
+$(FORMAL_DIR)/$(call formal_name,$(1)).result: FORCE
+	@scripts/run_proof.sh $(call formal_name,$(1)) \
+	  $(FORMAL_SRC)/$(call formal_folder,$(1))/$(call formal_folder,$(1)).sby \
+	  $(call formal_task,$(1)) $(FORMAL_TIMEOUT) $$@
+endef
+$(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(p))))
+
+# A proof listed as known failing may end in FAIL (a counterexample) without
+# failing the target. An error, a time-out or a missing result always fails.
+.PHONY: formal
+formal: $(foreach n,$(FORMAL_NAMES),$(FORMAL_DIR)/$(n).result)
+	@echo "formal: summary"
+	@status=0; passed=0; failed=0; \
+	if [ ! -f $(FORMAL_KNOWN_FAILING) ]; then \
+	  echo "formal: $(FORMAL_KNOWN_FAILING) is missing" >&2; exit 1; \
+	fi; \
+	known=$$(awk '!/^(#|[[:space:]]*$$)/ { print $$1 }' $(FORMAL_KNOWN_FAILING)); \
+	for name in $$known; do \
+	  case " $(FORMAL_NAMES) " in *" $$name "*) ;; \
+	    *) echo "formal: $(FORMAL_KNOWN_FAILING) lists $$name, which is not a proof" >&2; status=1 ;; \
+	  esac; \
+	done; \
+	printf '%-24s %-14s %6s  %s\n' proof result seconds detail; \
+	for name in $(FORMAL_NAMES); do \
+	  file=$(FORMAL_DIR)/$$name.result; \
+	  if [ -f $$file ]; then read -r result seconds detail < $$file; \
+	  else result=MISSING; seconds=0; detail="no result file"; fi; \
+	  listed=0; case " $$(echo $$known) " in *" $$name "*) listed=1 ;; esac; \
+	  if [ "$$result" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	    if [ $$listed -eq 1 ]; then detail="WARNING: passes but is listed as known failing"; fi; \
+	  elif [ "$$result" = FAIL ] && [ $$listed -eq 1 ]; then \
+	    failed=$$((failed + 1)); result="FAIL(known)"; \
+	    detail="$$(grep "^$$name[[:space:]]" $(FORMAL_KNOWN_FAILING) | sed "s/^$$name[[:space:]]*//")"; \
+	  else \
+	    failed=$$((failed + 1)); status=1; \
+	  fi; \
+	  printf '%-24s %-14s %6s  %s\n' "$$name" "$$result" "$$seconds" "$$detail"; \
+	done; \
+	echo "formal: $$passed proved, $$failed not proved"; \
+	exit $$status
