@@ -224,3 +224,7 @@ ifneq ($(SLOW),1)
 TESTS := $(filter-out $(FOUR_LSU_TESTS),$(TESTS))
 SLOW_TESTS += $(FOUR_LSU_TESTS)
 endif
+
+# Formal harnesses in simulation: the concurrent form of every proof's
+# properties, under random inputs that meet the proofs' assumptions
+TESTS += formal_sva

@@ -1,0 +1,375 @@
+// Simulation of the formal harnesses with their concurrent assertions
+module tb_formal_sva;
+  import sfl_pkg::*;
+
+  localparam int unsigned Cycles = 40000;
+  localparam int unsigned ResetCycle = Cycles / 2;
+  localparam int unsigned WatchdogCycles = Cycles + 1000;
+  localparam int unsigned FifoWidth = 4;
+  localparam int unsigned FifoCount = 3;
+  localparam int unsigned FifoDepth[FifoCount] = '{2, 3, 4};
+  localparam int unsigned ArbCount = 2;
+  localparam int unsigned ArbPorts[ArbCount] = '{4, 5};
+  localparam int unsigned PickCount = 3;
+  localparam int unsigned PickEntries[PickCount] = '{4, 6, 8};
+  localparam int unsigned CfgLqDepth = 16;
+  localparam int unsigned CfgSqDepth = 12;
+  localparam int unsigned CfgMshrCount = 4;
+  localparam int unsigned CfgWays = 4;
+
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle = 0;
+  int unsigned failures = 0;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WatchdogCycles) begin
+      $display("WATCHDOG: no end after %0d cycles", cycle);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIFO harnesses
+  // ---------------------------------------------------------------------------
+  logic [FifoCount-1:0]                flush;
+  logic [FifoCount-1:0]                push_valid;
+  logic [FifoCount-1:0][FifoWidth-1:0] push_data;
+  logic [FifoCount-1:0]                pop_ready;
+  int unsigned                         fifo_full_cycles[FifoCount];
+  int unsigned                         fifo_pops[FifoCount];
+
+  for (genvar g = 0; g < FifoCount; g++) begin : g_fifo
+    formal_fifo #(
+      .DEPTH(FifoDepth[g]),
+      .WIDTH(FifoWidth)
+    ) u_harness (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .flush_i     (flush[g]),
+      .push_valid_i(push_valid[g]),
+      .push_data_i (push_data[g]),
+      .pop_ready_i (pop_ready[g])
+    );
+
+    always @(posedge clk) begin
+      if (rst_n && !u_harness.push_ready) fifo_full_cycles[g]++;
+      if (rst_n && u_harness.pop_fire && !flush[g]) fifo_pops[g]++;
+    end
+  end
+
+  task automatic drive_fifos();
+    int unsigned bias;
+    bias = ((cycle / 300) % 3 == 0) ? 80 : ((cycle / 300) % 3 == 1) ? 20 : 50;
+    for (int g = 0; g < FifoCount; g++) begin
+      push_valid[g] = ($urandom_range(99) < bias);
+      pop_ready[g]  = ($urandom_range(99) >= bias);
+      flush[g]      = ($urandom_range(499) == 0);
+      push_data[g]  = FifoWidth'($urandom);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Round-robin arbiter harnesses
+  // ---------------------------------------------------------------------------
+  logic [ArbCount-1:0][7:0] arb_req;
+  logic [ArbCount-1:0]      arb_advance;
+  int unsigned              arb_full_waits[ArbCount];
+
+  formal_rr_arb #(
+    .N(ArbPorts[0])
+  ) u_arb4 (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .req_i    (arb_req[0][ArbPorts[0]-1:0]),
+    .advance_i(arb_advance[0])
+  );
+
+  formal_rr_arb #(
+    .N(ArbPorts[1])
+  ) u_arb5 (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .req_i    (arb_req[1][ArbPorts[1]-1:0]),
+    .advance_i(arb_advance[1])
+  );
+
+  // Count grants to a port that had waited the longest allowed
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < ArbPorts[0]; p++) begin
+        if (u_arb4.grant[p] && u_arb4.waited_q[p] == 3'(ArbPorts[0] - 1)) arb_full_waits[0]++;
+      end
+      for (int p = 0; p < ArbPorts[1]; p++) begin
+        if (u_arb5.grant[p] && u_arb5.waited_q[p] == 3'(ArbPorts[1] - 1)) arb_full_waits[1]++;
+      end
+    end
+  end
+
+  task automatic drive_arbiters_request();
+    for (int a = 0; a < ArbCount; a++) begin
+      arb_req[a] = ((cycle / 700) % 2 == 1) ? 8'hff : 8'($urandom);
+    end
+  endtask
+
+  // Take a grant only when one is offered
+  task automatic drive_arbiters_advance();
+    arb_advance[0] = u_arb4.grant_valid && ($urandom_range(3) != 0);
+    arb_advance[1] = u_arb5.grant_valid && ($urandom_range(3) != 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Age order and oldest-pick harnesses
+  // ---------------------------------------------------------------------------
+  logic [PickCount-1:0][3:0] alloc_count;
+  logic [PickCount-1:0][3:0] retire_count;
+  logic [PickCount-1:0][7:0] pick_req;
+  int unsigned               pick_contested[PickCount];
+
+  formal_oldest_pick #(
+    .N(PickEntries[0])
+  ) u_pick4 (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .alloc_count_i (alloc_count[0][2:0]),
+    .retire_count_i(retire_count[0][2:0]),
+    .req_i         (pick_req[0][PickEntries[0]-1:0])
+  );
+
+  formal_oldest_pick #(
+    .N(PickEntries[1])
+  ) u_pick6 (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .alloc_count_i (alloc_count[1][2:0]),
+    .retire_count_i(retire_count[1][2:0]),
+    .req_i         (pick_req[1][PickEntries[1]-1:0])
+  );
+
+  formal_oldest_pick #(
+    .N(PickEntries[2])
+  ) u_pick8 (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .alloc_count_i (alloc_count[2]),
+    .retire_count_i(retire_count[2]),
+    .req_i         (pick_req[2])
+  );
+
+  // Count picks among more than one requester across the wrap
+  always @(posedge clk) begin
+    if (rst_n && $countones(u_pick4.req_i) > 1 && u_pick4.head_q != 0) pick_contested[0]++;
+    if (rst_n && $countones(u_pick6.req_i) > 1 && u_pick6.head_q != 0) pick_contested[1]++;
+    if (rst_n && $countones(u_pick8.req_i) > 1 && u_pick8.head_q != 0) pick_contested[2]++;
+  end
+
+  // Allocate into free entries, retire live ones and request only live ones
+  task automatic drive_picks();
+    int unsigned count[PickCount];
+    logic [7:0]  live[PickCount];
+    count[0] = 32'(u_pick4.count_q);
+    count[1] = 32'(u_pick6.count_q);
+    count[2] = 32'(u_pick8.count_q);
+    live[0]  = 8'(u_pick4.live);
+    live[1]  = 8'(u_pick6.live);
+    live[2]  = 8'(u_pick8.live);
+    for (int k = 0; k < PickCount; k++) begin
+      alloc_count[k]  = 4'($urandom_range(PickEntries[k] - count[k]) % 4);
+      retire_count[k] = ($urandom_range(2) == 0) ? 4'($urandom_range(count[k]) % 3) : 4'd0;
+      pick_req[k]     = 8'($urandom) & live[k];
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration apply harness
+  // ---------------------------------------------------------------------------
+  logic                        cfg_req_valid;
+  cfg_req_t                    cfg_req;
+  logic                        apply_req;
+  logic [      LQ_LIMIT_W-1:0] lq_count;
+  logic [      SQ_LIMIT_W-1:0] sq_count;
+  logic                        sb_empty;
+  logic [    MSHR_LIMIT_W-1:0] mshr_busy_count;
+  logic                        flush_req_ready;
+  logic [RELEASE_CREDIT_W-1:0] release_credit;
+  logic                        ack_seen;
+  int unsigned                 apply_accepted;
+  int unsigned                 apply_rejected;
+  int unsigned                 apply_waited;
+
+  formal_cfg_apply #(
+    .LQ_DEPTH  (CfgLqDepth),
+    .SQ_DEPTH  (CfgSqDepth),
+    .MSHR_COUNT(CfgMshrCount),
+    .NUM_WAYS  (CfgWays)
+  ) u_cfg (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .cfg_req_valid_i  (cfg_req_valid),
+    .cfg_req_i        (cfg_req),
+    .apply_req_i      (apply_req),
+    .lq_count_i       (lq_count),
+    .sq_count_i       (sq_count),
+    .sb_empty_i       (sb_empty),
+    .mshr_busy_count_i(mshr_busy_count),
+    .flush_req_ready_i(flush_req_ready),
+    .release_credit_i (release_credit)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && u_cfg.ack_ok) apply_accepted++;
+    if (rst_n && u_cfg.ack_rejected) apply_rejected++;
+    if (rst_n && u_cfg.busy_q && !u_cfg.apply_ack && !u_cfg.drained) apply_waited++;
+  end
+
+  // Pick a register and a value, mostly in range
+  function automatic cfg_req_t draw_write();
+    cfg_req_t request;
+    request.write = 1'b1;
+    request.wdata = $urandom;
+    case ($urandom_range(5))
+      0: request.addr = REG_MODEL;
+      1: request.addr = REG_CTRL;
+      2: begin
+        request.addr = REG_LQ_LIMIT;
+        request.wdata = ($urandom_range(7) == 0) ? 32'($urandom_range(127)) : 32'($urandom_range(1, CfgLqDepth));
+      end
+      3: begin
+        request.addr = REG_SQ_LIMIT;
+        request.wdata = ($urandom_range(7) == 0) ? 32'($urandom_range(63)) : 32'($urandom_range(1, CfgSqDepth));
+      end
+      4: begin
+        request.addr = REG_MSHR_LIMIT;
+        request.wdata = ($urandom_range(7) == 0) ? 32'($urandom_range(15)) : 32'($urandom_range(1, CfgMshrCount));
+      end
+      default: begin
+        request.addr = REG_WAY_ENABLE;
+        request.wdata = $urandom | 32'((1 << CfgWays) - 1);
+      end
+    endcase
+    return request;
+  endfunction
+
+  // Hold a write until it is taken and an apply until its acknowledge, and
+  // never start an apply while a write waits
+  task automatic drive_cfg();
+    logic drained_phase;
+    if (cfg_req_valid && u_cfg.cfg_req_ready) cfg_req_valid = 1'b0;
+    if (ack_seen) begin
+      apply_req = 1'b0;
+    end else if (!apply_req && !cfg_req_valid && $urandom_range(19) == 0) begin
+      apply_req = 1'b1;
+    end
+    if (!cfg_req_valid && !(apply_req && !u_cfg.busy_q) && $urandom_range(3) == 0) begin
+      cfg_req_valid = 1'b1;
+      cfg_req       = draw_write();
+    end
+    drained_phase   = ($urandom_range(3) != 0);
+    lq_count        = drained_phase ? '0 : LQ_LIMIT_W'($urandom_range(CfgLqDepth));
+    sq_count        = drained_phase ? '0 : SQ_LIMIT_W'($urandom_range(CfgSqDepth));
+    sb_empty        = drained_phase || ($urandom_range(1) == 0);
+    mshr_busy_count = drained_phase ? '0 : MSHR_LIMIT_W'($urandom_range(CfgMshrCount));
+    flush_req_ready = 1'($urandom_range(1));
+    release_credit  = RELEASE_CREDIT_W'($urandom);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  task automatic check_seen(input string name, input int unsigned count);
+    if (count == 0) begin
+      failures++;
+      $display("[%0d] %s: never seen, so the assertions were not exercised", cycle, name);
+    end else begin
+      $display("[%0d] %s: %0d", cycle, name, count);
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      $display("seed %0d", seed);
+      void'($urandom(seed));
+    end
+    flush         = '0;
+    push_valid    = '0;
+    push_data     = '0;
+    pop_ready     = '0;
+    arb_req       = '0;
+    arb_advance   = '0;
+    alloc_count   = '0;
+    retire_count  = '0;
+    pick_req      = '0;
+    cfg_req_valid = 1'b0;
+    cfg_req       = '0;
+    apply_req     = 1'b0;
+    ack_seen      = 1'b0;
+    drive_cfg();
+    rst_n = 1'b0;
+    $display("[%0d] reset", cycle);
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    for (int unsigned i = 0; i < Cycles; i++) begin
+      // Reset in mid-traffic, and drive the first cycle after it
+      if (i == ResetCycle) begin
+        $display("[%0d] reset in mid-traffic", cycle);
+        rst_n         = 1'b0;
+        cfg_req_valid = 1'b0;
+        apply_req     = 1'b0;
+        ack_seen      = 1'b0;
+        @(posedge clk);
+        #1;
+        rst_n = 1'b1;
+      end
+
+      // Drive this cycle's inputs, then take the arbiter grants
+      drive_fifos();
+      drive_arbiters_request();
+      drive_picks();
+      drive_cfg();
+      #1;
+      drive_arbiters_advance();
+
+      // Sample the acknowledge before the edge
+      #6;
+      ack_seen = u_cfg.apply_ack;
+      @(posedge clk);
+      #1;
+      if (i % 5000 == 0) begin
+        $display("[%0d] %0d cycles driven", cycle, i);
+      end
+    end
+
+    // Every harness must have reached its corner cases
+    for (int g = 0; g < FifoCount; g++) begin
+      check_seen($sformatf("fifo depth %0d cycles full", FifoDepth[g]), fifo_full_cycles[g]);
+      check_seen($sformatf("fifo depth %0d pops", FifoDepth[g]), fifo_pops[g]);
+    end
+    for (int a = 0; a < ArbCount; a++) begin
+      check_seen($sformatf("rr_arb %0d ports grants after the longest wait", ArbPorts[a]),
+                 arb_full_waits[a]);
+    end
+    for (int k = 0; k < PickCount; k++) begin
+      check_seen($sformatf("oldest_pick %0d entries contested picks past the wrap", PickEntries[k]),
+                 pick_contested[k]);
+    end
+    check_seen("cfg applies accepted", apply_accepted);
+    check_seen("cfg applies rejected", apply_rejected);
+    check_seen("cfg apply cycles waiting on a drain", apply_waited);
+
+    if (failures == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d corner cases not reached", failures);
+    end
+    $finish;
+  end
+
+endmodule
