@@ -10,7 +10,8 @@ FORMAL_KNOWN_FAILING := $(FORMAL_SRC)/known_failing.txt
 FORMAL_PROOFS := fifo/depth2 fifo/depth3 fifo/depth4 \
                  rr_arb/ports4 rr_arb/ports5 \
                  oldest_pick/entries4 oldest_pick/entries6 oldest_pick/entries8 \
-                 cfg_apply
+                 cfg_apply \
+                 sq_drain/prove sq_drain/cover
 
 formal_name = $(subst /,_,$(1))
 formal_folder = $(firstword $(subst /, ,$(1)))

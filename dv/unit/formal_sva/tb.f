@@ -2,8 +2,11 @@
 ../../../rtl/sfl_pkg.sv
 ../../../rtl/lq/sfl_lq_age.sv
 ../../../rtl/cfg/sfl_cfg.sv
+../../../rtl/sq/sfl_sq_fwd.sv
+../../../rtl/sq/sfl_sq.sv
 ../../formal/fifo/formal_fifo.sv
 ../../formal/rr_arb/formal_rr_arb.sv
 ../../formal/oldest_pick/formal_oldest_pick.sv
 ../../formal/cfg_apply/formal_cfg_apply.sv
+../../formal/sq_drain/formal_sq_drain.sv
 tb_formal_sva.sv

@@ -16,6 +16,7 @@ module tb_formal_sva;
   localparam int unsigned CfgSqDepth = 12;
   localparam int unsigned CfgMshrCount = 4;
   localparam int unsigned CfgWays = 4;
+  localparam int unsigned SqDepth = 4;
 
   logic        clk;
   logic        rst_n;
@@ -279,6 +280,82 @@ module tb_formal_sva;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Store queue hand-off harness
+  // ---------------------------------------------------------------------------
+  logic [1:0] sq_disp_count;
+  logic       sq_issue_valid;
+  sq_idx_t    sq_issue_slot;
+  logic [3:0] sq_issue_word;
+  logic       sq_data_valid;
+  sq_idx_t    sq_data_slot;
+  logic [7:0] sq_data;
+  logic [1:0] sq_commit_count;
+  logic       sq_write_ready;
+  int unsigned sq_writes;
+  int unsigned sq_full_cycles;
+
+  formal_sq_drain #(
+    .SQ_DEPTH(SqDepth),
+    .LQ_DEPTH(16)
+  ) u_sq (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .disp_count_i    (sq_disp_count),
+    .issue_valid_i   (sq_issue_valid),
+    .issue_slot_i    (sq_issue_slot),
+    .issue_word_i    (sq_issue_word),
+    .data_valid_i    (sq_data_valid),
+    .data_slot_i     (sq_data_slot),
+    .data_i          (sq_data),
+    .commit_count_i  (sq_commit_count),
+    .sb_write_ready_i(sq_write_ready)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && u_sq.write_fire) sq_writes++;
+    if (rst_n && 32'(u_sq.live_count) == SqDepth) sq_full_cycles++;
+  end
+
+  // Dispatch into free slots, issue and give data to live stores in any
+  // order, and commit completed stores
+  task automatic drive_sq();
+    int unsigned free;
+    int unsigned window;
+    int unsigned offset;
+    sq_ptr_t     ptr;
+    free = SqDepth - ((32'(u_sq.sq_count) > 32'(u_sq.live_count)) ? 32'(u_sq.sq_count)
+                                                                   : 32'(u_sq.live_count));
+    if (!u_sq.out_of_reset_q) free = 0;
+    sq_disp_count = 2'(($urandom_range(2) == 0) ? 0 : $urandom_range((free < 3) ? free : 3));
+    window = u_sq.ptr_distance(u_sq.commit_q, u_sq.tail_q);
+
+    sq_issue_valid = 1'b0;
+    if (window > 0 && !u_sq.replay_valid && $urandom_range(1) == 0) begin
+      offset = $urandom_range(window - 1);
+      ptr = u_sq.ptr_add(u_sq.commit_q, offset);
+      if (!u_sq.addr_given_q[ptr.idx]) begin
+        sq_issue_valid = 1'b1;
+        sq_issue_slot  = ptr.idx;
+        sq_issue_word  = 4'($urandom);
+      end
+    end
+
+    sq_data_valid = 1'b0;
+    if (window > 0 && $urandom_range(1) == 0) begin
+      offset = $urandom_range(window - 1);
+      ptr = u_sq.ptr_add(u_sq.commit_q, offset);
+      if (!u_sq.data_given_q[ptr.idx]) begin
+        sq_data_valid = 1'b1;
+        sq_data_slot  = ptr.idx;
+        sq_data       = 8'($urandom);
+      end
+    end
+
+    sq_commit_count = 2'($urandom_range(32'(u_sq.committable)));
+    sq_write_ready  = ($urandom_range(3) != 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   task automatic check_seen(input string name, input int unsigned count);
@@ -310,6 +387,15 @@ module tb_formal_sva;
     apply_req     = 1'b0;
     ack_seen      = 1'b0;
     drive_cfg();
+    sq_disp_count   = '0;
+    sq_issue_valid  = 1'b0;
+    sq_issue_slot   = '0;
+    sq_issue_word   = '0;
+    sq_data_valid   = 1'b0;
+    sq_data_slot    = '0;
+    sq_data         = '0;
+    sq_commit_count = '0;
+    sq_write_ready  = 1'b0;
     rst_n = 1'b0;
     $display("[%0d] reset", cycle);
     repeat (4) @(posedge clk);
@@ -321,6 +407,10 @@ module tb_formal_sva;
       if (i == ResetCycle) begin
         $display("[%0d] reset in mid-traffic", cycle);
         rst_n         = 1'b0;
+        sq_disp_count = '0;
+        sq_issue_valid = 1'b0;
+        sq_data_valid = 1'b0;
+        sq_commit_count = '0;
         cfg_req_valid = 1'b0;
         apply_req     = 1'b0;
         ack_seen      = 1'b0;
@@ -336,6 +426,7 @@ module tb_formal_sva;
       drive_cfg();
       #1;
       drive_arbiters_advance();
+      drive_sq();
 
       // Sample the acknowledge before the edge
       #6;
@@ -363,6 +454,8 @@ module tb_formal_sva;
     check_seen("cfg applies accepted", apply_accepted);
     check_seen("cfg applies rejected", apply_rejected);
     check_seen("cfg apply cycles waiting on a drain", apply_waited);
+    check_seen("sq stores handed to the store buffer", sq_writes);
+    check_seen("sq cycles full", sq_full_cycles);
 
     if (failures == 0) begin
       $display("TEST PASSED");
