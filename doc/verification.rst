@@ -1209,6 +1209,136 @@ Reconfiguration tests. The earlier RTL, before the reworked units were
 merged, gave 644 cycles for the way disable and 69.9% and 68.9% for the way 0
 throughput.
 
+Formal proofs
+-------------
+
+Each proof instantiates one unit or primitive at a small size in a harness
+under ``dv/formal/<proof>``. The harness drives the inputs as the surrounding
+logic does, within the handshakes of the interface specification and the
+microarchitecture document, and keeps its own reference of what the outputs
+must be. ``make formal`` runs every proof with SymbiYosys (``-j2`` runs two at
+a time), prints one line per proof, and fails unless each one ends in PASS.
+
+Yosys accepts only immediate assertions or a clocked ``assert property`` of
+one expression, so each harness states its properties in that form under
+``FORMAL`` and again as concurrent SVA (``a_*`` assertions, ``m_*``
+assumptions) in the other branch. The test ``formal_sva`` in ``make test``
+runs every harness at the sizes of its proofs in Verilator for 40,000 cycles
+with a reset in mid-traffic, under random inputs that meet the assumptions,
+which Verilator checks as assertions. It fails when a harness never reaches
+its corner case (a full queue, a grant after the longest wait, a pick across
+the wrap, an accepted and a rejected apply, a wrapped store hand-off).
+
+Every harness starts in reset and may be reset again at any step. A cover
+task for each harness shows that the assumptions leave its corner case
+reachable, and fails when a cover statement is not reached. ``abc pdr``
+proves a property for every reachable state, so its proofs have no depth. A
+proof that ends in a counterexample is FAIL and is listed, with its reason,
+in ``dv/formal/known_failing.txt``, which is empty today. An error, an
+unknown status or the 240-second limit (``FORMAL_TIMEOUT``) fails ``make
+formal`` whether or not the proof is listed.
+
+.. list-table:: Formal proofs (``make formal``)
+   :header-rows: 1
+   :widths: 14 20 38 10 8 10
+
+   * - proof
+     - unit and size
+     - property
+     - engine
+     - depth
+     - result and time
+   * - ``fifo_depth2``, ``fifo_depth3``, ``fifo_depth4``
+     - ``sfl_fifo``, depth 2, 3 and 4, 4-bit entries
+     - Every pushed value pops exactly once and in push order. ``count_o``
+       equals the reference count, ``push_ready_o`` is low exactly when
+       full and ``pop_valid_o`` high exactly when not empty. Flush and reset
+       empty the queue.
+     - ``abc pdr``
+     - unbounded
+     - proved, 2, 13 and 4 s
+   * - ``rr_arb_ports4``, ``rr_arb_ports5``
+     - ``sfl_rr_arb``, 4 and 5 ports
+     - The grant is one-hot, requested, and valid exactly when a port
+       requests. A port that keeps its request is granted after at most N-1
+       grants to other ports, which is N cycles when every grant is taken.
+     - ``abc pdr``
+     - unbounded
+     - proved, 3 and 2 s
+   * - ``oldest_pick_entries4``, ``oldest_pick_entries6``,
+       ``oldest_pick_entries8``
+     - ``sfl_lq_age`` feeding ``sfl_oldest_pick``, 4, 6 and 8 entries
+     - With entries allocated at the tail and retired at the head,
+       ``older_o`` orders every pair of live entries by allocation and is a
+       strict total order over all entries. The pick is the oldest live
+       requester.
+     - ``abc pdr``
+     - unbounded
+     - proved, 4, 46 and 7 s
+   * - ``cfg_apply_prove``
+     - ``sfl_cfg``, LQ 16, SQ 12, 4 MSHRs, 4 ways
+     - A rejected apply is acknowledged in *t+1* with ``APPLY_REJECTED`` and
+       never stops dispatch. An accepted apply holds ``dispatch_stop`` until
+       its acknowledge, which carries ``APPLY_OK`` and the shadow set sampled
+       in *t* as the active set. MODEL, CTRL and the queue limits change only
+       at an acknowledge. Once the LQ, SQ and store buffer are empty and no
+       MSHR is in use, the acknowledge comes within the specification's 150
+       cycles. No flush request is made while no way leaves.
+     - ``abc pdr``
+     - unbounded
+     - proved, 6 s
+   * - ``sq_drain_prove``
+     - ``sfl_sq``, 4 entries, aligned doubleword stores
+     - Every committed store reaches ``sb_write`` exactly once, in program
+       order, with its word address, full mask and data, and never before
+       its commit. ``sq_drain_evt`` follows the hand-offs in order.
+       ``st_done`` comes once per store, after its address.
+     - ``abc pdr``
+     - unbounded
+     - proved, 100 s
+   * - ``bit_pick_bits12``, ``bit_pick_bits16``
+     - ``sfl_bit_pick`` (lowest and highest), ``sfl_bit_pick_from`` and
+       ``sfl_onehot_encode``, 12 and 16 bits
+     - Each pick is one-hot and names the lowest, the highest, or the first
+       set bit at or after the start (wrapping). ``found_o`` is exact and
+       the encode returns the picked index.
+     - ``abc pdr``
+     - unbounded
+     - proved, 2 and 3 s
+   * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
+       ``cfg_apply_cover``, ``sq_drain_cover``
+     - the harnesses above (FIFO depth 3, 5 ports, 6 entries)
+     - The corner cases named above are reachable under the assumptions.
+     - ``smtbmc yices``
+     - 12 steps, 20 for the SQ
+     - reached, 2 to 9 s
+
+The times are wall-clock seconds of one ``make formal BUILD=<folder> -j2`` run,
+which took 135 seconds in all while other jobs loaded the eight-core machine,
+so they are upper bounds for an idle machine.
+
+The harnesses leave these cases out:
+
+* The SQ proof uses an SQ of 4 entries, below the smallest build (12), and
+  only aligned doubleword stores. It has no AMO, LR, SC, fence, CBO, split
+  store, DTLB miss or kill, and the harness issues no address in a cycle in
+  which the SQ presents a replay. At 12 entries the same harness did not
+  finish within 600 seconds (one of its four properties was proved), so that
+  size is not in ``make formal``.
+* The configuration proof keeps every way enabled, so the way flush engine
+  and the coherence port answers are not covered, and it counts the wait
+  bound only from a cycle with every queue drained. It writes no register in
+  the cycle *t* in which the apply is sampled, because the interface
+  specification does not say whether a write accepted in that cycle joins the
+  apply. An apply request in the first cycle after reset is taken in the
+  second, because no port accepts a transfer in the first.
+* The LQ age harness drives ``head_idx_i`` from its own head register and
+  checks the allocation order only between live entries, so the proof does
+  not fix whether the matrix follows the head in the same cycle or one cycle
+  later. It does not cover how ``sfl_lq`` produces the head or uses the
+  matrix.
+* The arbiter harness advances only while a grant is offered.
+
 Known issues and limits
 -----------------------
 

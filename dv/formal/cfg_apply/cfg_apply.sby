@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 12
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL --top formal_cfg_apply sfl_pkg.sv sfl_fifo.sv sfl_cfg.sv formal_cfg_apply.sv

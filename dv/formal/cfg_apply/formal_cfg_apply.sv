@@ -8,31 +8,31 @@ module formal_cfg_apply
   parameter int unsigned NUM_WAYS    = 4,
   parameter int unsigned APPLY_BOUND = 150
 ) (
-  input logic                         clk_i,
-  input logic                         rst_ni,
-  input logic                         cfg_req_valid_i,
-  input cfg_req_t                     cfg_req_i,
-  input logic                         apply_req_i,
-  input logic [       LQ_LIMIT_W-1:0] lq_count_i,
-  input logic [       SQ_LIMIT_W-1:0] sq_count_i,
-  input logic                         sb_empty_i,
-  input logic [     MSHR_LIMIT_W-1:0] mshr_busy_count_i,
-  input logic                         flush_req_ready_i,
-  input logic [ RELEASE_CREDIT_W-1:0] release_credit_i
+  input logic                            clk_i,
+  input logic                            rst_ni,
+  input logic                            cfg_req_valid_i,
+  input cfg_req_t                        cfg_req_i,
+  input logic                            apply_req_i,
+  input logic     [      LQ_LIMIT_W-1:0] lq_count_i,
+  input logic     [      SQ_LIMIT_W-1:0] sq_count_i,
+  input logic                            sb_empty_i,
+  input logic     [    MSHR_LIMIT_W-1:0] mshr_busy_count_i,
+  input logic                            flush_req_ready_i,
+  input logic     [RELEASE_CREDIT_W-1:0] release_credit_i
 );
 
   localparam int unsigned WaitW = $clog2(APPLY_BOUND + 2);
 
-  logic                        cfg_req_ready;
-  logic                        cfg_rsp_valid;
-  logic       [CFG_DATA_W-1:0] cfg_rsp_rdata;
-  logic                        apply_ack;
-  apply_status_e               apply_status;
-  lsu_cfg_t                    active_cfg;
-  logic                        dispatch_stop;
-  logic                        flush_req_valid;
-  coh_req_t                    flush_req;
-  logic [RELEASE_CREDIT_W-1:0] flush_pending;
+  logic                                 cfg_req_ready;
+  logic                                 cfg_rsp_valid;
+  logic          [      CFG_DATA_W-1:0] cfg_rsp_rdata;
+  logic                                 apply_ack;
+  apply_status_e                        apply_status;
+  lsu_cfg_t                             active_cfg;
+  logic                                 dispatch_stop;
+  logic                                 flush_req_valid;
+  coh_req_t                             flush_req;
+  logic          [RELEASE_CREDIT_W-1:0] flush_pending;
 
   sfl_cfg #(
     .LQ_DEPTH  (LQ_DEPTH),
@@ -71,12 +71,12 @@ module formal_cfg_apply
   logic     write_fire;
 
   always_comb begin
-    reset_cfg             = '0;
-    reset_cfg.model       = MODEL_RVWMO;
-    reset_cfg.lq_limit    = LQ_LIMIT_W'(LQ_DEPTH);
-    reset_cfg.sq_limit    = SQ_LIMIT_W'(SQ_DEPTH);
-    reset_cfg.mshr_limit  = MSHR_LIMIT_W'(MSHR_COUNT);
-    reset_cfg.way_enable  = way_mask_t'((1 << NUM_WAYS) - 1);
+    reset_cfg            = '0;
+    reset_cfg.model      = MODEL_RVWMO;
+    reset_cfg.lq_limit   = LQ_LIMIT_W'(LQ_DEPTH);
+    reset_cfg.sq_limit   = SQ_LIMIT_W'(SQ_DEPTH);
+    reset_cfg.mshr_limit = MSHR_LIMIT_W'(MSHR_COUNT);
+    reset_cfg.way_enable = way_mask_t'((1 << NUM_WAYS) - 1);
   end
 
   assign write_fire = cfg_req_valid_i && cfg_req_ready && cfg_req_i.write;
@@ -163,16 +163,26 @@ module formal_cfg_apply
   logic                               ack_rejected;
   logic                               ack_matches;
 
-  assign held_fields = {active_cfg.model, active_cfg.fwd_disable, active_cfg.mdp_disable,
-                        active_cfg.lq_limit, active_cfg.sq_limit};
-  assign ack_ok       = apply_ack && apply_status == APPLY_OK;
+  assign held_fields = {
+    active_cfg.model,
+    active_cfg.fwd_disable,
+    active_cfg.mdp_disable,
+    active_cfg.lq_limit,
+    active_cfg.sq_limit
+  };
+  assign ack_ok = apply_ack && apply_status == APPLY_OK;
   assign ack_rejected = apply_ack && apply_status == APPLY_REJECTED;
-  assign ack_matches  = (active_cfg == sampled_q);
+  assign ack_matches = (active_cfg == sampled_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_fields_q <= {reset_cfg.model, reset_cfg.fwd_disable, reset_cfg.mdp_disable,
-                        reset_cfg.lq_limit, reset_cfg.sq_limit};
+      held_fields_q <= {
+        reset_cfg.model,
+        reset_cfg.fwd_disable,
+        reset_cfg.mdp_disable,
+        reset_cfg.lq_limit,
+        reset_cfg.sq_limit
+      };
     end else begin
       held_fields_q <= held_fields;
     end
@@ -207,6 +217,14 @@ module formal_cfg_apply
   assert property (@(posedge clk_i) !rst_ni || !held_changed || ack_ok);
   assert property (@(posedge clk_i) !rst_ni || 32'(drained_wait_q) <= APPLY_BOUND);
   assert property (@(posedge clk_i) !rst_ni || !flush_req_valid);
+
+  // Reach a rejected apply and an accepted one that waited for a drain
+  logic waited_q = 1'b0;
+  always_ff @(posedge clk_i) waited_q <= !start && (waited_q || (busy_q && !drained));
+  cover property (@(posedge clk_i) rst_ni && ack_rejected);
+  cover property (@(posedge clk_i) rst_ni && ack_ok && waited_q &&
+                                   sampled_q.model != reset_cfg.model &&
+                                   sampled_q.lq_limit != reset_cfg.lq_limit);
 `else
   // Hold the apply request until the acknowledge and drop it for a cycle
   // after, keep every way enabled and write nothing in the cycle the request

@@ -2,16 +2,21 @@
 depth2
 depth3
 depth4
+cover
 
 [options]
-mode prove
+~cover: mode prove
+cover: mode cover
+cover: depth 12
 
 [engines]
-abc pdr
+~cover: abc pdr
+cover: smtbmc yices
 
 [script]
 depth2: read_slang -D FORMAL -G DEPTH=2 --top formal_fifo sfl_fifo.sv formal_fifo.sv
 depth3: read_slang -D FORMAL -G DEPTH=3 --top formal_fifo sfl_fifo.sv formal_fifo.sv
+cover: read_slang -D FORMAL -G DEPTH=3 --top formal_fifo sfl_fifo.sv formal_fifo.sv
 depth4: read_slang -D FORMAL -G DEPTH=4 --top formal_fifo sfl_fifo.sv formal_fifo.sv
 prep -top formal_fifo
 

@@ -36,15 +36,15 @@ module formal_fifo #(
   );
 
   // Reference queue
-  logic [DEPTH-1:0][WIDTH-1:0] model_q;
-  logic [CountW-1:0] model_count_q;
-  logic [ WIDTH-1:0] model_head_data;
-  logic [IndexW-1:0] model_head_q;
-  logic [IndexW-1:0] model_tail;
-  logic              model_full;
-  logic              model_empty;
-  logic              push_fire;
-  logic              pop_fire;
+  logic [ DEPTH-1:0][WIDTH-1:0] model_q;
+  logic [CountW-1:0]            model_count_q;
+  logic [ WIDTH-1:0]            model_head_data;
+  logic [IndexW-1:0]            model_head_q;
+  logic [IndexW-1:0]            model_tail;
+  logic                         model_full;
+  logic                         model_empty;
+  logic                         push_fire;
+  logic                         pop_fire;
 
   assign model_full  = (model_count_q == CountW'(DEPTH));
   assign model_empty = (model_count_q == '0);
@@ -87,6 +87,10 @@ module formal_fifo #(
   assert property (@(posedge clk_i) !rst_ni || pop_valid == !model_empty);
   assert property (@(posedge clk_i) !rst_ni || !pop_valid || pop_data == model_head_data);
   assert property (@(posedge clk_i) rst_ni || (!pop_valid && count == '0));
+
+  // Reach a pop from a full queue at the last slot
+  cover property (@(posedge clk_i) rst_ni && model_full && pop_fire &&
+                                   32'(model_head_q) == DEPTH - 1);
 `else
   // Check occupancy, flags and the head value
   a_count :
@@ -99,7 +103,9 @@ module formal_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid |-> pop_data == model_head_data);
   a_push_lands :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_fire && !flush_i && model_empty && !pop_fire |=> pop_valid && pop_data == $past(push_data_i));
+    push_fire && !flush_i && model_empty && !pop_fire |=> pop_valid && pop_data == $past(
+      push_data_i
+  ));
   a_idle_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !pop_valid && count == '0);
 `endif

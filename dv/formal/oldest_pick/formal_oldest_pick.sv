@@ -4,11 +4,11 @@ module formal_oldest_pick
 #(
   parameter int unsigned N = 4
 ) (
-  input logic                              clk_i,
-  input logic                              rst_ni,
+  input logic                   clk_i,
+  input logic                   rst_ni,
   input logic [$clog2(N+1)-1:0] alloc_count_i,
   input logic [$clog2(N+1)-1:0] retire_count_i,
-  input logic [N-1:0]                      req_i
+  input logic [          N-1:0] req_i
 );
 
   localparam int unsigned CountW = $clog2(N + 1);
@@ -68,7 +68,7 @@ module formal_oldest_pick
   for (genvar e = 0; e < N; e++) begin : g_entry
     assign position[e] = (IndexW'(e) >= head_q) ? IndexW'(IndexW'(e) - head_q)
                                                 : IndexW'(32'(e) + N - 32'(head_q));
-    assign live[e]     = (CountW'(position[e]) < count_q);
+    assign live[e] = (CountW'(position[e]) < count_q);
   end
 
   // Oldest live requester, scanned from the head
@@ -128,6 +128,10 @@ module formal_oldest_pick
   assert property (@(posedge clk_i) !rst_ni || transitive_ok);
   assert property (@(posedge clk_i) !rst_ni || grant == expected_grant);
   assert property (@(posedge clk_i) !rst_ni || grant_valid == (req_i != '0));
+
+  // Reach a pick across the wrap in a full queue
+  cover property (@(posedge clk_i) rst_ni && 32'(count_q) == N && 32'(head_q) == N - 1 &&
+                                   req_i[0] && req_i[N-1] && grant[N-1]);
 `else
   // Keep the queue within its depth and request only live entries
   m_retire_live :

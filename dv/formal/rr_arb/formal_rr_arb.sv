@@ -60,6 +60,9 @@ module formal_rr_arb #(
   assert property (@(posedge clk_i) !rst_ni || grant_valid == (req_i != '0));
   assert property (@(posedge clk_i) !rst_ni || grant_valid == (grant != '0));
   assert property (@(posedge clk_i) !rst_ni || overdue == '0);
+
+  // Reach a grant after the longest wait
+  cover property (@(posedge clk_i) rst_ni && advance_i && grant[0] && 32'(waited_q[0]) == N - 1);
 `else
   // Take only offered grants
   m_advance_granted :

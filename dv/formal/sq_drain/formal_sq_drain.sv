@@ -5,17 +5,17 @@ module formal_sq_drain
   parameter int unsigned SQ_DEPTH = 4,
   parameter int unsigned LQ_DEPTH = 16
 ) (
-  input logic                  clk_i,
-  input logic                  rst_ni,
-  input logic [           1:0] disp_count_i,
-  input logic                  issue_valid_i,
-  input sq_idx_t               issue_slot_i,
-  input logic [           3:0] issue_word_i,
-  input logic                  data_valid_i,
-  input sq_idx_t               data_slot_i,
-  input logic [           7:0] data_i,
-  input logic [           1:0] commit_count_i,
-  input logic                  sb_write_ready_i
+  input logic          clk_i,
+  input logic          rst_ni,
+  input logic    [1:0] disp_count_i,
+  input logic          issue_valid_i,
+  input sq_idx_t       issue_slot_i,
+  input logic    [3:0] issue_word_i,
+  input logic          data_valid_i,
+  input sq_idx_t       data_slot_i,
+  input logic    [7:0] data_i,
+  input logic    [1:0] commit_count_i,
+  input logic          sb_write_ready_i
 );
 
   localparam int unsigned CountW = $clog2(SQ_DEPTH + 1);
@@ -46,38 +46,38 @@ module formal_sq_drain
   endfunction
 
   // Store of each slot as the core issued it
-  logic [SQ_DEPTH-1:0]       addr_given_q;
-  logic [SQ_DEPTH-1:0]       data_given_q;
-  logic [SQ_DEPTH-1:0]       done_seen_q;
-  logic [SQ_DEPTH-1:0][3:0]  word_q;
-  logic [SQ_DEPTH-1:0][7:0]  value_q;
+  logic          [  SQ_DEPTH-1:0]      addr_given_q;
+  logic          [  SQ_DEPTH-1:0]      data_given_q;
+  logic          [  SQ_DEPTH-1:0]      done_seen_q;
+  logic          [  SQ_DEPTH-1:0][3:0] word_q;
+  logic          [  SQ_DEPTH-1:0][7:0] value_q;
 
   // Ports of the SQ
-  logic          [DISPATCH_W-1:0] disp_valid;
-  dispatch_uop_t [DISPATCH_W-1:0] disp_uop;
-  logic          [SQ_LIMIT_W-1:0] sq_count;
-  queue_info_t                    info;
-  logic                           replay_valid;
-  pipe_replay_t                   replay;
-  pipe_e2_t      [  LOAD_PIPES:0] e2;
-  pipe_e3_t      [  LOAD_PIPES:0] e3;
-  pipe_e2_t                       issue_q;
-  fwd_result_t   [LOAD_PIPES-1:0] fwd;
-  logic                           std_ready;
-  store_data_t                    std;
-  logic                           st_done_valid;
-  store_done_t                    st_done;
-  sq_event_t                      data_evt;
-  sq_event_t                      addr_evt;
-  sq_event_t                      drain_evt;
-  sq_event_t                      order_block;
-  logic                           commit_empty;
-  logic                           sb_write_valid;
-  sb_write_t                      sb_write;
-  logic                           amo_head_valid;
-  amo_head_t                      amo_head;
-  vaddr_t                         pc_read;
-  lsu_cfg_t                       active_cfg;
+  logic          [DISPATCH_W-1:0]      disp_valid;
+  dispatch_uop_t [DISPATCH_W-1:0]      disp_uop;
+  logic          [SQ_LIMIT_W-1:0]      sq_count;
+  queue_info_t                         info;
+  logic                                replay_valid;
+  pipe_replay_t                        replay;
+  pipe_e2_t      [  LOAD_PIPES:0]      e2;
+  pipe_e3_t      [  LOAD_PIPES:0]      e3;
+  pipe_e2_t                            issue_q;
+  fwd_result_t   [LOAD_PIPES-1:0]      fwd;
+  logic                                std_ready;
+  store_data_t                         std;
+  logic                                st_done_valid;
+  store_done_t                         st_done;
+  sq_event_t                           data_evt;
+  sq_event_t                           addr_evt;
+  sq_event_t                           drain_evt;
+  sq_event_t                           order_block;
+  logic                                commit_empty;
+  logic                                sb_write_valid;
+  sb_write_t                           sb_write;
+  logic                                amo_head_valid;
+  amo_head_t                           amo_head;
+  vaddr_t                              pc_read;
+  lsu_cfg_t                            active_cfg;
 
   always_comb begin
     active_cfg            = '0;
@@ -91,14 +91,14 @@ module formal_sq_drain
   // Dispatch aligned doubleword stores in slot order
   for (genvar s = 0; s < DISPATCH_W; s++) begin : g_slot
     sq_ptr_t ptr;
-    assign ptr             = ptr_add(tail_q, s);
-    assign disp_valid[s]   = (32'(disp_count_i) > s);
+    assign ptr           = ptr_add(tail_q, s);
+    assign disp_valid[s] = (32'(disp_count_i) > s);
     always_comb begin
-      disp_uop[s]            = '0;
-      disp_uop[s].rob        = '{wrap: ptr.wrap, idx: ROB_IDX_W'(ptr.idx)};
-      disp_uop[s].mtype      = MOP_STORE;
-      disp_uop[s].size       = SIZE_D;
-      disp_uop[s].sq_ptr     = ptr;
+      disp_uop[s]        = '0;
+      disp_uop[s].rob    = '{wrap: ptr.wrap, idx: ROB_IDX_W'(ptr.idx)};
+      disp_uop[s].mtype  = MOP_STORE;
+      disp_uop[s].size   = SIZE_D;
+      disp_uop[s].sq_ptr = ptr;
     end
   end
 
@@ -127,7 +127,7 @@ module formal_sq_drain
       e2[LOAD_PIPES].va     = vaddr_t'(issue_pa);
       e2[LOAD_PIPES].mask   = '1;
     end
-    e3 = '0;
+    e3                       = '0;
     e3[LOAD_PIPES].req       = issue_q;
     e3[LOAD_PIPES].pa        = paddr_t'(issue_q.va);
     e3[LOAD_PIPES].cacheable = issue_q.valid;
@@ -186,15 +186,15 @@ module formal_sq_drain
   );
 
   // Occupancy seen by the core and the stores it may commit
-  logic [CountW-1:0] live_count;
-  logic [CountW-1:0] committable;
-  logic              data_fire;
-  logic              write_fire;
-  logic              oldest_committed;
-  sq_idx_t           written_slot;
-  sq_idx_t           commit_slot_0;
-  sq_idx_t           commit_slot_1;
-  sq_idx_t           done_slot;
+  logic    [CountW-1:0] live_count;
+  logic    [CountW-1:0] committable;
+  logic                 data_fire;
+  logic                 write_fire;
+  logic                 oldest_committed;
+  sq_idx_t              written_slot;
+  sq_idx_t              commit_slot_0;
+  sq_idx_t              commit_slot_1;
+  sq_idx_t              done_slot;
 
   assign live_count       = CountW'(ptr_distance(written_q, tail_q));
   assign data_fire        = data_valid_i && std_ready;
@@ -208,8 +208,9 @@ module formal_sq_drain
     committable = '0;
     if (commit_q != tail_q && done_seen_q[commit_slot_0] && data_given_q[commit_slot_0]) begin
       committable = 1;
-      if (ptr_add(commit_q, 1) != tail_q && done_seen_q[commit_slot_1] &&
-          data_given_q[commit_slot_1]) begin
+      if (ptr_add(
+              commit_q, 1
+          ) != tail_q && done_seen_q[commit_slot_1] && data_given_q[commit_slot_1]) begin
         committable = 2;
       end
     end
@@ -278,10 +279,13 @@ module formal_sq_drain
                           sb_write.pa[PA_W-1:3] == (PA_W - 3)'(word_q[written_slot]) &&
                           sb_write.mask == '1 && sb_write.data == xdata_t'(value_q[written_slot]));
   assign drain_in_order = !drain_evt.valid || (drain_evt.sq_ptr == drain_q && drain_q != written_q);
-  assign done_slot      = st_done.rob.idx[$bits(sq_idx_t)-1:0];
+  assign done_slot = st_done.rob.idx[$bits(sq_idx_t)-1:0];
   assign done_known     = !st_done_valid || (addr_given_q[done_slot] && !done_seen_q[done_slot] &&
-                          ptr_distance(commit_q, '{wrap: st_done.rob.wrap, idx: done_slot})
-                          < ptr_distance(commit_q, tail_q));
+                          ptr_distance(
+      commit_q, '{wrap: st_done.rob.wrap, idx: done_slot}
+  ) < ptr_distance(
+      commit_q, tail_q
+  ));
 
 `ifdef FORMAL
   // Start in reset, dispatch into free slots, issue and give data once per
@@ -292,12 +296,16 @@ module formal_sq_drain
   assume property (@(posedge clk_i) disp_count_i <= 3);
   assume property (@(posedge clk_i) 32'(disp_count_i) + 32'(sq_count) <= SQ_DEPTH);
   assume property (@(posedge clk_i) 32'(disp_count_i) + 32'(live_count) <= SQ_DEPTH);
-  assume property (@(posedge clk_i) !issue_valid_i || (32'(issue_slot_i) < SQ_DEPTH &&
-                   ptr_distance(commit_q, issue_ptr) < ptr_distance(commit_q, tail_q) &&
-                   !addr_given_q[issue_slot_i] && !replay_valid));
-  assume property (@(posedge clk_i) !data_valid_i || (32'(data_slot_i) < SQ_DEPTH &&
-                   ptr_distance(commit_q, data_ptr) < ptr_distance(commit_q, tail_q) &&
-                   !data_given_q[data_slot_i]));
+  assume property (@(posedge clk_i) !issue_valid_i || (32'(issue_slot_i) < SQ_DEPTH && ptr_distance(
+      commit_q, issue_ptr
+  ) < ptr_distance(
+      commit_q, tail_q
+  ) && !addr_given_q[issue_slot_i] && !replay_valid));
+  assume property (@(posedge clk_i) !data_valid_i || (32'(data_slot_i) < SQ_DEPTH && ptr_distance(
+      commit_q, data_ptr
+  ) < ptr_distance(
+      commit_q, tail_q
+  ) && !data_given_q[data_slot_i]));
   assume property (@(posedge clk_i) commit_count_i <= committable);
   assume property (@(posedge clk_i) rst_ni || (disp_count_i == 0 && !issue_valid_i && !data_valid_i));
   assume property (@(posedge clk_i) out_of_reset_q || disp_count_i == 0);
@@ -310,7 +318,9 @@ module formal_sq_drain
 
   // Reach a wrapped hand-off of back-to-back stores
   cover property (@(posedge clk_i) rst_ni && write_fire && written_q.wrap && written_q.idx == 1 &&
-                                   $past(write_fire));
+                                   $past(
+      write_fire
+  ));
 `else
   // Dispatch into free slots, issue and give data once per live store, commit
   // only completed stores, and issue nothing while the SQ replays
@@ -320,12 +330,17 @@ module formal_sq_drain
   m_dispatch_closed :
   assume property (@(posedge clk_i) disable iff (!rst_ni) !out_of_reset_q |-> disp_count_i == 0);
   m_issue_live :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |->
-    ptr_distance(commit_q, issue_ptr) < ptr_distance(commit_q, tail_q) &&
-    !addr_given_q[issue_slot_i] && !replay_valid);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> ptr_distance(
+      commit_q, issue_ptr
+  ) < ptr_distance(
+      commit_q, tail_q
+  ) && !addr_given_q[issue_slot_i] && !replay_valid);
   m_data_live :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |->
-    ptr_distance(commit_q, data_ptr) < ptr_distance(commit_q, tail_q) && !data_given_q[data_slot_i]);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |-> ptr_distance(
+      commit_q, data_ptr
+  ) < ptr_distance(
+      commit_q, tail_q
+  ) && !data_given_q[data_slot_i]);
   m_commit_done :
   assume property (@(posedge clk_i) disable iff (!rst_ni) commit_count_i <= committable);
 

@@ -9,4 +9,5 @@
 ../../formal/oldest_pick/formal_oldest_pick.sv
 ../../formal/cfg_apply/formal_cfg_apply.sv
 ../../formal/sq_drain/formal_sq_drain.sv
+../../formal/bit_pick/formal_bit_pick.sv
 tb_formal_sva.sv

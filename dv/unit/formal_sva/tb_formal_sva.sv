@@ -38,12 +38,12 @@ module tb_formal_sva;
   // ---------------------------------------------------------------------------
   // FIFO harnesses
   // ---------------------------------------------------------------------------
-  logic [FifoCount-1:0]                flush;
-  logic [FifoCount-1:0]                push_valid;
-  logic [FifoCount-1:0][FifoWidth-1:0] push_data;
-  logic [FifoCount-1:0]                pop_ready;
-  int unsigned                         fifo_full_cycles[FifoCount];
-  int unsigned                         fifo_pops[FifoCount];
+  logic        [FifoCount-1:0]                flush;
+  logic        [FifoCount-1:0]                push_valid;
+  logic        [FifoCount-1:0][FifoWidth-1:0] push_data;
+  logic        [FifoCount-1:0]                pop_ready;
+  int unsigned                                fifo_full_cycles[FifoCount];
+  int unsigned                                fifo_pops       [FifoCount];
 
   for (genvar g = 0; g < FifoCount; g++) begin : g_fifo
     formal_fifo #(
@@ -78,9 +78,9 @@ module tb_formal_sva;
   // ---------------------------------------------------------------------------
   // Round-robin arbiter harnesses
   // ---------------------------------------------------------------------------
-  logic [ArbCount-1:0][7:0] arb_req;
-  logic [ArbCount-1:0]      arb_advance;
-  int unsigned              arb_full_waits[ArbCount];
+  logic        [ArbCount-1:0][7:0] arb_req;
+  logic        [ArbCount-1:0]      arb_advance;
+  int unsigned                     arb_full_waits[ArbCount];
 
   formal_rr_arb #(
     .N(ArbPorts[0])
@@ -127,10 +127,10 @@ module tb_formal_sva;
   // ---------------------------------------------------------------------------
   // Age order and oldest-pick harnesses
   // ---------------------------------------------------------------------------
-  logic [PickCount-1:0][3:0] alloc_count;
-  logic [PickCount-1:0][3:0] retire_count;
-  logic [PickCount-1:0][7:0] pick_req;
-  int unsigned               pick_contested[PickCount];
+  logic        [PickCount-1:0][3:0] alloc_count;
+  logic        [PickCount-1:0][3:0] retire_count;
+  logic        [PickCount-1:0][7:0] pick_req;
+  int unsigned                      pick_contested[PickCount];
 
   formal_oldest_pick #(
     .N(PickEntries[0])
@@ -172,7 +172,7 @@ module tb_formal_sva;
   // Allocate into free entries, retire live ones and request only live ones
   task automatic drive_picks();
     int unsigned count[PickCount];
-    logic [7:0]  live[PickCount];
+    logic [7:0] live[PickCount];
     count[0] = 32'(u_pick4.count_q);
     count[1] = 32'(u_pick6.count_q);
     count[2] = 32'(u_pick8.count_q);
@@ -189,19 +189,19 @@ module tb_formal_sva;
   // ---------------------------------------------------------------------------
   // Configuration apply harness
   // ---------------------------------------------------------------------------
-  logic                        cfg_req_valid;
-  cfg_req_t                    cfg_req;
-  logic                        apply_req;
-  logic [      LQ_LIMIT_W-1:0] lq_count;
-  logic [      SQ_LIMIT_W-1:0] sq_count;
-  logic                        sb_empty;
-  logic [    MSHR_LIMIT_W-1:0] mshr_busy_count;
-  logic                        flush_req_ready;
-  logic [RELEASE_CREDIT_W-1:0] release_credit;
-  logic                        ack_seen;
-  int unsigned                 apply_accepted;
-  int unsigned                 apply_rejected;
-  int unsigned                 apply_waited;
+  logic                               cfg_req_valid;
+  cfg_req_t                           cfg_req;
+  logic                               apply_req;
+  logic        [      LQ_LIMIT_W-1:0] lq_count;
+  logic        [      SQ_LIMIT_W-1:0] sq_count;
+  logic                               sb_empty;
+  logic        [    MSHR_LIMIT_W-1:0] mshr_busy_count;
+  logic                               flush_req_ready;
+  logic        [RELEASE_CREDIT_W-1:0] release_credit;
+  logic                               ack_seen;
+  int unsigned                        apply_accepted;
+  int unsigned                        apply_rejected;
+  int unsigned                        apply_waited;
 
   formal_cfg_apply #(
     .LQ_DEPTH  (CfgLqDepth),
@@ -233,23 +233,28 @@ module tb_formal_sva;
     cfg_req_t request;
     request.write = 1'b1;
     request.wdata = $urandom;
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: request.addr = REG_MODEL;
       1: request.addr = REG_CTRL;
       2: begin
         request.addr = REG_LQ_LIMIT;
-        request.wdata = ($urandom_range(7) == 0) ? 32'($urandom_range(127)) : 32'($urandom_range(1, CfgLqDepth));
+        request.wdata = ($urandom_range(7) == 0) ? 32'($urandom_range(127)) :
+            32'($urandom_range(1, CfgLqDepth));
       end
       3: begin
         request.addr = REG_SQ_LIMIT;
-        request.wdata = ($urandom_range(7) == 0) ? 32'($urandom_range(63)) : 32'($urandom_range(1, CfgSqDepth));
+        request.wdata = ($urandom_range(7) == 0) ? 32'($urandom_range(63)) :
+            32'($urandom_range(1, CfgSqDepth));
       end
       4: begin
         request.addr = REG_MSHR_LIMIT;
-        request.wdata = ($urandom_range(7) == 0) ? 32'($urandom_range(15)) : 32'($urandom_range(1, CfgMshrCount));
+        request.wdata = ($urandom_range(7) == 0) ? 32'($urandom_range(15)) :
+            32'($urandom_range(1, CfgMshrCount));
       end
       default: begin
-        request.addr = REG_WAY_ENABLE;
+        request.addr  = REG_WAY_ENABLE;
         request.wdata = $urandom | 32'((1 << CfgWays) - 1);
       end
     endcase
@@ -282,17 +287,17 @@ module tb_formal_sva;
   // ---------------------------------------------------------------------------
   // Store queue hand-off harness
   // ---------------------------------------------------------------------------
-  logic [1:0] sq_disp_count;
-  logic       sq_issue_valid;
-  sq_idx_t    sq_issue_slot;
-  logic [3:0] sq_issue_word;
-  logic       sq_data_valid;
-  sq_idx_t    sq_data_slot;
-  logic [7:0] sq_data;
-  logic [1:0] sq_commit_count;
-  logic       sq_write_ready;
-  int unsigned sq_writes;
-  int unsigned sq_full_cycles;
+  logic        [1:0] sq_disp_count;
+  logic              sq_issue_valid;
+  sq_idx_t           sq_issue_slot;
+  logic        [3:0] sq_issue_word;
+  logic              sq_data_valid;
+  sq_idx_t           sq_data_slot;
+  logic        [7:0] sq_data;
+  logic        [1:0] sq_commit_count;
+  logic              sq_write_ready;
+  int unsigned       sq_writes;
+  int unsigned       sq_full_cycles;
 
   formal_sq_drain #(
     .SQ_DEPTH(SqDepth),
@@ -356,6 +361,44 @@ module tb_formal_sva;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bit pick harnesses
+  // ---------------------------------------------------------------------------
+  logic [15:0] bits_vec;
+  logic [3:0] bits_start12;
+  logic [3:0] bits_start16;
+  int unsigned bits_wrapped;
+
+  formal_bit_pick #(
+    .N(12)
+  ) u_bits12 (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .vec_i  (bits_vec[11:0]),
+    .start_i(bits_start12)
+  );
+
+  formal_bit_pick #(
+    .N(16)
+  ) u_bits16 (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .vec_i  (bits_vec),
+    .start_i(bits_start16)
+  );
+
+  // Count picks that wrapped past the top bit
+  always @(posedge clk) begin
+    if (rst_n && u_bits12.from_found && 32'(u_bits12.from_index) < 32'(bits_start12))
+      bits_wrapped++;
+  end
+
+  task automatic drive_bits();
+    bits_vec     = 16'($urandom) & (($urandom_range(2) == 0) ? 16'($urandom) : 16'hffff);
+    bits_start12 = 4'($urandom_range(11));
+    bits_start16 = 4'($urandom);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   task automatic check_seen(input string name, input int unsigned count);
@@ -396,6 +439,7 @@ module tb_formal_sva;
     sq_data         = '0;
     sq_commit_count = '0;
     sq_write_ready  = 1'b0;
+    drive_bits();
     rst_n = 1'b0;
     $display("[%0d] reset", cycle);
     repeat (4) @(posedge clk);
@@ -406,14 +450,14 @@ module tb_formal_sva;
       // Reset in mid-traffic, and drive the first cycle after it
       if (i == ResetCycle) begin
         $display("[%0d] reset in mid-traffic", cycle);
-        rst_n         = 1'b0;
-        sq_disp_count = '0;
-        sq_issue_valid = 1'b0;
-        sq_data_valid = 1'b0;
+        rst_n           = 1'b0;
+        sq_disp_count   = '0;
+        sq_issue_valid  = 1'b0;
+        sq_data_valid   = 1'b0;
         sq_commit_count = '0;
-        cfg_req_valid = 1'b0;
-        apply_req     = 1'b0;
-        ack_seen      = 1'b0;
+        cfg_req_valid   = 1'b0;
+        apply_req       = 1'b0;
+        ack_seen        = 1'b0;
         @(posedge clk);
         #1;
         rst_n = 1'b1;
@@ -424,6 +468,7 @@ module tb_formal_sva;
       drive_arbiters_request();
       drive_picks();
       drive_cfg();
+      drive_bits();
       #1;
       drive_arbiters_advance();
       drive_sq();
@@ -456,6 +501,7 @@ module tb_formal_sva;
     check_seen("cfg apply cycles waiting on a drain", apply_waited);
     check_seen("sq stores handed to the store buffer", sq_writes);
     check_seen("sq cycles full", sq_full_cycles);
+    check_seen("bit picks wrapped past the top bit", bits_wrapped);
 
     if (failures == 0) begin
       $display("TEST PASSED");
