@@ -1235,7 +1235,7 @@ reachable, and fails when a cover statement is not reached. ``abc pdr``
 proves a property for every reachable state, so its proofs have no depth. A
 proof that ends in a counterexample is FAIL and is listed, with its reason,
 in ``dv/formal/known_failing.txt``, which is empty today. An error, an
-unknown status or the 240-second limit (``FORMAL_TIMEOUT``) fails ``make
+unknown status or the 480-second limit (``FORMAL_TIMEOUT``) fails ``make
 formal`` whether or not the proof is listed.
 
 .. list-table:: Formal proofs (``make formal``)
@@ -1291,8 +1291,9 @@ formal`` whether or not the proof is listed.
      - ``sfl_sq``, 4 entries, aligned doubleword stores
      - Every committed store reaches ``sb_write`` exactly once, in program
        order, with its word address, full mask and data, and never before
-       its commit. ``sq_drain_evt`` follows the hand-offs in order.
-       ``st_done`` comes once per store, after its address.
+       its commit. A store removed by a kill never reaches it.
+       ``sq_drain_evt`` follows the hand-offs in order. ``st_done`` comes
+       once per live store, after its address.
      - ``abc pdr``
      - unbounded
      - proved, 100 s
@@ -1321,8 +1322,9 @@ The harnesses leave these cases out:
 
 * The SQ proof uses an SQ of 4 entries, below the smallest build (12), and
   only aligned doubleword stores. It has no AMO, LR, SC, fence, CBO, split
-  store, DTLB miss or kill, and the harness issues no address in a cycle in
-  which the SQ presents a replay. At 12 entries the same harness did not
+  store or DTLB miss, and the harness issues no address in a cycle in which
+  the SQ presents a replay. A kill starts at a live store and comes in a
+  cycle without dispatch, address issue or store data. At 12 entries the same harness did not
   finish within 600 seconds (one of its four properties was proved), so that
   size is not in ``make formal``.
 * The configuration proof keeps every way enabled, so the way flush engine

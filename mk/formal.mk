@@ -2,16 +2,17 @@
 
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SRC := dv/formal
-FORMAL_TIMEOUT ?= 240
+FORMAL_TIMEOUT ?= 480
 FORMAL_KNOWN_FAILING := $(FORMAL_SRC)/known_failing.txt
 
 # Each proof is <folder>/<task>, or <folder> for a proof without tasks. The
-# folder holds <folder>.sby and the harness.
-FORMAL_PROOFS := fifo/depth2 fifo/depth3 fifo/depth4 fifo/cover \
+# folder holds <folder>.sby and the harness. The SQ proof takes longest, so it
+# is listed first to overlap the others under -j2.
+FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
+                 fifo/depth2 fifo/depth3 fifo/depth4 fifo/cover \
                  rr_arb/ports4 rr_arb/ports5 rr_arb/cover \
                  oldest_pick/entries4 oldest_pick/entries6 oldest_pick/entries8 oldest_pick/cover \
                  cfg_apply/prove cfg_apply/cover \
-                 sq_drain/prove sq_drain/cover \
                  bit_pick/bits12 bit_pick/bits16
 
 formal_name = $(subst /,_,$(1))

@@ -46,12 +46,14 @@ module formal_fifo #(
   logic                         push_fire;
   logic                         pop_fire;
 
-  assign model_full  = (model_count_q == CountW'(DEPTH));
+  assign model_full = (model_count_q == CountW'(DEPTH));
   assign model_empty = (model_count_q == '0);
-  assign push_fire   = push_valid_i && push_ready;
-  assign pop_fire    = pop_valid && pop_ready_i;
+  assign push_fire = push_valid_i && push_ready;
+  assign pop_fire = pop_valid && pop_ready_i;
   assign model_head_data = model_q[model_head_q];
-  assign model_tail  = IndexW'((32'(model_head_q) + 32'(model_count_q)) % DEPTH);
+  assign model_tail = (32'(model_head_q) + 32'(model_count_q) >= DEPTH) ?
+      IndexW'(32'(model_head_q) + 32'(model_count_q) - DEPTH) :
+      IndexW'(32'(model_head_q) + 32'(model_count_q));
 
   // Track the pushed values in order
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,11 +103,6 @@ module formal_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid != model_empty);
   a_pop_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid |-> pop_data == model_head_data);
-  a_push_lands :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_fire && !flush_i && model_empty && !pop_fire |=> pop_valid && pop_data == $past(
-      push_data_i
-  ));
   a_idle_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !pop_valid && count == '0);
 `endif

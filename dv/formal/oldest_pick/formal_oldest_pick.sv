@@ -78,7 +78,7 @@ module formal_oldest_pick
     expected_grant = '0;
     for (int unsigned k = 0; k < N; k++) begin
       int unsigned entry;
-      entry = (32'(head_q) + k) % N;
+      entry = (32'(head_q) + k >= N) ? 32'(head_q) + k - N : 32'(head_q) + k;
       if (req_i[entry] && expected_grant == '0) begin
         expected_grant[entry] = 1'b1;
       end

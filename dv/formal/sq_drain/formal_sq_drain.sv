@@ -15,6 +15,9 @@ module formal_sq_drain
   input sq_idx_t       data_slot_i,
   input logic    [7:0] data_i,
   input logic    [1:0] commit_count_i,
+  input logic          kill_valid_i,
+  input sq_idx_t       kill_slot_i,
+  input logic          kill_inclusive_i,
   input logic          sb_write_ready_i
 );
 
@@ -102,15 +105,15 @@ module formal_sq_drain
     end
   end
 
-  // Issue the address of one store: E2 now, E3 next cycle
-  sq_ptr_t issue_ptr;
-  sq_ptr_t data_ptr;
-  paddr_t  issue_pa;
-
   // Pointer of a slot that lies between the commit point and the tail
   function automatic sq_ptr_t slot_ptr(sq_ptr_t tail, sq_idx_t slot);
     return '{wrap: (slot < tail.idx) ? tail.wrap : !tail.wrap, idx: slot};
   endfunction
+
+  // Issue the address of one store: E2 now, E3 next cycle
+  sq_ptr_t issue_ptr;
+  sq_ptr_t data_ptr;
+  paddr_t  issue_pa;
 
   assign issue_ptr = slot_ptr(tail_q, issue_slot_i);
   assign data_ptr  = slot_ptr(tail_q, data_slot_i);
@@ -141,6 +144,21 @@ module formal_sq_drain
     end
   end
 
+  // Kill from one live store on, or from the one after it
+  sq_ptr_t kill_ptr;
+  sq_ptr_t kill_first;
+  kill_t   kill;
+
+  assign kill_ptr   = slot_ptr(tail_q, kill_slot_i);
+  assign kill_first = kill_inclusive_i ? kill_ptr : ptr_add(kill_ptr, 1);
+
+  always_comb begin
+    kill           = '0;
+    kill.rob.wrap  = kill_ptr.wrap;
+    kill.rob.idx   = ROB_IDX_W'(kill_slot_i);
+    kill.inclusive = kill_inclusive_i;
+  end
+
   assign std = '{sq_idx: data_slot_i, data: xdata_t'(data_i)};
 
   sfl_sq #(
@@ -166,8 +184,8 @@ module formal_sq_drain
     .st_done_valid_o (st_done_valid),
     .st_done_o       (st_done),
     .commit_count_i  (commit_count_i),
-    .kill_valid_i    (1'b0),
-    .kill_i          ('0),
+    .kill_valid_i    (kill_valid_i),
+    .kill_i          (kill),
     .walk_done_i     ('0),
     .data_evt_o      (data_evt),
     .addr_evt_o      (addr_evt),
@@ -229,7 +247,7 @@ module formal_sq_drain
       word_q       <= '0;
       value_q      <= '0;
     end else begin
-      tail_q   <= ptr_add(tail_q, 32'(disp_count_i));
+      tail_q   <= kill_valid_i ? kill_first : ptr_add(tail_q, 32'(disp_count_i));
       commit_q <= ptr_add(commit_q, 32'(commit_count_i));
       for (int unsigned s = 0; s < DISPATCH_W; s++) begin
         if (s < 32'(disp_count_i)) begin
@@ -269,6 +287,52 @@ module formal_sq_drain
     end
   end
 
+  // Offsets from the commit point, which bound the live stores
+  int unsigned uncommitted;
+  int unsigned issue_offset;
+  int unsigned data_offset;
+  int unsigned done_offset;
+  int unsigned kill_offset;
+  int unsigned kill_first_offset;
+  sq_ptr_t     done_ptr;
+
+  assign done_slot = st_done.rob.idx[$bits(sq_idx_t)-1:0];
+  assign done_ptr  = '{wrap: st_done.rob.wrap, idx: done_slot};
+
+  always_comb begin
+    uncommitted       = ptr_distance(commit_q, tail_q);
+    issue_offset      = ptr_distance(commit_q, issue_ptr);
+    data_offset       = ptr_distance(commit_q, data_ptr);
+    done_offset       = ptr_distance(commit_q, done_ptr);
+    kill_offset       = ptr_distance(commit_q, kill_ptr);
+    kill_first_offset = ptr_distance(commit_q, kill_first);
+  end
+
+  // Dispatch is closed in a kill cycle and the cycle after it
+  logic kill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= 1'b0;
+    end else begin
+      kill_q <= kill_valid_i;
+    end
+  end
+
+  // Inputs the core may present
+  logic issue_allowed;
+  logic data_allowed;
+  logic kill_allowed;
+
+  assign issue_allowed = !issue_valid_i || (32'(issue_slot_i) < SQ_DEPTH &&
+                         issue_offset < uncommitted && !addr_given_q[issue_slot_i] &&
+                         !replay_valid);
+  assign data_allowed = !data_valid_i || (32'(data_slot_i) < SQ_DEPTH &&
+                        data_offset < uncommitted && !data_given_q[data_slot_i]);
+  assign kill_allowed = !kill_valid_i || (32'(kill_slot_i) < SQ_DEPTH &&
+                        kill_offset < uncommitted && 32'(commit_count_i) <= kill_first_offset &&
+                        disp_count_i == '0 && !issue_valid_i && !data_valid_i);
+
   // Checks of the hand-off
   logic write_in_order;
   logic drain_in_order;
@@ -279,36 +343,25 @@ module formal_sq_drain
                           sb_write.pa[PA_W-1:3] == (PA_W - 3)'(word_q[written_slot]) &&
                           sb_write.mask == '1 && sb_write.data == xdata_t'(value_q[written_slot]));
   assign drain_in_order = !drain_evt.valid || (drain_evt.sq_ptr == drain_q && drain_q != written_q);
-  assign done_slot = st_done.rob.idx[$bits(sq_idx_t)-1:0];
-  assign done_known     = !st_done_valid || (addr_given_q[done_slot] && !done_seen_q[done_slot] &&
-                          ptr_distance(
-      commit_q, '{wrap: st_done.rob.wrap, idx: done_slot}
-  ) < ptr_distance(
-      commit_q, tail_q
-  ));
+  assign done_known = !st_done_valid || (addr_given_q[done_slot] && !done_seen_q[done_slot] &&
+                      done_offset < uncommitted);
 
 `ifdef FORMAL
   // Start in reset, dispatch into free slots, issue and give data once per
-  // live store, commit only completed stores, and issue nothing while the SQ replays
+  // live store, commit only completed stores, and kill only uncommitted ones
   logic started_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
   assume property (@(posedge clk_i) started_q || !rst_ni);
   assume property (@(posedge clk_i) disp_count_i <= 3);
   assume property (@(posedge clk_i) 32'(disp_count_i) + 32'(sq_count) <= SQ_DEPTH);
   assume property (@(posedge clk_i) 32'(disp_count_i) + 32'(live_count) <= SQ_DEPTH);
-  assume property (@(posedge clk_i) !issue_valid_i || (32'(issue_slot_i) < SQ_DEPTH && ptr_distance(
-      commit_q, issue_ptr
-  ) < ptr_distance(
-      commit_q, tail_q
-  ) && !addr_given_q[issue_slot_i] && !replay_valid));
-  assume property (@(posedge clk_i) !data_valid_i || (32'(data_slot_i) < SQ_DEPTH && ptr_distance(
-      commit_q, data_ptr
-  ) < ptr_distance(
-      commit_q, tail_q
-  ) && !data_given_q[data_slot_i]));
+  assume property (@(posedge clk_i) issue_allowed);
+  assume property (@(posedge clk_i) data_allowed);
   assume property (@(posedge clk_i) commit_count_i <= committable);
   assume property (@(posedge clk_i) rst_ni || (disp_count_i == 0 && !issue_valid_i && !data_valid_i));
   assume property (@(posedge clk_i) out_of_reset_q || disp_count_i == 0);
+  assume property (@(posedge clk_i) kill_allowed);
+  assume property (@(posedge clk_i) !kill_q || disp_count_i == 0);
 
   // Check order, contents, exactly-once hand-off and the drain events
   assert property (@(posedge clk_i) !rst_ni || write_in_order);
@@ -316,31 +369,39 @@ module formal_sq_drain
   assert property (@(posedge clk_i) !rst_ni || done_known);
   assert property (@(posedge clk_i) !rst_ni || 32'(live_count) <= SQ_DEPTH);
 
+  // Reach a hand-off of a store dispatched into a killed slot
+  logic    killed_q = 1'b0;
+  sq_idx_t killed_slot_q = '0;
+  always_ff @(posedge clk_i) begin
+    if (kill_valid_i && kill_first != tail_q) begin
+      killed_q      <= 1'b1;
+      killed_slot_q <= kill_first.idx;
+    end
+  end
+  cover property (@(posedge clk_i) rst_ni && killed_q && write_fire &&
+                                   written_slot == killed_slot_q);
+
   // Reach a wrapped hand-off of back-to-back stores
-  cover property (@(posedge clk_i) rst_ni && write_fire && written_q.wrap && written_q.idx == 1 &&
-                                   $past(
-      write_fire
-  ));
+  logic write_fire_q = 1'b0;
+  always_ff @(posedge clk_i) write_fire_q <= write_fire;
+  cover property (@(posedge clk_i) rst_ni && write_fire && write_fire_q && written_q.wrap &&
+                                   written_q.idx == 1);
 `else
   // Dispatch into free slots, issue and give data once per live store, commit
-  // only completed stores, and issue nothing while the SQ replays
+  // only completed stores, and kill only uncommitted ones
   m_dispatch_free :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
     32'(disp_count_i) + 32'(sq_count) <= SQ_DEPTH && 32'(disp_count_i) + 32'(live_count) <= SQ_DEPTH);
   m_dispatch_closed :
   assume property (@(posedge clk_i) disable iff (!rst_ni) !out_of_reset_q |-> disp_count_i == 0);
   m_issue_live :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> ptr_distance(
-      commit_q, issue_ptr
-  ) < ptr_distance(
-      commit_q, tail_q
-  ) && !addr_given_q[issue_slot_i] && !replay_valid);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> issue_allowed);
   m_data_live :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |-> ptr_distance(
-      commit_q, data_ptr
-  ) < ptr_distance(
-      commit_q, tail_q
-  ) && !data_given_q[data_slot_i]);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |-> data_allowed);
+  m_kill_live :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) kill_valid_i |-> kill_allowed);
+  m_dispatch_after_kill :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) kill_q |-> disp_count_i == 0);
   m_commit_done :
   assume property (@(posedge clk_i) disable iff (!rst_ni) commit_count_i <= committable);
 

@@ -295,6 +295,10 @@ module tb_formal_sva;
   sq_idx_t           sq_data_slot;
   logic        [7:0] sq_data;
   logic        [1:0] sq_commit_count;
+  logic              sq_kill_valid;
+  sq_idx_t           sq_kill_slot;
+  logic              sq_kill_inclusive;
+  int unsigned       sq_kills;
   logic              sq_write_ready;
   int unsigned       sq_writes;
   int unsigned       sq_full_cycles;
@@ -313,16 +317,20 @@ module tb_formal_sva;
     .data_slot_i     (sq_data_slot),
     .data_i          (sq_data),
     .commit_count_i  (sq_commit_count),
+    .kill_valid_i    (sq_kill_valid),
+    .kill_slot_i     (sq_kill_slot),
+    .kill_inclusive_i(sq_kill_inclusive),
     .sb_write_ready_i(sq_write_ready)
   );
 
   always @(posedge clk) begin
     if (rst_n && u_sq.write_fire) sq_writes++;
+    if (rst_n && sq_kill_valid && u_sq.kill_first != u_sq.tail_q) sq_kills++;
     if (rst_n && 32'(u_sq.live_count) == SqDepth) sq_full_cycles++;
   end
 
   // Dispatch into free slots, issue and give data to live stores in any
-  // order, and commit completed stores
+  // order, commit completed stores, and now and then kill uncommitted ones
   task automatic drive_sq();
     int unsigned free;
     int unsigned window;
@@ -358,6 +366,24 @@ module tb_formal_sva;
 
     sq_commit_count = 2'($urandom_range(32'(u_sq.committable)));
     sq_write_ready  = ($urandom_range(3) != 0);
+
+    // Kill from a live store on, with nothing else dispatched or issued
+    sq_kill_valid   = 1'b0;
+    if (window > 0 && !u_sq.kill_q && $urandom_range(39) == 0) begin
+      offset            = $urandom_range(window - 1);
+      ptr               = u_sq.ptr_add(u_sq.commit_q, offset);
+      sq_kill_valid     = 1'b1;
+      sq_kill_slot      = ptr.idx;
+      sq_kill_inclusive = $urandom_range(1);
+      sq_disp_count     = '0;
+      sq_issue_valid    = 1'b0;
+      sq_data_valid     = 1'b0;
+      #0;
+      if (32'(sq_commit_count) > u_sq.ptr_distance(u_sq.commit_q, u_sq.kill_first)) begin
+        sq_commit_count = 2'(u_sq.ptr_distance(u_sq.commit_q, u_sq.kill_first));
+      end
+    end
+    if (u_sq.kill_q) sq_disp_count = '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -430,15 +456,18 @@ module tb_formal_sva;
     apply_req     = 1'b0;
     ack_seen      = 1'b0;
     drive_cfg();
-    sq_disp_count   = '0;
-    sq_issue_valid  = 1'b0;
-    sq_issue_slot   = '0;
-    sq_issue_word   = '0;
-    sq_data_valid   = 1'b0;
-    sq_data_slot    = '0;
-    sq_data         = '0;
-    sq_commit_count = '0;
-    sq_write_ready  = 1'b0;
+    sq_disp_count     = '0;
+    sq_issue_valid    = 1'b0;
+    sq_issue_slot     = '0;
+    sq_issue_word     = '0;
+    sq_data_valid     = 1'b0;
+    sq_data_slot      = '0;
+    sq_data           = '0;
+    sq_commit_count   = '0;
+    sq_kill_valid     = 1'b0;
+    sq_kill_slot      = '0;
+    sq_kill_inclusive = 1'b0;
+    sq_write_ready    = 1'b0;
     drive_bits();
     rst_n = 1'b0;
     $display("[%0d] reset", cycle);
@@ -455,6 +484,7 @@ module tb_formal_sva;
         sq_issue_valid  = 1'b0;
         sq_data_valid   = 1'b0;
         sq_commit_count = '0;
+        sq_kill_valid   = 1'b0;
         cfg_req_valid   = 1'b0;
         apply_req       = 1'b0;
         ack_seen        = 1'b0;
@@ -501,6 +531,7 @@ module tb_formal_sva;
     check_seen("cfg apply cycles waiting on a drain", apply_waited);
     check_seen("sq stores handed to the store buffer", sq_writes);
     check_seen("sq cycles full", sq_full_cycles);
+    check_seen("sq kills of uncommitted stores", sq_kills);
     check_seen("bit picks wrapped past the top bit", bits_wrapped);
 
     if (failures == 0) begin
