@@ -1227,7 +1227,8 @@ runs every harness at the sizes of its proofs in Verilator for 40,000 cycles
 with a reset in mid-traffic, under random inputs that meet the assumptions,
 which Verilator checks as assertions. It fails when a harness never reaches
 its corner case (a full queue, a grant after the longest wait, a pick across
-the wrap, an accepted and a rejected apply, a wrapped store hand-off).
+the wrap, replays on both load pipes, an accepted and a rejected apply, a
+wrapped store hand-off, a kill).
 
 Every harness starts in reset and may be reset again at any step. A cover
 task for each harness shows that the assumptions leave its corner case
@@ -1275,6 +1276,14 @@ formal`` whether or not the proof is listed.
      - ``abc pdr``
      - unbounded
      - proved, 4, 46 and 7 s
+   * - ``lq_replay_entries4``, ``lq_replay_entries8``
+     - ``sfl_lq_age`` feeding ``sfl_lq_replay``, 4 and 8 entries
+     - The selection takes the oldest live requesters, two when at least two
+       request. In the next cycle the two load-pipe replays name exactly the
+       selected entries, once each, with the SQ index they had.
+     - ``abc pdr``
+     - unbounded
+     - proved, @REPLAY@
    * - ``cfg_apply_prove``
      - ``sfl_cfg``, LQ 16, SQ 12, 4 MSHRs, 4 ways
      - A rejected apply is acknowledged in *t+1* with ``APPLY_REJECTED`` and
@@ -1307,8 +1316,8 @@ formal`` whether or not the proof is listed.
      - unbounded
      - proved, 2 and 3 s
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
-       ``cfg_apply_cover``, ``sq_drain_cover``
-     - the harnesses above (FIFO depth 3, 5 ports, 6 entries)
+       ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``
+     - the harnesses above (FIFO depth 3, 5 ports, 6 and 8 entries)
      - The corner cases named above are reachable under the assumptions.
      - ``smtbmc yices``
      - 12 steps, 20 for the SQ
@@ -1338,7 +1347,9 @@ The harnesses leave these cases out:
   checks the allocation order only between live entries, so the proof does
   not fix whether the matrix follows the head in the same cycle or one cycle
   later. It does not cover how ``sfl_lq`` produces the head or uses the
-  matrix.
+  matrix. The replay harness drives ``entry_i`` with free values and checks
+  only the selection, the LQ index and the SQ index of each replay, not its
+  address, half or bus error.
 * The arbiter harness advances only while a grant is offered.
 
 Known issues and limits

@@ -12,6 +12,7 @@ FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
                  fifo/depth2 fifo/depth3 fifo/depth4 fifo/cover \
                  rr_arb/ports4 rr_arb/ports5 rr_arb/cover \
                  oldest_pick/entries4 oldest_pick/entries6 oldest_pick/entries8 oldest_pick/cover \
+                 lq_replay/entries4 lq_replay/entries8 lq_replay/cover \
                  cfg_apply/prove cfg_apply/cover \
                  bit_pick/bits12 bit_pick/bits16
 

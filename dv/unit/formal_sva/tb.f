@@ -1,6 +1,8 @@
 -F ../../../rtl/common/common.f
 ../../../rtl/sfl_pkg.sv
+../../../rtl/lq/sfl_lq_pkg.sv
 ../../../rtl/lq/sfl_lq_age.sv
+../../../rtl/lq/sfl_lq_replay.sv
 ../../../rtl/cfg/sfl_cfg.sv
 ../../../rtl/sq/sfl_sq_fwd.sv
 ../../../rtl/sq/sfl_sq.sv
@@ -10,4 +12,5 @@
 ../../formal/cfg_apply/formal_cfg_apply.sv
 ../../formal/sq_drain/formal_sq_drain.sv
 ../../formal/bit_pick/formal_bit_pick.sv
+../../formal/lq_replay/formal_lq_replay.sv
 tb_formal_sva.sv

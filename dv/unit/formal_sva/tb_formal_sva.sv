@@ -425,6 +425,48 @@ module tb_formal_sva;
   endtask
 
   // ---------------------------------------------------------------------------
+  // LQ replay selection harness
+  // ---------------------------------------------------------------------------
+  logic                 [3:0] replay_alloc_count;
+  logic                 [3:0] replay_retire_count;
+  logic                 [7:0] replay_req;
+  sfl_lq_pkg::lq_view_t [7:0] replay_entry;
+  sq_idx_t              [7:0] replay_sq_idx;
+  int unsigned                replay_pairs;
+
+  formal_lq_replay #(
+    .N(8)
+  ) u_replay (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .alloc_count_i (replay_alloc_count),
+    .retire_count_i(replay_retire_count),
+    .req_i         (replay_req),
+    .entry_i       (replay_entry),
+    .sq_idx_i      (replay_sq_idx)
+  );
+
+  // Count cycles with a replay on both load pipes
+  always @(posedge clk) begin
+    if (rst_n && u_replay.replay_valid == '1) replay_pairs++;
+  end
+
+  // Allocate into free entries, retire live ones and request only live ones
+  task automatic drive_replay();
+    int unsigned count;
+    count               = 32'(u_replay.count_q);
+    replay_alloc_count  = 4'($urandom_range(8 - count) % 4);
+    replay_retire_count = ($urandom_range(2) == 0) ? 4'($urandom_range(count) % 3) : 4'd0;
+    replay_req          = 8'($urandom) & u_replay.live;
+    for (int e = 0; e < 8; e++) begin
+      replay_entry[e] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      replay_sq_idx[e] = sq_idx_t'($urandom);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   task automatic check_seen(input string name, input int unsigned count);
@@ -469,7 +511,12 @@ module tb_formal_sva;
     sq_kill_inclusive = 1'b0;
     sq_write_ready    = 1'b0;
     drive_bits();
-    rst_n = 1'b0;
+    replay_alloc_count  = '0;
+    replay_retire_count = '0;
+    replay_req          = '0;
+    replay_entry        = '0;
+    replay_sq_idx       = '0;
+    rst_n               = 1'b0;
     $display("[%0d] reset", cycle);
     repeat (4) @(posedge clk);
     #1;
@@ -499,6 +546,7 @@ module tb_formal_sva;
       drive_picks();
       drive_cfg();
       drive_bits();
+      drive_replay();
       #1;
       drive_arbiters_advance();
       drive_sq();
@@ -533,6 +581,7 @@ module tb_formal_sva;
     check_seen("sq cycles full", sq_full_cycles);
     check_seen("sq kills of uncommitted stores", sq_kills);
     check_seen("bit picks wrapped past the top bit", bits_wrapped);
+    check_seen("lq replays on both load pipes", replay_pairs);
 
     if (failures == 0) begin
       $display("TEST PASSED");
