@@ -482,7 +482,7 @@ other client stay in order.
    * - ``COH_EVICT``
      - the line (by address, or by set and way) is read if M, invalidated and
        reported on ``line_lost``; with ``new_tag_valid`` the new tag is written
-       to all three tag copies
+       to all three tag copies in the cycle after the lookup
    * - ``COH_CLEAN``
      - M becomes E with data returned
    * - ``COH_LOOKUP``

@@ -93,6 +93,10 @@ module sfl_dcache_coh
   logic                                        loses_line;
   mesi_e                                       next_state;
   response_t                                   lookup_rsp;
+  logic                                        tag_write_valid_q;
+  set_idx_t                                    tag_write_set_q;
+  way_t                                        tag_write_way_q;
+  tag_t                                        tag_write_tag_q;
 
   // Line read and response
   set_idx_t                                    read_set_q;
@@ -251,12 +255,31 @@ module sfl_dcache_coh
   assign update_way_o = found_way;
   assign update_state_o = next_state;
 
-  // Write the new tag when an eviction makes room for a fill
-  assign tag_write_valid_o = lookup_q && (req_q.op == COH_EVICT) && req_q.new_tag_valid
-                             && req_q.by_way && !retry;
-  assign tag_write_set_o = set_q;
-  assign tag_write_way_o = req_q.way;
-  assign tag_write_tag_o = req_q.new_tag;
+  // Write the new tag when an eviction makes room for a fill. The write is
+  // registered and lands one cycle after the lookup, because the retry
+  // decision is too late in the cycle to drive the tag copies of the load
+  // pipes. The way is already I by then, so no lookup can match the old tag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_write_valid_q <= 1'b0;
+      tag_write_set_q   <= '0;
+      tag_write_way_q   <= '0;
+      tag_write_tag_q   <= '0;
+    end else begin
+      tag_write_valid_q <= lookup_q && (req_q.op == COH_EVICT) && req_q.new_tag_valid
+                           && req_q.by_way && !retry;
+      if (lookup_q) begin
+        tag_write_set_q <= set_q;
+        tag_write_way_q <= req_q.way;
+        tag_write_tag_q <= req_q.new_tag;
+      end
+    end
+  end
+
+  assign tag_write_valid_o = tag_write_valid_q;
+  assign tag_write_set_o   = tag_write_set_q;
+  assign tag_write_way_o   = tag_write_way_q;
+  assign tag_write_tag_o   = tag_write_tag_q;
 
   // Read the line one row of four words a cycle
   assign read_o = read_valid_q;
