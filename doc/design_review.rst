@@ -73,13 +73,14 @@ lands. The status column is updated whenever the test suite runs.
        before the head's ownership check came back, so the head never
        drained.
      - high
-     - The hold after a fill is to cover every requester that waited on the
-       MSHR, until the waiting store buffer entry starts writing the line and
-       never longer than 12 cycles. This is specified but not built: the RTL
-       holds only for merged loads, for a fixed 12 cycles.
+     - The hold after a fill covers every requester that waited on the MSHR.
+       Merged loads are released 12 cycles after the fill, and a waiting
+       store buffer entry (or AMO) by its first word written into the line,
+       which the data cache reports to the MSHRs. The hold never lasts past
+       12 cycles after the fill, and an error fill opens none.
      - ``dr05_sb_head_writer`` with the cycle watchdog
      - passes on the behavioral four-LSU bench (``tb_ideal_dr05_sb_head_writer``);
-       not run on the RTL; the fix is not built
+       not run on the RTL
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.

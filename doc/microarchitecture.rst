@@ -603,11 +603,19 @@ more free entries than ``flush_pending`` plus one for a busy victim engine. A Wr
 with the error flag frees its tracker entry like any other and queues the
 line for ``bus_err``, behind a fill error of the same cycle.
 
-After a fill without error that had merged loads, the snoop unit keeps the
-line for 12 cycles and holds snoops to it, each for at most 12 cycles of its
-own wait. The hold for a store buffer entry that waited alone, which the
-interface specification describes, is not built: with the multi-word drain
-it pushed snoop answers past 40 cycles in ``dr03_snoop_sb_nonhead``.
+A fill without error that had waiting requesters opens an after-fill hold in
+the snoop unit, one per MSHR, and snoops to its line wait while it is open,
+each for at most 12 cycles of its own wait. The hold records whether loads
+and whether an ownership requester (an SB entry or the atomics unit) waited.
+The data cache reports the line of every word written into the arrays on
+``line_write``, one cycle after the write, and the first such word for the
+held line releases the ownership requester. From then on the line is the
+SB's busy line (or the AMO's locked line), so the coherence port retries the
+snoop and hurries the drain. Loads are released when the 12-cycle window
+ends. The hold closes when no requester is left, and always at the end of the
+window. An LR writes no word, so a line filled for an LR is held for the
+whole window. A miss whose ownership check found the line already in E or M
+completes without a fill and opens no hold.
 
 Configuration
 -------------

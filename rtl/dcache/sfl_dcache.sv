@@ -42,6 +42,7 @@ module sfl_dcache
   output logic                                           coh_rsp_valid_o,
   output coh_rsp_t                                       coh_rsp_o,
   output line_event_t   [ LOAD_PIPES-1:0]                line_lost_o,
+  output line_event_t   [      BANKS-1:0]                line_write_o,
   output set_idx_t                                      mshr_busy_set_o,
   input  way_mask_t                                     mshr_busy_ways_i
 );
@@ -114,6 +115,7 @@ module sfl_dcache
   logic                                       amo_track_valid_q;
   line_addr_t                                 amo_track_line_q;
   way_t                                       amo_track_way_q;
+  line_event_t [     BANKS-1:0]               line_write_q;
 
   // Open the ready outputs one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,6 +338,21 @@ module sfl_dcache
       end
     end
   end
+
+  // Report the lines of the words written into the arrays, so that the
+  // MSHRs can end the after-fill hold of an owner that has started writing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_write_q <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        line_write_q[bank].valid <= array_accept[bank];
+        line_write_q[bank].line  <= array_wr.word[bank].line;
+      end
+    end
+  end
+
+  assign line_write_o = line_write_q;
 
   // Keep busy lines out of victim selection
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_busy

@@ -21,6 +21,7 @@ module sfl_mshr
   output way_mask_t                        victim_exclude_o,
   input  way_t                             victim_way_i,
   input  logic                             victim_found_i,
+  input  line_event_t   [       BANKS-1:0] line_write_i,
   output logic                             snoop_req_valid_o,
   input  logic                             snoop_req_ready_i,
   output coh_req_t                         snoop_req_o,
@@ -379,6 +380,7 @@ module sfl_mshr
     .track_line_i      (track_line),
     .done_clean_i      (done_clean),
     .done_id_i         (done_id),
+    .line_write_i      (line_write_i),
     .hold_valid_o      (hold_valid),
     .hold_line_o       (hold_line)
   );

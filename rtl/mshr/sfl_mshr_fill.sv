@@ -65,6 +65,7 @@ module sfl_mshr_fill
   logic                        done_q;
   mshr_id_t                    done_id_q;
   logic                        done_error_q;
+  logic                        done_skip_q;
 
   // Accept every response once out of reset
   assign l2_rsp_ready_o = alive_i;
@@ -162,6 +163,7 @@ module sfl_mshr_fill
       done_q          <= 1'b0;
       done_id_q       <= '0;
       done_error_q    <= 1'b0;
+      done_skip_q     <= 1'b0;
     end else begin
       for (int i = 0; i < MSHR_COUNT; i++) begin
         if (rsp_read && (rsp_id == mshr_id_t'(i))) begin
@@ -184,6 +186,7 @@ module sfl_mshr_fill
       if (install_q) begin
         done_id_q    <= install_id_q;
         done_error_q <= install_error_q;
+        done_skip_q  <= install_skip_q;
       end
     end
   end
@@ -207,7 +210,7 @@ module sfl_mshr_fill
   assign fill_error_o        = done_q && done_error_q;
   assign bus_err_valid_o     = done_q && done_error_q && entries_i[done_id_q].own_waiting;
   assign bus_err_line_o      = entries_i[done_id_q].line;
-  assign done_clean_o        = done_q && !done_error_q;
+  assign done_clean_o        = done_q && !done_error_q && !done_skip_q;
 
   // Checks
   `SFL_ASSERT(a_ready_after_reset, alive_i |-> l2_rsp_ready_o)

@@ -24,6 +24,7 @@ module sfl_mshr_snoop
   input  line_addr_t  [WB_TRACK_DEPTH-1:0] track_line_i,
   input  logic                             done_clean_i,
   input  mshr_id_t                         done_id_i,
+  input  line_event_t [         BANKS-1:0] line_write_i,
   output logic        [     SNOOP_MAX-1:0] hold_valid_o,
   output line_addr_t  [     SNOOP_MAX-1:0] hold_line_o
 );
@@ -55,10 +56,13 @@ module sfl_mshr_snoop
   logic         [  SNOOP_MAX-1:0]                  has_data_q;
   line_data_t                                      data_q             [SNOOP_MAX];
 
-  // Recently filled lines with loads that have not replayed yet
+  // After-fill holds, one per MSHR, with the requesters not yet released
   logic         [ MSHR_COUNT-1:0]                  recent_valid_q;
   line_addr_t   [ MSHR_COUNT-1:0]                  recent_line_q;
   logic         [ MSHR_COUNT-1:0][   WINDOW_W-1:0] recent_count_q;
+  logic         [ MSHR_COUNT-1:0]                  recent_loads_q;
+  logic         [ MSHR_COUNT-1:0]                  recent_own_q;
+  logic         [ MSHR_COUNT-1:0]                  recent_written;
 
   logic         [  SNOOP_MAX-1:0]                  free;
   slot_t                                           free_slot;
@@ -349,24 +353,44 @@ module sfl_mshr_snoop
     end
   end
 
-  // Open a hold when a fill with merged loads completes. They replay first,
-  // so they are released when the window ends. A hold for a waiting SB entry
-  // alone pushed snoop answers past the 40-cycle bound behind multi-word
-  // drains, so such a fill opens none.
+  // Find holds whose line an owner has started to write
+  always_comb begin
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      recent_written[i] = 1'b0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (line_write_i[bank].valid && (line_write_i[bank].line == recent_line_q[i])) begin
+          recent_written[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Open a hold when a fill with waiting requesters completes. Merged loads
+  // replay first and are released when the window ends. A store buffer entry
+  // or an AMO is released by its first word written into the line, after
+  // which the port retries snoops on its busy line instead.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
       recent_line_q  <= '0;
       recent_count_q <= '0;
+      recent_loads_q <= '0;
+      recent_own_q   <= '0;
     end else begin
       for (int i = 0; i < MSHR_COUNT; i++) begin
         if (done_clean_i && (done_id_i == mshr_id_t'(i))) begin
-          recent_valid_q[i] <= entries_i[i].loads_waiting;
+          recent_valid_q[i] <= entries_i[i].loads_waiting || entries_i[i].own_waiting;
           recent_line_q[i]  <= entries_i[i].line;
           recent_count_q[i] <= WindowStart;
+          recent_loads_q[i] <= entries_i[i].loads_waiting;
+          recent_own_q[i]   <= entries_i[i].own_waiting;
         end else if (recent_valid_q[i]) begin
           recent_count_q[i] <= recent_count_q[i] - 1'b1;
-          if (recent_count_q[i] == WindowOne) begin
+          if (recent_written[i]) begin
+            recent_own_q[i] <= 1'b0;
+          end
+          if ((recent_count_q[i] == WindowOne)
+              || (!recent_loads_q[i] && (!recent_own_q[i] || recent_written[i]))) begin
             recent_valid_q[i] <= 1'b0;
           end
         end

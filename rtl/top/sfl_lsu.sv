@@ -172,6 +172,7 @@ module sfl_lsu
   way_mask_t                           victim_exclude;
   way_t                                victim_way;
   logic                                victim_found;
+  line_event_t   [BANKS-1:0]           line_write;
 
   // Coherence port
   logic          [COH_CLIENTS-1:0]     coh_req_valid;
@@ -451,6 +452,7 @@ module sfl_lsu
     .coh_rsp_valid_o (coh_rsp_valid),
     .coh_rsp_o       (coh_rsp),
     .line_lost_o     (line_lost),
+    .line_write_o    (line_write),
     .mshr_busy_set_o (mshr_busy_set),
     .mshr_busy_ways_i(mshr_busy_ways)
   );
@@ -475,6 +477,7 @@ module sfl_lsu
     .victim_exclude_o  (victim_exclude),
     .victim_way_i      (victim_way),
     .victim_found_i    (victim_found),
+    .line_write_i      (line_write),
     .snoop_req_valid_o (coh_req_valid[COH_CLIENT_SNOOP]),
     .snoop_req_ready_i (coh_req_ready[COH_CLIENT_SNOOP]),
     .snoop_req_o       (coh_req[COH_CLIENT_SNOOP]),
