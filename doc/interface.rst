@@ -1525,7 +1525,8 @@ Where requests meet
    * - a snoop to a line that a store buffer entry is writing or an AMO holds
      - served after the entry's last word or the AMO's write, within the
        40-cycle bound; the buffer takes priority over loads while the snoop
-       waits
+       waits, and later entries of the same line write only after the snoop
+       has been answered
    * - a snoop to a line that an AMO or SC holds between its read and write
      - retried and served after the write, at most 12 cycles later
    * - a snoop to the reserved line while the window is open

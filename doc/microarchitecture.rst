@@ -506,6 +506,16 @@ A drain word is refused while its line is not in E or M. ``victim_way`` picks, f
 way first, then the pseudo-LRU way, among enabled ways that are not in
 ``victim_exclude`` and do not hold a busy line.
 
+A snoop waits for one SB entry of its line only. When the SB busy line sends a
+snoop back, the port notes the line, and the data cache follows the partly
+written entry from the words it accepts. Once the entry that held the snoop
+has written its last word (and its merge write), drain words of that set and
+way are refused until a snoop lookup of the line is served or the line
+leaves the cache, and the busy line no longer sends that snoop back. Without
+this, a line that the hart writes a few bytes at a time keeps a new entry on
+the busy line at every lookup, and the snoop misses its 40-cycle bound
+(``replay_list_walk``).
+
 Atomics unit
 ------------
 

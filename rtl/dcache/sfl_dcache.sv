@@ -52,6 +52,7 @@ module sfl_dcache
   localparam int unsigned TreeWays = 1 << $clog2(NUM_WAYS);
   localparam int unsigned LruBits = TreeWays - 1;
   localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
+  localparam int unsigned DrainRanks = 1 << $bits(drain_i.word[0].rank);
 
   // Port opening after reset
   logic                                       active_q;
@@ -116,6 +117,13 @@ module sfl_dcache
   line_addr_t                                 amo_track_line_q;
   way_t                                       amo_track_way_q;
   line_event_t [     BANKS-1:0]               line_write_q;
+
+  // SB entry that has written some of its words and not all
+  line_event_t                                sb_open_q;
+  line_event_t                                sb_open_d;
+  logic                                       drain_stop_valid;
+  set_idx_t                                   drain_stop_set;
+  way_t                                       drain_stop_way;
 
   // Open the ready outputs one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,7 +193,10 @@ module sfl_dcache
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain
     assign drain_set[bank]     = array_wr.word[bank].line[SET_W-1:0];
     assign drain_way[bank]     = array_wr.word[bank].way;
-    assign drain_blocked[bank] = coh_lookup_active && (drain_set[bank] == coh_lookup_set);
+    assign drain_blocked[bank] = (coh_lookup_active && (drain_set[bank] == coh_lookup_set))
+                                 || (drain_stop_valid && !amo_wr_i.valid
+                                     && (drain_set[bank] == drain_stop_set)
+                                     && (drain_way[bank] == drain_stop_way));
   end
 
   // Give the drain priority over loads once a coherence request has found
@@ -271,6 +282,11 @@ module sfl_dcache
     .sb_busy_line_i   (sb_busy_line_i),
     .amo_busy_line_i  (amo_busy_line_i),
     .merge_line_i     (merge_line),
+    .sb_open_i        (sb_open_q),
+    .line_write_i     (line_write_q),
+    .drain_stop_valid_o(drain_stop_valid),
+    .drain_stop_set_o (drain_stop_set),
+    .drain_stop_way_o (drain_stop_way),
     .mshr_busy_ways_i (mshr_busy_ways_i),
     .lookup_active_o  (coh_lookup_active),
     .lookup_set_o     (coh_lookup_set),
@@ -353,6 +369,49 @@ module sfl_dcache
   end
 
   assign line_write_o = line_write_q;
+
+  // Follow the partly written SB entry. It is always rank 0 while it lasts,
+  // and an entry ends once its last offer is taken whole.
+  always_comb begin
+    logic [DrainRanks-1:0] rank_any;
+    logic [DrainRanks-1:0] rank_all;
+    logic [DrainRanks-1:0] rank_last;
+    line_addr_t [DrainRanks-1:0] rank_line;
+    rank_any  = '0;
+    rank_all  = '1;
+    rank_last = '0;
+    rank_line = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (drain_i.word[bank].valid) begin
+        rank_line[drain_i.word[bank].rank] = drain_i.word[bank].line;
+        if (drain_accept_o[bank]) begin
+          rank_any[drain_i.word[bank].rank] = 1'b1;
+        end else begin
+          rank_all[drain_i.word[bank].rank] = 1'b0;
+        end
+        if (drain_i.word[bank].last) begin
+          rank_last[drain_i.word[bank].rank] = 1'b1;
+        end
+      end
+    end
+
+    sb_open_d.valid = sb_open_q.valid && !rank_any[0];
+    sb_open_d.line  = sb_open_q.line;
+    for (int rank = 0; rank < DrainRanks; rank++) begin
+      if (rank_any[rank] && !(rank_all[rank] && rank_last[rank])) begin
+        sb_open_d.valid = 1'b1;
+        sb_open_d.line  = rank_line[rank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_open_q <= '0;
+    end else begin
+      sb_open_q <= sb_open_d;
+    end
+  end
 
   // Keep busy lines out of victim selection
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_busy

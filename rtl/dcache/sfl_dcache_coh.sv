@@ -16,6 +16,11 @@ module sfl_dcache_coh
   input  line_event_t                                 sb_busy_line_i,
   input  line_event_t                                 amo_busy_line_i,
   input  line_event_t                                 merge_line_i,
+  input  line_event_t                                 sb_open_i,
+  input  line_event_t [      BANKS-1:0]               line_write_i,
+  output logic                                        drain_stop_valid_o,
+  output set_idx_t                                    drain_stop_set_o,
+  output way_t                                        drain_stop_way_o,
   input  way_mask_t                                   mshr_busy_ways_i,
   output logic                                        lookup_active_o,
   output set_idx_t                                    lookup_set_o,
@@ -83,6 +88,9 @@ module sfl_dcache_coh
   logic                                        found_dirty;
   line_addr_t                                  found_line;
   logic                                        busy;
+  logic                                        sb_line_busy;
+  logic                                        sb_passed;
+  logic                                        sb_retry;
   logic                                        changes_state;
   logic                                        retry;
   logic                                        flush_blocked;
@@ -97,6 +105,18 @@ module sfl_dcache_coh
   set_idx_t                                    tag_write_set_q;
   way_t                                        tag_write_way_q;
   tag_t                                        tag_write_tag_q;
+
+  // Snoop waiting for one SB entry of its line
+  logic                                        wait_valid_q;
+  logic                                        wait_started_q;
+  logic                                        wait_block_q;
+  line_addr_t                                  wait_line_q;
+  set_idx_t                                    wait_set_q;
+  way_t                                        wait_way_q;
+  logic                                        wait_written;
+  logic                                        wait_open;
+  logic                                        wait_block;
+  logic                                        wait_clear;
 
   // Line read and response
   set_idx_t                                    read_set_q;
@@ -188,8 +208,14 @@ module sfl_dcache_coh
     found_dirty = found && dirty_i[found_way[WayIdxW-1:0]];
   end
 
-  // Retry a state change on a line that a drain or an AMO is writing
-  assign busy = (sb_busy_line_i.valid && (sb_busy_line_i.line == found_line))
+  // Retry a state change on a line that a drain or an AMO is writing. A snoop
+  // that has already waited for one SB entry of its line is not retried for
+  // the next one, because the entries of a line written byte by byte would
+  // otherwise hold it past its answer bound.
+  assign sb_line_busy = sb_busy_line_i.valid && (sb_busy_line_i.line == found_line);
+  assign sb_passed = wait_valid_q && wait_block && (client_q == COH_CLIENT_SNOOP)
+                     && (found_line == wait_line_q);
+  assign busy = (sb_line_busy && !sb_passed)
                 || (amo_busy_line_i.valid && (amo_busy_line_i.line == found_line)
                     && (client_q != COH_CLIENT_AMO))
                 || (merge_line_i.valid && (merge_line_i.line == found_line));
@@ -254,6 +280,54 @@ module sfl_dcache_coh
   assign update_set_o = set_q;
   assign update_way_o = found_way;
   assign update_state_o = next_state;
+
+  // Follow a snoop that the SB busy line has sent back. The entry that held
+  // it may finish, and once it has, later entries of the line are kept from
+  // the arrays until a snoop lookup of the line is served or the line leaves.
+  assign sb_retry = lookup_q && (client_q == COH_CLIENT_SNOOP) && found && changes_state
+                    && sb_line_busy && !sb_passed;
+
+  always_comb begin
+    wait_written = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (line_write_i[bank].valid && (line_write_i[bank].line == wait_line_q)) begin
+        wait_written = 1'b1;
+      end
+    end
+  end
+
+  assign wait_open = (sb_open_i.valid && (sb_open_i.line == wait_line_q))
+                     || (merge_line_i.valid && (merge_line_i.line == wait_line_q));
+  assign wait_block = wait_block_q || ((wait_started_q || wait_written) && !wait_open);
+  assign wait_clear = (lookup_q && (client_q == COH_CLIENT_SNOOP) && !retry
+                       && (found_line == wait_line_q))
+                      || (act && loses_line && (found_line == wait_line_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q   <= 1'b0;
+      wait_started_q <= 1'b0;
+      wait_block_q   <= 1'b0;
+      wait_line_q    <= '0;
+      wait_set_q     <= '0;
+      wait_way_q     <= '0;
+    end else if (wait_valid_q) begin
+      wait_valid_q   <= !wait_clear;
+      wait_started_q <= wait_started_q || wait_written;
+      wait_block_q   <= wait_block;
+    end else if (sb_retry) begin
+      wait_valid_q   <= 1'b1;
+      wait_started_q <= sb_open_i.valid && (sb_open_i.line == found_line);
+      wait_block_q   <= 1'b0;
+      wait_line_q    <= found_line;
+      wait_set_q     <= set_q;
+      wait_way_q     <= found_way;
+    end
+  end
+
+  assign drain_stop_valid_o = wait_valid_q && wait_block;
+  assign drain_stop_set_o   = wait_set_q;
+  assign drain_stop_way_o   = wait_way_q;
 
   // Write the new tag when an eviction makes room for a fill. The write is
   // registered and lands one cycle after the lookup, because the retry
@@ -403,6 +477,10 @@ module sfl_dcache_coh
               lookup_q && (req_q.op == COH_EVICT) && req_q.new_tag_valid |-> req_q.by_way)
   `SFL_ASSERT(a_way_in_range, lookup_q && req_q.by_way |-> (32'(req_q.way) < NUM_WAYS))
   `SFL_ASSERT_ONEHOT0(a_one_match, match & {NUM_WAYS{lookup_q}})
+  `SFL_ASSERT(a_stop_after_entry,
+              drain_stop_valid_o |-> !(sb_open_i.valid && (sb_open_i.line == wait_line_q)))
+  `SFL_ASSERT(a_stopped_line_not_offered_busy, lookup_q && sb_passed |-> !(sb_open_i.valid
+              && (sb_open_i.line == found_line)))
   `SFL_ASSERT_KNOWN(a_stages_known, {lookup_q, read_valid_q})
   `SFL_ASSERT_KNOWN(a_grant_known, req_ready_o)
 
