@@ -609,7 +609,11 @@ evicts only while the free buffer and tracker entries exceed that count.
 one kept for a CBO eviction and one more while the victim engine is busy, and
 the flush engine presents a new line only while ``flush_pending`` is below it.
 The atomics unit starts a CBO eviction only on ``release_space``, which needs
-more free entries than ``flush_pending`` plus one for a busy victim engine. A WriteBack or Evict acknowledge
+more free entries than ``flush_pending`` plus one for a busy victim engine.
+The MSHRs see the CBO eviction on ``cbo_evict_valid`` and count it from its
+first presentation until the coherence port answers it. While it is counted,
+the victim engine evicts only when one more entry is free, so the two never
+take the last entry in the same cycle. A WriteBack or Evict acknowledge
 with the error flag frees its tracker entry like any other and queues the
 line for ``bus_err``, behind a fill error of the same cycle.
 

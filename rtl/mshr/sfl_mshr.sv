@@ -55,6 +55,7 @@ module sfl_mshr
   input  set_idx_t                         busy_set_i,
   output way_mask_t                        busy_ways_o,
   input  logic      [RELEASE_CREDIT_W-1:0] flush_pending_i,
+  input  logic                             cbo_evict_valid_i,
   output logic      [RELEASE_CREDIT_W-1:0] release_credit_o,
   output logic                             release_space_o
 );
@@ -93,6 +94,9 @@ module sfl_mshr
   track_idx_t                          release_idx;
   logic                                release_space;
   logic                                victim_space;
+  logic                                victim_room;
+  logic                                cbo_flight_q;
+  logic                                cbo_claim;
   logic                                victim_busy;
   logic           [RELEASE_CREDIT_W-1:0] buffer_free_count;
   logic           [RELEASE_CREDIT_W-1:0] track_free_count;
@@ -221,7 +225,7 @@ module sfl_mshr
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .entries_i          (entries),
-    .release_space_i    (victim_space),
+    .release_space_i    (victim_room),
     .way_enable_i       (active_cfg_i.way_enable),
     .victim_set_o       (victim_set_o),
     .victim_exclude_o   (victim_exclude_o),
@@ -424,12 +428,31 @@ module sfl_mshr
   assign release_free = (buffer_free_count < track_free_count) ? buffer_free_count
                                                               : track_free_count;
   assign victim_space = release_space && (release_free > flush_pending_i);
+  assign victim_room = victim_space && (!cbo_claim || (release_free > flush_pending_i + 1'b1));
   assign release_space_o = release_space
                            && (release_free > flush_pending_i + RELEASE_CREDIT_W'(victim_busy));
   assign release_credit_o = (release_free > RELEASE_CREDIT_W'(victim_busy))
                             ? release_free - RELEASE_CREDIT_W'(victim_busy) - 1'b1 : '0;
 
+  // Count a CBO eviction from its first presentation to its answer. The
+  // victim engine leaves it the last free entry, and the CBO sees no space
+  // while the victim engine is busy, so the two never take one entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cbo_flight_q <= 1'b0;
+    end else if (coh_rsp_valid_i && (coh_rsp_i.client == COH_CLIENT_AMO)) begin
+      cbo_flight_q <= 1'b0;
+    end else if (cbo_evict_valid_i) begin
+      cbo_flight_q <= 1'b1;
+    end
+  end
+
+  assign cbo_claim = cbo_evict_valid_i || cbo_flight_q;
+
   `SFL_ASSERT(a_ack_error_room, ack_error |-> ack_error_push_ready)
+  `SFL_ASSERT(a_victim_leaves_cbo_entry,
+              way_valid |-> (release_free > flush_pending_i + RELEASE_CREDIT_W'(cbo_claim)))
+  `SFL_ASSERT(a_cbo_starts_with_room, cbo_evict_valid_i && !cbo_flight_q |-> release_space_o)
 
   logic unused_ack_error_count;
   assign unused_ack_error_count = ^ack_error_count;

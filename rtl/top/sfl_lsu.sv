@@ -173,6 +173,7 @@ module sfl_lsu
   way_t                                victim_way;
   logic                                victim_found;
   line_event_t   [BANKS-1:0]           line_write;
+  logic                                cbo_evict_valid;
 
   // Coherence port
   logic          [COH_CLIENTS-1:0]     coh_req_valid;
@@ -511,9 +512,13 @@ module sfl_lsu
     .busy_set_i        (mshr_busy_set),
     .busy_ways_o       (mshr_busy_ways),
     .flush_pending_i   (flush_pending),
+    .cbo_evict_valid_i (cbo_evict_valid),
     .release_credit_o  (release_credit),
     .release_space_o   (release_space)
   );
+
+  // Let the MSHRs see a CBO eviction that waits for the coherence port
+  assign cbo_evict_valid = coh_req_valid[COH_CLIENT_AMO] && (coh_req[COH_CLIENT_AMO].op == COH_EVICT);
 
   sfl_amo u_amo (
     .clk_i           (clk_i),
