@@ -123,6 +123,13 @@ $(foreach t,$(SB_MDP_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(SB4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
 $(foreach t,$(SB_MDP_TESTS) $(SB4_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 
+# Ordering boundaries, load holds, an invalidation at retire and the store-side DR-05 on one LSU
+ORDER_TESTS := sb_epoch_amo sb_epoch_lr sb_epoch_sc sb_epoch_release sb_epoch_sfence sb_epoch_cbo_clean \
+               sb_epoch_cbo_flush sb_epoch_cbo_inval ld_hold_fence_acquire tso_snoop_at_retire dr05_sb_head_snoop \
+               cfg_mode_switch_busy_sc dr12_flush_upgrade_lrsc cfg_way_disable_reservation
+TESTS += $(ORDER_TESTS)
+$(foreach t,$(ORDER_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
 # The same tests against the behavioral LSU, where it models what they need
 CFG_IDEAL := cfg_mode_random cfg_fwd_random cfg_lq_limit_random cfg_sq_limit_random cfg_all_random cfg_reject \
              cfg_back_to_back cfg_reset_mid_apply cfg_fwd_disable_inflight cfg_mode_switch_time lsu_throughput \

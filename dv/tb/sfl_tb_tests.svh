@@ -3,6 +3,7 @@
 typedef class sfl_tb_cfg_tests;
 typedef class sfl_tb_sb_tests;
 typedef class sfl_tb_mdp_tests;
+typedef class sfl_tb_order_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -77,7 +78,8 @@ class sfl_tb_tests;
       "cfg_mode_random", "cfg_fwd_random", "cfg_mdp_random", "cfg_lq_limit_random", "cfg_sq_limit_random",
       "cfg_mshr_limit_random", "cfg_way_random", "cfg_all_random", "cfg_reject", "cfg_back_to_back",
       "cfg_reset_mid_apply", "cfg_reset_mid_flush", "cfg_flush_snoop_all", "cfg_flush_sb_owner",
-      "cfg_way_disable_fill", "cfg_way_capacity", "cfg_fwd_disable_inflight", "cfg_mode_switch_busy": begin
+      "cfg_way_disable_fill", "cfg_way_capacity", "cfg_fwd_disable_inflight", "cfg_mode_switch_busy",
+      "cfg_mode_switch_busy_sc", "dr12_flush_upgrade_lrsc", "cfg_way_disable_reservation": begin
         sfl_tb_cfg_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_cfg();
@@ -87,6 +89,13 @@ class sfl_tb_tests;
         sfl_tb_sb_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_sb();
+      end
+      "sb_epoch_amo", "sb_epoch_lr", "sb_epoch_sc", "sb_epoch_release", "sb_epoch_sfence", "sb_epoch_cbo_clean",
+      "sb_epoch_cbo_flush", "sb_epoch_cbo_inval", "ld_hold_fence_acquire", "tso_snoop_at_retire",
+      "dr05_sb_head_snoop": begin
+        sfl_tb_order_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_order();
       end
       "mdp_pair_trains", "mdp_disable_traffic", "mdp_clear", "mdp_kill_reuse", "mdp_replay_count": begin
         sfl_tb_mdp_tests extension = new(ports, lq_depth, sq_depth, name, seed);
@@ -1100,4 +1109,5 @@ endclass
 
 `include "sfl_tb_tests_cfg.svh"
 `include "sfl_tb_tests_sb.svh"
+`include "sfl_tb_tests_order.svh"
 `include "sfl_tb_tests_mdp.svh"

@@ -125,6 +125,9 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
       "cfg_way_capacity": way_capacity();
       "cfg_fwd_disable_inflight": fwd_disable_inflight();
       "cfg_mode_switch_busy": mode_switch_busy();
+      "cfg_mode_switch_busy_sc": mode_switch_busy_sc();
+      "dr12_flush_upgrade_lrsc": flush_reservation(1);
+      "cfg_way_disable_reservation": flush_reservation(0);
       "dr01_mode_switch_mp": mode_switch_mp();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
@@ -149,6 +152,11 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
   task ticks(int unsigned count);
     repeat (count) tick();
   endtask
+
+  // An op has left the core's window once it was dispatched and is no longer in flight
+  function bit left_core(int h, sfl_tb_op op);
+    return op.dispatched && live(h, op) == null;
+  endfunction
 
   function bit hart_busy(int h);
     return env.active[h] && !env.cores[h].idle();
@@ -322,6 +330,12 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
     model.settings.push_back(new_set);
     sfl_tb_log::info($sformatf("hart %0d: apply acknowledged in cycle %0d, %0d cycles after the request", h, now,
                                model.last_wait));
+
+    // A model change ends the reservation in the acknowledge cycle
+    if (new_set.model != old_set.model && core.reservation != RES_NONE) begin
+      core.reservation = RES_GONE;
+      core.reservation_why = $sformatf(", cleared by the model change acknowledged in cycle %0d", now);
+    end
   endfunction
 
   // A load dispatched with forwarding disabled never writes back a store's value before that store committed
@@ -1314,6 +1328,197 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
       sfl_tb_log::info($sformatf("round %0d: switch with a full SB acknowledged after %0d cycles", round,
                                  cfg[0].last_wait));
     end
+    env.l2.knobs.latency = 30;
+    finish_run();
+  endtask
+
+  // Mode switch while an SC waits behind a full store buffer and a snoop meets a filling MSHR
+  task mode_switch_busy_sc();
+    logic [41:0] atomic_line = 42'h2de_0000;
+    logic [41:0] own[$];
+    int unsigned waited_sc = 0;
+    new_env();
+    env.cores[0].keep_retired = 1;
+    start();
+    cfg_init();
+    own.push_back(atomic_line);
+    warm_lines(0, own, 1);
+    for (int round = 0; round < 6; round++) begin
+      sfl_tb_list_stimulus list = new();
+      logic [41:0] miss_line = 42'h2dd_0000 + 42'(round);
+      logic [63:0] atomic_addr = {16'h0, atomic_line, 3'(round), 3'b000};
+      sfl_tb_op sc_op;
+      sfl_tb_op miss_op;
+      sfl_tb_op current;
+      sfl_tb_op sc_done;
+      longint unsigned begin_cycle;
+      bit sc_waiting;
+      env.l2.knobs.latency = 150;
+
+      // LR, 24 stores to missing lines, the SC, then a held load; the SC has no aq, so the younger load can miss
+      void'(add_lr(list, atomic_addr, SIZE_D, 0, 0, 0));
+      for (int k = 0; k < 24; k++)
+        void'(list.store({16'h0, 42'h2df_0000 + 42'(round * 64 + k), 3'(k), 3'b000}, SIZE_D, 0, 0));
+      sc_op = add_sc(list, atomic_addr, SIZE_D, sfl_tb_random::word(), 0, round % 2, 0);
+      miss_op = list.load({16'h0, miss_line, 6'h0}, SIZE_D, hold);
+      start_list(0, list);
+
+      // Wait for the SC to be committed and waiting, with the miss still open
+      begin_cycle = sfl_tb_log::cycle;
+      do begin
+        tick();
+        current = sc_op.dispatched ? live(0, sc_op) : null;
+        sc_waiting = current != null && current.sq_committed && !current.done;
+      end while (!sc_waiting && !left_core(0, sc_op) && sfl_tb_log::cycle - begin_cycle < 3000);
+      if (!sc_waiting) sfl_tb_log::error($sformatf("round %0d: the SC never waited at the SQ head", round));
+      else waited_sc++;
+
+      // Issue the load now and snoop its line while the read is open
+      release_op(0, miss_op, sfl_tb_log::cycle + 1);
+      while (read_count(0, miss_line) == 0 && sfl_tb_log::cycle - begin_cycle < 3000) tick();
+      sfl_tb_log::info($sformatf("round %0d: SC waiting, %0d reads open, snoop to filling line %h in cycle %0d", round,
+                                 env.l2.ports[0].read_open.size(), miss_line, sfl_tb_log::cycle));
+      if (env.l2.ports[0].read_open.size() == 0)
+        sfl_tb_log::error($sformatf("round %0d: no read is open when the snoop is sent", round));
+      while (!env.l2.inject(0, miss_line, SNP_TO_INVALID, "filling")) tick();
+      begin
+        lsu_cfg_t value = cfg[0].active();
+        value.model = value.model == MODEL_TSO ? MODEL_RVWMO : MODEL_TSO;
+        write_cfg(0, value);
+        start_apply(0);
+        wait_apply(0, 8000);
+      end
+      run_idle();
+      quiet();
+      sc_done = retired_op(0, sc_op);
+      if (sc_done == null) sfl_tb_log::error($sformatf("round %0d: the SC did not complete", round));
+      else if (sc_done.done_cycle >= cfg[0].ack_cycle)
+        sfl_tb_log::error($sformatf("round %0d: the model switch was acknowledged in cycle %0d, before the older SC returned in cycle %0d",
+                                    round, cfg[0].ack_cycle, sc_done.done_cycle));
+      else
+        sfl_tb_log::info($sformatf("round %0d: SC returned %0d in cycle %0d, switch acknowledged in cycle %0d after %0d cycles",
+                                   round, sc_done.seen, sc_done.done_cycle, cfg[0].ack_cycle, cfg[0].last_wait));
+    end
+
+    // An LR before a switch leaves no reservation after it
+    env.l2.knobs.latency = 30;
+    for (int round = 0; round < 4; round++) begin
+      sfl_tb_list_stimulus list = new();
+      sfl_tb_list_stimulus after = new();
+      logic [63:0] atomic_addr = {16'h0, atomic_line, 3'(round), 3'b000};
+      lsu_cfg_t value = cfg[0].active();
+      void'(add_lr(list, atomic_addr, SIZE_D, 0, 0, 0));
+      for (int k = 0; k < 4; k++)
+        void'(list.store({16'h0, 42'h2df_1000 + 42'(round * 8 + k), 6'h0}, SIZE_D, 0, 0));
+      start_list(0, list);
+      ticks(3);
+      value.model = value.model == MODEL_TSO ? MODEL_RVWMO : MODEL_TSO;
+      write_cfg(0, value);
+      start_apply(0);
+      wait_apply(0, 8000);
+      void'(add_sc(after, atomic_addr, SIZE_D, sfl_tb_random::word(), 0, 0, 0));
+      run_list(0, after);
+      quiet();
+    end
+    sfl_tb_log::info($sformatf("SC results: %0d succeeded, %0d failed; %0d switches met a waiting SC",
+                               env.cores[0].sc_results[0], env.cores[0].sc_results[1], waited_sc));
+    if (env.cores[0].sc_results[1] < 4) sfl_tb_log::error("an SC after a model switch succeeded or did not run");
+    env.l2.knobs.latency = 30;
+    finish_run();
+  endtask
+
+  // Way 0 disabled during an LR/SC window, alone or while a store's Upgrade to another way 0 line is open
+  task flush_reservation(bit with_upgrade);
+    string label = with_upgrade ? "dr12 lrsc" : "reservation";
+    int unsigned outcomes[string];
+    new_env();
+    quiet_core(0);
+
+    // The core model sees a reservation lost only when the WriteBack or Evict is on the request channel, which
+    // can come after an SC that the flush has already failed, so the SC outcome is checked below instead
+    env.cores[0].knobs.sc_strict = 0;
+    start();
+    cfg_init();
+    for (int round = 0; round < 8; round++) begin
+      logic [41:0] x_line = 42'h2e2_0000 + 42'(round * 5);
+      logic [41:0] z_line = x_line + 42'd2;
+      logic [41:0] own[$];
+      logic [63:0] x = {16'h0, x_line, 3'(round), 3'b000};
+      sfl_tb_list_stimulus list = new();
+      sfl_tb_op lr_op;
+      sfl_tb_op sc_op;
+      sfl_tb_op current;
+      sfl_tb_op lr_done;
+      sfl_tb_op sc_done;
+      bit late = !with_upgrade && round % 2 == 1;
+      longint unsigned t;
+      longint unsigned released = 0;
+      longint unsigned begin_cycle;
+      string outcome;
+
+      // Bring the reserved line, and for an Upgrade a shared line, into way 0
+      env.l2.knobs.latency = 30;
+      apply_ways(0, 8'h01);
+      own.push_back(x_line);
+      warm_lines(0, own, 1);
+      if (with_upgrade) begin
+        own.delete();
+        own.push_back(z_line);
+        warm_lines(0, own, 0);
+        while (!env.l2.inject(0, z_line, SNP_TO_SHARED, "make shared")) tick();
+        quiet();
+      end
+      apply_ways(0, cfg[0].ways_mask());
+
+      // LR, an optional store to the shared line, then an SC whose address comes late; the Upgrade is answered
+      // in 16 cycles so that the SC, which waits for the store buffer, can still perform inside the window
+      env.l2.knobs.latency = 16;
+      lr_op = add_lr(list, x, SIZE_D, 0, 0, 0);
+      if (with_upgrade) void'(list.store({16'h0, z_line, 3'(round), 3'b000}, SIZE_D, 0, 0));
+      sc_op = add_sc(list, x, SIZE_D, sfl_tb_random::word(), 0, 0, with_upgrade ? 4 : late ? 110 : 20);
+      start_list(0, list);
+      begin_cycle = sfl_tb_log::cycle;
+      do begin
+        tick();
+        current = lr_op.dispatched ? live(0, lr_op) : null;
+      end while (!left_core(0, lr_op) && (current == null || !current.done) && sfl_tb_log::cycle - begin_cycle < 3000);
+
+      // Disable way 0 as soon as the LR has returned
+      write_cfg(0, flush_set(0));
+      start_apply(0);
+      tick();
+      t = cfg[0].apply_cycle;
+      wait_apply(0, 5000);
+      run_idle();
+      quiet();
+      lr_done = retired_op(0, lr_op);
+      sc_done = retired_op(0, sc_op);
+      if (lr_done == null || sc_done == null) begin
+        sfl_tb_log::error($sformatf("%s round %0d: the LR or the SC did not complete", label, round));
+        continue;
+      end
+      if (releases.exists(0) && releases[0].exists(x_line))
+        foreach (releases[0][x_line][i])
+          if (released == 0 && releases[0][x_line][i].cycle >= t) released = releases[0][x_line][i].cycle;
+      outcome = sc_done.seen == 0 ? "succeeded" : "failed";
+      outcomes[$sformatf("%s SC %s", late ? "late" : "early", outcome)]++;
+      sfl_tb_log::info($sformatf("%s round %0d: LR committed in cycle %0d, returned in %0d; flush from cycle %0d acknowledged in %0d; reserved line released in %0d; SC dispatched in %0d, issued in %0d, committed in %0d, returned in %0d and %s",
+                                 label, round, lr_done.sq_commit_cycle, lr_done.done_cycle, t, cfg[0].ack_cycle,
+                                 released, sc_done.dispatch_cycle, sc_done.addr_issue_cycle, sc_done.sq_commit_cycle,
+                                 sc_done.done_cycle, outcome));
+
+      // The flush takes the reserved line once, and not inside the window unless the SC came first
+      if (release_count(0, x_line, t) != 1)
+        sfl_tb_log::error($sformatf("%s round %0d: reserved line %h left the L1 %0d times during the flush, expected once",
+                                    label, round, x_line, release_count(0, x_line, t)));
+      if (released != 0 && released < sc_done.done_cycle && released < lr_done.sq_commit_cycle + 64)
+        sfl_tb_log::error($sformatf("%s round %0d: the flush released reserved line %h in cycle %0d, before the SC (cycle %0d) and inside the 64-cycle window of the LR committed in cycle %0d",
+                                    label, round, x_line, released, sc_done.done_cycle, lr_done.sq_commit_cycle));
+      if (!with_upgrade && !late && sc_done.seen != 0)
+        sfl_tb_log::error($sformatf("%s round %0d: SC issued inside the window failed (returned in cycle %0d, LR committed in cycle %0d); the flush must wait for the window",
+                                    label, round, sc_done.done_cycle, lr_done.sq_commit_cycle));
+    end
+    foreach (outcomes[o]) sfl_tb_log::info($sformatf("%s: %s in %0d rounds", label, o, outcomes[o]));
     env.l2.knobs.latency = 30;
     finish_run();
   endtask

@@ -62,7 +62,9 @@ class sfl_tb_sb_tests extends sfl_tb_cfg_tests;
   endtask
 
   function bit boundary(sfl_tb_op op);
-    return op.mtype inside {MOP_FENCE, MOP_FENCE_TSO};
+    if (op.mtype == MOP_FENCE) return op.fence_pred.w;
+    if (op.mtype inside {MOP_FENCE_TSO, MOP_AMO, MOP_LR, MOP_SC}) return 1;
+    return op.mtype == MOP_CBO && op.cbo_op != CBO_ZERO;
   endfunction
 
   // Give each committed store its epoch; TSO puts every store in an epoch of its own
@@ -84,7 +86,7 @@ class sfl_tb_sb_tests extends sfl_tb_cfg_tests;
       last_setting[h] = setting;
       if (boundary(op)) begin
         epoch[h]++;
-        epochs_closed[op.mtype.name()]++;
+        epochs_closed[op.mtype == MOP_CBO ? op.cbo_op.name() : op.mtype.name()]++;
         continue;
       end
       if (op.mtype != MOP_STORE) continue;
@@ -112,6 +114,17 @@ class sfl_tb_sb_tests extends sfl_tb_cfg_tests;
       end
       if (tso) epoch[h]++;
     end
+  endfunction
+
+  // Close the epoch for a boundary that is not an op in the stream (SFENCE.VMA)
+  function void close_epoch(int h, string kind);
+    if (!epoch.exists(h)) begin
+      epoch[h] = 1;
+      last_setting[h] = cfg[h].settings.size() - 1;
+      visible_epoch[h] = 0;
+    end
+    epoch[h]++;
+    epochs_closed[kind]++;
   endfunction
 
   // Find what the L2 holds after every snoop answer with data and every WriteBack
