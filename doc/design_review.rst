@@ -26,9 +26,14 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - Every memory-model change waits until the LQ, SQ and SB are empty.
      - ``dr01_mode_switch_mp`` (multi-hart MP with switches in both
-       directions between the data and flag stores)
-     - passes on the behavioral four-LSU bench (``tb_ideal_dr01_mode_switch_mp``);
-       not run on the RTL
+       directions between the data and flag stores); ``sb_epoch_mode_change``
+       (visibility order across switches under snoops);
+       ``cfg_mode_switch_busy_sc`` (switch while an SC waits behind a full
+       store buffer and a snoop meets a filling MSHR)
+     - ``dr01_mode_switch_mp`` passes on the behavioral four-LSU bench
+       (``tb_ideal_dr01_mode_switch_mp``) and was not run on the RTL;
+       ``cfg_mode_switch_busy_sc`` passes; ``sb_epoch_mode_change`` fails
+       (known issue)
    * - DR-02
      - A load issued 0 to 2 cycles after an overlapping store searched the SQ
        before the store's address was written, and the store's CAM saw only
@@ -77,9 +82,12 @@ lands. The status column is updated whenever the test suite runs.
        MSHR, until the waiting store buffer entry starts writing the line and
        never longer than 12 cycles. This is specified but not built: the RTL
        holds only for merged loads, for a fixed 12 cycles.
-     - ``dr05_sb_head_writer`` with the cycle watchdog
-     - passes on the behavioral four-LSU bench (``tb_ideal_dr05_sb_head_writer``);
-       not run on the RTL; the fix is not built
+     - ``dr05_sb_head_writer`` with the cycle watchdog;
+       ``dr05_sb_head_snoop`` (one LSU, a snoop 1 to 8 cycles after every
+       fill, the head store must be in the next answer)
+     - ``dr05_sb_head_writer`` passes on the behavioral four-LSU bench
+       (``tb_ideal_dr05_sb_head_writer``) and was not run on the RTL;
+       ``dr05_sb_head_snoop`` fails until the fix is built (known issue)
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -98,8 +106,12 @@ lands. The status column is updated whenever the test suite runs.
        flight, and the coherence port reads a dirty line while it looks up
        the next.
      - ``dr07_way_disable_dirty`` (measures against 600 cycles with the L2
-       at 30 cycles)
-     - passes: 432 cycles (``make test``, earlier flush 644 cycles)
+       at 30 cycles); ``cfg_way_disable_reservation`` and
+       ``dr12_flush_upgrade_lrsc`` (flushes that wait at a reserved line and
+       at an open Upgrade)
+     - ``dr07_way_disable_dirty`` passes: 432 cycles (``make test``, earlier
+       flush 644 cycles); ``dr12_flush_upgrade_lrsc`` passes;
+       ``cfg_way_disable_reservation`` fails (known issue)
    * - DR-08
      - E2 chained the DTLB CAM, PMP compares, tag compare and macro setup,
        about 2.5 to 2.9 ns against 2.604 ns.
@@ -133,8 +145,10 @@ lands. The status column is updated whenever the test suite runs.
        is marked stale and its fill dropped.
      - ``dtlb`` unit test (fence held while a committed store waits, stale
        fill dropped); ``dr10_remap`` at the top level (the PTE line is dirty
-       in the hart's own L1, not shared with another hart)
-     - ``dtlb`` and ``dr10_remap`` pass
+       in the hart's own L1, not shared with another hart);
+       ``sb_epoch_sfence`` (no ownership request of an older store open at
+       the handshake, and visibility order across the fence)
+     - ``dtlb``, ``dr10_remap`` and ``sb_epoch_sfence`` pass
    * - DR-11
      - A split load's first part forwarded from a younger store and the
        older store to its second part resolved late. The exclusion for
@@ -154,11 +168,17 @@ lands. The status column is updated whenever the test suite runs.
        until the AMO, LR or SC in the SQ has finished.
      - ``dr12_flush_during_upgrade`` (flush during an Upgrade),
        ``dr12_lrsc_way_disable`` (way disable during an LR/SC window),
-       protocol model ``make model``; ``amo_smoke`` (mode switch while an SC
-       waits behind a full store buffer, and an SC after a mode switch)
-     - ``amo_smoke``, ``dr12_flush_during_upgrade`` and
-       ``dr12_lrsc_way_disable`` pass (``make test``); the model passed when
-       it was last run
+       ``dr12_flush_upgrade_lrsc`` (flush during an Upgrade and an LR/SC
+       window together), ``cfg_way_disable_reservation`` (SC inside the
+       window while the flush waits at the reserved line), protocol model
+       ``make model``; ``amo_smoke`` and ``cfg_mode_switch_busy_sc`` (mode
+       switch while an SC waits behind a full store buffer, and an SC after a
+       mode switch)
+     - ``amo_smoke``, ``dr12_flush_during_upgrade``,
+       ``dr12_lrsc_way_disable``, ``dr12_flush_upgrade_lrsc`` and
+       ``cfg_mode_switch_busy_sc`` pass (``make test``);
+       ``cfg_way_disable_reservation`` fails (known issue); the model passed
+       when it was last run
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
        MSHR and sends ReadShared, which can reach the L2 before the

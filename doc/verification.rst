@@ -930,6 +930,14 @@ measured from the last older store commit or load retirement to the
 acknowledge, which includes the drain, so it is an upper bound of the
 specified figure.
 
+In ``cfg_way_disable_reservation`` and ``dr12_flush_upgrade_lrsc`` the core
+model does not report an SC that fails while it still counts the reservation
+as valid. The core model sees a reservation lost only when the WriteBack or
+Evict is on the request channel, which can come after an SC that the flush
+has already failed, so these tests judge the SC outcome from the cycles
+themselves, as the table says. A model change clears the reservation in the
+core model in the acknowledge cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 52 24
@@ -1002,14 +1010,43 @@ specified figure.
    * - ``cfg_mode_switch_busy``
      - A model switch while 24 committed stores to missing lines fill the
        store buffer, the L2 answers in 150 cycles and a SnpToInvalid meets a
-       load miss whose read is open. The SC part of this corner case needs
-       atomics in the core model and is not run.
-     - passes without the SC part
+       load miss whose read is open. The SC part of this corner case is
+       ``cfg_mode_switch_busy_sc``.
+     - passes
+   * - ``cfg_mode_switch_busy_sc``
+     - The same corner case with an SC. An LR, 24 stores to missing lines
+       and an SC are run, and once the SC is committed and waits for the full
+       store buffer, a younger load misses, its line is snooped while the
+       read is open, and the model is switched. The SC must return before the
+       acknowledge and, because nothing took its line, succeed. Four more
+       rounds switch the model between an LR and its SC, which must then
+       fail.
+     - passes: the SC waited behind 5 to 11 open reads in each of 6 rounds
+       and succeeded, and the switch was acknowledged 161 to 322 cycles
+       after the request
    * - ``dr12_flush_during_upgrade``
      - A line made shared in way 0, a store to it that sends an Upgrade, and
        way 0 disabled while the Upgrade is open (L2 at 120 to 260 cycles).
-       The LR/SC window part needs atomics in the core model and is not run.
-     - passes without the LR/SC part
+       The LR/SC window part is ``dr12_flush_upgrade_lrsc``.
+     - passes
+   * - ``dr12_flush_upgrade_lrsc``
+     - Way 0 holds a reserved line and a shared line. An LR, a store to the
+       shared line (Upgrade answered in 16 cycles) and an SC are run, and
+       way 0 is disabled as soon as the LR returns. The flush must not
+       release a line while its Upgrade is open, and must not release the
+       reserved line ahead of the SC within 64 cycles of the LR's commit.
+     - passes; every SC failed, because the flush took the shared line from
+       its store buffer entry after the Upgrade, and the SC then waited past
+       the window for the entry's second ReadUnique
+   * - ``cfg_way_disable_reservation``
+     - Way 0 holds a reserved line. An LR and an SC whose address is issued
+       20 cycles (early) or 110 cycles (late) after dispatch are run, and
+       way 0 is disabled as soon as the LR returns. The early SC is committed
+       inside the window, so the flush must wait for it and the SC must
+       succeed. In every round the reserved line must leave exactly once,
+       and not ahead of the SC within 64 cycles of the LR's commit.
+     - fails: each early SC is held until the flush is acknowledged and then
+       fails, although the flush waited for the window (known issue)
    * - ``dr01_mode_switch_mp``
      - Four-LSU bench. Hart 0 stores data, switches its model and stores the
        flag, 40 times, alternating the direction. Hart 1, in TSO, loads the
@@ -1022,9 +1059,10 @@ Store buffer order tests
 
 The store buffer tests check the order in which committed stores become
 visible to other agents. Each tracked store is an aligned doubleword with a
-unique value, and the test gives it an epoch at commit: a FENCE, a FENCE.TSO
-or a memory model change starts a new epoch, and in TSO every store has an
-epoch of its own. A store is seen to be visible when its value reaches the L2
+unique value, and the test gives it an epoch at commit. A FENCE with W in its
+predecessor set, FENCE.TSO, an AMO, LR or SC, CBO.CLEAN, CBO.FLUSH,
+CBO.INVAL, SFENCE.VMA or a memory model change starts a new epoch, and in TSO
+every store has an epoch of its own. A store is seen to be visible when its value reaches the L2
 model, in a snoop answer with data or a WriteBack. Once a store of epoch *e*
 is visible, every committed store of an earlier epoch must be visible too. The
 check is decided whenever the L2 is the coherence point for that store's line
@@ -1051,6 +1089,25 @@ behavioral LSU the memory image is observed every cycle instead.
      - The same groups with no fence, and a model switch applied at random
        points while the stores flow.
      - fails: a switch to RVWMO requested in cycle 4324 is not acknowledged within 3,000 cycles
+   * - ``sb_epoch_amo``, ``sb_epoch_lr``, ``sb_epoch_sc``,
+       ``sb_epoch_release``
+     - Four rounds alternating RVWMO and TSO, each of 24 groups of the same
+       kind, with an AMO (random aq and rl), an LR, an SC after an LR placed
+       ahead of the group, or an AMO.rl or SC.rl as the boundary. The
+       atomics go to four owned lines that the injector also snoops.
+     - pass (434, 423, 405 and 431 checks decided)
+   * - ``sb_epoch_cbo_clean``, ``sb_epoch_cbo_flush``,
+       ``sb_epoch_cbo_inval``
+     - The same rounds with a CBO of a random slow or fast line as the
+       boundary.
+     - fail: a load that waited behind the store buffer returns the value
+       of a store to another line at the same word offset (known issue)
+   * - ``sb_epoch_sfence``
+     - The same rounds. In each group the slow stores commit, the fast stores
+       are dispatched and held from issue, and SFENCE.VMA is presented. At
+       the handshake no ReadUnique or Upgrade of a slow store's line may be
+       open, and the fast stores issue only after it.
+     - passes (412 checks decided)
    * - ``sb_tso_order``
      - The same groups in TSO with no boundary, so every store is ordered.
      - passes
@@ -1070,10 +1127,76 @@ behavioral LSU the memory image is observed every cycle instead.
        word while hart 1 stores to it every 35 cycles. The watchdog stops the
        test after 1,000 cycles without progress.
      - passes on the behavioral four-LSU bench; not run on the RTL
+   * - ``dr05_sb_head_snoop``
+     - One LSU. 80 groups of a store and a FENCE to one word, in TSO and then
+       in RVWMO, while the injector sends SnpToInvalid (or SnpToShared in a
+       quarter of the cases) 1 to 8 cycles after every fill of the line, as a
+       steady writer on another hart would. The oldest store not yet seen at
+       the L2 when a fill arrives must be in the answer to the next snoop,
+       and every snoop must be answered within 40 cycles. The watchdog stops
+       the test after 1,000 cycles without progress.
+     - fails: 34 of 147 fills were followed by an answer without the head
+       store; at most 5 fills before a store became visible, worst answer
+       13 cycles (known issue)
 
-Epochs closed by AMO, LR, SC, a release, SFENCE.VMA and CBO.CLEAN, CBO.FLUSH
-and CBO.INVAL are not tested yet, because the core model does not dispatch
-these operations.
+A release (rl) is carried only by AMO, LR and SC, which close the epoch
+anyway, so ``sb_epoch_release`` runs AMO.rl and SC.rl. The core model sees a
+reservation lost only at the snoop answer, which can come after an SC that
+the snoop has already failed, so these tests do not report a failed SC.
+
+Load order tests
+----------------
+
+``ld_hold_fence_acquire`` checks the holds on younger loads, 84 groups in
+RVWMO and then 84 in TSO. Each group has two older stores and an older load
+that miss (L2 at 80 cycles), then the holding operation, then three younger
+loads of owned lines that issue at once. The release point of a fence is its
+commit or the last ReadUnique answer of the older stores, whichever is later,
+because a store cannot drain before its line is owned. The release point of
+an AMO, LR or SC is its ``amo_done``. A younger load whose first writeback is
+not later than the release point is an error where the hold table of the
+interface specification asks for a hold. Every kind must have younger loads
+issued before the release, so that the hold is exercised. Groups with a
+replay are not checked (none occurred on seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - holding operation
+     - hold required
+     - result (seed 1, 36 younger loads per kind and model)
+   * - FENCE R,R, FENCE R,W, FENCE.TSO, LR.aq, AMO.aq, SC.aq
+     - both models
+     - every load issued before the release and none wrote back before it
+   * - AMO without aq
+     - TSO only
+     - in RVWMO all 36 wrote back before the AMO's result, in TSO none
+
+``tso_snoop_at_retire`` runs in TSO. An older load of line Y is held from
+issue while a younger load of line X performs, and another agent's new value
+for X is placed behind a SnpToInvalid of X. The older load then hits, so both
+retire five cycles after its issue, and the snoop is presented at a planned
+offset from that retire, 17 offsets from 14 cycles before to 2 after, four
+rounds each. The outcome is judged from the cycles seen at the ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - timing
+     - required outcome
+   * - snoop answered at least two cycles before the older load writes back
+     - the younger load is named for replay and retires with the new value
+   * - snoop accepted in or after the retire cycle
+     - not named, old value
+   * - anything between
+     - either, with the new value exactly when the load was named
+
+On seed 1 every offset from 2 cycles before to 2 cycles after the retire was
+reached. Offsets of 6 or more cycles before the retire gave a replay and the
+new value (11 rounds had to), and 5 cycles before to 2 after gave the old
+value (12 rounds had to). The test passes.
 
 Throughput
 ----------
