@@ -1094,7 +1094,9 @@ behavioral LSU the memory image is observed every cycle instead.
      - Four rounds alternating RVWMO and TSO, each of 24 groups of the same
        kind, with an AMO (random aq and rl), an LR, an SC after an LR placed
        ahead of the group, or an AMO.rl or SC.rl as the boundary. The
-       atomics go to four owned lines that the injector also snoops.
+       atomics go to four owned lines that the injector also snoops, and
+       stores to those lines are not tracked, because an AMO or SC may
+       overwrite them.
      - pass (434, 423, 405 and 431 checks decided)
    * - ``sb_epoch_cbo_clean``, ``sb_epoch_cbo_flush``,
        ``sb_epoch_cbo_inval``

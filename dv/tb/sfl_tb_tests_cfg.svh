@@ -1355,7 +1355,7 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
       bit sc_waiting;
       env.l2.knobs.latency = 150;
 
-      // LR, 24 stores to missing lines, the SC, then a held load; the SC has no aq, so the younger load can miss
+      // Run an LR, 24 stores to missing lines, the SC and a held load; the SC has no aq, so the load can miss
       void'(add_lr(list, atomic_addr, SIZE_D, 0, 0, 0));
       for (int k = 0; k < 24; k++)
         void'(list.store({16'h0, 42'h2df_0000 + 42'(round * 64 + k), 3'(k), 3'b000}, SIZE_D, 0, 0));
@@ -1400,7 +1400,7 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
                                    round, sc_done.seen, sc_done.done_cycle, cfg[0].ack_cycle, cfg[0].last_wait));
     end
 
-    // An LR before a switch leaves no reservation after it
+    // Switch the model between an LR and its SC, which must then fail
     env.l2.knobs.latency = 30;
     for (int round = 0; round < 4; round++) begin
       sfl_tb_list_stimulus list = new();
@@ -1470,8 +1470,8 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
       end
       apply_ways(0, cfg[0].ways_mask());
 
-      // LR, an optional store to the shared line, then an SC whose address comes late; the Upgrade is answered
-      // in 16 cycles so that the SC, which waits for the store buffer, can still perform inside the window
+      // Run an LR, an optional store to the shared line and an SC whose address comes late. The Upgrade is
+      // answered in 16 cycles so that the SC, which waits for the store buffer, can still perform in the window.
       env.l2.knobs.latency = 16;
       lr_op = add_lr(list, x, SIZE_D, 0, 0, 0);
       if (with_upgrade) void'(list.store({16'h0, z_line, 3'(round), 3'b000}, SIZE_D, 0, 0));
@@ -1507,7 +1507,7 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
                                  released, sc_done.dispatch_cycle, sc_done.addr_issue_cycle, sc_done.sq_commit_cycle,
                                  sc_done.done_cycle, outcome));
 
-      // The flush takes the reserved line once, and not inside the window unless the SC came first
+      // Check that the flush takes the reserved line once, and not inside the window ahead of the SC
       if (release_count(0, x_line, t) != 1)
         sfl_tb_log::error($sformatf("%s round %0d: reserved line %h left the L1 %0d times during the flush, expected once",
                                     label, round, x_line, release_count(0, x_line, t)));

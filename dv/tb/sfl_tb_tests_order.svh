@@ -61,7 +61,8 @@ class sfl_tb_order_tests extends sfl_tb_sb_tests;
 
     // Note the cycle in which each watched op left the core's window
     foreach (watched[i])
-      if (!left_cycle.exists(watched[i].order) && left_core(0, watched[i])) left_cycle[watched[i].order] = sfl_tb_log::cycle;
+      if (!left_cycle.exists(watched[i].order) && left_core(0, watched[i]))
+        left_cycle[watched[i].order] = sfl_tb_log::cycle;
   endfunction
 
   function void watch(sfl_tb_op op);
@@ -76,7 +77,7 @@ class sfl_tb_order_tests extends sfl_tb_sb_tests;
     return {16'h0, lines[$urandom_range(lines.size() - 1)], 3'($urandom()), 3'b000};
   endfunction
 
-  // Add the ops that end one group's first half: the boundary itself, and for an SC its LR ahead of the group
+  // Add the op that closes the epoch in the middle of a group
   function void add_boundary(sfl_tb_list_stimulus list, string kind, int g, logic [63:0] atomic_addr,
                              logic [41:0] cbo_lines[$]);
     case (kind)
@@ -122,7 +123,10 @@ class sfl_tb_order_tests extends sfl_tb_sb_tests;
     foreach (atomic_lines[i]) all_lines.push_back(atomic_lines[i]);
     env.l2.line_pool = all_lines;
 
-    // SFENCE.VMA goes through the walker port, which then drives Bare translation in M mode
+    // Track no store to the atomic lines, because an AMO or SC overwrites it with a value the checker cannot name
+    foreach (atomic_lines[i]) untracked[atomic_lines[i]] = 1;
+
+    // Present SFENCE.VMA through the walker port, which then drives Bare translation in M mode
     if (kind == "sfence") begin
       env.walkers[0].drive_xlate = 1;
       env.walkers[0].hart = 0;
@@ -161,7 +165,7 @@ class sfl_tb_order_tests extends sfl_tb_sb_tests;
                                       3'b000};
           logic [41:0] cbo_lines[$];
 
-          // CBOs go to either half's lines, so a flush can meet the stores on each side
+          // Aim each CBO at a slow or a fast line, so that a flush can meet the stores on either side
           cbo_lines = sfl_tb_random::chance(50) ? slow_lines : fast_lines;
           if (kind == "sc" || (kind == "release" && g % 2 == 1))
             void'(add_lr(list, atomic_addr, SIZE_D, $urandom_range(1), 0));
@@ -293,14 +297,14 @@ class sfl_tb_order_tests extends sfl_tb_sb_tests;
         int unsigned replays_before = env.cores[0].replays;
         bit must_hold = kind != "AMO" || model == MODEL_TSO;
 
-        // Older stores and a load, all missing
+        // Miss with two older stores and an older load
         for (int k = 0; k < 2; k++) begin
           store_lines.push_back(cold + 42'(k));
           void'(list.store({16'h0, cold + 42'(k), 3'($urandom()), 3'b000}, SIZE_D, 0, 0));
         end
         void'(list.load({16'h0, cold + 42'd2, 6'h0}, SIZE_D, 0));
 
-        // The op that holds the younger loads
+        // Add the op that holds the younger loads
         case (kind)
           "FENCE R,R": hold_op = add_fence(list, r_only, r_only);
           "FENCE R,W": hold_op = add_fence(list, r_only, w_only);
@@ -317,7 +321,7 @@ class sfl_tb_order_tests extends sfl_tb_sb_tests;
         endcase
         watch(hold_op);
 
-        // Younger loads of hot lines, other than the atomic's word
+        // Load hot lines behind it, away from the atomic's word
         for (int k = 0; k < 3; k++)
           loads.push_back(list.load({16'h0, hot_lines[(g + 1 + k) % 8], 3'(k + 2), 3'b000}, SIZE_D, 0));
         start_list(0, list);
@@ -417,7 +421,7 @@ class sfl_tb_order_tests extends sfl_tb_sb_tests;
       int offset;
       string outcome;
 
-      // Both lines present, and a new value for X behind the snoop
+      // Bring both lines in and place a new value for X behind the snoop
       both.push_back(x_line);
       both.push_back(y_line);
       warm_lines(0, both, 0);
@@ -441,7 +445,7 @@ class sfl_tb_order_tests extends sfl_tb_sb_tests;
         end
       end while (current == null || !current.done);
 
-      // The older load hits, so the pair retires five cycles after its issue
+      // Release the older load, which hits, so the pair retires five cycles after its issue
       issue_at = sfl_tb_log::cycle + 20;
       release_op(0, older, issue_at);
       snoop_at = longint'(issue_at) + 5 + planned;
@@ -569,7 +573,7 @@ class sfl_tb_order_tests extends sfl_tb_sb_tests;
           end
         end
 
-        // A fill to this hart arms the check of the oldest store still unseen
+        // Arm the check of the oldest unseen store at each fill, and snoop a few cycles later
         if (env.l2.fill_done_cycle.exists(line) && env.l2.fill_done_cycle[line] != last_fill) begin
           last_fill = env.l2.fill_done_cycle[line];
           fills++;

@@ -25,6 +25,7 @@ class sfl_tb_sb_tests extends sfl_tb_cfg_tests;
   int unsigned observations;
   int unsigned decided_checks;
   int unsigned epochs_closed[string];
+  bit untracked[logic [41:0]];
   bit track_order;
 
   function new(sfl_tb_ports port_list, int unsigned lq_size, int unsigned sq_size, string test_name,
@@ -91,7 +92,7 @@ class sfl_tb_sb_tests extends sfl_tb_cfg_tests;
       end
       if (op.mtype != MOP_STORE) continue;
       if (tso) epoch[h]++;
-      if (op.size == SIZE_D && op.va[2:0] == 0 && !by_value.exists(op.data)) begin
+      if (op.size == SIZE_D && op.va[2:0] == 0 && !by_value.exists(op.data) && !untracked.exists(op.va[47:6])) begin
         sfl_tb_sb_record record = new();
         sfl_tb_sb_record list[$];
         record.hart = h;
