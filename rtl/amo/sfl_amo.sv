@@ -111,6 +111,7 @@ module sfl_amo
   logic                     resv_set;
   logic                     sc_started;
   logic                     resv_clear;
+  logic                     lr_killed;
   mem_model_e               model_q;
 
   // CBO in progress
@@ -390,11 +391,17 @@ module sfl_amo
     end
   end
 
+  // Drop the reservation on a kill only while its LR is still in the unit.
+  // The LR performs after its commit and a committed op is never killed, so
+  // a kill of younger ops leaves the reservation for the SC on the right path.
+  assign lr_killed = (head_i.mtype == MOP_LR) && kill_covers(head_i.rob) &&
+      ((state_q == AMO_EXEC) || ((state_q == AMO_DONE) && !result_q.fault.valid));
+
   // A clearing event in the cycle of an LR wins over the new reservation
-  assign resv_clear = resv_lost || kill_valid_i || (active_cfg_i.model != model_q) ||
+  assign resv_clear = resv_lost || lr_killed || (active_cfg_i.model != model_q) ||
       ((state_q == AMO_DONE) && (head_i.mtype == MOP_SC) && !result_q.fault.valid);
   assign resv_set = (state_q == AMO_EXEC) && (head_i.mtype == MOP_LR) && !head_lost &&
-      !kill_valid_i && (active_cfg_i.model == model_q);
+      !lr_killed && (active_cfg_i.model == model_q);
   // Stop the snoop hold count once an SC has started on the reservation, so
   // that the SC succeeds while its line lock keeps the snoop waiting
   assign sc_started = (head_i.mtype == MOP_SC) &&
@@ -471,6 +478,9 @@ module sfl_amo
       (state_q inside {CBO_LOOKUP, CBO_LOOKUP_RSP, CBO_EVICT, CBO_EVICT_RSP}) |-> cbo_valid_i)
   `SFL_ASSERT(a_sc_writes_reserved_line,
               (state_q == AMO_EXEC) && (head_i.mtype == MOP_SC) |-> (resv_line_q == head_line))
+  `SFL_ASSERT(a_sc_reserved_at_exec,
+              (state_q == AMO_EXEC) && (head_i.mtype == MOP_SC) |-> resv_valid_q)
+  `SFL_ASSERT(a_locked_line_kept, lock_q && (state_q inside {AMO_EXEC, AMO_WRITE}) |-> !head_lost)
   `SFL_ASSERT_KNOWN(a_state_known, state_q)
   `SFL_ASSERT_KNOWN(a_outputs_known, {amo_done_valid_o, coh_req_valid_o, miss_valid_o,
                                       word_wr_o.valid, cbo_done_o, busy_line_o.valid})
