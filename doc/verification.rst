@@ -1034,7 +1034,7 @@ core model in the acknowledge cycle.
        shared line (Upgrade answered in 16 cycles) and an SC are run, and
        way 0 is disabled as soon as the LR returns. The flush must not
        release a line while its Upgrade is open, and must not release the
-       reserved line ahead of the SC within 64 cycles of the LR's commit.
+       reserved line ahead of the SC within 64 cycles of the LR's result.
      - passes; every SC failed, because the flush took the shared line from
        its store buffer entry after the Upgrade, and the SC then waited past
        the window for the entry's second ReadUnique
@@ -1044,7 +1044,7 @@ core model in the acknowledge cycle.
        way 0 is disabled as soon as the LR returns. The early SC is committed
        inside the window, so the flush must wait for it and the SC must
        succeed. In every round the reserved line must leave exactly once,
-       and not ahead of the SC within 64 cycles of the LR's commit.
+       and not ahead of the SC within 64 cycles of the LR's result.
      - fails: each early SC is held until the flush is acknowledged and then
        fails, although the flush waited for the window (known issue)
    * - ``dr01_mode_switch_mp``

@@ -1511,12 +1511,12 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
       if (release_count(0, x_line, t) != 1)
         sfl_tb_log::error($sformatf("%s round %0d: reserved line %h left the L1 %0d times during the flush, expected once",
                                     label, round, x_line, release_count(0, x_line, t)));
-      if (released != 0 && released < sc_done.done_cycle && released < lr_done.sq_commit_cycle + 64)
-        sfl_tb_log::error($sformatf("%s round %0d: the flush released reserved line %h in cycle %0d, before the SC (cycle %0d) and inside the 64-cycle window of the LR committed in cycle %0d",
-                                    label, round, x_line, released, sc_done.done_cycle, lr_done.sq_commit_cycle));
+      if (released != 0 && released < sc_done.done_cycle && released < lr_done.done_cycle + 64)
+        sfl_tb_log::error($sformatf("%s round %0d: the flush released reserved line %h in cycle %0d, before the SC (cycle %0d) and inside the 64-cycle window of the LR that returned in cycle %0d",
+                                    label, round, x_line, released, sc_done.done_cycle, lr_done.done_cycle));
       if (!with_upgrade && !late && sc_done.seen != 0)
-        sfl_tb_log::error($sformatf("%s round %0d: SC issued inside the window failed (returned in cycle %0d, LR committed in cycle %0d); the flush must wait for the window",
-                                    label, round, sc_done.done_cycle, lr_done.sq_commit_cycle));
+        sfl_tb_log::error($sformatf("%s round %0d: SC committed in cycle %0d, inside the window of the LR that returned in cycle %0d, failed in cycle %0d; the flush must wait for the window",
+                                    label, round, sc_done.sq_commit_cycle, lr_done.done_cycle, sc_done.done_cycle));
     end
     foreach (outcomes[o]) sfl_tb_log::info($sformatf("%s: %s in %0d rounds", label, o, outcomes[o]));
     env.l2.knobs.latency = 30;
