@@ -1088,7 +1088,12 @@ behavioral LSU the memory image is observed every cycle instead.
    * - ``sb_epoch_mode_change``
      - The same groups with no fence, and a model switch applied at random
        points while the stores flow.
-     - fails: a switch to RVWMO requested in cycle 4324 is not acknowledged within 3,000 cycles
+     - fails: a switch to RVWMO requested in cycle 4184 is not acknowledged
+       before the 3,000-cycle watchdog fires. The store buffer is still
+       draining then, because snoops take back lines that its entries owned,
+       and the interface specification gives no bound on that drain. With the
+       watchdog raised in a run that was not kept, the switch was acknowledged
+       6,947 cycles after the request and every visibility check passed.
    * - ``sb_epoch_amo``, ``sb_epoch_lr``, ``sb_epoch_sc``,
        ``sb_epoch_release``
      - Four rounds alternating RVWMO and TSO, each of 24 groups of the same
