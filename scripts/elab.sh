@@ -16,9 +16,9 @@ command -v yosys >/dev/null || { echo "elab: yosys not found" >&2; exit 1; }
 [ -f "${stubs[0]}" ] || { echo "elab: no macro stubs in rtl/common/macros/synth_stubs" >&2; exit 1; }
 mkdir -p "$out"
 
-# Read, flatten, and check structure. Loops are searched bit by bit, because
-# a multi-bit cell that feeds one field of a struct back into another makes a
-# cell-level cycle that no signal follows.
+# Read, flatten and check structure. The detailed loop check follows each
+# bit through every cell, so a multi-bit cell that feeds one field of a struct
+# back into another is not taken for a loop.
 echo "elab: $list, top $top"
 status=0
 yosys -q -l "$out/yosys.log" -p "
@@ -29,11 +29,7 @@ yosys -q -l "$out/yosys.log" -p "
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
   flatten
   write_rtlil $out/design.il
-  tee -o $out/check.txt check -assert
-  opt_clean
-  splitcells
-  splitnets -driver
-  tee -o $out/scc.txt scc -expect 0
+  tee -o $out/check.txt check -assert -force-detailed-loop-check
   stat
 " >/dev/null 2>&1 || status=$?
 if [ "$status" -ne 0 ]; then
