@@ -32,9 +32,18 @@ SIM_JOBS ?= $(NPROC)
 # -O1, the run-once construction code at -O0, and long functions are split so
 # that no single file dominates a parallel compile
 SIM_OPT ?= -O1
-SIM_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-             -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
-             --output-split-cfuncs 2000 -j $(SIM_JOBS) $(WAIVERS)
+SIM_FLAGS := --main --exe --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+             --output-split-cfuncs 2000 $(WAIVERS)
+SIM_MAKE_FLAGS = OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) OPT_SLOW=-O0 OBJCACHE=$(OBJCACHE)
+
+# Compile through ccache where it is installed. The cache lives in the build
+# folder and is shared by every bench and mutant build started from here.
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+# A C++ compile joins the job slots of make -j, and takes SIM_JOBS of its own
+# when make runs without -j
+sim_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(SIM_JOBS))
 
 # Tests
 TESTS :=
@@ -177,21 +186,61 @@ test_binary_key = $(if $(VFLAGS_$(1)),$(1),$(notdir $(call test_bench,$(1))))
 test_seed = $(or $(SEED_$(1)),1)
 test_timeout = $(or $(TIMEOUT_$(1)),600)
 
-# One binary per bench, or per test when the test has its own build flags
-define sim_binary
+# Benches that take the LSU as a library verilated on its own, once per
+# parameter set. Four LSUs then cost one design compile, and a design change
+# leaves the testbench objects to the cache.
+MODEL_BENCHES := dv/tests/lsu dv/tests/lsu4 dv/tests/lsu_min
+MODEL_LIST := dv/tests/model/model.f
+MODEL_PARAMS := LQ_DEPTH SQ_DEPTH MSHR_COUNT NUM_WAYS
+MODEL_FLAGS := --cc --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+               --output-split-cfuncs 2000 -CFLAGS -DVL_TIME_CONTEXT --lib-create sfl_lsu_model $(WAIVERS)
+empty :=
+space := $(empty) $(empty)
+model_flags = $(sort $(shell grep -hoE '^-G($(subst $(space),|,$(MODEL_PARAMS)))=[0-9]+' $(1)/tb.f 2>/dev/null))
+model_key = lsu_model$(subst $(space),,$(subst =,,$(subst -G,_,$(call model_flags,$(1)))))
+bench_model = $(if $(filter $(1),$(MODEL_BENCHES)),$(call model_key,$(1)))
+
+# One LSU library per parameter set, taken from the bench's -G lines
+define sim_model
 $(SIM_DIR)/$(1)/build.status: FORCE | tools
 	@mkdir -p $(SIM_DIR)/$(1)
-	@echo "build: $(1) from $(2)/tb.f, top $(3)"
+	@echo "build: LSU model $(1) $(2)"
 	@rm -f $$@
-	@if [ ! -f $(2)/tb.f ]; then \
-	  echo "build: $(1) FAILED, $(2)/tb.f is missing" | tee $(SIM_DIR)/$(1)/build.log; \
+	@if [ ! -f $(MODEL_LIST) ]; then \
+	  echo "build: $(1) FAILED, $(MODEL_LIST) is missing" | tee $(SIM_DIR)/$(1)/build.log; \
 	  echo failed > $$@; \
-	elif $(VERILATOR) $(SIM_FLAGS) $(4) -Mdir $(SIM_DIR)/$(1) -o V$(3) --top $(3) -F $(2)/tb.f \
-	    > $(SIM_DIR)/$(1)/build.log 2>&1; then \
+	elif $(VERILATOR) $(MODEL_FLAGS) $(2) -Mdir $(SIM_DIR)/$(1) --top $(TOP) -F $(MODEL_LIST) \
+	    > $(SIM_DIR)/$(1)/build.log 2>&1 && \
+	  $(MAKE) --no-print-directory $$(sim_jobs) -C $(SIM_DIR)/$(1) -f V$(TOP).mk $(SIM_MAKE_FLAGS) \
+	    V$(TOP)__ALL.a sfl_lsu_model.o >> $(SIM_DIR)/$(1)/build.log 2>&1; then \
 	  echo ok > $$@; echo "build: $(1) done"; \
 	else \
 	  echo failed > $$@; echo "build: $(1) FAILED, see $(SIM_DIR)/$(1)/build.log"; \
-	  awk '/%Error/ && shown++ < 10 { print "  " $$$$0 }' $(SIM_DIR)/$(1)/build.log; \
+	  awk '/%Error|error:/ && shown++ < 10 { print "  " $$$$0 }' $(SIM_DIR)/$(1)/build.log; \
+	fi
+endef
+
+# One binary per bench, or per test when the test has its own build flags
+define sim_binary
+$(SIM_DIR)/$(1)/build.status: $(if $(5),$(SIM_DIR)/$(5)/build.status) FORCE | tools
+	@mkdir -p $(SIM_DIR)/$(1)
+	@echo "build: $(1) from $(2)/tb.f, top $(3)"
+	@rm -f $$@ $(SIM_DIR)/$(1)/V$(3)
+	@if [ ! -f $(2)/tb.f ]; then \
+	  echo "build: $(1) FAILED, $(2)/tb.f is missing" | tee $(SIM_DIR)/$(1)/build.log; \
+	  echo failed > $$@; \
+	elif [ -n "$(5)" ] && [ "$$$$(cat $(SIM_DIR)/$(5)/build.status 2>/dev/null)" != ok ]; then \
+	  echo "build: $(1) FAILED, the LSU model in $(SIM_DIR)/$(5) did not build" | tee $(SIM_DIR)/$(1)/build.log; \
+	  echo failed > $$@; \
+	elif $(VERILATOR) $(SIM_FLAGS) $(4) -Mdir $(SIM_DIR)/$(1) -o V$(3) --top $(3) -F $(2)/tb.f \
+	    $(if $(5),$(SIM_DIR)/$(5)/sfl_lsu_model.sv $(addprefix $(abspath $(SIM_DIR)/$(5))/,sfl_lsu_model.o V$(TOP)__ALL.a)) \
+	    > $(SIM_DIR)/$(1)/build.log 2>&1 && \
+	  $(MAKE) --no-print-directory $$(sim_jobs) -C $(SIM_DIR)/$(1) -f V$(3).mk $(SIM_MAKE_FLAGS) \
+	    >> $(SIM_DIR)/$(1)/build.log 2>&1; then \
+	  echo ok > $$@; echo "build: $(1) done"; \
+	else \
+	  echo failed > $$@; echo "build: $(1) FAILED, see $(SIM_DIR)/$(1)/build.log"; \
+	  awk '/%Error|error:/ && shown++ < 10 { print "  " $$$$0 }' $(SIM_DIR)/$(1)/build.log; \
 	fi
 endef
 
@@ -204,7 +253,11 @@ endef
 
 BINARY_KEYS := $(sort $(foreach t,$(RUN_TESTS),$(call test_binary_key,$(t))))
 $(foreach t,$(RUN_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
-$(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call test_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))))))
+$(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call test_bench,$(BINARY_OF_$(k))))))
+MODEL_KEYS := $(sort $(foreach k,$(BINARY_KEYS),$(MODEL_OF_$(k))))
+$(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_BENCH_$(MODEL_OF_$(k)) := $(call test_bench,$(BINARY_OF_$(k))))))
+$(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(MODEL_BENCH_$(m))))))
+$(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call test_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))),$(MODEL_OF_$(k)))))
 $(foreach t,$(RUN_TESTS),$(eval $(call sim_test,$(t))))
 
 test: $(foreach t,$(RUN_TESTS),$(TEST_DIR)/$(t).result)
@@ -272,8 +325,9 @@ endif
 # Mutants
 # ---------------------------------------------------------------------------
 
+# The + lets the mutant builds share the job slots of make -j
 mutants: | tools
-	@BUILD=$(BUILD) scripts/run_mutants.sh
+	+@BUILD=$(BUILD) scripts/run_mutants.sh
 
 # ---------------------------------------------------------------------------
 # Formatting

@@ -9,7 +9,8 @@ out="$build/mutants"
 table=dv/mutants/mutants.tsv
 enabled_file=dv/mutants/enabled_units.txt
 waived_file=dv/mutants/waived.txt
-jobs=${MUTANT_JOBS:-$(( ($(nproc) + 3) / 4 ))}
+jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 max_waived=2
 
 for file in "$table" "$enabled_file" "$waived_file"; do
@@ -64,18 +65,28 @@ copy_tree() {
     | tar -C "$1" -xf -
 }
 
+# Run one test in a tree copy with its build folder inside. Every copy then
+# gives the compiler the same paths, so ccache serves what a row left alone.
+run_in_tree() {
+  local tree=$1 test_name=$2 log=$3 result
+  make -C "$tree" test ONLY="$test_name" BUILD=build SIM_JOBS=2 > "$log" 2>&1
+  read -r result _ < "$tree/build/tests/$test_name.result" 2>/dev/null || result=MISSING
+  echo "$result"
+}
+
 # Every catching test must pass on the unmutated tree first
 mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u)
 for test_name in "${tests[@]}"; do
   echo "mutants: baseline run of $test_name"
   rm -rf "$out/baseline"
-  make -C "$root" test ONLY="$test_name" BUILD="$out/baseline" > "$out/baseline-$test_name.log" 2>&1 || true
-  read -r result _ < "$out/baseline/tests/$test_name.result" 2>/dev/null || result=MISSING
+  copy_tree "$out/baseline/tree"
+  result=$(run_in_tree "$out/baseline/tree" "$test_name" "$out/baseline-$test_name.log")
   if [ "$result" != PASS ]; then
     echo "mutants: FAILED, $test_name does not pass without a mutant ($result), see $out/baseline-$test_name.log" >&2
     exit 1
   fi
 done
+rm -rf "$out/baseline"
 
 # Apply one row to its own copy and run its test
 run_one() {
@@ -91,8 +102,8 @@ run_one() {
     indent=${current%%[![:space:]]*}
     awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' \
       "$dir/tree/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/tree/$file"
-    make -C "$dir/tree" test ONLY="$test_name" BUILD="$dir/build" SIM_JOBS=2 > "$dir/run.log" 2>&1
-    read -r result _ < "$dir/build/tests/$test_name.result" 2>/dev/null || result=MISSING
+    result=$(run_in_tree "$dir/tree" "$test_name" "$dir/run.log")
+    cp "$dir/tree/build/tests/$test_name.log" "$dir/test.log" 2>/dev/null || true
     case "$result" in
       PASS) echo "survived" > "$dir/outcome" ;;
       FAIL) echo "killed" > "$dir/outcome" ;;
@@ -101,7 +112,7 @@ run_one() {
       *) echo "no-result" > "$dir/outcome" ;;
     esac
   fi
-  rm -rf "$dir/tree" "$dir/build/sim"
+  rm -rf "$dir/tree"
   echo "mutants: $id $unit $file:$line $(cat "$dir/outcome")"
 }
 

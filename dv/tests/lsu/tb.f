@@ -1,8 +1,7 @@
--F ../../../rtl/common/macros/macros_sim.f
--F ../../../rtl/sfl_lsu.f
+../../../rtl/sfl_pkg.sv
 +incdir+../../tb
 ../../tb/sfl_lsu_if.sv
 ../../tb/sfl_tb_pkg.sv
 ../../tb/sfl_tb_ideal_lsu.sv
 ../../tb/sfl_tb_top.sv
-../../tb/sfl_tb_perf_probe.sv
+../model/sfl_lsu.sv

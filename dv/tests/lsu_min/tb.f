@@ -1,5 +1,4 @@
--F ../../../rtl/common/macros/macros_sim.f
--F ../../../rtl/sfl_lsu.f
+../../../rtl/sfl_pkg.sv
 +incdir+../../tb
 ../../tb/sfl_lsu_if.sv
 ../../tb/sfl_tb_pkg.sv
@@ -9,4 +8,4 @@
 -GSQ_DEPTH=12
 -GMSHR_COUNT=4
 -GNUM_WAYS=4
-../../tb/sfl_tb_perf_probe.sv
+../model/sfl_lsu.sv

@@ -1,0 +1,3 @@
+-F ../../../rtl/common/macros/macros_sim.f
+-F ../../../rtl/sfl_lsu.f
+../../tb/sfl_tb_perf_probe.sv
