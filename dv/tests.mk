@@ -211,11 +211,12 @@ $(foreach t,mh_random $(addprefix mh_random_seed,$(EXTRA_SEEDS)),$(eval TIMEOUT_
 # dr03_snoop_sb_nonhead already keeps seeds 2 and 5, which failed once
 $(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))
 
-# The four-LSU bench takes far longer to build than the one-LSU bench (about
-# half an hour with two jobs), so every test on it runs only with SLOW=1,
-# outside CI
-FOUR_LSU_TESTS := $(foreach t,$(TESTS),$(if $(filter dv/tests/lsu4,$(BENCH_$(t))),$(t)))
+# The four-LSU bench shares its LSU library with the one-LSU bench, so its
+# tests run in make test. Those listed in FOUR_LSU_LONG run too long for CI
+# and join the run only with SLOW=1.
+FOUR_LSU_LONG :=
+FOUR_LSU_TESTS := $(foreach t,$(TESTS) $(SLOW_TESTS),$(if $(filter dv/tests/lsu4,$(BENCH_$(t))),$(t)))
 ifneq ($(SLOW),1)
-TESTS := $(filter-out $(FOUR_LSU_TESTS),$(TESTS))
-SLOW_TESTS += $(FOUR_LSU_TESTS)
+TESTS := $(filter-out $(FOUR_LSU_LONG),$(TESTS)) $(filter-out $(FOUR_LSU_LONG) $(TESTS),$(FOUR_LSU_TESTS))
+SLOW_TESTS := $(filter-out $(TESTS),$(SLOW_TESTS) $(FOUR_LSU_LONG))
 endif

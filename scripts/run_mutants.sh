@@ -17,8 +17,13 @@ for file in "$table" "$enabled_file" "$waived_file"; do
   [ -f "$file" ] || { echo "mutants: FAILED, $file is missing" >&2; exit 1; }
 done
 
-# Read the enabled units and the waivers
-mapfile -t enabled < <(grep -vE '^[[:space:]]*(#|$)' "$enabled_file" | awk '{ print $1 }')
+# Read the enabled units, or the units named in MUTANT_UNITS for a trial run, and the waivers
+if [ -n "${MUTANT_UNITS:-}" ]; then
+  read -ra enabled <<< "$MUTANT_UNITS"
+  echo "mutants: trial run of units ${enabled[*]} from MUTANT_UNITS"
+else
+  mapfile -t enabled < <(grep -vE '^[[:space:]]*(#|$)' "$enabled_file" | awk '{ print $1 }')
+fi
 declare -A waived=()
 while read -r id reason; do
   [ -n "$reason" ] || { echo "mutants: FAILED, waiver of $id has no reason" >&2; exit 1; }
