@@ -196,11 +196,12 @@ MODEL_FLAGS := --cc --timing --assert -Wno-fatal --x-assign unique --x-initial u
                --output-split-cfuncs 2000 -CFLAGS -DVL_TIME_CONTEXT --lib-create sfl_lsu_model $(WAIVERS)
 empty :=
 space := $(empty) $(empty)
-model_flags = $(sort $(shell grep -hoE '^-G($(subst $(space),|,$(MODEL_PARAMS)))=[0-9]+' $(1)/tb.f 2>/dev/null))
-model_key = lsu_model$(subst $(space),,$(subst =,,$(subst -G,_,$(call model_flags,$(1)))))
-bench_model = $(if $(filter $(1),$(MODEL_BENCHES)),$(call model_key,$(1)))
+model_flags = $(sort $(shell grep -hoE '^-G($(subst $(space),|,$(MODEL_PARAMS)))=[0-9]+' $(1)/tb.f 2>/dev/null) \
+                $(filter $(foreach p,$(MODEL_PARAMS),-G$(p)=%),$(2)))
+model_key = lsu_model$(subst $(space),,$(subst =,,$(subst -G,_,$(call model_flags,$(1),$(2)))))
+bench_model = $(if $(filter $(1),$(MODEL_BENCHES)),$(call model_key,$(1),$(2)))
 
-# One LSU library per parameter set, taken from the bench's -G lines
+# One LSU library per parameter set, taken from the -G lines of the bench and the test
 define sim_model
 $(SIM_DIR)/$(1)/build.status: FORCE | tools
 	@mkdir -p $(SIM_DIR)/$(1)
@@ -253,10 +254,10 @@ endef
 
 BINARY_KEYS := $(sort $(foreach t,$(RUN_TESTS),$(call test_binary_key,$(t))))
 $(foreach t,$(RUN_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
-$(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call test_bench,$(BINARY_OF_$(k))))))
+$(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call test_bench,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))))))
 MODEL_KEYS := $(sort $(foreach k,$(BINARY_KEYS),$(MODEL_OF_$(k))))
-$(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_BENCH_$(MODEL_OF_$(k)) := $(call test_bench,$(BINARY_OF_$(k))))))
-$(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(MODEL_BENCH_$(m))))))
+$(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_$(k)) := $(k))))
+$(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(call test_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m)))),$(VFLAGS_$(BINARY_OF_$(MODEL_SOURCE_$(m))))))))
 $(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call test_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))),$(MODEL_OF_$(k)))))
 $(foreach t,$(RUN_TESTS),$(eval $(call sim_test,$(t))))
 
