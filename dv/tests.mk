@@ -213,10 +213,11 @@ $(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))
 
 # The four-LSU bench shares its LSU library with the one-LSU bench, so its
 # tests run in make test. Those listed in FOUR_LSU_LONG run too long for CI
-# and join the run only with SLOW=1.
+# and join the run only with SLOW=1. The four-LSU tests go first, because
+# they run longest and make -j starts tests in list order.
 FOUR_LSU_LONG :=
 FOUR_LSU_TESTS := $(foreach t,$(TESTS) $(SLOW_TESTS),$(if $(filter dv/tests/lsu4,$(BENCH_$(t))),$(t)))
 ifneq ($(SLOW),1)
-TESTS := $(filter-out $(FOUR_LSU_LONG),$(TESTS)) $(filter-out $(FOUR_LSU_LONG) $(TESTS),$(FOUR_LSU_TESTS))
+TESTS := $(filter-out $(FOUR_LSU_LONG),$(FOUR_LSU_TESTS)) $(filter-out $(FOUR_LSU_TESTS),$(TESTS))
 SLOW_TESTS := $(filter-out $(TESTS),$(SLOW_TESTS) $(FOUR_LSU_LONG))
 endif
