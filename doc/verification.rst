@@ -697,52 +697,79 @@ in the suite under its own name (``dr03_snoop_sb_nonhead_seed2`` and
 Build and run times
 -------------------
 
-The benches are built at ``-O1`` (``SIM_OPT``), with the run-once
-construction code at ``-O0`` and long functions split, instead of ``-O2``
-everywhere. Verilator groups the generated C++ into as many files as it has
-build jobs (``SIM_JOBS``, by default the number of cores), so a build is only
-as parallel as that setting. The four-LSU bench generates about 3.5 times the
-C++ of the one-LSU bench (220 MB against 63 MB), because Verilator 5.052
-schedules every instance of ``sfl_lsu`` on its own, even when the module is
-not inlined. A hierarchical build (``hier_block``), which would compile
-``sfl_lsu`` once as a library, is refused by Verilator 5.052 for this design
-(``--lib-create with --timing and delays``), because the testbench needs
-``--timing`` and the LSU contains a construct that Verilator treats as a
-delay.
+The top-level benches (``dv/tests/lsu``, ``dv/tests/lsu4`` and
+``dv/tests/lsu_min``) do not compile the LSU together with the testbench.
+Verilator first builds ``sfl_lsu`` alone as a library (``--lib-create``) from
+``dv/tests/model/model.f``, once for each set of LSU parameters that the
+bench's ``-G`` lines and the test's ``VFLAGS`` give. The bench then
+instantiates the library's wrapper through ``dv/tests/model/sfl_lsu.sv``,
+which has the ports and parameters of ``sfl_lsu``. The one-LSU and four-LSU
+benches share one library, so the four LSU instances cost one design compile.
+The LSU has no timing constructs, so only the testbench is built with
+``--timing``. A hierarchical build (``hier_block``) is not used, because
+Verilator 5.052 refuses it together with ``--timing``.
 
-The figures below were measured with ``make test BUILD=<folder> SIM_JOBS=2
+The library contains the design's assertions and the bound performance
+probe, and it is built with the same ``--assert``, ``--x-assign unique`` and
+``--x-initial unique`` settings as before. A failing assertion in the library
+stops the test with ``%Error`` and ``$stop``. This was tried with an
+assertion that fails on the first store completion, added to a copy of the
+tree, which stopped ``lsu_hit_miss`` in cycle 279. The log of ``lsu_random``
+on seed 1 from the library bench matches, line for line apart from run
+times, the logs of benches that compile the LSU with the testbench.
+
+The C++ is built at ``-O1`` (``SIM_OPT``), with the run-once construction
+code at ``-O0`` and long functions split. Compiles go through ``ccache`` when
+it is installed (``.ci/run`` installs the Debian package), with the cache in
+``$(BUILD)/ccache``. A rebuild after a change of one RTL line therefore
+compiles only the generated files that changed, unless the change alters the
+model's header, which all files include. Under ``make -j N`` the C++ compiles
+take the job slots of make, so N bounds the whole run; without ``-j`` each
+build takes ``SIM_JOBS`` compile jobs.
+
+Where the build time of the one-LSU bench goes was measured on a bench that
+compiled the LSU with the testbench, at three compile jobs: the Verilator run
+took 50 s on one thread, and the 193 C++ files took 1,560 s of compile time
+in all (design 835 s, testbench classes 581 s, Verilator's runtime 39 s).
+The design alone generates about 62 MB of C++. Compiling one design file
+at ``-O0`` instead of ``-O1`` saved a quarter of its time and one testbench
+file half. ``-O0`` was not taken up, because the tests would run slower.
+
+The figures below were measured with ``make test BUILD=<folder>
 ONLY=<tests>`` while other jobs kept the eight-core machine at a load of 13
-to 25, so they are upper bounds for an idle machine. Wall times of builds
-at ``SIM_JOBS=2`` use two compile jobs only. The full ``.ci/run`` was not run
-on this shared machine.
+to 23, so they are upper bounds for an idle machine. The earlier column gives
+the figures measured the same way before the library split.
 
-.. list-table:: Build and run times (loaded machine, ``SIM_JOBS=2``)
+.. list-table:: Build and run times (loaded machine)
    :header-rows: 1
 
    * - item
-     - before (``-O2``)
-     - after (``-O1``)
-   * - one-LSU bench build, wall (Verilator, C++)
-     - 669 s (39 s, 628 s)
-     - 389 s (58 s, 323 s)
-   * - one-LSU bench build, CPU
-     - 840 s
-     - 240 s
-   * - four-LSU bench build, wall (Verilator, C++)
+     - LSU compiled with the testbench
+     - LSU as a library
+   * - one-LSU bench build, ``SIM_JOBS=2``
+     - 389 s
+     - 484 s (library 270 s, testbench 214 s)
+   * - four-LSU bench build with the library built, ``SIM_JOBS=2``
+     - 1,747 s
+     - 244 s
+   * - rebuild of an unchanged bench
      - not measured
-     - 1,747 s (173 s, 1,549 s)
-   * - ``lsu_random`` run, CPU
-     - 3.9 s
-     - 4.2 s
-   * - ``lsu_throughput`` run, CPU
-     - 13.7 s
-     - 17.7 s
-   * - ``mh_random`` run, wall
+     - 11 s
+   * - rebuild and run of one mutant (``make mutants``, row M016)
      - not measured
-     - 211 s
-   * - ``litmus_mp`` run with 150 iterations per form and mode, wall
+     - 84 s
+   * - the same for a row that changes the model's header (M028)
      - not measured
-     - 445 s
+     - 294 s
+   * - ``mh_random`` run, seeds 1 to 5, wall
+     - not measured
+     - 13 to 18 s
+   * - plain and fenced litmus tests, 75 iterations per form and mode, each, wall
+     - not measured
+     - 137 to 205 s
+   * - ``sr4_sc_aq_sb``, ``dr01_mode_switch_mp``, ``sb_tso_order_mh``, ``dr05_sb_head_writer``, wall
+     - not run
+     - 206 s, 37 s, 48 s, 37 s
 
 Translation and atomics tests
 -----------------------------
