@@ -223,7 +223,7 @@ endef
 
 # One binary per bench, or per test when the test has its own build flags
 define sim_binary
-$(SIM_DIR)/$(1)/build.status: $(if $(5),$(SIM_DIR)/$(5)/build.status) FORCE | tools
+$(SIM_DIR)/$(1)/build.status: $(if $(5),$(SIM_DIR)/$(5)/build.status) FORCE | tools $(MODEL_STATUS)
 	@mkdir -p $(SIM_DIR)/$(1)
 	@echo "build: $(1) from $(2)/tb.f, top $(3)"
 	@rm -f $$@ $(SIM_DIR)/$(1)/V$(3)
@@ -246,7 +246,7 @@ $(SIM_DIR)/$(1)/build.status: $(if $(5),$(SIM_DIR)/$(5)/build.status) FORCE | to
 endef
 
 define sim_test
-$(TEST_DIR)/$(1).result: $(SIM_DIR)/$(call test_binary_key,$(1))/build.status FORCE
+$(TEST_DIR)/$(1).result: $(SIM_DIR)/$(call test_binary_key,$(1))/build.status FORCE | $(BINARY_STATUS)
 	@scripts/run_test.sh $(1) $(SIM_DIR)/$(call test_binary_key,$(1))/V$(call test_top,$(1)) \
 	  $(SIM_DIR)/$(call test_binary_key,$(1))/build.status $$@ $(call test_seed,$(1)) \
 	  $(call test_timeout,$(1)) $(ARGS_$(1))
@@ -257,6 +257,13 @@ $(foreach t,$(RUN_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
 $(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call test_bench,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))))))
 MODEL_KEYS := $(sort $(foreach k,$(BINARY_KEYS),$(MODEL_OF_$(k))))
 $(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_$(k)) := $(k))))
+
+# Build in three waves, so that make -j gives its slots to the LSU libraries
+# first, then to the benches, then to the tests. Otherwise every small build
+# holds one slot and the library compile, which every top-level test waits
+# for, gets little more than one.
+MODEL_STATUS := $(foreach m,$(MODEL_KEYS),$(SIM_DIR)/$(m)/build.status)
+BINARY_STATUS := $(foreach k,$(BINARY_KEYS),$(SIM_DIR)/$(k)/build.status)
 $(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(call test_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m)))),$(VFLAGS_$(BINARY_OF_$(MODEL_SOURCE_$(m))))))))
 $(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call test_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))),$(MODEL_OF_$(k)))))
 $(foreach t,$(RUN_TESTS),$(eval $(call sim_test,$(t))))
