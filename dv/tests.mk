@@ -36,6 +36,7 @@ LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
              dtlb_smoke amo_smoke cfg_smoke
 LSU4_TESTS := dr05_reader_writer mh_random
 LSU4_TESTS += sr4_sc_aq_sb
+LSU4_TESTS += mh_atomics
 LSU_MIN_TESTS := lsu_min_random
 # Translation and protection, atomics and CBOs
 LSU_TESTS += xl_sv39_pages xl_sv48_pages xl_permissions xl_split_fault xl_pmp_pma xl_walks xl_sfence_asid \
@@ -90,6 +91,12 @@ $(foreach t,$(IDEAL_FEATURE_TESTS),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal)
 BENCH_tb_ideal_sr4_sc_aq_sb := dv/tests/ideal4
 TOP_tb_ideal_sr4_sc_aq_sb := sfl_tb_top
 ARGS_tb_ideal_sr4_sc_aq_sb := +TEST=sr4_sc_aq_sb
+
+# Four-hart counters and locks on AMOs and LR/SC against the behavioral LSUs
+TESTS += tb_ideal_mh_atomics
+BENCH_tb_ideal_mh_atomics := dv/tests/ideal4
+TOP_tb_ideal_mh_atomics := sfl_tb_top
+ARGS_tb_ideal_mh_atomics := +TEST=mh_atomics
 
 # Seeds on which a test failed once; each stays in the suite
 SEED_CASES := dr03_snoop_sb_nonhead_seed2 dr03_snoop_sb_nonhead_seed5

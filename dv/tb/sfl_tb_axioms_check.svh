@@ -254,6 +254,47 @@ class sfl_tb_axioms_check;
     load(2, X, b);
     expect_result("amo_chain", MODEL_TSO, "");
 
+    // Enter AMO writes the way the core model does, once with a store of another hart inside
+    for (int split = 0; split < 2; split++) begin
+      a = fresh();
+      b = fresh();
+      expect_refmodel(split ? string'("refmodel_amo_split") : string'("refmodel_amo_atomic"), split, a, b);
+    end
+
     sfl_tb_log::info($sformatf("axioms check: %0d traces", cases));
   endtask
+
+  // Hart 0 reads X and writes a by AMO, hart 1 stores b and hart 2 sees b, then a. An LR and its SC
+  // enter the model through the same calls. With b stored after the read the pair is split, and the
+  // reference model must report it.
+  function void expect_refmodel(string name, bit inside_pair, logic [63:0] a, logic [63:0] b);
+    sfl_tb_refmodel model = new(4, image);
+    int unsigned errors_before = sfl_tb_log::errors;
+    string first_before = sfl_tb_log::first_error;
+    logic [63:0] read_value = inside_pair ? initial_word(X) : b;
+    int unsigned store_id = model.new_store_id();
+    model.shared_words = 1;
+    cases++;
+
+    // Build the trace
+    model.store_dispatch(1, store_id, 1, X, 8, b);
+    if (inside_pair) model.atomic_read(0, X, 8, read_value);
+    model.store_commit(1, store_id);
+    if (!inside_pair) model.atomic_read(0, X, 8, read_value);
+    model.amo_record_value(read_value, model.atomic_write(0, 2, X, 8, a));
+    model.load_retire(2, X, b);
+    model.load_retire(2, X, a);
+
+    // Check it; a split pair logs its error here, which is expected and taken back
+    if (inside_pair) sfl_tb_log::info($sformatf("axioms check %s: the next error is expected", name));
+    model.coherence_check();
+    sfl_tb_log::errors = errors_before;
+    sfl_tb_log::first_error = first_before;
+    if ((model.coherence_violations != 0) == inside_pair)
+      sfl_tb_log::info($sformatf("axioms check %s: %0d coherence violations as expected", name,
+                                 model.coherence_violations));
+    else
+      sfl_tb_log::error($sformatf("axioms check %s: %0d coherence violations, wanted %s", name,
+                                  model.coherence_violations, inside_pair ? "at least one" : "none"));
+  endfunction
 endclass

@@ -129,6 +129,14 @@ endclass
 // Stimulus source: returns the next op in stream order, or null when done
 virtual class sfl_tb_stimulus;
   pure virtual function sfl_tb_op next_op(int hart);
+
+  // A program that branches on a result holds dispatch until that op has retired
+  virtual function bit waiting(int hart);
+    return 0;
+  endfunction
+
+  virtual function void retired(int hart, sfl_tb_op op);
+  endfunction
 endclass
 
 // Knobs of one core model
@@ -156,6 +164,8 @@ typedef enum int {
 } sfl_tb_reservation_e;
 
 class sfl_tb_core;
+  localparam int unsigned RESERVATION_WINDOW = 64;
+
   int hart;
   virtual sfl_lsu_if vif;
   sfl_tb_refmodel refmodel;
@@ -220,6 +230,7 @@ class sfl_tb_core;
   longint unsigned reservation_cycle;
   string reservation_why;
   logic [41:0] snoop_line[int];
+  logic [63:0] reservation_value;
   int unsigned amo_results;
   int unsigned sc_results[2];
   int unsigned faults_seen[int];
@@ -299,7 +310,9 @@ class sfl_tb_core;
   function void refill(int unsigned wanted);
     if (stimulus == null) return;
     while (!stimulus_done && stream.size() < dispatched_count + wanted) begin
-      sfl_tb_op op = stimulus.next_op(hart);
+      sfl_tb_op op;
+      if (stimulus.waiting(hart)) break;
+      op = stimulus.next_op(hart);
       if (op == null) begin
         stimulus_done = 1;
         break;
@@ -370,6 +383,7 @@ class sfl_tb_core;
               if (stores >= 2 || !op.addr_issued || (op.needs_data() && !op.data_issued)) break;
               op.sq_committed = 1;
               op.sq_commit_cycle = sfl_tb_log::cycle;
+              if (refmodel.shared_words) refmodel.atomic_committed();
               stores++;
               sfl_tb_log::debug($sformatf("core %0d: commit %s", hart, op.describe()));
               last_progress_cycle = sfl_tb_log::cycle;
@@ -400,6 +414,7 @@ class sfl_tb_core;
         refmodel.retire_event(hart, op.mtype, op.pa, op.bytes(), op.seen, op.data, op.amo_op, op.aq, op.rl,
                               op.fence_pred, op.fence_succ);
         if (keep_retired) retired_ops.push_back(op);
+        if (stimulus != null) stimulus.retired(hart, op);
         by_rob.delete(int'(op.rob));
         if (log_commits) committed_ops.push_back(op);
         void'(stream.pop_front());
@@ -462,7 +477,11 @@ class sfl_tb_core;
     end else if (forced_kill_order >= 0) begin
       // A directed wrong path: kill from one op on and never dispatch it again
       for (int i = 0; i < dispatched_count; i++) if (stream[i].order == forced_kill_order) first = i;
-      if (first >= 0) begin
+      if (first >= 0 && stream[first].sq_committed) begin
+        sfl_tb_log::error($sformatf("core %0d: forced kill of order %0d, which is committed", hart,
+                                    forced_kill_order));
+        first = -1;
+      end else if (first >= 0) begin
         kill_now_value = '{rob: stream[first].rob, inclusive: 1'b1};
         discard = 1;
         kills++;
@@ -480,12 +499,24 @@ class sfl_tb_core;
         first = point + 1;
         kill_now_value = '{rob: stream[point].rob, inclusive: 1'b0};
       end
+
+      // Start the kill after the committed ops at the head, which a kill never reaches
+      while (first >= 0 && stream[first].sq_committed) begin
+        kill_now_value = '{rob: stream[first].rob, inclusive: 1'b0};
+        first = first + 1 < dispatched_count ? first + 1 : -1;
+      end
       discard = sfl_tb_random::chance(knobs.kill_discard_pct);
       if (first >= 0) kills++;
     end
     vif.kill_valid = 1'b0;
     vif.kill = kill_now_value;
     if (first < 0) return;
+    for (int i = first; i < dispatched_count; i++) begin
+      if (stream[i].sq_committed)
+        sfl_tb_log::error($sformatf("core %0d: kill of rob %0d.%0d inclusive %0d would cover committed %s", hart,
+                                    kill_now_value.rob.wrap, kill_now_value.rob.idx, kill_now_value.inclusive,
+                                    stream[i].describe()));
+    end
     kill_now = 1;
     replay_pending = 0;
     vif.kill_valid = 1'b1;
@@ -839,8 +870,10 @@ class sfl_tb_core;
   function void check_retiring_load(sfl_tb_op op);
     string why;
     longint unsigned now = sfl_tb_log::cycle;
-    if (op.expect_at_retire && !refmodel.shared_words)
+    if (op.expect_at_retire) begin
       op.expected = extend(refmodel.committed_view(hart, op.pa, op.bytes()), op.size, op.is_unsigned);
+      if (refmodel.shared_words) op.own_mask = refmodel.committed_mask(hart, op.pa, op.bytes());
+    end
     sfl_tb_log::cycle = op.done_cycle;
     if (!refmodel.check_load(hart, op.pa, op.bytes(), op.expected, op.own_mask, op.seen, why))
       sfl_tb_log::error($sformatf("core %0d: load %s issued in cycle %0d, written back in cycle %0d, retired in cycle %0d without a replay: %s",
@@ -867,12 +900,24 @@ class sfl_tb_core;
     else op.done = 1;
   endfunction
 
-  // AMO old value, LR value or SC result, checked at the head against the committed memory
+  // Tell the reference model when no committed atomic of this hart is left without its result
   function void sample_amo_done(amo_done_t done);
+    int key = int'(done.rob);
+    bit pending = by_rob.exists(key) && by_rob[key].is_atomic() && by_rob[key].sq_committed && !by_rob[key].done &&
+                  !by_rob[key].faulted;
+    take_amo_done(done);
+    if (pending && refmodel.shared_words) refmodel.atomic_reported();
+  endfunction
+
+  // AMO old value, LR value or SC result, checked at the head against the committed memory
+  function void take_amo_done(amo_done_t done);
     sfl_tb_op op;
     logic [63:0] old_raw;
+    logic [63:0] new_raw;
     logic [63:0] expected;
     bit unknown;
+    bit shared;
+    logic [63:0] read_raw = '0;
     if (!result_for(done.rob, "amo_done", op)) return;
     if (!op.is_atomic()) begin
       sfl_tb_log::error($sformatf("core %0d: AMO result for %s", hart, op.describe()));
@@ -892,27 +937,54 @@ class sfl_tb_core;
       return;
     end
     op.done = 1;
-    unknown = refmodel.shared_words || refmodel.line_unknown(hart, op.pa, op.bytes());
+    unknown = refmodel.line_unknown(hart, op.pa, op.bytes());
     old_raw = refmodel.committed_view(hart, op.pa, op.bytes());
     expected = extend(old_raw, op.size, 1'b0);
+    shared = refmodel.shared_words && !unknown;
+
+    // In a multi-hart run the value read may also come from another hart, and it names the write it read
+    if (shared && op.mtype != MOP_SC) begin
+      string why;
+      read_raw = op.bytes() == 8 ? done.data : {32'h0, done.data[31:0]};
+      if ((refmodel.byte_values || op.bytes() == 8) &&
+          !refmodel.check_load(hart, op.pa, op.bytes(), old_raw, refmodel.committed_mask(hart, op.pa, op.bytes()),
+                               read_raw, why))
+        sfl_tb_log::error($sformatf("core %0d: %s reads %h: %s", hart, op.describe(), done.data, why));
+      refmodel.atomic_read(hart, op.pa, op.bytes(), read_raw);
+      old_raw = read_raw;
+      expected = done.data;
+    end
     case (op.mtype)
       MOP_LR: begin
         if (!unknown && done.data != expected)
           sfl_tb_log::error($sformatf("core %0d: %s returns %h, expected %h", hart, op.describe(), done.data,
                                       expected));
+        reservation_value = read_raw;
         reservation = RES_VALID;
         reservation_addr = op.pa;
         reservation_cycle = sfl_tb_log::cycle;
         reservation_why = "";
+
+        // A snoop accepted before the result may still take the line after the LR read it
+        foreach (snoop_line[id]) begin
+          if (snoop_line[id] == op.pa[47:6]) begin
+            reservation = RES_EITHER;
+            reservation_why = $sformatf(", snoop %0d to the line pending at the LR result", id);
+          end
+        end
       end
       MOP_AMO: begin
         if (!unknown && done.data != expected)
           sfl_tb_log::error($sformatf("core %0d: %s returns old value %h, expected %h", hart, op.describe(), done.data,
                                       expected));
         if (unknown) old_raw = done.data;
-        if (!refmodel.shared_words)
-          void'(refmodel.atomic_write(hart, op.order, op.pa, op.bytes(),
-                                      sfl_tb_refmodel::amo_compute(op.amo_op, old_raw, op.data, op.size)));
+        new_raw = sfl_tb_refmodel::amo_compute(op.amo_op, old_raw, op.data, op.size);
+
+        // An AMO that leaves its word unchanged adds no version to a multi-hart run
+        if (!refmodel.shared_words) void'(refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), new_raw));
+        else if (shared && (refmodel.byte_values || new_raw != old_raw))
+          refmodel.amo_record_value(read_raw, refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), new_raw,
+                                                                 op.sq_commit_cycle));
       end
       default: begin
         bit same_line = reservation inside {RES_VALID, RES_EITHER} && reservation_addr[47:6] == op.pa[47:6];
@@ -927,6 +999,10 @@ class sfl_tb_core;
         sc_results[done.data[0]]++;
         if (done.data == 0 && !refmodel.shared_words)
           void'(refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), op.data));
+        else if (done.data == 0 && shared) begin
+          int unsigned written = refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), op.data, op.sq_commit_cycle);
+          if (reservation_addr[47:3] == op.pa[47:3]) refmodel.amo_record_value(reservation_value, written);
+        end
         reservation = RES_NONE;
       end
     endcase
@@ -943,14 +1019,36 @@ class sfl_tb_core;
     return dispatched_count != 0 && stream[0].mtype == MOP_SC && stream[0].sq_committed;
   endfunction
 
+  // A snoop to the reserved line ends the reservation somewhere between its acceptance on the snoop
+  // port and its response. An SC may fail from the acceptance on, and only an SC that was committed
+  // before it or that can still meet the window hold may succeed. After the response every SC fails.
+  function void snoop_accepted(logic [41:0] line, string why);
+    if (reservation != RES_VALID || reservation_addr[47:6] != line) return;
+    if (sc_in_progress() || sfl_tb_log::cycle <= reservation_cycle + RESERVATION_WINDOW) begin
+      reservation = RES_EITHER;
+      reservation_why = $sformatf(", %s accepted in cycle %0d", why, sfl_tb_log::cycle);
+    end else begin
+      reservation = RES_GONE;
+      reservation_why = $sformatf(", %s accepted in cycle %0d after the window", why, sfl_tb_log::cycle);
+    end
+  endfunction
+
+  function void snoop_answered(logic [41:0] line);
+    if (!(reservation inside {RES_VALID, RES_EITHER}) || reservation_addr[47:6] != line) return;
+    reservation = RES_GONE;
+    reservation_why = $sformatf("%s, answered in cycle %0d", reservation_why, sfl_tb_log::cycle);
+  endfunction
+
   // Watch the L2 port for the events that end a reservation
   function void observe_l2();
-    if (vif.l2_snp_valid === 1'b1 && vif.l2_snp_ready === 1'b1) snoop_line[int'(vif.l2_snp.id)] = vif.l2_snp.addr;
+    // The reserved line is held in E or M, so either snoop takes it
+    if (vif.l2_snp_valid === 1'b1 && vif.l2_snp_ready === 1'b1) begin
+      snoop_line[int'(vif.l2_snp.id)] = vif.l2_snp.addr;
+      snoop_accepted(vif.l2_snp.addr, vif.l2_snp.op == SNP_TO_INVALID ? "SnpToInvalid" : "SnpToShared");
+    end
     if (vif.l2_snp_rsp_valid === 1'b1 && vif.l2_snp_rsp_ready === 1'b1 && vif.l2_snp_rsp.last &&
         snoop_line.exists(int'(vif.l2_snp_rsp.id))) begin
-      logic [41:0] line = snoop_line[int'(vif.l2_snp_rsp.id)];
-      // The reserved line is held in E or M, so either snoop takes it
-      lose_reservation(line, vif.l2_snp_rsp.state == MESI_I ? "SnpToInvalid" : "SnpToShared");
+      snoop_answered(snoop_line[int'(vif.l2_snp_rsp.id)]);
       snoop_line.delete(int'(vif.l2_snp_rsp.id));
     end
     if (vif.l2_req_valid === 1'b1 && vif.l2_req_ready === 1'b1 && !vif.l2_req.beat &&
@@ -980,6 +1078,187 @@ class sfl_tb_core;
       replay_pending = 1;
       replay_pending_rob = rob;
       replay_seen_cycle = sfl_tb_log::cycle;
+    end
+  endfunction
+endclass
+
+// Shared counters and locks on AMOs and LR/SC, one program per hart
+typedef enum int {
+  ATOMIC_ADD_D,
+  ATOMIC_ADD_W,
+  ATOMIC_LRSC_COUNT,
+  ATOMIC_LRSC_LOCK,
+  ATOMIC_SWAP_LOCK
+} sfl_tb_atomic_kind_e;
+
+typedef enum int {
+  PROGRAM_PICK,
+  PROGRAM_COUNT_LR,
+  PROGRAM_COUNT_SC,
+  PROGRAM_LOCK_LR,
+  PROGRAM_LOCK_SC,
+  PROGRAM_LOCK_SWAP,
+  PROGRAM_GUARD_LOAD,
+  PROGRAM_GUARD_STORE,
+  PROGRAM_RELEASE
+} sfl_tb_program_step_e;
+
+class sfl_tb_atomic_program extends sfl_tb_stimulus;
+  localparam int unsigned RETRY_LIMIT = 400;
+
+  int hart;
+  int unsigned rounds;
+  int unsigned round;
+  logic [47:0] counter[sfl_tb_atomic_kind_e];
+  logic [47:0] lock[sfl_tb_atomic_kind_e];
+  int unsigned done_count[sfl_tb_atomic_kind_e];
+  int unsigned attempts[sfl_tb_atomic_kind_e];
+  int unsigned given_up;
+  sfl_tb_atomic_kind_e kind;
+  sfl_tb_program_step_e step = PROGRAM_PICK;
+  sfl_tb_op pending;
+  sfl_tb_op result;
+  int unsigned retries;
+  int unsigned token_count;
+
+  function new(int index, int unsigned round_count);
+    hart = index;
+    rounds = round_count;
+  endfunction
+
+  // Each hart counts in its own 12-bit field of a doubleword and its own 8-bit field of a word
+  function logic [63:0] increment(sfl_tb_atomic_kind_e which);
+    return which == ATOMIC_ADD_W ? 64'(1) << (8 * hart) : 64'(1) << (12 * hart);
+  endfunction
+
+  // Lock values name their writer, so that every write of a lock word is unique
+  function logic [63:0] token(bit held);
+    token_count++;
+    return {held, 15'h7a00 + 15'(hart), 48'(token_count)};
+  endfunction
+
+  function sfl_tb_op make(mop_type_e mtype, logic [47:0] addr, mem_size_e size, logic [63:0] data, bit wait_result,
+                          int delay = 0);
+    sfl_tb_op op = new();
+    op.mtype = mtype;
+    op.va = {16'h0, addr};
+    op.size = size;
+    op.data = data;
+    op.amo_op = AMO_ADD;
+    if (delay != 0) op.dispatch_at = sfl_tb_log::cycle + longint'(delay);
+    pending = wait_result ? op : null;
+    result = null;
+    return op;
+  endfunction
+
+  virtual function bit waiting(int hart);
+    return pending != null && result == null;
+  endfunction
+
+  virtual function void retired(int hart, sfl_tb_op op);
+    if (pending != null && op.order == pending.order) result = op;
+  endfunction
+
+  // Count a failed attempt; give the round up once the limit is reached
+  function bit retry();
+    retries++;
+    attempts[kind]++;
+    if (retries < RETRY_LIMIT) return 1;
+    sfl_tb_log::error($sformatf("atomic program: hart %0d gave up %s after %0d attempts", hart, kind.name(), retries));
+    given_up++;
+    step = PROGRAM_PICK;
+    return 0;
+  endfunction
+
+  virtual function sfl_tb_op next_op(int hart);
+    sfl_tb_op op;
+    forever begin
+      case (step)
+        PROGRAM_PICK: begin
+          if (round == rounds) return null;
+          round++;
+          retries = 0;
+          pending = null;
+          result = null;
+          kind = sfl_tb_atomic_kind_e'($urandom_range(4));
+          attempts[kind]++;
+          case (kind)
+            ATOMIC_ADD_D, ATOMIC_ADD_W: begin
+              op = make(MOP_AMO, counter[kind], kind == ATOMIC_ADD_D ? SIZE_D : SIZE_W, increment(kind), 0);
+              op.aq = $urandom_range(1);
+              op.rl = $urandom_range(1);
+              done_count[kind]++;
+              return op;
+            end
+            ATOMIC_LRSC_COUNT: step = PROGRAM_COUNT_LR;
+            ATOMIC_LRSC_LOCK: step = PROGRAM_LOCK_LR;
+            default: step = PROGRAM_LOCK_SWAP;
+          endcase
+        end
+
+        // Counter on LR/SC: the SC writes what the LR read plus the own increment
+        PROGRAM_COUNT_LR: begin
+          step = PROGRAM_COUNT_SC;
+          return make(MOP_LR, counter[kind], SIZE_D, '0, 1, retries == 0 ? 0 : $urandom_range(1, 20));
+        end
+        PROGRAM_COUNT_SC: begin
+          if (pending.mtype == MOP_LR) begin
+            op = make(MOP_SC, counter[kind], SIZE_D, result.seen + increment(kind), 1);
+            op.rl = $urandom_range(1);
+            return op;
+          end
+          if (result.seen == 0) begin
+            done_count[kind]++;
+            step = PROGRAM_PICK;
+          end else if (retry()) step = PROGRAM_COUNT_LR;
+        end
+
+        // Lock on LR/SC: take it when free, retry when held or when the SC fails
+        PROGRAM_LOCK_LR: begin
+          step = PROGRAM_LOCK_SC;
+          op = make(MOP_LR, lock[kind], SIZE_D, '0, 1, retries == 0 ? 0 : $urandom_range(1, 30));
+          op.aq = 1;
+          return op;
+        end
+        PROGRAM_LOCK_SC: begin
+          if (pending.mtype == MOP_LR && !result.seen[63]) begin
+            op = make(MOP_SC, lock[kind], SIZE_D, token(1), 1);
+            op.aq = 1;
+            return op;
+          end
+          if (pending.mtype == MOP_SC && result.seen == 0) step = PROGRAM_GUARD_LOAD;
+          else if (retry()) step = PROGRAM_LOCK_LR;
+        end
+
+        // Lock on AMOSWAP: a swap that finds the lock held leaves it held
+        PROGRAM_LOCK_SWAP: begin
+          if (pending == null || pending.mtype != MOP_AMO || result == null) begin
+            op = make(MOP_AMO, lock[kind], SIZE_D, token(1), 1, retries == 0 ? 0 : $urandom_range(1, 30));
+            op.amo_op = AMO_SWAP;
+            op.aq = 1;
+            return op;
+          end
+          if (!result.seen[63]) step = PROGRAM_GUARD_LOAD;
+          else if (retry()) pending = null;
+        end
+
+        // Critical section: read the guarded counter, write it back incremented, release the lock
+        PROGRAM_GUARD_LOAD: begin
+          step = PROGRAM_GUARD_STORE;
+          return make(MOP_LOAD, counter[kind], SIZE_D, '0, 1);
+        end
+        PROGRAM_GUARD_STORE: begin
+          step = PROGRAM_RELEASE;
+          return make(MOP_STORE, counter[kind], SIZE_D, result.seen + increment(kind), 0);
+        end
+        default: begin
+          op = make(MOP_STORE, lock[kind], SIZE_D, token(0), 0);
+          op.rl = 1;
+          done_count[kind]++;
+          step = PROGRAM_PICK;
+          return op;
+        end
+      endcase
     end
   endfunction
 endclass

@@ -1,4 +1,24 @@
 // Behavioral LSU for testbench self-checks
+
+// Reservations of every behavioral LSU, so that a write by one hart ends the others' reservations
+class sfl_tb_ideal_reservations;
+  static bit valid[string];
+  static logic [41:0] line[string];
+
+  static function void set(string owner, logic [41:0] reserved_line);
+    valid[owner] = 1;
+    line[owner] = reserved_line;
+  endfunction
+
+  static function void written(string writer, logic [41:0] written_line);
+    foreach (valid[owner]) if (owner != writer && line[owner] == written_line) valid[owner] = 0;
+  endfunction
+
+  static function bit holds(string owner, logic [41:0] reserved_line);
+    return valid.exists(owner) && valid[owner] && line[owner] == reserved_line;
+  endfunction
+endclass
+
 module sfl_tb_ideal_lsu
   import sfl_pkg::*;
   import sfl_tb_pkg::*;
@@ -112,6 +132,9 @@ module sfl_tb_ideal_lsu
   longint unsigned amo_due[$];
   bit           reserved;
   logic [47:0]  reserved_pa;
+  string        instance_name;
+
+  initial instance_name = $sformatf("%m");
 
   // Configuration: shadow and active sets, apply in progress
   localparam int unsigned IDEAL_MSHRS = MSHR_COUNT_MAX;
@@ -198,6 +221,16 @@ module sfl_tb_ideal_lsu
     return 0;
   endfunction
 
+  // Every fence holds younger loads until it commits, and older stores are in memory by then
+  function automatic bit older_fence(int l);
+    int unsigned older = sq_offset(lq[l].sq_ptr);
+    for (int k = 0; k < int'(older); k++) begin
+      int s = (int'(sq_head.idx) + k) % SQ_DEPTH;
+      if (sq[s].valid && sq[s].mtype inside {MOP_FENCE, MOP_FENCE_TSO}) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void perform(int l);
     logic [63:0] value;
     logic [63:0] tval;
@@ -220,7 +253,7 @@ module sfl_tb_ideal_lsu
       wbs.push_back(item);
       return;
     end
-    if (older_unperformed(l) || !read_load(l, value)) begin
+    if (older_unperformed(l) || older_fence(l) || !read_load(l, value)) begin
       lq[l].waiting = 1;
       return;
     end
@@ -277,16 +310,23 @@ module sfl_tb_ideal_lsu
         done.data = sfl_tb_core::extend(old, sq[s].size, 1'b0);
         reserved = 1;
         reserved_pa = sq[s].pa;
+        sfl_tb_ideal_reservations::set(instance_name, sq[s].pa[47:6]);
       end
       MOP_SC: begin
-        done.data = (reserved && reserved_pa == sq[s].pa) ? 64'h0 : 64'h1;
-        if (done.data == 0) sfl_tb_ideal_image::memory.write_bytes(sq[s].pa, bytes, sq[s].data);
+        bit held = reserved && reserved_pa[47:6] == sq[s].pa[47:6] &&
+                   sfl_tb_ideal_reservations::holds(instance_name, sq[s].pa[47:6]);
+        done.data = held ? 64'h0 : 64'h1;
+        if (held) begin
+          sfl_tb_ideal_image::memory.write_bytes(sq[s].pa, bytes, sq[s].data);
+          sfl_tb_ideal_reservations::written(instance_name, sq[s].pa[47:6]);
+        end
         reserved = 0;
       end
       default: begin
         done.data = sfl_tb_core::extend(old, sq[s].size, 1'b0);
         sfl_tb_ideal_image::memory.write_bytes(sq[s].pa, bytes,
                                                sfl_tb_refmodel::amo_compute(sq[s].amo_op, old, sq[s].data, sq[s].size));
+        sfl_tb_ideal_reservations::written(instance_name, sq[s].pa[47:6]);
       end
     endcase
     lq[sq[s].lq_ptr.idx].performed = 1;
@@ -415,11 +455,14 @@ module sfl_tb_ideal_lsu
         else begin
           if (sq[s].mtype == MOP_STORE) begin
             if (!sq[s].has_addr || !sq[s].has_data) $display("ideal LSU: commit of an incomplete store");
-            for (int b = 0; b < (1 << sq[s].size); b++)
-              sfl_tb_ideal_image::memory.write_byte(byte_pa(sq[s].addr, sq[s].pa, sq[s].pa_high, b),
-                                                    sq[s].data[b*8 +: 8]);
+            for (int b = 0; b < (1 << sq[s].size); b++) begin
+              logic [47:0] at = byte_pa(sq[s].addr, sq[s].pa, sq[s].pa_high, b);
+              sfl_tb_ideal_image::memory.write_byte(at, sq[s].data[b*8 +: 8]);
+              sfl_tb_ideal_reservations::written(instance_name, at[47:6]);
+            end
           end else if (sq[s].mtype == MOP_CBO && sq[s].cbo_op == CBO_ZERO) begin
             for (int b = 0; b < 64; b++) sfl_tb_ideal_image::memory.write_byte({sq[s].pa[47:6], 6'(b)}, 8'h00);
+            sfl_tb_ideal_reservations::written(instance_name, sq[s].pa[47:6]);
           end else if (sq[s].mtype inside {MOP_AMO, MOP_LR, MOP_SC} && !sq[s].faulted) begin
             perform_atomic(s);
           end

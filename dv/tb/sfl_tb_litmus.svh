@@ -271,6 +271,7 @@ class sfl_tb_litmus;
     env.run_until_idle();
     if (tests.ideal) env.wait_quiet(50, 20000);
     else env.drain_and_compare(0);
+    env.refmodel.resolve_deferred();
     foreach (env.cores[h]) begin
       foreach (env.cores[h].retired_ops[r])
         if (env.cores[h].retired_ops[r].pair_id >= 0)

@@ -18,11 +18,32 @@ typedef struct {
   longint unsigned commit_cycle;
 } sfl_tb_store_t;
 
-// One event in a hart's per-word coherence trace
+// One event in a hart's per-word coherence trace. A read keeps its value, because the atomic write
+// it may have read is entered only when that atomic's result arrives.
 typedef struct {
   bit          is_write;
   int unsigned store_id;
+  logic [63:0] value;
 } sfl_tb_coh_event_t;
+
+// A read and a write that must be adjacent in the coherence order
+typedef struct {
+  bit          by_value;
+  logic [63:0] read_value;
+  int unsigned read_id;
+  int unsigned write_id;
+} sfl_tb_atomic_pair_t;
+
+// A multi-hart load whose value was not known when it was checked
+typedef struct {
+  int              hart;
+  logic [47:0]     addr;
+  int unsigned     size;
+  logic [63:0]     expected_raw;
+  logic [7:0]      own_mask;
+  logic [63:0]     seen_raw;
+  longint unsigned cycle;
+} sfl_tb_deferred_load_t;
 
 class sfl_tb_hart_ref;
   int hart;
@@ -50,7 +71,10 @@ class sfl_tb_refmodel;
   // Word-level version index for multi-hart runs
   int unsigned value_owner[logic [63:0]];
   sfl_tb_store_t store_by_id[int unsigned];
-  int unsigned amo_pairs[$][2];
+  sfl_tb_atomic_pair_t amo_pairs[$];
+  sfl_tb_deferred_load_t deferred[$];
+  bit resolving;
+  int unsigned atomics_pending;
 
   // Axiom check of multi-hart runs; byte_values allows loads and stores of any size
   sfl_tb_axioms axioms;
@@ -59,6 +83,7 @@ class sfl_tb_refmodel;
   int unsigned byte_writer[logic [55:0]];
 
   int unsigned loads_checked;
+  int unsigned coherence_violations;
   int unsigned stores_committed;
   int unsigned l2_bytes_checked;
 
@@ -199,7 +224,7 @@ class sfl_tb_refmodel;
     while (ref_hart.stores.size() > 1 && ref_hart.stores[0].committed && ref_hart.stores[1].committed)
       void'(ref_hart.stores.pop_front());
     if (shared_words && !byte_values)
-      append_event(harts[hart], commit_addr[47:3], '{1, id});
+      append_event(harts[hart], commit_addr[47:3], '{is_write: 1, store_id: id, value: '0});
   endfunction
 
   // Program-order value of a load at dispatch: own youngest older store, else memory
@@ -240,7 +265,7 @@ class sfl_tb_refmodel;
 
   // Write of an AMO or a successful SC, performed at the head below every younger store
   function int unsigned atomic_write(int hart, longint unsigned order, logic [47:0] addr, int unsigned size,
-                                     logic [63:0] data);
+                                     logic [63:0] data, longint unsigned commit_cycle = 0);
     sfl_tb_hart_ref ref_hart = harts[hart];
     sfl_tb_store_t record;
     int position = ref_hart.stores.size();
@@ -251,7 +276,7 @@ class sfl_tb_refmodel;
     record.size = size;
     record.data = data;
     record.committed = 1;
-    record.commit_cycle = sfl_tb_log::cycle;
+    record.commit_cycle = commit_cycle != 0 ? commit_cycle : sfl_tb_log::cycle;
     foreach (ref_hart.stores[i]) begin
       if (!ref_hart.stores[i].committed) begin
         position = i;
@@ -284,8 +309,84 @@ class sfl_tb_refmodel;
       ref_hart.last_store[byte_addr] = record.store_id;
       ref_hart.last_commit[byte_addr] = sfl_tb_log::cycle;
     end
-    if (shared_words) append_event(ref_hart, addr[47:3], '{1, record.store_id});
+    if (shared_words) index_shared_write(record);
     return record.store_id;
+  endfunction
+
+  // Make an atomic write of a multi-hart run known to the load checks and to the coherence trace
+  function void index_shared_write(sfl_tb_store_t record);
+    if (byte_values) begin
+      for (int b = 0; b < record.size; b++) byte_writer[{record.addr + 48'(b), record.data[b*8 +: 8]}] = record.store_id;
+      return;
+    end
+    if (record.size != 8 || record.addr[2:0] != 0) return;
+    if (value_owner.exists(record.data))
+      sfl_tb_log::error($sformatf("refmodel: atomic write value %h of hart %0d is not unique", record.data,
+                                  record.hart));
+    value_owner[record.data] = record.store_id;
+    append_event(harts[record.hart], record.addr[47:3], '{is_write: 1, store_id: record.store_id, value: '0});
+  endfunction
+
+  // Newest committed bytes of the hart itself, as a byte mask
+  function logic [7:0] committed_mask(int hart, logic [47:0] addr, int unsigned size);
+    sfl_tb_hart_ref ref_hart = harts[hart];
+    logic [7:0] mask = '0;
+    for (int b = 0; b < size; b++) begin
+      logic [47:0] byte_addr = addr + 48'(b);
+      mask[b] = ref_hart.spec.exists(byte_addr) && ref_hart.spec[byte_addr].size() != 0 &&
+                ref_hart.spec[byte_addr][0].committed;
+    end
+    return mask;
+  endfunction
+
+  // Read of an LR or AMO in a multi-hart run, entered into the hart's coherence trace
+  function void atomic_read(int hart, logic [47:0] addr, int unsigned size, logic [63:0] raw);
+    if (!shared_words || byte_values || size != 8 || addr[2:0] != 0) return;
+    append_event(harts[hart], addr[47:3], '{is_write: 0, store_id: 0, value: raw});
+  endfunction
+
+  // Store whose doubleword value a multi-hart read returned, 0 for the initial value
+  function int unsigned source_of(logic [63:0] value);
+    return value_owner.exists(value) ? value_owner[value] : 0;
+  endfunction
+
+  function int unsigned event_id(sfl_tb_coh_event_t event_entry);
+    return event_entry.is_write ? event_entry.store_id : source_of(event_entry.value);
+  endfunction
+
+  // Check again the reads of values that an atomic without a result yet may have written
+  function void resolve_deferred();
+    longint unsigned now = sfl_tb_log::cycle;
+    resolving = 1;
+    foreach (deferred[d]) begin
+      string why;
+      sfl_tb_log::cycle = deferred[d].cycle;
+      if (!check_shared_load(deferred[d].hart, deferred[d].addr, deferred[d].size, deferred[d].expected_raw,
+                             deferred[d].own_mask, deferred[d].seen_raw, why))
+        sfl_tb_log::error($sformatf("refmodel: hart %0d read of %h written back in cycle %0d: %s", deferred[d].hart,
+                                    deferred[d].addr, deferred[d].cycle, why));
+    end
+    if (deferred.size() != 0)
+      sfl_tb_log::debug($sformatf("refmodel: %0d reads of atomic values checked again", deferred.size()));
+    deferred.delete();
+    resolving = 0;
+    sfl_tb_log::cycle = now;
+  endfunction
+
+  // A committed atomic may write a value that other harts read before its result names it
+  function void atomic_committed();
+    atomics_pending++;
+  endfunction
+
+  function void atomic_reported();
+    if (atomics_pending != 0) atomics_pending--;
+    if (atomics_pending == 0 && deferred.size() != 0) resolve_deferred();
+  endfunction
+
+  function void defer(int hart, logic [47:0] addr, int unsigned size, logic [63:0] expected_raw, logic [7:0] own_mask,
+                      logic [63:0] seen_raw);
+    deferred.push_back('{hart: hart, addr: addr, size: size, expected_raw: expected_raw, own_mask: own_mask,
+                         seen_raw: seen_raw, cycle: sfl_tb_log::cycle});
   endfunction
 
   // New memory value of an RV64A AMO; word operations use the low 32 bits
@@ -345,6 +446,10 @@ class sfl_tb_refmodel;
         if (own_mask != 0) why = $sformatf("initial value %h read after own store %h", seen_raw, expected_raw);
         return own_mask == 0;
       end
+      if (!resolving && atomics_pending != 0) begin
+        defer(hart, addr, size, expected_raw, own_mask, seen_raw);
+        return 1;
+      end
       why = $sformatf("value %h was never stored by any hart (own view %h)", seen_raw, expected_raw);
       return 0;
     end
@@ -377,8 +482,10 @@ class sfl_tb_refmodel;
       if (value == expected_raw[b*8 +: 8]) continue;
       if (!byte_writer.exists({byte_addr, value})) begin
         if (value == base.read_byte(byte_addr) && !own_mask[b]) continue;
-        // AMO and SC writes of other harts are known only to the axiom check, which judges this byte
-        if (axioms != null && !own_mask[b]) continue;
+        if (!resolving && atomics_pending != 0) begin
+          defer(hart, addr, size, expected_raw, own_mask, seen_raw);
+          return 1;
+        end
         why = $sformatf("byte %h holds %h, which no store of a hart wrote after the own view %h", byte_addr, value,
                         expected_raw[b*8 +: 8]);
         return 0;
@@ -419,14 +526,17 @@ class sfl_tb_refmodel;
 
   // Record a retired load in the hart's coherence trace
   function void load_retire(int hart, logic [47:0] addr, logic [63:0] seen_raw);
-    int unsigned id = 0;
     if (!shared_words || byte_values) return;
-    if (value_owner.exists(seen_raw)) id = value_owner[seen_raw];
-    append_event(harts[hart], addr[47:3], '{0, id});
+    append_event(harts[hart], addr[47:3], '{is_write: 0, store_id: 0, value: seen_raw});
   endfunction
 
   function void amo_record(int unsigned read_id, int unsigned write_id);
-    amo_pairs.push_back('{read_id, write_id});
+    amo_pairs.push_back('{by_value: 1'b0, read_value: '0, read_id: read_id, write_id: write_id});
+  endfunction
+
+  // Pair an atomic write with the value its LR or AMO read, resolved at the check
+  function void amo_record_value(logic [63:0] read_value, int unsigned write_id);
+    amo_pairs.push_back('{by_value: 1'b1, read_value: read_value, read_id: 0, write_id: write_id});
   endfunction
 
   // Check data that left a hart for the L2 (writeback or snoop data)
@@ -514,7 +624,14 @@ class sfl_tb_refmodel;
     logic [44:0] words[$];
     int unsigned checked = 0;
     int bad = 0;
+    int unsigned pair_read[$];
+    int unsigned pair_write[$];
+    resolve_deferred();
     if (axioms != null) void'(axioms.check_and_report(axiom_model, "run"));
+    foreach (amo_pairs[p]) begin
+      pair_read.push_back(amo_pairs[p].by_value ? source_of(amo_pairs[p].read_value) : amo_pairs[p].read_id);
+      pair_write.push_back(amo_pairs[p].write_id);
+    end
     foreach (harts[h]) foreach (harts[h].trace[w]) words.push_back(w);
     words = words.unique();
     foreach (words[i]) begin
@@ -523,27 +640,27 @@ class sfl_tb_refmodel;
       foreach (harts[h]) begin
         if (!harts[h].trace.exists(words[i])) continue;
         for (int k = 1; k < harts[h].trace[words[i]].size(); k++) begin
-          sfl_tb_coh_event_t prior = harts[h].trace[words[i]][k-1];
-          sfl_tb_coh_event_t after = harts[h].trace[words[i]][k];
-          if (prior.store_id != after.store_id) begin
+          int unsigned prior = event_id(harts[h].trace[words[i]][k-1]);
+          int unsigned after = event_id(harts[h].trace[words[i]][k]);
+          if (prior != after) begin
             int unsigned next_nodes[$];
-            if (successors.exists(prior.store_id)) next_nodes = successors[prior.store_id];
-            next_nodes.push_back(after.store_id);
-            successors[prior.store_id] = next_nodes;
+            if (successors.exists(prior)) next_nodes = successors[prior];
+            next_nodes.push_back(after);
+            successors[prior] = next_nodes;
           end
-          else if (after.is_write) begin
+          else if (harts[h].trace[words[i]][k].is_write) begin
             sfl_tb_log::error($sformatf("refmodel: hart %0d word %h store %0d ordered after itself", h,
-                                        {words[i], 3'b0}, after.store_id));
+                                        {words[i], 3'b0}, after));
             bad++;
           end
         end
       end
-      foreach (amo_pairs[p]) begin
-        if (store_by_id.exists(amo_pairs[p][1]) && store_by_id[amo_pairs[p][1]].addr[47:3] == words[i]) begin
+      foreach (pair_write[p]) begin
+        if (store_by_id.exists(pair_write[p]) && store_by_id[pair_write[p]].addr[47:3] == words[i]) begin
           int unsigned next_nodes[$];
-          if (successors.exists(amo_pairs[p][0])) next_nodes = successors[amo_pairs[p][0]];
-          next_nodes.push_back(amo_pairs[p][1]);
-          successors[amo_pairs[p][0]] = next_nodes;
+          if (successors.exists(pair_read[p])) next_nodes = successors[pair_read[p]];
+          next_nodes.push_back(pair_write[p]);
+          successors[pair_read[p]] = next_nodes;
         end
       end
       // The initial value comes first in every coherence order
@@ -563,19 +680,19 @@ class sfl_tb_refmodel;
         sfl_tb_log::error($sformatf("refmodel: word %h has no single coherence order", {words[i], 3'b0}));
         bad++;
       end
-      foreach (amo_pairs[p]) begin
-        if (!store_by_id.exists(amo_pairs[p][1]) || store_by_id[amo_pairs[p][1]].addr[47:3] != words[i])
-          continue;
+      foreach (pair_write[p]) begin
+        if (!store_by_id.exists(pair_write[p]) || store_by_id[pair_write[p]].addr[47:3] != words[i]) continue;
         foreach (successors[node]) begin
-          if (node == amo_pairs[p][0] || node == amo_pairs[p][1]) continue;
-          if (reaches(successors, amo_pairs[p][0], node) && reaches(successors, node, amo_pairs[p][1])) begin
+          if (node == pair_read[p] || node == pair_write[p]) continue;
+          if (reaches(successors, pair_read[p], node) && reaches(successors, node, pair_write[p])) begin
             sfl_tb_log::error($sformatf("refmodel: store %0d falls inside AMO %0d to %0d on word %h", node,
-                                        amo_pairs[p][0], amo_pairs[p][1], {words[i], 3'b0}));
+                                        pair_read[p], pair_write[p], {words[i], 3'b0}));
             bad++;
           end
         end
       end
     end
+    coherence_violations = bad;
     sfl_tb_log::info($sformatf("refmodel: coherence order checked on %0d words, %0d violations", checked, bad));
   endfunction
 

@@ -112,6 +112,7 @@ class sfl_tb_tests;
       "amo_random": amo_random();
       "dr12_lrsc_way_disable": dr12_lrsc_way_disable();
       "sr4_sc_aq_sb": sr4_sc_aq_sb();
+      "mh_atomics": mh_atomics();
       "dtlb_smoke": dtlb_smoke();
       "amo_smoke": amo_smoke();
       default: begin

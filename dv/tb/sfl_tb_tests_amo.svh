@@ -481,3 +481,83 @@
     foreach (outcomes[o]) sfl_tb_log::info($sformatf("sr4: %s: %0d rounds", o, outcomes[o]));
     finish_run();
   endtask
+
+  // Four harts share counters on AMOADD and LR/SC and two locks, one taken by LR/SC and one by AMOSWAP
+  task mh_atomics();
+    sfl_tb_atomic_program programs[$];
+    logic [41:0] line = 42'h290_0000;
+    logic [47:0] counter[sfl_tb_atomic_kind_e];
+    logic [47:0] lock[sfl_tb_atomic_kind_e];
+    logic [63:0] initial_value[sfl_tb_atomic_kind_e];
+    int unsigned rounds = 60;
+    sfl_tb_memory memory;
+    void'($value$plusargs("ATOMIC_ROUNDS=%d", rounds));
+    new_env(1);
+    if (env.num_harts < 4) begin
+      $display("TEST FAILED: mh_atomics needs the four-hart build");
+      $finish;
+    end
+    env.refmodel.shared_words = 1;
+    env.l2.knobs.snoop_pct = 2;
+
+    // Place every counter and lock on a line of its own
+    for (int k = 0; k <= int'(ATOMIC_SWAP_LOCK); k++) begin
+      sfl_tb_atomic_kind_e kind = sfl_tb_atomic_kind_e'(k);
+      counter[kind] = {line + 42'(2 * k), 6'h8};
+      lock[kind] = {line + 42'(2 * k + 1), 6'h10};
+      initial_value[kind] = {16'h0c00 + 16'(k), 48'h0};
+      if (kind == ATOMIC_ADD_W) initial_value[kind] = {32'h0c00_5eed, 32'h0};
+      env.l2.line_pool.push_back(line + 42'(2 * k));
+      env.l2.line_pool.push_back(line + 42'(2 * k + 1));
+    end
+    foreach (env.cores[h]) begin
+      sfl_tb_atomic_program hart_program = new(h, rounds);
+      hart_program.counter = counter;
+      hart_program.lock = lock;
+      programs.push_back(hart_program);
+      env.cores[h].knobs.kill_pct = 1;
+      env.cores[h].knobs.kill_discard_pct = 0;
+      env.cores[h].knobs.sc_strict = 0;
+    end
+    start();
+
+    // Write the start values after reset, when every memory image exists
+    foreach (counter[kind]) begin
+      if (ideal) sfl_tb_ideal_image::memory.write_bytes(counter[kind], 8, initial_value[kind]);
+      if (ideal) sfl_tb_ideal_image::memory.write_bytes(lock[kind], 8, '0);
+      env.l2_memory.write_bytes(counter[kind], 8, initial_value[kind]);
+      env.l2_memory.write_bytes(lock[kind], 8, '0);
+      env.initial_image.write_bytes(counter[kind], 8, initial_value[kind]);
+      env.initial_image.write_bytes(lock[kind], 8, '0);
+    end
+    sfl_tb_log::info($sformatf("atomics: four harts, %0d rounds each", rounds));
+    foreach (env.cores[h]) begin
+      env.cores[h].stimulus = programs[h];
+      env.cores[h].stimulus_done = 0;
+    end
+    env.run_until_idle();
+    env.drain_and_compare();
+
+    // Every increment of every hart must be in its field at the end
+    memory = ideal ? sfl_tb_ideal_image::memory : env.l2_memory;
+    foreach (counter[kind]) begin
+      logic [63:0] final_value = memory.read_bytes(counter[kind], 8);
+      string text = "";
+      if (kind inside {ATOMIC_LRSC_LOCK, ATOMIC_SWAP_LOCK} && memory.read_bytes(lock[kind], 8) >> 63 != 0)
+        sfl_tb_log::error($sformatf("atomics: lock of %s is still held at the end", kind.name()));
+      foreach (programs[h]) begin
+        int unsigned width = kind == ATOMIC_ADD_W ? 8 : 12;
+        int unsigned seen = int'((final_value >> (width * h)) & ((64'(1) << width) - 1));
+        int unsigned wanted = programs[h].done_count[kind];
+        text = {text, $sformatf(" hart %0d %0d/%0d", h, seen, programs[h].attempts[kind])};
+        if (seen != wanted)
+          sfl_tb_log::error($sformatf("atomics: %s at %h holds %0d increments of hart %0d, expected %0d (final %h)",
+                                      kind.name(), counter[kind], seen, h, wanted, final_value));
+      end
+      if ((final_value >> 48) != (initial_value[kind] >> 48))
+        sfl_tb_log::error($sformatf("atomics: %s at %h carried into its tag (final %h)", kind.name(), counter[kind],
+                                    final_value));
+      sfl_tb_log::info($sformatf("atomics: %s increments per hart (done/attempts):%s", kind.name(), text));
+    end
+    env.finish();
+  endtask
