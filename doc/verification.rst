@@ -86,12 +86,33 @@ bytes. The AMO's new value, or the data of a successful SC, is then entered as
 a committed store placed ahead of every younger store. A load dispatched while
 an AMO, LR or SC is in flight takes its expected value when it retires, which
 for a single hart is again the newest committed value. CBO.ZERO is a 64-byte
-store of zeros. The core model keeps the hart's reservation as seen at the
-ports: set by an LR result, cleared by an SC, a kill, a model change, a CBO of
-the line, a snoop answer or WriteBack or Evict of the line, and left open when
-such an event comes while a committed SC is performing. An SC that succeeds
-without a reservation for its line is an error, and so is an SC that fails
-with a reservation that nothing cleared (turned off in random tests). Faults
+store of zeros. The core model never kills a committed op. A random kill that
+would reach the committed AMO, LR or SC at the head starts after it instead.
+
+The core model keeps the hart's reservation as seen at the ports. It is set
+by an LR result and cleared by an SC, a kill, a model change, a CBO of the
+line, or a WriteBack or Evict of the line, and it is left open when such an
+event comes while a committed SC is performing. A snoop to the reserved line
+ends the reservation at some point between its acceptance on the snoop port
+and its response, so the core model sees it in two steps:
+
+.. list-table:: SC outcomes around a snoop to the reserved line
+   :header-rows: 1
+
+   * - SC result seen
+     - allowed outcome
+   * - before the snoop is accepted
+     - success (failure only where the window or a kill allows it)
+   * - from the acceptance up to the response
+     - failure, and success only for an SC committed before the acceptance
+       or for a snoop accepted within 64 cycles of the LR result, which the
+       window may hold until the SC has performed
+   * - after the response
+     - failure
+
+An SC that succeeds without a reservation for its line is an error, and so is
+an SC that fails with a reservation that nothing cleared (turned off in random
+tests). Faults
 are compared by cause and ``tval``. An op that takes the fault the reference
 expected traps: it is dropped and the younger ops are dispatched again. An AMO
 whose fault arrives after its commit is retired and everything younger is
@@ -128,8 +149,19 @@ The coherence order is derived, not observed, so the check finds only
 cycles that every order consistent with the trace would contain. An AMO is
 one event that both reads and writes. A multi-hart load of any size is also
 checked at retirement byte by byte: each byte comes from the own youngest
-older store or from a committed store of another hart (AMO and SC writes of
-other harts are left to the axiom check).
+older store or from a committed write of another hart.
+
+In a multi-hart run the value that an AMO or LR returns is checked like a
+load. The AMO's new value and the data of a successful SC are entered as a
+committed write of the hart, dated by the cycle in which the core committed
+the op, so that loads of other harts may return them. For doublewords in runs
+without byte values, the read and the write also join the hart's coherence
+trace of the word as a pair that no other write may split, and the
+reference model reports a write that falls between them. Another hart can
+read an atomic's value before that atomic's result reaches the core model,
+so a value that no write has yet been entered for is checked again once no
+committed atomic is left without its result. An AMO that leaves its
+doubleword unchanged adds no version.
 
 The test ``tb_axioms_check`` feeds the checker 21 hand-written traces, 14 of
 which break one rule each (relaxed MP, SB with fences, LB and IRIW under
@@ -138,7 +170,11 @@ CoRR on one byte of a doubleword, CoRR against the L2's order, an unwritten
 value, a store inside an AMO and inside an LR/SC pair). Each must give the
 violation named, and the seven allowed traces (for example SB without fences
 in both models, MP and LB without fences in RVWMO, and SB with FENCE.TSO)
-must give none.
+must give none. Two more traces enter an AMO into the reference model
+through the calls that the core model uses. In one, a store of another hart
+falls between the AMO's read and its write, and the reference model's
+coherence check must report it. In the other, the AMO reads that store, and
+no violation may be reported.
 
 Running the tests
 -----------------
@@ -171,8 +207,11 @@ seed with ``+seed=<n>`` (or ``+SEED=<n>``).
 The behavioral LSU performs loads in program order against a single memory,
 forwards from older stores, names a load on ``replay_rob_o`` when an older
 store to its bytes resolves after it performed, and writes memory at commit.
-It exists only to check the core model and the reference model, and the
-``tb_ideal_*`` tests run LSU tests against it.
+A load waits while an older fence is still in the store queue, and AMO, LR
+and SC perform when the core commits them. A write by one hart ends the
+reservation that another hart holds on the line, as a snoop would. It exists
+only to check the core model and the reference model, and the ``tb_ideal_*``
+tests run LSU tests against it.
 
 ``make test`` builds the benches with ``--x-assign unique --x-initial unique``
 and runs each test with ``+verilator+rand+reset+2`` on its fixed seed. To run
@@ -414,20 +453,19 @@ and of the self-checks on the behavioral LSU.
      - DR-07
      - passes
    * - ``tb_axioms_check``
-     - The axiom check against 21 hand-written traces (Reference model).
+     - The axiom check against 21 hand-written traces, and the reference
+       model's AMO pair check against two more (Reference model).
      -
      - passes
    * - ``tb_ideal_litmus_mp``, ``_sb``, ``_lb``, ``_iriw``, ``_2p2w``,
        ``_corr``
      - The plain and fenced litmus forms on four behavioral LSUs.
      -
-     - pass except ``tb_ideal_litmus_sb``: the behavioral LSU does not hold
-       a load behind an older FENCE w,r, and the test reports it
+     - pass
    * - ``tb_ideal_litmus_*_atomic``
      - The atomic litmus forms on four behavioral LSUs.
      -
-     - ``tb_ideal_litmus_mp_atomic`` passes; the others were not run before
-       this table was written
+     - pass
    * - ``litmus_mp``, ``litmus_sb``, ``litmus_lb``, ``litmus_iriw``,
        ``litmus_2p2w``, ``litmus_corr``
      - Litmus tests, plain and fenced, in RVWMO and TSO (Litmus tests).
@@ -841,9 +879,11 @@ cycle and operation where each first went wrong.
        then CBO.FLUSH or CBO.CLEAN, LR then loads that evict its line, aq and
        rl with an own store between, misaligned LR and SC. Then SnpToInvalid
        2 cycles into the window and 84 cycles after the LR, with the SC
-       released after it. SC must both succeed and fail.
+       released after it. SC must both succeed and fail, and an SC result
+       around a snoop to the reserved line must follow the outcomes of the
+       Reference model section.
      - DR-12
-     - fails: a second ``amo_done`` after a kill, then a hang
+     - passes (21 SCs succeed, 27 fail)
    * - ``amo_cbo``
      - CBO.CLEAN, CBO.FLUSH, CBO.INVAL (after a CLEAN) and CBO.ZERO on dirty
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
@@ -858,9 +898,11 @@ cycle and operation where each first went wrong.
      - passes
    * - ``amo_random``
      - 2,500 random loads, stores, AMOs, LR/SC pairs, CBOs, prefetches and
-       FENCEs per model with kills and snoops, in RVWMO and then TSO.
+       FENCEs per model with kills and snoops, in RVWMO and then TSO. Half
+       of the kills also drop the ops behind them, so about a fifth of the
+       listed ops retire.
      - DR-04
-     - fails: SQ assertion ``a_alloc_at_tail``
+     - passes (400 AMO results, 78 SCs succeed, 59 fail)
    * - ``dr12_lrsc_way_disable``
      - LR, then WAY_ENABLE set to way 0 only or to every way but 0, then SC.
        The SC result must follow whether the line left the cache.
@@ -873,6 +915,21 @@ cycle and operation where each first went wrong.
        returning 0 is an error (with both SCs succeeding in the LR/SC
        rounds). Runs with ``make test SLOW=1``.
      - SR-4
+     - not run on the RTL; passes on the behavioral bench
+   * - ``mh_atomics``
+     - Four-LSU bench, four harts, 60 rounds each. A round is an AMOADD.D or
+       AMOADD.W of a shared counter, an LR/SC increment of a shared counter
+       retried until the SC succeeds, or a load and store increment of a
+       counter under a lock taken by LR/SC or by AMOSWAP.AQ and released by
+       a store with ``rl``. Each hart counts in its own field, so every
+       field must end equal to that hart's completed rounds, and every lock
+       must end free. The program waits for the result of each LR, SC, swap
+       and guarded load before it dispatches the next op. Lock words and
+       counters hold unique values, so the reference model checks every
+       value read and the AMO and LR/SC pairs. Runs on the RTL with
+       ``make test SLOW=1`` and on the behavioral bench as
+       ``tb_ideal_mh_atomics`` in ``make test``.
+     -
      - not run on the RTL; passes on the behavioral bench
 Reconfiguration tests
 ---------------------
@@ -1216,11 +1273,11 @@ The failing tests above are in the known-failing list with their reasons.
 
 The testbench has these limits:
 
-* AMO, LR and SC values are checked only in single-hart runs. In multi-hart
-  runs the AMO write is not entered into the reference model, so those runs
-  must not mix AMOs with checked loads of the same words, except where the
-  axiom check judges them (the litmus tests). ``sr4_sc_aq_sb`` checks its own
-  outcome instead.
+* In multi-hart runs without byte values, an AMO or SC of a word
+  (``.W``) is left out of the value and pair checks, because those checks
+  key on whole doublewords. Its effect is checked only through the final
+  values of ``mh_atomics``. ``sr4_sc_aq_sb`` marks its lines unknown and
+  checks its own outcome instead.
 * The walker model answers every request. An access fault from the walker is
   only produced for pages a test lists, and no test lists one.
 * Single-hart tests other than the reconfiguration, store buffer and
