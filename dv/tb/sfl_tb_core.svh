@@ -231,6 +231,7 @@ class sfl_tb_core;
   string reservation_why;
   logic [41:0] snoop_line[int];
   logic [63:0] reservation_value;
+  longint last_kill_cycle = -1;
   int unsigned amo_results;
   int unsigned sc_results[2];
   int unsigned faults_seen[int];
@@ -518,6 +519,7 @@ class sfl_tb_core;
                                     stream[i].describe()));
     end
     kill_now = 1;
+    last_kill_cycle = longint'(sfl_tb_log::cycle);
     replay_pending = 0;
     vif.kill_valid = 1'b1;
     vif.kill = kill_now_value;
@@ -964,6 +966,12 @@ class sfl_tb_core;
         reservation_addr = op.pa;
         reservation_cycle = sfl_tb_log::cycle;
         reservation_why = "";
+
+        // A kill after the commit may have cleared the reservation after the LR set it, before the result
+        if (last_kill_cycle >= longint'(op.sq_commit_cycle)) begin
+          reservation = RES_EITHER;
+          reservation_why = $sformatf(", kill in cycle %0d while the LR performed", last_kill_cycle);
+        end
 
         // A snoop accepted before the result may still take the line after the LR read it
         foreach (snoop_line[id]) begin
