@@ -90,11 +90,10 @@ store of zeros. The core model never kills a committed op. A random kill that
 would reach the committed AMO, LR or SC at the head starts after it instead.
 
 The core model keeps the hart's reservation as seen at the ports. It is set
-by an LR result and cleared by an SC, a kill, a model change, a CBO of the
-line, or a WriteBack or Evict of the line, and it is left open when such an
-event comes while a committed SC is performing. A kill between an LR's
-commit and its result may come after the LR set the reservation, so the SC
-that follows may then fail or succeed. A snoop to the reserved line
+by an LR result and cleared by an SC, a model change, a CBO of the line, or a
+WriteBack or Evict of the line, and it is left open when such an event comes
+while a committed SC is performing. A kill leaves it valid, because the LR
+that set it has been committed and a kill never covers a committed op. A snoop to the reserved line
 ends the reservation at some point between its acceptance on the snoop port
 and its response, so the core model sees it in two steps:
 

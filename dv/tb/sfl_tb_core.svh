@@ -231,7 +231,6 @@ class sfl_tb_core;
   string reservation_why;
   logic [41:0] snoop_line[int];
   logic [63:0] reservation_value;
-  longint last_kill_cycle = -1;
   int unsigned amo_results;
   int unsigned sc_results[2];
   int unsigned faults_seen[int];
@@ -519,18 +518,10 @@ class sfl_tb_core;
                                     stream[i].describe()));
     end
     kill_now = 1;
-    last_kill_cycle = longint'(sfl_tb_log::cycle);
     replay_pending = 0;
     vif.kill_valid = 1'b1;
     vif.kill = kill_now_value;
-    // A kill clears the reservation, unless a committed SC may already have used it
-    if (reservation == RES_VALID && sc_in_progress()) begin
-      reservation = RES_EITHER;
-      reservation_why = $sformatf(", kill in cycle %0d while the SC performed", sfl_tb_log::cycle);
-    end else if (reservation != RES_NONE) begin
-      reservation = RES_GONE;
-      reservation_why = $sformatf(", cleared by the kill in cycle %0d", sfl_tb_log::cycle);
-    end
+    // Keep the reservation, because the committed LR that set it is never covered by a kill
     sfl_tb_log::debug($sformatf("core %0d: kill from %s, rob %0d.%0d inclusive %0d, drop %0d", hart,
                                 stream[first].describe(), kill_now_value.rob.wrap, kill_now_value.rob.idx,
                                 kill_now_value.inclusive, drop_head));
@@ -967,12 +958,6 @@ class sfl_tb_core;
         reservation_cycle = sfl_tb_log::cycle;
         reservation_why = "";
 
-        // A kill after the commit may have cleared the reservation after the LR set it, before the result
-        if (last_kill_cycle >= longint'(op.sq_commit_cycle)) begin
-          reservation = RES_EITHER;
-          reservation_why = $sformatf(", kill in cycle %0d while the LR performed", last_kill_cycle);
-        end
-
         // A snoop accepted before the result may still take the line after the LR read it
         foreach (snoop_line[id]) begin
           if (snoop_line[id] == op.pa[47:6]) begin
@@ -1032,7 +1017,7 @@ class sfl_tb_core;
   // before it or that can still meet the window hold may succeed. After the response every SC fails.
   function void snoop_accepted(logic [41:0] line, string why);
     if (reservation != RES_VALID || reservation_addr[47:6] != line) return;
-    if (sc_in_progress() || sfl_tb_log::cycle <= reservation_cycle + RESERVATION_WINDOW) begin
+    if (sc_in_progress() || sfl_tb_log::cycle < reservation_cycle + RESERVATION_WINDOW) begin
       reservation = RES_EITHER;
       reservation_why = $sformatf(", %s accepted in cycle %0d", why, sfl_tb_log::cycle);
     end else begin

@@ -447,8 +447,7 @@ module sfl_tb_ideal_lsu
       int unsigned accepted;
       cycle++;
 
-      // Commit and retire; a kill in the same cycle clears the reservation first
-      if (kill_valid_i) reserved = 0;
+      // Commit and retire
       for (int c = 0; c < int'(st_commit_count_i); c++) begin
         int s = sq_head.idx;
         if (!sq[s].valid) $display("ideal LSU: commit with an empty SQ head");
@@ -521,7 +520,6 @@ module sfl_tb_ideal_lsu
           end
         end
         if (replay_held && covers(kill_i, replay_rob)) replay_held = 0;
-        reserved = 0;
       end
 
       // Dispatch

@@ -464,13 +464,13 @@
     smoke_checked(smoke_make(MOP_LR, AMO_SWAP, SIZE_W, x + 4), "LR.W");
     smoke_checked(smoke_make(MOP_SC, AMO_SWAP, SIZE_W, x + 4, 64'h8765_4321), "SC.W after LR.W");
 
-    // A kill clears the reservation
+    // A kill of younger ops keeps the reservation
     smoke_checked(smoke_make(MOP_LR, AMO_SWAP, SIZE_D, x), "LR.D before kill");
     smoke_kill = '{rob: rob_idx_t'(smoke_rob_next), inclusive: 1'b1};
     smoke_kill_valid = 1;
     smoke_step();
     smoke_step();
-    smoke_checked(smoke_make(MOP_SC, AMO_SWAP, SIZE_D, x, 64'h77), "SC.D after kill", 1);
+    smoke_checked(smoke_make(MOP_SC, AMO_SWAP, SIZE_D, x, 64'h77), "SC.D after kill");
 
     // A snoop to the reserved line takes it after the hold, and the SC fails
     sfl_tb_log::info("amo smoke: snoop during a reservation");
