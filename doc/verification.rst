@@ -476,8 +476,8 @@ and of the self-checks on the behavioral LSU.
    * - ``litmus_*_atomic``
      - The same shapes with AMOSWAP, LR and the AQ and RL bits.
      -
-     - ``litmus_mp_atomic`` failed on the SQ assertion ``a_alloc_at_tail``
-       before the atomics unit was merged; none was run on the merged RTL
+     - pass on the merged RTL with ``make test SLOW=1`` (seed 1, 75
+       iterations per mode, no relaxed outcome and no axiom violation)
    * - ``replay_<program>``
      - Program replay (Program replay).
      -
@@ -663,6 +663,54 @@ In these runs the reader started within 12 cycles of the writer, like the
 writer, and saw the new flag in only 5 to 11 of 150 iterations, so the window
 in which MP could relax was reached rarely. The readers now start up to 40
 cycles later. That change was checked on the behavioral LSU only.
+
+The atomic forms were run on the merged RTL with ``make test SLOW=1`` on seed
+1 and 75 iterations per mode. None relaxed, each took 47 to 76 s of wall
+time after the four-LSU build, and the axiom check found no violation in any
+block.
+
+.. list-table:: Atomic litmus outcomes on the four-LSU bench (seed 1)
+   :header-rows: 1
+
+   * - test
+     - mode
+     - outcomes
+   * - ``litmus_mp_atomic``
+     - RVWMO
+     - flag,data 0,0: 61; 0,1: 9; 1,1: 5
+   * - ``litmus_mp_atomic``
+     - TSO
+     - flag,data 0,0: 71; 0,1: 4
+   * - ``litmus_sb_atomic``
+     - RVWMO
+     - 0,1: 40; 1,0: 15; 1,1: 20
+   * - ``litmus_sb_atomic``
+     - TSO
+     - 1,0: 69; 1,1: 6
+   * - ``litmus_lb_atomic``
+     - RVWMO
+     - 0,0: 60; 0,1: 8; 1,0: 7
+   * - ``litmus_lb_atomic``
+     - TSO
+     - 0,0: 5; 0,1: 70
+   * - ``litmus_iriw_atomic``
+     - RVWMO
+     - 01,01: 1; 11,11: 74
+   * - ``litmus_iriw_atomic``
+     - TSO
+     - 11,11: 75
+   * - ``litmus_2p2w_atomic``
+     - RVWMO
+     - x,y 2,1: 69; 2,2: 6
+   * - ``litmus_2p2w_atomic``
+     - TSO
+     - x,y 1,2: 73; 2,2: 2
+   * - ``litmus_corr_atomic``
+     - RVWMO
+     - 0,0: 40; 1,1: 35
+   * - ``litmus_corr_atomic``
+     - TSO
+     - 0,0: 45; 1,1: 30
 
 Program replay
 --------------
@@ -916,7 +964,7 @@ cycle and operation where each first went wrong.
        returning 0 is an error (with both SCs succeeding in the LR/SC
        rounds). Runs with ``make test SLOW=1``.
      - SR-4
-     - not run on the RTL; passes on the behavioral bench
+     - passes on the RTL (``make test SLOW=1``) and on the behavioral bench
    * - ``mh_atomics``
      - Four-LSU bench, four harts, 60 rounds each. A round is an AMOADD.D or
        AMOADD.W of a shared counter, an LR/SC increment of a shared counter
@@ -931,7 +979,8 @@ cycle and operation where each first went wrong.
        ``make test SLOW=1`` and on the behavioral bench as
        ``tb_ideal_mh_atomics`` in ``make test``.
      -
-     - not run on the RTL; passes on the behavioral bench
+     - passes on the RTL (``make test SLOW=1``, 12,046 cycles, 46 LR/SC lock
+       acquisitions in 250 attempts) and on the behavioral bench
 Reconfiguration tests
 ---------------------
 
