@@ -482,7 +482,7 @@ other client stay in order.
    * - ``COH_EVICT``
      - the line (by address, or by set and way) is read if M, invalidated and
        reported on ``line_lost``; with ``new_tag_valid`` the new tag is written
-       to all three tag copies
+       to all three tag copies in the cycle after the lookup
    * - ``COH_CLEAN``
      - M becomes E with data returned
    * - ``COH_LOOKUP``
@@ -505,6 +505,16 @@ reported on ``line_lost``, so every SB entry of the line gives up ownership.
 A drain word is refused while its line is not in E or M. ``victim_way`` picks, for ``victim_set``, an invalid enabled
 way first, then the pseudo-LRU way, among enabled ways that are not in
 ``victim_exclude`` and do not hold a busy line.
+
+A snoop waits for one SB entry of its line only. When the SB busy line sends a
+snoop back, the port notes the line, and the data cache follows the partly
+written entry from the words it accepts. Once the entry that held the snoop
+has written its last word (and its merge write), drain words of that set and
+way are refused until a snoop lookup of the line is served or the line
+leaves the cache, and the busy line no longer sends that snoop back. Without
+this, a line that the hart writes a few bytes at a time keeps a new entry on
+the busy line at every lookup, and the snoop misses its 40-cycle bound
+(``replay_list_walk``).
 
 Atomics unit
 ------------
@@ -611,15 +621,27 @@ evicts only while the free buffer and tracker entries exceed that count.
 one kept for a CBO eviction and one more while the victim engine is busy, and
 the flush engine presents a new line only while ``flush_pending`` is below it.
 The atomics unit starts a CBO eviction only on ``release_space``, which needs
-more free entries than ``flush_pending`` plus one for a busy victim engine. A WriteBack or Evict acknowledge
+more free entries than ``flush_pending`` plus one for a busy victim engine.
+The MSHRs see the CBO eviction on ``cbo_evict_valid`` and count it from its
+first presentation until the coherence port answers it. While it is counted,
+the victim engine evicts only when one more entry is free, so the two never
+take the last entry in the same cycle. A WriteBack or Evict acknowledge
 with the error flag frees its tracker entry like any other and queues the
 line for ``bus_err``, behind a fill error of the same cycle.
 
-After a fill without error that had merged loads, the snoop unit keeps the
-line for 12 cycles and holds snoops to it, each for at most 12 cycles of its
-own wait. The hold for a store buffer entry that waited alone, which the
-interface specification describes, is not built: with the multi-word drain
-it pushed snoop answers past 40 cycles in ``dr03_snoop_sb_nonhead``.
+A fill without error that had waiting requesters opens an after-fill hold in
+the snoop unit, one per MSHR, and snoops to its line wait while it is open,
+each for at most 12 cycles of its own wait. The hold records whether loads
+and whether an ownership requester (an SB entry or the atomics unit) waited.
+The data cache reports the line of every word written into the arrays on
+``line_write``, one cycle after the write, and the first such word for the
+held line releases the ownership requester. From then on the line is the
+SB's busy line (or the AMO's locked line), so the coherence port retries the
+snoop and hurries the drain. Loads are released when the 12-cycle window
+ends. The hold closes when no requester is left, and always at the end of the
+window. An LR writes no word, so a line filled for an LR is held for the
+whole window. A miss whose ownership check found the line already in E or M
+completes without a fill and opens no hold.
 
 Configuration
 -------------

@@ -86,12 +86,34 @@ bytes. The AMO's new value, or the data of a successful SC, is then entered as
 a committed store placed ahead of every younger store. A load dispatched while
 an AMO, LR or SC is in flight takes its expected value when it retires, which
 for a single hart is again the newest committed value. CBO.ZERO is a 64-byte
-store of zeros. The core model keeps the hart's reservation as seen at the
-ports: set by an LR result, cleared by an SC, a kill, a model change, a CBO of
-the line, a snoop answer or WriteBack or Evict of the line, and left open when
-such an event comes while a committed SC is performing. An SC that succeeds
-without a reservation for its line is an error, and so is an SC that fails
-with a reservation that nothing cleared (turned off in random tests). Faults
+store of zeros. The core model never kills a committed op. A random kill that
+would reach the committed AMO, LR or SC at the head starts after it instead.
+
+The core model keeps the hart's reservation as seen at the ports. It is set
+by an LR result and cleared by an SC, a model change, a CBO of the line, or a
+WriteBack or Evict of the line, and it is left open when such an event comes
+while a committed SC is performing. A kill leaves it valid, because the LR
+that set it has been committed and a kill never covers a committed op. A snoop to the reserved line
+ends the reservation at some point between its acceptance on the snoop port
+and its response, so the core model sees it in two steps:
+
+.. list-table:: SC outcomes around a snoop to the reserved line
+   :header-rows: 1
+
+   * - SC result seen
+     - allowed outcome
+   * - before the snoop is accepted
+     - success (failure only where the window or a kill allows it)
+   * - from the acceptance up to the response
+     - failure, and success only for an SC committed before the acceptance
+       or for a snoop accepted within 64 cycles of the LR result, which the
+       window may hold until the SC has performed
+   * - after the response
+     - failure
+
+An SC that succeeds without a reservation for its line is an error, and so is
+an SC that fails with a reservation that nothing cleared (turned off in random
+tests). Faults
 are compared by cause and ``tval``. An op that takes the fault the reference
 expected traps: it is dropped and the younger ops are dispatched again. An AMO
 whose fault arrives after its commit is retired and everything younger is
@@ -128,8 +150,19 @@ The coherence order is derived, not observed, so the check finds only
 cycles that every order consistent with the trace would contain. An AMO is
 one event that both reads and writes. A multi-hart load of any size is also
 checked at retirement byte by byte: each byte comes from the own youngest
-older store or from a committed store of another hart (AMO and SC writes of
-other harts are left to the axiom check).
+older store or from a committed write of another hart.
+
+In a multi-hart run the value that an AMO or LR returns is checked like a
+load. The AMO's new value and the data of a successful SC are entered as a
+committed write of the hart, dated by the cycle in which the core committed
+the op, so that loads of other harts may return them. For doublewords in runs
+without byte values, the read and the write also join the hart's coherence
+trace of the word as a pair that no other write may split, and the
+reference model reports a write that falls between them. Another hart can
+read an atomic's value before that atomic's result reaches the core model,
+so a value that no write has yet been entered for is checked again once no
+committed atomic is left without its result. An AMO that leaves its
+doubleword unchanged adds no version.
 
 The test ``tb_axioms_check`` feeds the checker 21 hand-written traces, 14 of
 which break one rule each (relaxed MP, SB with fences, LB and IRIW under
@@ -138,7 +171,11 @@ CoRR on one byte of a doubleword, CoRR against the L2's order, an unwritten
 value, a store inside an AMO and inside an LR/SC pair). Each must give the
 violation named, and the seven allowed traces (for example SB without fences
 in both models, MP and LB without fences in RVWMO, and SB with FENCE.TSO)
-must give none.
+must give none. Two more traces enter an AMO into the reference model
+through the calls that the core model uses. In one, a store of another hart
+falls between the AMO's read and its write, and the reference model's
+coherence check must report it. In the other, the AMO reads that store, and
+no violation may be reported.
 
 Running the tests
 -----------------
@@ -171,8 +208,11 @@ seed with ``+seed=<n>`` (or ``+SEED=<n>``).
 The behavioral LSU performs loads in program order against a single memory,
 forwards from older stores, names a load on ``replay_rob_o`` when an older
 store to its bytes resolves after it performed, and writes memory at commit.
-It exists only to check the core model and the reference model, and the
-``tb_ideal_*`` tests run LSU tests against it.
+A load waits while an older fence is still in the store queue, and AMO, LR
+and SC perform when the core commits them. A write by one hart ends the
+reservation that another hart holds on the line, as a snoop would. It exists
+only to check the core model and the reference model, and the ``tb_ideal_*``
+tests run LSU tests against it.
 
 ``make test`` builds the benches with ``--x-assign unique --x-initial unique``
 and runs each test with ``+verilator+rand+reset+2`` on its fixed seed. To run
@@ -414,20 +454,19 @@ and of the self-checks on the behavioral LSU.
      - DR-07
      - passes
    * - ``tb_axioms_check``
-     - The axiom check against 21 hand-written traces (Reference model).
+     - The axiom check against 21 hand-written traces, and the reference
+       model's AMO pair check against two more (Reference model).
      -
      - passes
    * - ``tb_ideal_litmus_mp``, ``_sb``, ``_lb``, ``_iriw``, ``_2p2w``,
        ``_corr``
      - The plain and fenced litmus forms on four behavioral LSUs.
      -
-     - pass except ``tb_ideal_litmus_sb``: the behavioral LSU does not hold
-       a load behind an older FENCE w,r, and the test reports it
+     - pass
    * - ``tb_ideal_litmus_*_atomic``
      - The atomic litmus forms on four behavioral LSUs.
      -
-     - ``tb_ideal_litmus_mp_atomic`` passes; the others were not run before
-       this table was written
+     - pass
    * - ``litmus_mp``, ``litmus_sb``, ``litmus_lb``, ``litmus_iriw``,
        ``litmus_2p2w``, ``litmus_corr``
      - Litmus tests, plain and fenced, in RVWMO and TSO (Litmus tests).
@@ -437,8 +476,8 @@ and of the self-checks on the behavioral LSU.
    * - ``litmus_*_atomic``
      - The same shapes with AMOSWAP, LR and the AQ and RL bits.
      -
-     - ``litmus_mp_atomic`` failed on the SQ assertion ``a_alloc_at_tail``
-       before the atomics unit was merged; none was run on the merged RTL
+     - pass on the merged RTL with ``make test SLOW=1`` (seed 1, 75
+       iterations per mode, no relaxed outcome and no axiom violation)
    * - ``replay_<program>``
      - Program replay (Program replay).
      -
@@ -625,6 +664,54 @@ writer, and saw the new flag in only 5 to 11 of 150 iterations, so the window
 in which MP could relax was reached rarely. The readers now start up to 40
 cycles later. That change was checked on the behavioral LSU only.
 
+The atomic forms were run on the merged RTL with ``make test SLOW=1`` on seed
+1 and 75 iterations per mode. None relaxed, each took 47 to 76 s of wall
+time after the four-LSU build, and the axiom check found no violation in any
+block.
+
+.. list-table:: Atomic litmus outcomes on the four-LSU bench (seed 1)
+   :header-rows: 1
+
+   * - test
+     - mode
+     - outcomes
+   * - ``litmus_mp_atomic``
+     - RVWMO
+     - flag,data 0,0: 61; 0,1: 9; 1,1: 5
+   * - ``litmus_mp_atomic``
+     - TSO
+     - flag,data 0,0: 71; 0,1: 4
+   * - ``litmus_sb_atomic``
+     - RVWMO
+     - 0,1: 40; 1,0: 15; 1,1: 20
+   * - ``litmus_sb_atomic``
+     - TSO
+     - 1,0: 69; 1,1: 6
+   * - ``litmus_lb_atomic``
+     - RVWMO
+     - 0,0: 60; 0,1: 8; 1,0: 7
+   * - ``litmus_lb_atomic``
+     - TSO
+     - 0,0: 5; 0,1: 70
+   * - ``litmus_iriw_atomic``
+     - RVWMO
+     - 01,01: 1; 11,11: 74
+   * - ``litmus_iriw_atomic``
+     - TSO
+     - 11,11: 75
+   * - ``litmus_2p2w_atomic``
+     - RVWMO
+     - x,y 2,1: 69; 2,2: 6
+   * - ``litmus_2p2w_atomic``
+     - TSO
+     - x,y 1,2: 73; 2,2: 2
+   * - ``litmus_corr_atomic``
+     - RVWMO
+     - 0,0: 40; 1,1: 35
+   * - ``litmus_corr_atomic``
+     - TSO
+     - 0,0: 45; 1,1: 30
+
 Program replay
 --------------
 
@@ -697,52 +784,79 @@ in the suite under its own name (``dr03_snoop_sb_nonhead_seed2`` and
 Build and run times
 -------------------
 
-The benches are built at ``-O1`` (``SIM_OPT``), with the run-once
-construction code at ``-O0`` and long functions split, instead of ``-O2``
-everywhere. Verilator groups the generated C++ into as many files as it has
-build jobs (``SIM_JOBS``, by default the number of cores), so a build is only
-as parallel as that setting. The four-LSU bench generates about 3.5 times the
-C++ of the one-LSU bench (220 MB against 63 MB), because Verilator 5.052
-schedules every instance of ``sfl_lsu`` on its own, even when the module is
-not inlined. A hierarchical build (``hier_block``), which would compile
-``sfl_lsu`` once as a library, is refused by Verilator 5.052 for this design
-(``--lib-create with --timing and delays``), because the testbench needs
-``--timing`` and the LSU contains a construct that Verilator treats as a
-delay.
+The top-level benches (``dv/tests/lsu``, ``dv/tests/lsu4`` and
+``dv/tests/lsu_min``) do not compile the LSU together with the testbench.
+Verilator first builds ``sfl_lsu`` alone as a library (``--lib-create``) from
+``dv/tests/model/model.f``, once for each set of LSU parameters that the
+bench's ``-G`` lines and the test's ``VFLAGS`` give. The bench then
+instantiates the library's wrapper through ``dv/tests/model/sfl_lsu.sv``,
+which has the ports and parameters of ``sfl_lsu``. The one-LSU and four-LSU
+benches share one library, so the four LSU instances cost one design compile.
+The LSU has no timing constructs, so only the testbench is built with
+``--timing``. A hierarchical build (``hier_block``) is not used, because
+Verilator 5.052 refuses it together with ``--timing``.
 
-The figures below were measured with ``make test BUILD=<folder> SIM_JOBS=2
+The library contains the design's assertions and the bound performance
+probe, and it is built with the same ``--assert``, ``--x-assign unique`` and
+``--x-initial unique`` settings as before. A failing assertion in the library
+stops the test with ``%Error`` and ``$stop``. This was tried with an
+assertion that fails on the first store completion, added to a copy of the
+tree, which stopped ``lsu_hit_miss`` in cycle 279. The log of ``lsu_random``
+on seed 1 from the library bench matches, line for line apart from run
+times, the logs of benches that compile the LSU with the testbench.
+
+The C++ is built at ``-O1`` (``SIM_OPT``), with the run-once construction
+code at ``-O0`` and long functions split. Compiles go through ``ccache`` when
+it is installed (``.ci/run`` installs the Debian package), with the cache in
+``$(BUILD)/ccache``. A rebuild after a change of one RTL line therefore
+compiles only the generated files that changed, unless the change alters the
+model's header, which all files include. Under ``make -j N`` the C++ compiles
+take the job slots of make, so N bounds the whole run; without ``-j`` each
+build takes ``SIM_JOBS`` compile jobs.
+
+Where the build time of the one-LSU bench goes was measured on a bench that
+compiled the LSU with the testbench, at three compile jobs: the Verilator run
+took 50 s on one thread, and the 193 C++ files took 1,560 s of compile time
+in all (design 835 s, testbench classes 581 s, Verilator's runtime 39 s).
+The design alone generates about 62 MB of C++. Compiling one design file
+at ``-O0`` instead of ``-O1`` saved a quarter of its time and one testbench
+file half. ``-O0`` was not taken up, because the tests would run slower.
+
+The figures below were measured with ``make test BUILD=<folder>
 ONLY=<tests>`` while other jobs kept the eight-core machine at a load of 13
-to 25, so they are upper bounds for an idle machine. Wall times of builds
-at ``SIM_JOBS=2`` use two compile jobs only. The full ``.ci/run`` was not run
-on this shared machine.
+to 23, so they are upper bounds for an idle machine. The earlier column gives
+the figures measured the same way before the library split.
 
-.. list-table:: Build and run times (loaded machine, ``SIM_JOBS=2``)
+.. list-table:: Build and run times (loaded machine)
    :header-rows: 1
 
    * - item
-     - before (``-O2``)
-     - after (``-O1``)
-   * - one-LSU bench build, wall (Verilator, C++)
-     - 669 s (39 s, 628 s)
-     - 389 s (58 s, 323 s)
-   * - one-LSU bench build, CPU
-     - 840 s
-     - 240 s
-   * - four-LSU bench build, wall (Verilator, C++)
+     - LSU compiled with the testbench
+     - LSU as a library
+   * - one-LSU bench build, ``SIM_JOBS=2``
+     - 389 s
+     - 484 s (library 270 s, testbench 214 s)
+   * - four-LSU bench build with the library built, ``SIM_JOBS=2``
+     - 1,747 s
+     - 244 s
+   * - rebuild of an unchanged bench
      - not measured
-     - 1,747 s (173 s, 1,549 s)
-   * - ``lsu_random`` run, CPU
-     - 3.9 s
-     - 4.2 s
-   * - ``lsu_throughput`` run, CPU
-     - 13.7 s
-     - 17.7 s
-   * - ``mh_random`` run, wall
+     - 11 s
+   * - rebuild and run of one mutant (``make mutants``, row M016)
      - not measured
-     - 211 s
-   * - ``litmus_mp`` run with 150 iterations per form and mode, wall
+     - 84 s
+   * - the same for a row that changes the model's header (M028)
      - not measured
-     - 445 s
+     - 294 s
+   * - ``mh_random`` run, seeds 1 to 5, wall
+     - not measured
+     - 13 to 18 s
+   * - plain and fenced litmus tests, 75 iterations per form and mode, each, wall
+     - not measured
+     - 137 to 205 s
+   * - ``sr4_sc_aq_sb``, ``dr01_mode_switch_mp``, ``sb_tso_order_mh``, ``dr05_sb_head_writer``, wall
+     - not run
+     - 206 s, 37 s, 48 s, 37 s
 
 Translation and atomics tests
 -----------------------------
@@ -841,9 +955,11 @@ cycle and operation where each first went wrong.
        then CBO.FLUSH or CBO.CLEAN, LR then loads that evict its line, aq and
        rl with an own store between, misaligned LR and SC. Then SnpToInvalid
        2 cycles into the window and 84 cycles after the LR, with the SC
-       released after it. SC must both succeed and fail.
+       released after it. SC must both succeed and fail, and an SC result
+       around a snoop to the reserved line must follow the outcomes of the
+       Reference model section.
      - DR-12
-     - fails: a second ``amo_done`` after a kill, then a hang
+     - passes (21 SCs succeed, 27 fail)
    * - ``amo_cbo``
      - CBO.CLEAN, CBO.FLUSH, CBO.INVAL (after a CLEAN) and CBO.ZERO on dirty
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
@@ -858,9 +974,11 @@ cycle and operation where each first went wrong.
      - passes
    * - ``amo_random``
      - 2,500 random loads, stores, AMOs, LR/SC pairs, CBOs, prefetches and
-       FENCEs per model with kills and snoops, in RVWMO and then TSO.
+       FENCEs per model with kills and snoops, in RVWMO and then TSO. Half
+       of the kills also drop the ops behind them, so about a fifth of the
+       listed ops retire.
      - DR-04
-     - fails: SQ assertion ``a_alloc_at_tail``
+     - passes (400 AMO results, 78 SCs succeed, 59 fail)
    * - ``dr12_lrsc_way_disable``
      - LR, then WAY_ENABLE set to way 0 only or to every way but 0, then SC.
        The SC result must follow whether the line left the cache.
@@ -873,7 +991,23 @@ cycle and operation where each first went wrong.
        returning 0 is an error (with both SCs succeeding in the LR/SC
        rounds). Runs with ``make test SLOW=1``.
      - SR-4
-     - not run on the RTL; passes on the behavioral bench
+     - passes on the RTL (``make test SLOW=1``) and on the behavioral bench
+   * - ``mh_atomics``
+     - Four-LSU bench, four harts, 60 rounds each. A round is an AMOADD.D or
+       AMOADD.W of a shared counter, an LR/SC increment of a shared counter
+       retried until the SC succeeds, or a load and store increment of a
+       counter under a lock taken by LR/SC or by AMOSWAP.AQ and released by
+       a store with ``rl``. Each hart counts in its own field, so every
+       field must end equal to that hart's completed rounds, and every lock
+       must end free. The program waits for the result of each LR, SC, swap
+       and guarded load before it dispatches the next op. Lock words and
+       counters hold unique values, so the reference model checks every
+       value read and the AMO and LR/SC pairs. Runs on the RTL with
+       ``make test SLOW=1`` and on the behavioral bench as
+       ``tb_ideal_mh_atomics`` in ``make test``.
+     -
+     - passes on the RTL (``make test SLOW=1``, 12,046 cycles, 46 LR/SC lock
+       acquisitions in 250 attempts) and on the behavioral bench
 Reconfiguration tests
 ---------------------
 
@@ -929,6 +1063,14 @@ Because the SB drain cannot be seen at the ports, the mode switch time is
 measured from the last older store commit or load retirement to the
 acknowledge, which includes the drain, so it is an upper bound of the
 specified figure.
+
+In ``cfg_way_disable_reservation`` and ``dr12_flush_upgrade_lrsc`` the core
+model does not report an SC that fails while it still counts the reservation
+as valid. The core model sees a reservation lost only when the WriteBack or
+Evict is on the request channel, which can come after an SC that the flush
+has already failed, so these tests judge the SC outcome from the cycles
+themselves, as the table says. A model change clears the reservation in the
+core model in the acknowledge cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1002,14 +1144,43 @@ specified figure.
    * - ``cfg_mode_switch_busy``
      - A model switch while 24 committed stores to missing lines fill the
        store buffer, the L2 answers in 150 cycles and a SnpToInvalid meets a
-       load miss whose read is open. The SC part of this corner case needs
-       atomics in the core model and is not run.
-     - passes without the SC part
+       load miss whose read is open. The SC part of this corner case is
+       ``cfg_mode_switch_busy_sc``.
+     - passes
+   * - ``cfg_mode_switch_busy_sc``
+     - The same corner case with an SC. An LR, 24 stores to missing lines
+       and an SC are run, and once the SC is committed and waits for the full
+       store buffer, a younger load misses, its line is snooped while the
+       read is open, and the model is switched. The SC must return before the
+       acknowledge and, because nothing took its line, succeed. Four more
+       rounds switch the model between an LR and its SC, which must then
+       fail.
+     - passes: the SC waited behind 5 to 11 open reads in each of 6 rounds
+       and succeeded, and the switch was acknowledged 161 to 322 cycles
+       after the request
    * - ``dr12_flush_during_upgrade``
      - A line made shared in way 0, a store to it that sends an Upgrade, and
        way 0 disabled while the Upgrade is open (L2 at 120 to 260 cycles).
-       The LR/SC window part needs atomics in the core model and is not run.
-     - passes without the LR/SC part
+       The LR/SC window part is ``dr12_flush_upgrade_lrsc``.
+     - passes
+   * - ``dr12_flush_upgrade_lrsc``
+     - Way 0 holds a reserved line and a shared line. An LR, a store to the
+       shared line (Upgrade answered in 16 cycles) and an SC are run, and
+       way 0 is disabled as soon as the LR returns. The flush must not
+       release a line while its Upgrade is open, and must not release the
+       reserved line ahead of the SC within 64 cycles of the LR's result.
+     - passes; every SC failed, because the flush took the shared line from
+       its store buffer entry after the Upgrade, and the SC then waited past
+       the window for the entry's second ReadUnique
+   * - ``cfg_way_disable_reservation``
+     - Way 0 holds a reserved line. An LR and an SC whose address is issued
+       20 cycles (early) or 110 cycles (late) after dispatch are run, and
+       way 0 is disabled as soon as the LR returns. The early SC is committed
+       inside the window, so the flush must wait for it and the SC must
+       succeed. In every round the reserved line must leave exactly once,
+       and not ahead of the SC within 64 cycles of the LR's result.
+     - fails: each early SC is held until the flush is acknowledged and then
+       fails, although the flush waited for the window (known issue)
    * - ``dr01_mode_switch_mp``
      - Four-LSU bench. Hart 0 stores data, switches its model and stores the
        flag, 40 times, alternating the direction. Hart 1, in TSO, loads the
@@ -1022,9 +1193,10 @@ Store buffer order tests
 
 The store buffer tests check the order in which committed stores become
 visible to other agents. Each tracked store is an aligned doubleword with a
-unique value, and the test gives it an epoch at commit: a FENCE, a FENCE.TSO
-or a memory model change starts a new epoch, and in TSO every store has an
-epoch of its own. A store is seen to be visible when its value reaches the L2
+unique value, and the test gives it an epoch at commit. A FENCE with W in its
+predecessor set, FENCE.TSO, an AMO, LR or SC, CBO.CLEAN, CBO.FLUSH,
+CBO.INVAL, SFENCE.VMA or a memory model change starts a new epoch, and in TSO
+every store has an epoch of its own. A store is seen to be visible when its value reaches the L2
 model, in a snoop answer with data or a WriteBack. Once a store of epoch *e*
 is visible, every committed store of an earlier epoch must be visible too. The
 check is decided whenever the L2 is the coherence point for that store's line
@@ -1050,7 +1222,33 @@ behavioral LSU the memory image is observed every cycle instead.
    * - ``sb_epoch_mode_change``
      - The same groups with no fence, and a model switch applied at random
        points while the stores flow.
-     - fails: a switch to RVWMO requested in cycle 4324 is not acknowledged within 3,000 cycles
+     - fails: a switch to RVWMO requested in cycle 4184 is not acknowledged
+       before the 3,000-cycle watchdog fires. The store buffer is still
+       draining then, because snoops take back lines that its entries owned,
+       and the interface specification gives no bound on that drain. With the
+       watchdog raised in a run that was not kept, the switch was acknowledged
+       6,947 cycles after the request and every visibility check passed.
+   * - ``sb_epoch_amo``, ``sb_epoch_lr``, ``sb_epoch_sc``,
+       ``sb_epoch_release``
+     - Four rounds alternating RVWMO and TSO, each of 24 groups of the same
+       kind, with an AMO (random aq and rl), an LR, an SC after an LR placed
+       ahead of the group, or an AMO.rl or SC.rl as the boundary. The
+       atomics go to four owned lines that the injector also snoops, and
+       stores to those lines are not tracked, because an AMO or SC may
+       overwrite them.
+     - pass (434, 423, 405 and 431 checks decided)
+   * - ``sb_epoch_cbo_clean``, ``sb_epoch_cbo_flush``,
+       ``sb_epoch_cbo_inval``
+     - The same rounds with a CBO of a random slow or fast line as the
+       boundary.
+     - fail: a load that waited behind the store buffer returns the value
+       of a store to another line at the same word offset (known issue)
+   * - ``sb_epoch_sfence``
+     - The same rounds. In each group the slow stores commit, the fast stores
+       are dispatched and held from issue, and SFENCE.VMA is presented. At
+       the handshake no ReadUnique or Upgrade of a slow store's line may be
+       open, and the fast stores issue only after it.
+     - passes (412 checks decided)
    * - ``sb_tso_order``
      - The same groups in TSO with no boundary, so every store is ordered.
      - passes
@@ -1070,10 +1268,76 @@ behavioral LSU the memory image is observed every cycle instead.
        word while hart 1 stores to it every 35 cycles. The watchdog stops the
        test after 1,000 cycles without progress.
      - passes on the behavioral four-LSU bench; not run on the RTL
+   * - ``dr05_sb_head_snoop``
+     - One LSU. 80 groups of a store and a FENCE to one word, in TSO and then
+       in RVWMO, while the injector sends SnpToInvalid (or SnpToShared in a
+       quarter of the cases) 1 to 8 cycles after every fill of the line, as a
+       steady writer on another hart would. The oldest store not yet seen at
+       the L2 when a fill arrives must be in the answer to the next snoop,
+       and every snoop must be answered within 40 cycles. The watchdog stops
+       the test after 1,000 cycles without progress.
+     - fails: 34 of 147 fills were followed by an answer without the head
+       store; at most 5 fills before a store became visible, worst answer
+       13 cycles (known issue)
 
-Epochs closed by AMO, LR, SC, a release, SFENCE.VMA and CBO.CLEAN, CBO.FLUSH
-and CBO.INVAL are not tested yet, because the core model does not dispatch
-these operations.
+A release (rl) is carried only by AMO, LR and SC, which close the epoch
+anyway, so ``sb_epoch_release`` runs AMO.rl and SC.rl. The core model sees a
+reservation lost only at the snoop answer, which can come after an SC that
+the snoop has already failed, so these tests do not report a failed SC.
+
+Load order tests
+----------------
+
+``ld_hold_fence_acquire`` checks the holds on younger loads, 84 groups in
+RVWMO and then 84 in TSO. Each group has two older stores and an older load
+that miss (L2 at 80 cycles), then the holding operation, then three younger
+loads of owned lines that issue at once. The release point of a fence is its
+commit or the last ReadUnique answer of the older stores, whichever is later,
+because a store cannot drain before its line is owned. The release point of
+an AMO, LR or SC is its ``amo_done``. A younger load whose first writeback is
+not later than the release point is an error where the hold table of the
+interface specification asks for a hold. Every kind must have younger loads
+issued before the release, so that the hold is exercised. Groups with a
+replay are not checked (none occurred on seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - holding operation
+     - hold required
+     - result (seed 1, 36 younger loads per kind and model)
+   * - FENCE R,R, FENCE R,W, FENCE.TSO, LR.aq, AMO.aq, SC.aq
+     - both models
+     - every load issued before the release and none wrote back before it
+   * - AMO without aq
+     - TSO only
+     - in RVWMO all 36 wrote back before the AMO's result, in TSO none
+
+``tso_snoop_at_retire`` runs in TSO. An older load of line Y is held from
+issue while a younger load of line X performs, and another agent's new value
+for X is placed behind a SnpToInvalid of X. The older load then hits, so both
+retire five cycles after its issue, and the snoop is presented at a planned
+offset from that retire, 17 offsets from 14 cycles before to 2 after, four
+rounds each. The outcome is judged from the cycles seen at the ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - timing
+     - required outcome
+   * - snoop answered at least two cycles before the older load writes back
+     - the younger load is named for replay and retires with the new value
+   * - snoop accepted in or after the retire cycle
+     - not named, old value
+   * - anything between
+     - either, with the new value exactly when the load was named
+
+On seed 1 every offset from 2 cycles before to 2 cycles after the retire was
+reached. Offsets of 6 or more cycles before the retire gave a replay and the
+new value (11 rounds had to), and 5 cycles before to 2 after gave the old
+value (12 rounds had to). The test passes.
 
 Throughput
 ----------
@@ -1359,11 +1623,11 @@ The failing tests above are in the known-failing list with their reasons.
 
 The testbench has these limits:
 
-* AMO, LR and SC values are checked only in single-hart runs. In multi-hart
-  runs the AMO write is not entered into the reference model, so those runs
-  must not mix AMOs with checked loads of the same words, except where the
-  axiom check judges them (the litmus tests). ``sr4_sc_aq_sb`` checks its own
-  outcome instead.
+* In multi-hart runs without byte values, an AMO or SC of a word
+  (``.W``) is left out of the value and pair checks, because those checks
+  key on whole doublewords. Its effect is checked only through the final
+  values of ``mh_atomics``. ``sr4_sc_aq_sb`` marks its lines unknown and
+  checks its own outcome instead.
 * The walker model answers every request. An access fault from the walker is
   only produced for pages a test lists, and no test lists one.
 * Single-hart tests other than the reconfiguration, store buffer and
