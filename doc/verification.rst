@@ -1521,7 +1521,7 @@ formal`` whether or not the proof is listed.
        empty the queue.
      - ``abc pdr``
      - unbounded
-     - proved, 2, 13 and 4 s
+     - proved, 3, 5 and 5 s
    * - ``rr_arb_ports4``, ``rr_arb_ports5``
      - ``sfl_rr_arb``, 4 and 5 ports
      - The grant is one-hot, requested, and valid exactly when a port
@@ -1539,7 +1539,7 @@ formal`` whether or not the proof is listed.
        requester.
      - ``abc pdr``
      - unbounded
-     - proved, 4, 46 and 7 s
+     - proved, 5, 9 and 14 s
    * - ``lq_replay_entries4``, ``lq_replay_entries8``
      - ``sfl_lq_age`` feeding ``sfl_lq_replay``, 4 and 8 entries
      - The selection takes the oldest live requesters, two when at least two
@@ -1547,7 +1547,7 @@ formal`` whether or not the proof is listed.
        selected entries, once each, with the SQ index they had.
      - ``abc pdr``
      - unbounded
-     - proved, @REPLAY@
+     - proved, 5 and 14 s
    * - ``cfg_apply_prove``
      - ``sfl_cfg``, LQ 16, SQ 12, 4 MSHRs, 4 ways
      - A rejected apply is acknowledged in *t+1* with ``APPLY_REJECTED`` and
@@ -1559,7 +1559,7 @@ formal`` whether or not the proof is listed.
        cycles. No flush request is made while no way leaves.
      - ``abc pdr``
      - unbounded
-     - proved, 6 s
+     - proved, 8 s
    * - ``sq_drain_prove``
      - ``sfl_sq``, 4 entries, aligned doubleword stores
      - Every committed store reaches ``sb_write`` exactly once, in program
@@ -1569,7 +1569,7 @@ formal`` whether or not the proof is listed.
        once per live store, after its address.
      - ``abc pdr``
      - unbounded
-     - proved, 100 s
+     - proved, 285 s
    * - ``bit_pick_bits12``, ``bit_pick_bits16``
      - ``sfl_bit_pick`` (lowest and highest), ``sfl_bit_pick_from`` and
        ``sfl_onehot_encode``, 12 and 16 bits
@@ -1578,18 +1578,19 @@ formal`` whether or not the proof is listed.
        the encode returns the picked index.
      - ``abc pdr``
      - unbounded
-     - proved, 2 and 3 s
+     - proved, 4 and 4 s
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
        ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``
      - the harnesses above (FIFO depth 3, 5 ports, 6 and 8 entries)
      - The corner cases named above are reachable under the assumptions.
      - ``smtbmc yices``
      - 12 steps, 20 for the SQ
-     - reached, 2 to 9 s
+     - reached, 2 to 19 s
 
 The times are wall-clock seconds of one ``make formal BUILD=<folder> -j2`` run,
-which took 135 seconds in all while other jobs loaded the eight-core machine,
-so they are upper bounds for an idle machine.
+which took 286 seconds in all while other jobs kept the eight-core machine at
+a load of about 24, so they are upper bounds for an idle machine. The SQ
+proof sets the total, because it runs beside all the others.
 
 The harnesses leave these cases out:
 
