@@ -1487,14 +1487,15 @@ Yosys accepts only immediate assertions or a clocked ``assert property`` of
 one expression, so each harness states its properties in that form under
 ``FORMAL`` and again as concurrent SVA (``a_*`` assertions, ``m_*``
 assumptions) in the other branch. The test ``formal_sva`` in ``make test``
-runs every harness at the sizes of its proofs in Verilator for 40,000 cycles
+runs every harness at the sizes of its proofs (the replay harness at 8
+entries only) in Verilator for 40,000 cycles
 with a reset in mid-traffic, under random inputs that meet the assumptions,
 which Verilator checks as assertions. It fails when a harness never reaches
 its corner case (a full queue, a grant after the longest wait, a pick across
 the wrap, replays on both load pipes, an accepted and a rejected apply, a
 wrapped store hand-off, a kill).
 
-Every harness starts in reset and may be reset again at any step. A cover
+Every clocked harness starts in reset and may be reset again at any step. A cover
 task for each harness shows that the assumptions leave its corner case
 reachable, and fails when a cover statement is not reached. ``abc pdr``
 proves a property for every reachable state, so its proofs have no depth. A
