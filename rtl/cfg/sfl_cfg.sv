@@ -269,19 +269,27 @@ module sfl_cfg
   logic         [           2:0] retry_count;
 
   // Find the lowest way still to go in the current set
-  function automatic way_t lowest_way(way_mask_t ways);
-    way_t way;
-    way = '0;
-    for (int index = WAYS_MAX - 1; index >= 0; index--) begin
-      if (ways[index]) begin
-        way = way_t'(index);
-      end
-    end
-    return way;
-  endfunction
+  way_mask_t sweep_pick;
 
-  assign sweep_way       = lowest_way(sweep_left_q);
-  assign sweep_left_next = sweep_left_q & ~(way_mask_t'(1) << sweep_way);
+  sfl_bit_pick #(
+    .N      (WAYS_MAX),
+    .HIGHEST(1'b0)
+  ) u_sweep_pick (
+    .vec_i   (sweep_left_q),
+    .onehot_o(sweep_pick),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .found_o ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  sfl_onehot_encode #(
+    .N(WAYS_MAX)
+  ) u_sweep_encode (
+    .onehot_i(sweep_pick),
+    .index_o (sweep_way)
+  );
+
+  assign sweep_left_next = sweep_left_q & ~sweep_pick;
 
   // Answers come back out of order. A retried line goes to the retry queue
   // and stays counted as pending until it is answered without retry.

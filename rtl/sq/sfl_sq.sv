@@ -50,11 +50,13 @@ module sfl_sq
   localparam int unsigned PARTS = 2;
   localparam int unsigned SumW = SQ_IDX_W + 1;
   localparam int unsigned StepW = $clog2(DISPATCH_W + 1);
+  localparam int unsigned LocalIdxW = (SQ_DEPTH > 1) ? $clog2(SQ_DEPTH) : 1;
   localparam sq_idx_t LastIdx = sq_idx_t'(SQ_DEPTH - 1);
   localparam logic [SQ_LIMIT_W-1:0] FullCount = SQ_LIMIT_W'(SQ_DEPTH);
 
   typedef logic [SQ_DEPTH-1:0] entry_vec_t;
   typedef logic [StepW-1:0] step_t;
+  typedef logic [LocalIdxW-1:0] local_idx_t;
 
   // Per-entry control state, reset
   typedef struct packed {
@@ -111,41 +113,8 @@ module sfl_sq
     return valid && (rob_older(kill.rob, rob) || (kill.inclusive && (rob == kill.rob)));
   endfunction
 
-  // Pick the lowest set bit at or after a start index, else the lowest overall
-  function automatic entry_vec_t lowest_set(entry_vec_t vec);
-    entry_vec_t below;
-    below = vec << 1;
-    for (int step = 1; step < SQ_DEPTH; step = step * 2) begin
-      below = below | (below << step);
-    end
-    return vec & ~below;
-  endfunction
-
-  function automatic entry_vec_t first_from(entry_vec_t vec, sq_idx_t start);
-    entry_vec_t upper;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      upper[i] = vec[i] && (sq_idx_t'(i) >= start);
-    end
-    return (upper != '0) ? lowest_set(upper) : lowest_set(vec);
-  endfunction
-
-  function automatic sq_idx_t encode(entry_vec_t onehot);
-    sq_idx_t idx;
-    idx = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        idx = idx | sq_idx_t'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   function automatic logic wrap_of(entry_vec_t onehot, entry_vec_t wraps);
     return (onehot & wraps) != '0;
-  endfunction
-
-  function automatic xdata_t word_lanes(xdata_t data, logic [WORD_OFF_W-1:0] offset);
-    return (data << (8 * offset)) | (data >> (XLEN - 8 * offset));
   endfunction
 
   // Hold entry and pointer state
@@ -170,6 +139,9 @@ module sfl_sq
   logic        [SQ_LIMIT_W-1:0]            count_q;
   logic        [SQ_LIMIT_W-1:0]            count_d;
   logic                                    ready_q;
+  local_idx_t                              head_local;
+
+  assign head_local = local_idx_t'(head_q.idx);
 
   // Entry views for the searches
   entry_vec_t                              entry_wrap;
@@ -199,6 +171,7 @@ module sfl_sq
   logic       kill_any;
   sq_ptr_t    kill_tail;
   entry_vec_t kill_first;
+  local_idx_t kill_local;
 
   assign commit_d = ptr_add(commit_q, step_t'(commit_count_i));
 
@@ -210,11 +183,25 @@ module sfl_sq
     end
   end
 
-  assign kill_any   = (killed != '0);
-  assign kill_first = first_from(killed, head_q.idx);
+  // Find the oldest killed entry, the new tail
+  sfl_bit_pick_from #(
+    .N(SQ_DEPTH)
+  ) u_kill_pick (
+    .vec_i   (killed),
+    .start_i (head_local),
+    .onehot_o(kill_first),
+    .found_o (kill_any)
+  );
+
+  sfl_onehot_encode #(
+    .N(SQ_DEPTH)
+  ) u_kill_encode (
+    .onehot_i(kill_first),
+    .index_o (kill_local)
+  );
 
   always_comb begin
-    kill_tail.idx  = encode(kill_first);
+    kill_tail.idx  = sq_idx_t'(kill_local);
     kill_tail.wrap = (kill_tail.idx >= head_q.idx) ? head_q.wrap : ~head_q.wrap;
   end
 
@@ -305,6 +292,8 @@ module sfl_sq
   // Pick a part to replay, oldest first
   entry_vec_t replay_request;
   entry_vec_t replay_pick;
+  logic       replay_found;
+  local_idx_t replay_local;
   sq_idx_t    replay_idx;
   logic       replay_half;
 
@@ -314,13 +303,31 @@ module sfl_sq
     end
   end
 
-  assign replay_pick = first_from(replay_request, head_q.idx);
-  assign replay_idx  = encode(replay_pick);
+  sfl_bit_pick_from #(
+    .N(SQ_DEPTH)
+  ) u_replay_pick (
+    .vec_i   (replay_request),
+    .start_i (head_local),
+    .onehot_o(replay_pick),
+    .found_o (replay_found)
+  );
+
+  sfl_onehot_encode #(
+    .N(SQ_DEPTH)
+  ) u_replay_encode (
+    .onehot_i(replay_pick),
+    .index_o (replay_local)
+  );
+
+  assign replay_idx  = sq_idx_t'(replay_local);
   assign replay_half = !ctrl_q[replay_idx].replay[0];
 
   // Pick a delayed AMO, LR or SC address event when the store pipe is idle
   entry_vec_t addr_evt_request;
+  entry_vec_t addr_evt_first;
   entry_vec_t addr_evt_pick;
+  logic       addr_evt_found;
+  local_idx_t addr_evt_local;
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
@@ -328,7 +335,23 @@ module sfl_sq
     end
   end
 
-  assign addr_evt_pick = st_write ? '0 : first_from(addr_evt_request, head_q.idx);
+  sfl_bit_pick_from #(
+    .N(SQ_DEPTH)
+  ) u_addr_evt_pick (
+    .vec_i   (addr_evt_request),
+    .start_i (head_local),
+    .onehot_o(addr_evt_first),
+    .found_o (addr_evt_found)
+  );
+
+  sfl_onehot_encode #(
+    .N(SQ_DEPTH)
+  ) u_addr_evt_encode (
+    .onehot_i(addr_evt_first),
+    .index_o (addr_evt_local)
+  );
+
+  assign addr_evt_pick = st_write ? '0 : addr_evt_first;
 
   // Move committed entries to the SB
 
@@ -341,6 +364,7 @@ module sfl_sq
   logic        head_split;
   logic        head_last;
   logic        head_fence;
+  xdata_t      head_lanes;
   logic        head_ready;
   logic        move_fire;
   logic        move_last;
@@ -395,13 +419,23 @@ module sfl_sq
     amo_head_o.data        = data_q[head_q.idx];
   end
 
+  // Move the store data to its byte lanes in the word
+  sfl_lane_rotate #(
+    .LANES (WORD_BYTES),
+    .LANE_W(8)
+  ) u_head_lanes (
+    .data_i (data_q[head_q.idx]),
+    .shift_i(pa0_q[head_q.idx][WORD_OFF_W-1:0]),
+    .data_o (head_lanes)
+  );
+
   always_comb begin
     sb_write_o = '0;
     sb_write_o.mtype = head_ctrl.mtype;
     sb_write_o.cbo_op = head_info.cbo_op;
     sb_write_o.epoch_close = head_fence ||
         ((head_ctrl.mtype == MOP_CBO) && (head_info.cbo_op != CBO_ZERO));
-    sb_write_o.data = word_lanes(data_q[head_q.idx], pa0_q[head_q.idx][WORD_OFF_W-1:0]);
+    sb_write_o.data = head_lanes;
     if (head_split && head_ctrl.moved) begin
       sb_write_o.pa   = {pa1_q[head_q.idx][PA_W-1:WORD_OFF_W], WORD_OFF_W'(0)};
       sb_write_o.mask = mask1_q[head_q.idx];
@@ -605,17 +639,17 @@ module sfl_sq
         addr_evt_q.valid  <= 1'b1;
         addr_evt_q.sq_ptr <= '{wrap: ctrl_q[st_idx].wrap, idx: st_idx};
       end else begin
-        addr_evt_q.valid <= (addr_evt_pick != '0);
+        addr_evt_q.valid <= addr_evt_found;
         addr_evt_q.sq_ptr <= '{
-            wrap: wrap_of(addr_evt_pick, entry_wrap),
-            idx: encode(addr_evt_pick)
+            wrap: wrap_of(addr_evt_first, entry_wrap),
+            idx: sq_idx_t'(addr_evt_local)
         };
       end
 
       drain_evt_q.valid <= head_leave;
       drain_evt_q.sq_ptr <= head_q;
 
-      replay_valid_q <= (replay_pick != '0);
+      replay_valid_q <= replay_found;
       replay_q <= '{
           lq_idx: '0,
           sq_idx: replay_idx,
@@ -646,6 +680,8 @@ module sfl_sq
   // Name the oldest entry that holds younger loads
   entry_vec_t holder;
   entry_vec_t holder_first;
+  logic       holder_found;
+  local_idx_t holder_local;
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
@@ -660,11 +696,26 @@ module sfl_sq
     end
   end
 
-  assign holder_first = first_from(holder, head_q.idx);
-  assign order_block_o.valid = (holder != '0);
+  sfl_bit_pick_from #(
+    .N(SQ_DEPTH)
+  ) u_holder_pick (
+    .vec_i   (holder),
+    .start_i (head_local),
+    .onehot_o(holder_first),
+    .found_o (holder_found)
+  );
+
+  sfl_onehot_encode #(
+    .N(SQ_DEPTH)
+  ) u_holder_encode (
+    .onehot_i(holder_first),
+    .index_o (holder_local)
+  );
+
+  assign order_block_o.valid = holder_found;
   assign order_block_o.sq_ptr = '{
           wrap: wrap_of(holder_first, entry_wrap),
-          idx: encode(holder_first)
+          idx: sq_idx_t'(holder_local)
       };
 
   // Read info and PC
