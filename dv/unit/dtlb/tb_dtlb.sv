@@ -3,6 +3,7 @@
 
 module tb_dtlb
   import sfl_pkg::*;
+  import tb_unit_pkg::*;
 ;
 
   localparam longint WatchdogCycles = 200000;
@@ -12,21 +13,12 @@ module tb_dtlb
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  longint cycle = 0;
-  int errors = 0;
-  int checks = 0;
+  `include "sfl_unit_clock.svh"
 
-  always #5 clk = ~clk;
+  UnitChecker scoreboard;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= WatchdogCycles) begin
-      $display("WATCHDOG: no end after %0d cycles", cycle);
-      $fatal(1, "watchdog expired");
-    end
-  end
+  // Count every clock, as the walk timing and the ROB head follow it
+  always @(posedge clk) cycle <= cycle + 1;
 
   // ---------------------------------------------------------------------------
   // Unit under test
@@ -153,11 +145,8 @@ module tb_dtlb
   // Helpers
   // ---------------------------------------------------------------------------
   function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $display("TEST FAILED: cycle %0d: %s", cycle, what);
-    end
+    scoreboard.cycle = cycle;
+    scoreboard.expect_that(ok, what);
   endfunction
 
   function automatic rob_idx_t rob(int n);
@@ -680,6 +669,10 @@ module tb_dtlb
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
+    seed = take_seed();
+    scoreboard = new();
+    scoreboard.seed = seed;
+    $display("tb_dtlb: seed %0d", seed);
     xlate_cfg = '{mode: SATP_BARE, asid: '0, priv: PRIV_M, sum: 1'b0, mxr: 1'b0};
     pmp_cfg = '0;
     pmp_addr = '0;
@@ -702,20 +695,31 @@ module tb_dtlb
     tick(3);
 
     test_bare();
+    scoreboard.close_group("bare mode");
     test_walk_and_hit();
+    scoreboard.close_group("walk and hit");
     test_superpage();
+    scoreboard.close_group("superpages");
     test_permissions();
+    scoreboard.close_group("permissions");
     test_page_fault();
+    scoreboard.close_group("page faults");
     test_dirty();
+    scoreboard.close_group("dirty updates");
     test_split_superpage();
+    scoreboard.close_group("split across superpages");
     test_fences();
+    scoreboard.close_group("fences");
     test_stale_and_full();
+    scoreboard.close_group("stale fills and full table");
     test_join_at_fill();
+    scoreboard.close_group("join at fill");
     test_random(20000);
+    scoreboard.close_group("random parts");
 
-    $display("dtlb: %0d checks, %0d errors, %0d walk requests", checks, errors, requests);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    $display("[%0d] dtlb: %0d walk requests", cycle, requests);
+    scoreboard.cycle = cycle;
+    scoreboard.summary();
     $finish;
   end
 

@@ -1,6 +1,7 @@
 // Load queue reference model
 package tb_lq_pkg;
   import sfl_pkg::*;
+  import tb_unit_pkg::*;
 
   typedef enum int {
     PART_IDLE,
@@ -202,14 +203,8 @@ package tb_lq_pkg;
     return (a[PA_W-1:WORD_OFF_W] == b[PA_W-1:WORD_OFF_W]) && ((am & bm) != '0);
   endfunction
 
-  class LoadQueueModel;
+  class LoadQueueModel extends UnitChecker;
     int unsigned depth;
-    int unsigned seed;
-    longint      cycle;
-    int unsigned errors;
-    int unsigned checks;
-    int unsigned error_limit = 300;
-    string       first_error;
 
     entry_t      entry[LQ_DEPTH_MAX];
     candidate_t  candidates[$];
@@ -275,19 +270,6 @@ package tb_lq_pkg;
         entry[e].part[h].fwd_sq_ptr = '0;
         entry[e].part[h].data = '0;
       end
-    endfunction
-
-    function void error(string operation, string expected, string seen);
-      errors++;
-      if (errors == 1) first_error = $sformatf("seed %0d cycle %0d %s", seed, cycle, operation);
-      if (errors <= error_limit)
-        $display("ERROR seed=%0d cycle=%0d op=%s expected=%s seen=%s", seed, cycle, operation,
-                 expected, seen);
-    endfunction
-
-    function void expect_true(bit condition, string operation, string expected, string seen);
-      checks++;
-      if (!condition) error(operation, expected, seen);
     endfunction
 
     // Entry queries

@@ -2,6 +2,7 @@
 module tb_lq
   import sfl_pkg::*;
   import tb_lq_pkg::*;
+  import tb_unit_pkg::*;
 #(
   parameter int unsigned LQ_DEPTH = 64
 );
@@ -214,8 +215,6 @@ module tb_lq
 
   longint        trace_from = -1;
   longint        trace_to = -1;
-  int unsigned   groups_passed;
-  int unsigned   groups_failed;
 
   // ---------------------------------------------------------------------------
   // Small helpers
@@ -338,10 +337,6 @@ module tb_lq
     s.tag = tag;
     schedule.push_back(s);
   endfunction
-
-  task automatic steps(int unsigned n);
-    repeat (n) step();
-  endtask
 
   task automatic dispatch_all();
     int unsigned guard = 0;
@@ -488,15 +483,7 @@ module tb_lq
   endtask
 
   task automatic report(string name, int unsigned errors_before, int unsigned checks_before);
-    int unsigned errors = model.errors - errors_before;
-    int unsigned checks = model.checks - checks_before;
-    if (errors == 0 && checks > 0) begin
-      groups_passed++;
-      $display("[%0d] %s: passed, %0d checks", cycle, name, checks);
-    end else begin
-      groups_failed++;
-      $display("[%0d] %s: FAILED, %0d errors in %0d checks", cycle, name, errors, checks);
-    end
+    model.report(name, errors_before, checks_before);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -702,24 +689,7 @@ module tb_lq
   // ---------------------------------------------------------------------------
   // One clock cycle: drive, sample, check, update
   // ---------------------------------------------------------------------------
-  // Directed code asks the engine process for one cycle, so the cycle body is built once
-  int unsigned step_requests;
-  int unsigned steps_done;
-
-  task automatic step();
-    step_requests++;
-    wait (steps_done == step_requests);
-  endtask
-
-  initial begin
-    step_requests = 0;
-    steps_done = 0;
-    forever begin
-      wait (step_requests > steps_done);
-      engine_cycle();
-      steps_done++;
-    end
-  end
+  `include "sfl_unit_engine.svh"
 
   task automatic engine_cycle();
     cycle_in_t    in;
@@ -1951,8 +1921,7 @@ module tb_lq
   task automatic test_random(int unsigned run, int unsigned run_seed, bit drain_at_end);
     int unsigned e0 = model.errors, c0 = model.checks;
     int unsigned guard = 0;
-    void'($urandom(run_seed));
-    model.seed = run_seed;
+    model.reseed(run_seed);
     mode = (run % 2 == 0) ? MODEL_RVWMO : MODEL_TSO;
     random_mode = 1;
     draining = 0;
@@ -1982,9 +1951,8 @@ module tb_lq
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = take_seed();
     if ($value$plusargs("trace_from=%d", trace_from)) trace_to = trace_from + 300;
-    void'($urandom(seed));
     model = new(LQ_DEPTH);
     model.seed = seed;
     mode = MODEL_RVWMO;
@@ -2018,10 +1986,7 @@ module tb_lq
       test_random(run, seed * 1000 + run, run == RandomRuns - 1);
     end
 
-    $display("[%0d] summary: %0d groups passed, %0d failed, %0d checks, %0d errors", cycle,
-             groups_passed, groups_failed, model.checks, model.errors);
-    if (model.errors == 0 && groups_failed == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors, first at %s", model.errors, model.first_error);
+    model.summary();
     $finish;
   end
 

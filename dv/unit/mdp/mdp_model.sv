@@ -1,6 +1,7 @@
 // Store-set predictor reference model
 package tb_mdp_pkg;
   import sfl_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int unsigned WaitLimit = 3;
 
@@ -50,12 +51,8 @@ package tb_mdp_pkg;
     return valid && (rob_older(kill.rob, rob) || (kill.inclusive && rob == kill.rob));
   endfunction
 
-  class PredictorModel;
+  class PredictorModel extends UnitChecker;
     int unsigned clear_period;
-    int unsigned errors;
-    int unsigned checks;
-    longint      cycle;
-    string       first_error;
 
     bit          valid[SSIT_ENTRIES];
     ssid_t       ssid[SSIT_ENTRIES];
@@ -82,6 +79,7 @@ package tb_mdp_pkg;
 
     function new(int unsigned period);
       clear_period = period;
+      error_limit = 50;
       reset();
     endfunction
 
@@ -93,13 +91,6 @@ package tb_mdp_pkg;
       clear_count = 0;
       state = T_IDLE;
       wait_count = 0;
-    endfunction
-
-    function void error(string operation, string expected, string seen);
-      errors++;
-      if (errors == 1) first_error = $sformatf("cycle %0d %s", cycle, operation);
-      if (errors <= 50)
-        $display("ERROR cycle=%0d op=%s expected=%s seen=%s", cycle, operation, expected, seen);
     endfunction
 
     function bit train_read(cycle_in_t in);

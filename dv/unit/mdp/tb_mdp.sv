@@ -2,6 +2,7 @@
 module tb_mdp
   import sfl_pkg::*;
   import tb_mdp_pkg::*;
+  import tb_unit_pkg::*;
 ;
 
   localparam int unsigned LqDepth = 64;
@@ -67,7 +68,6 @@ module tb_mdp
   bit            random_mode;
   bit            disable_bit;
   mdp_dep_t      seen[DISPATCH_W];
-  int unsigned   groups_failed;
 
   function automatic lq_ptr_t lq_next(lq_ptr_t p);
     return (p.idx == lq_idx_t'(LqDepth - 1)) ? '{wrap: ~p.wrap, idx: '0} : '{wrap: p.wrap, idx: p.idx + 1'b1};
@@ -285,11 +285,7 @@ module tb_mdp
   endtask
 
   task automatic expect_true(bit condition, string what);
-    model.checks++;
-    if (!condition) begin
-      model.error(what, "true", "false");
-      groups_failed++;
-    end
+    model.expect_that(condition, what);
   endtask
 
   task automatic test_directed();
@@ -298,7 +294,7 @@ module tb_mdp
     vaddr_t store_pc = 64'h8000_5678;
     vaddr_t other_pc = 64'h8000_9abc;
     dispatch_uop_t store, load;
-    int unsigned e0 = model.errors;
+    int unsigned e0 = model.errors, c0 = model.checks;
 
     // Untrained pair: no prediction
     run_pair(store_pc, load_pc, 0, predicted, right_store);
@@ -392,8 +388,7 @@ module tb_mdp
     run_pair(store_pc, load_pc, 1, predicted, right_store);
     expect_true(!predicted, "cleared by the periodic clear");
 
-    if (model.errors == e0) $display("[%0d] directed cases: passed", cycle);
-    else $display("[%0d] directed cases: FAILED", cycle);
+    model.report("directed cases", e0, c0);
   endtask
 
   task automatic do_reset();
@@ -425,9 +420,11 @@ module tb_mdp
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    int unsigned e0;
+    int unsigned c0;
+    seed = take_seed();
     model = new(MDP_CLEAR_PERIOD);
+    model.seed = seed;
     $display("tb_mdp: seed %0d, clear period %0d", seed, MDP_CLEAR_PERIOD);
 
     // PCs that share SSIT rows and entries as well as distinct ones
@@ -438,12 +435,13 @@ module tb_mdp
 
     random_mode = 0;
     disable_bit = 0;
-    groups_failed = 0;
     do_reset();
     test_directed();
 
     // Random traffic with training, kills, disable periods and two clears
     do_reset();
+    e0 = model.errors;
+    c0 = model.checks;
     random_mode = 1;
     for (int i = 0; i < RandomCycles; i++) begin
       if ($urandom_range(9999) == 0) disable_bit = ~disable_bit;
@@ -457,10 +455,9 @@ module tb_mdp
     if (model.stat_steals == 0 || model.stat_lookup_during_write == 0 || model.stat_group_deps == 0 ||
         model.stat_clears == 0)
       model.error("random coverage", "steals, lookups during writes, group deps and clears", "a count of zero");
+    model.report("random run", e0, c0);
 
-    $display("[%0d] summary: %0d checks, %0d errors", cycle, model.checks, model.errors);
-    if (model.errors == 0 && groups_failed == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors, first at %s", model.errors, model.first_error);
+    model.summary();
     $finish;
   end
 

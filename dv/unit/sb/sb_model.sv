@@ -1,6 +1,7 @@
 // Store buffer reference model
 package tb_sb_pkg;
   import sfl_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
 
@@ -61,14 +62,8 @@ package tb_sb_pkg;
     return result;
   endfunction
 
-  class StoreBufferModel;
-    int unsigned seed;
-    longint      cycle;
-    int unsigned errors;
-    int unsigned checks;
-    int unsigned error_limit = 400;
+  class StoreBufferModel extends UnitChecker;
     bit          verbose;
-    string       first_error;
 
     sb_entry_t   entries[$];
     write_record_t writes[$];
@@ -104,15 +99,13 @@ package tb_sb_pkg;
 
     function new();
       next_serial = 1;
+      error_limit = 400;
     endfunction
 
+    // Dump the entries with each mismatch when asked to
     function void error(string operation, string expected, string seen);
-      errors++;
-      if (errors == 1) first_error = $sformatf("seed %0d cycle %0d %s", seed, cycle, operation);
       if (verbose) dump();
-      if (errors <= error_limit)
-        $display("ERROR seed=%0d cycle=%0d op=%s expected=%s seen=%s", seed, cycle, operation,
-                 expected, seen);
+      super.error(operation, expected, seen);
     endfunction
 
     function void dump();
@@ -124,11 +117,6 @@ package tb_sb_pkg;
                  cycle, i, entries[i].serial, entries[i].line, entries[i].epoch, entries[i].is_cbo,
                  entries[i].complete, entries[i].dropped, words);
       end
-    endfunction
-
-    function void expect_true(bit condition, string operation, string expected, string seen);
-      checks++;
-      if (!condition) error(operation, expected, seen);
     endfunction
 
     // A reset drops every entry; the drained memory stays, as the cache keeps it

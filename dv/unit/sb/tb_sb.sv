@@ -4,6 +4,7 @@
 module tb_sb
   import sfl_pkg::*;
   import tb_sb_pkg::*;
+  import tb_unit_pkg::*;
 ;
 
   localparam longint WatchdogCycles = 300000;
@@ -171,8 +172,6 @@ module tb_sb
   line_seen_t  own_req_log[$];
   line_seen_t  miss_log[$];
 
-  int unsigned groups_passed;
-  int unsigned groups_failed;
   longint      trace_from = -1;
   longint      trace_to = -1;
 
@@ -272,24 +271,7 @@ module tb_sb
   // ---------------------------------------------------------------------------
   // One clock cycle
   // ---------------------------------------------------------------------------
-  // Directed code asks the engine process for one cycle, so the cycle body is built once
-  int unsigned step_requests;
-  int unsigned steps_done;
-
-  task automatic step();
-    step_requests++;
-    wait (steps_done == step_requests);
-  endtask
-
-  initial begin
-    step_requests = 0;
-    steps_done = 0;
-    forever begin
-      wait (step_requests > steps_done);
-      engine_cycle();
-      steps_done++;
-    end
-  end
+  `include "sfl_unit_engine.svh"
 
   task automatic engine_cycle();
     bit          rsp_this_cycle;
@@ -634,10 +616,6 @@ module tb_sb
     miss_log.push_back(l);
   endfunction
 
-  task automatic steps(int unsigned n);
-    repeat (n) step();
-  endtask
-
   // Step until every entry has left the buffer
   task automatic drain_all(string what, int unsigned limit = DrainLimit);
     int unsigned guard = 0;
@@ -649,15 +627,7 @@ module tb_sb
   endtask
 
   task automatic report(string name, int unsigned errors_before, int unsigned checks_before);
-    int unsigned errors = model.errors - errors_before;
-    int unsigned checks = model.checks - checks_before;
-    if (errors == 0 && checks > 0) begin
-      groups_passed++;
-      $display("[%0d] %s: passed, %0d checks", cycle, name, checks);
-    end else begin
-      groups_failed++;
-      $display("[%0d] %s: FAILED, %0d errors in %0d checks", cycle, name, errors, checks);
-    end
+    model.report(name, errors_before, checks_before);
   endtask
 
   function automatic void directed_knobs();
@@ -1131,8 +1101,7 @@ module tb_sb
   // ---------------------------------------------------------------------------
   task automatic test_random(int unsigned run, int unsigned run_seed, bit reset_at_end);
     int unsigned e0 = model.errors, c0 = model.checks;
-    void'($urandom(run_seed));
-    model.seed = run_seed;
+    model.reseed(run_seed);
     random_mode = 1;
     write_percent = 35 + 15 * run;
     load_percent = 60;
@@ -1172,9 +1141,8 @@ module tb_sb
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = take_seed();
     if ($value$plusargs("trace_from=%d", trace_from)) trace_to = trace_from + 400;
-    void'($urandom(seed));
     model = new();
     model.seed = seed;
     active_cfg = '0;
@@ -1221,10 +1189,7 @@ module tb_sb
       test_random(run, seed * 1000 + run, run == 0);
     end
 
-    $display("[%0d] summary: %0d groups passed, %0d failed, %0d checks, %0d errors", cycle,
-             groups_passed, groups_failed, model.checks, model.errors);
-    if (model.errors == 0 && groups_failed == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors, first at %s", model.errors, model.first_error);
+    model.summary();
     $finish;
   end
 
