@@ -11,12 +11,24 @@ directed cases first and then random runs on fixed seeds, prints its progress
 as it goes, and ends with ``TEST PASSED`` or ``TEST FAILED`` and the first
 error. A cycle watchdog stops a hung run.
 
+The benches share their scaffolding, which is placed in ``dv/unit/common``.
+``sfl_unit_clock.svh`` gives the clock, the reset and the watchdog, and
+``sfl_unit_engine.svh`` gives the step engine of the LQ and SB benches, which
+runs one cycle of the bench's ``engine_cycle`` task for each ``step()`` of
+directed code. ``tb_unit_pkg`` takes the seed and holds ``UnitChecker``, the
+base class of every unit model (the DTLB bench creates one directly). It counts
+checks and errors, reports each group of checks, and prints the summary and
+the verdict. Every error line has the form ``ERROR seed=<n> cycle=<n>
+op=<operation> expected=<value> seen=<value>``. A group in which no check ran
+fails, because its stimulus never reached the case.
+
 You run one bench with::
 
    make test ONLY=lq BUILD=build/unitdv
    make test ONLY=lq_depth16 BUILD=build/unitdv
    make test ONLY=sb BUILD=build/unitdv
    make test ONLY=mdp BUILD=build/unitdv
+   make test ONLY=dtlb BUILD=build/unitdv
 
 The seed comes from ``SEED_<name>`` in ``dv/tests.mk`` (default 1). Each random
 run inside a bench derives its own seed from it (seed times 1000 plus the run
@@ -383,7 +395,8 @@ killed op, a superpage split by a PMP bound and the SFENCE.VMA by address of
 one of its pieces (second-review case 5), fences by ASID and global entries,
 and a part that joins a walk in the cycle of its fill. A random run of 20,000
 cycles follows, with kills, fences, walker stalls and changes of privilege,
-SUM, MXR and ASID. The bench passes on seed 1.
+SUM, MXR and ASID. The random run draws from the seed plusarg. The bench
+passes on seed 1, and its binary also passed with ``+seed=2``, ``3`` and ``4``.
 
 Known failures
 --------------
