@@ -1473,6 +1473,66 @@ Reconfiguration tests. The earlier RTL, before the reworked units were
 merged, gave 644 cycles for the way disable and 69.9% and 68.9% for the way 0
 throughput.
 
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is
+listed in ``dv/mutants/enabled_units.txt`` to its own copy of the tree, and
+runs the row's test there. The rows are deliberate test bugs and never enter
+the product tree. A row is killed when its test fails a check or the
+testbench's cycle watchdog fires. A build error, a wall-clock time-out or a
+missing result is reported as such and fails the run, as does a survivor
+that is not waived. To try the rows of units that are not enabled, you set
+``MUTANT_UNITS`` (for example ``make mutants MUTANT_UNITS="sfl_sq sfl_cfg"``).
+
+The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq`` and
+``sfl_cfg`` are enabled. The rows of ``sfl_lq``, ``sfl_dcache``, ``sfl_mshr``
+and ``sfl_amo`` are drawn but were not run.
+
+.. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
+   :header-rows: 1
+
+   * - rows
+     - unit
+     - test
+     - outcome
+   * - M001, M003, M004, M012, M015
+     - ``sfl_sb``
+     - ``sb``
+     - killed
+   * - M013, M014
+     - ``sfl_sb``
+     - ``sb``
+     - survived, waived without a proof of equivalence (``dv/mutants/waived.txt``)
+   * - M005
+     - ``sfl_mdp``
+     - ``mdp``
+     - killed
+   * - M017, M018
+     - ``sfl_dtlb``
+     - ``dtlb``
+     - killed
+   * - M016
+     - ``sfl_agu``
+     - ``lsu_split``
+     - killed by the cycle watchdog, no op is dispatched
+   * - M028
+     - ``sfl_cfg``
+     - ``cfg_smoke``
+     - killed, the register port refuses every access
+   * - M029
+     - ``sfl_sq``
+     - ``lsu_random``
+     - killed by one load of seed 1 that took the data of a younger store
+   * - M030
+     - ``sfl_sq``
+     - ``lsu_random``
+     - killed, store addresses are never recorded and 5,544 load values are wrong
+
+Note that M029 is caught by a single load in ``lsu_random``. A change of that
+test's stimulus can therefore let it survive, and the row must then get a
+directed test.
+
 Known issues and limits
 -----------------------
 
