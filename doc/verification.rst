@@ -1617,6 +1617,7 @@ The harnesses leave these cases out:
   only the selection, the LQ index and the SQ index of each replay, not its
   address, half or bus error.
 * The arbiter harness advances only while a grant is offered.
+
 Mutants
 -------
 
