@@ -417,40 +417,85 @@ committed, reached the head and every older store has drained from the SB.
 Store buffer
 ------------
 
-Entries are allocated at the tail in order and may finish in any order. The
-head moves to the oldest live entry, so a slot freed out of order is reused
-once the head has passed it, and the occupancy that backpressures the SQ counts
-those slots. Each entry keeps a line, a byte mask, its data, the way, its
-ownership state, its epoch and the words already written (``sent``). An entry
-allocated while older entries of its line are live records them in a wait
-vector and is not offered until they are finished, and a store combines only
-into the youngest entry of its line.
+Entries are allocated at the tail in order and may finish in any order. Each
+entry keeps a line, a byte mask, its data, the way, its ownership state, its
+epoch and the words already written (``sent``). An entry allocated while older
+entries of its line are live records them in a wait vector and is not offered
+until they are finished, and a store combines only into the youngest entry of
+its line. The head moves in each cycle to the entry that was the oldest live
+one in the cycle before, so it can rest for one cycle on a slot that has just
+finished. A slot freed out of order is reused once the head has passed it, and
+the occupancy that backpressures the SQ counts those slots.
 
 An entry asks for ownership with ``COH_OWN_CHECK`` as soon as it is allocated.
 On ``M`` or ``E`` it is owned and keeps the way. Otherwise it sends
 ``MISS_OWN`` (``have_shared`` and ``way`` set for a line in S) and checks again
 after the MSHR's ``fill_done``. A ``line_lost`` event clears the owned bit of
 every entry of that line. A lost entry asks again at the drain point, which is
-the head under TSO and the oldest epoch under RVWMO.
+the oldest live entry under TSO and the oldest epoch under RVWMO. The next
+ownership check and the next ``MISS_OWN`` are picked, oldest first, one cycle
+before they are presented, and the pick leaves out the request being
+presented, so checks still go back to back. A ``MISS_OWN`` whose entry leaves
+``OWN_MISS`` before it is taken is withdrawn.
 
-Each cycle the SB ranks up to four entries (``rank`` 0 to 3). The one partly
-written entry, if any, is rank 0. Under TSO the ranks are consecutive live
-entries from the head, and the chain stops at the first entry that is not
-owned. Under RVWMO they are the owned entries of the oldest epoch, oldest
-first. Each bank gets the lowest pending word of the first ranked entry that
-has one there, and a later entry is offered only when every entry before it
-fits whole into the offer (``last``). The data cache accepts a rank only when
-every word of the ranks before it is accepted and those entries are finished,
-so at most one entry is ever partly written. That entry's line, or else the
-line of the rank 0 entry while it is offered, is ``busy_line``, which the
-coherence port uses to retry snoops, evictions and cleans. A word with a partial byte mask is read into the single merge stage,
-one a cycle, and written back once its macro is free. An entry offered in a
-cycle takes no more stores in that cycle.
+The drain offer is chosen one cycle before it is presented to the data
+arrays, and it is chosen as if every word presented in the choosing cycle were
+written. It is therefore presented only when every word of the previous offer
+was accepted. After a refusal the refused words are presented again, and the
+banks they leave free take the chosen words of their first entry when the
+chosen offer continues that entry. After a second refusal in a row the cycle
+is left empty, so that the next offer is chosen from the real state and an
+offer that can never be taken is not repeated. An offer is dropped whole when
+one of its entries is no longer owned, so that under TSO a later entry never
+goes ahead of it. The data and byte masks are read from the entries when the
+offer is presented, so a store that joined an entry in the choosing cycle is
+written too. That store clears the ``last`` mark of its entry in the offer,
+because the joined word is not in it.
 
-Finished entries queue their ``sb_release`` events, which leave one a cycle.
-A CBO.CLEAN, CBO.FLUSH or CBO.INVAL entry is presented on ``cbo_valid`` and
-``cbo`` when it is the head, is held, and is freed in the cycle of
-``cbo_done``.
+The SB ranks up to four entries (``rank`` 0 to 3). The one partly written
+entry, if any, is rank 0. Under TSO the ranks are consecutive slots from the
+oldest live entry, and the chain stops at the first slot that is not owned.
+Under RVWMO they are the owned entries of the oldest epoch, oldest first. Each
+bank gets the lowest pending word of the first ranked entry that has one
+there, and a later entry is offered only when every entry before it fits
+whole into the offer (``last``). Under RVWMO a later entry must also fit whole
+itself, because the data cache takes it whole or not at all. The data cache
+accepts a rank in the cycle it is presented, and under TSO only when every
+word of the ranks before it is accepted and those entries are finished, so at
+most one entry is ever partly written. That entry's line, or else the line of
+the rank 0 entry while it is presented, is ``busy_line``, which the coherence
+port uses to retry snoops, evictions and cleans. A word with a partial byte
+mask is read into the single merge stage, one a cycle, and written back once
+its macro is free. An entry presented in a cycle takes no more stores in that
+cycle.
+
+The SB raises ``urgent`` from a register when it holds 12 or more live
+entries, or after four offers in a row were refused whole, and directly while
+``drain_wait`` is high. Finished entries queue their ``sb_release_evt`` events,
+which leave one a cycle from the cycle after the entry finished. A CBO.CLEAN,
+CBO.FLUSH or CBO.INVAL entry is allocated with an empty byte mask, so no load
+forwards from it. It is presented on ``cbo_valid`` and ``cbo`` when the head
+rests on it, is held, and is freed in the cycle of ``cbo_done``.
+
+.. list-table:: Store buffer outputs to other units
+   :header-rows: 1
+
+   * - output
+     - driven from
+   * - ``drain`` (line, way, word, rank, valid)
+     - offer register, cleared when the offer is not presented
+   * - ``drain`` (data, mask, last)
+     - entry registers, selected by the offer register
+   * - ``drain.urgent``
+     - register, or ``drain_wait``
+   * - SB client of ``coh_req``, ``own_miss_req``
+     - request registers
+   * - ``sb_release_evt``, ``sb_empty``
+     - registers
+   * - ``busy_line``
+     - partly written entry, or the offer register
+   * - ``sb_write_ready``
+     - combining match of the incoming store
 
 Data cache and coherence port
 -----------------------------

@@ -40,7 +40,6 @@ module sfl_sb
   localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
   localparam int unsigned CountW = SB_IDX_W + 1;
   localparam int unsigned CheckSlots = 3;
-  localparam int unsigned Ranks = 4;
   localparam int unsigned HighWater = 12;
   localparam int unsigned StarveLimit = 4;
   localparam int unsigned StarveW = $clog2(StarveLimit + 1);
@@ -75,15 +74,6 @@ module sfl_sb
     epoch_t     epoch;
   } entry_ctrl_t;
 
-  // Word offered in one bank
-  typedef struct packed {
-    logic      valid;
-    sb_idx_t   entry;
-    word_idx_t word;
-    logic [1:0] rank;
-    logic      last;
-  } offer_t;
-
   function automatic word_vec_t words_of(line_mask_t mask);
     word_vec_t words;
     for (int w = 0; w < LINE_WORDS; w++) begin
@@ -113,24 +103,23 @@ module sfl_sb
   logic        [  CountW-1:0] count_q;
   epoch_t                     epoch_q;
   epoch_t                     epoch_d;
+  epoch_t                     oldest_epoch_q;
+  epoch_t                     oldest_epoch_d;
   entry_vec_t                 evt_pending_q;
   entry_vec_t                 evt_pending_d;
   logic        [ StarveW-1:0] refused_q;
   logic                       ready_q;
 
   entry_vec_t                 valid;
-  entry_vec_t                 valid_d;
   entry_vec_t                 partial;
   word_vec_t   [SB_DEPTH-1:0] pending;
   sb_idx_t                    head_idx;
   sb_idx_t                    tail_idx;
-  epoch_t                     oldest_epoch;
   logic                       tso;
 
-  assign head_idx     = head_q[SB_IDX_W-1:0];
-  assign tail_idx     = tail_q[SB_IDX_W-1:0];
-  assign oldest_epoch = ctrl_q[head_idx].epoch;
-  assign tso          = active_cfg_i.model == MODEL_TSO;
+  assign head_idx = head_q[SB_IDX_W-1:0];
+  assign tail_idx = tail_q[SB_IDX_W-1:0];
+  assign tso      = active_cfg_i.model == MODEL_TSO;
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
@@ -140,159 +129,54 @@ module sfl_sb
     end
   end
 
-  // Find the entries that may write now
-  entry_vec_t owned_ready;
-  entry_vec_t candidate;
+  // Find the entries that may write and those of the oldest epoch
+  entry_vec_t owned;
+  entry_vec_t in_oldest_epoch;
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
-      owned_ready[i] = ctrl_q[i].valid && !ctrl_q[i].is_cbo && (ctrl_q[i].own == OWN_OWNED) &&
-          (pending[i] != '0);
-      candidate[i] = tso ? ctrl_q[i].valid :
-          (owned_ready[i] && (ctrl_q[i].epoch == oldest_epoch) && ((wait_q[i] & valid) == '0));
+      owned[i] = ctrl_q[i].valid && !ctrl_q[i].is_cbo && (ctrl_q[i].own == OWN_OWNED);
+      in_oldest_epoch[i] = ctrl_q[i].epoch == oldest_epoch_q;
     end
   end
 
-  // Rank up to four entries, the partly written one first. Under TSO the
-  // ranks are consecutive entries from the head, and the partly written
-  // entry is always the head.
-  entry_vec_t [Ranks:0] remain;
-  entry_vec_t [Ranks-1:0] rank_pick;
-  logic       [Ranks-1:0] rank_found;
-  sb_idx_t    [Ranks-1:0] rank_idx;
-  logic       [Ranks-1:0] rank_ok;
-  entry_vec_t             first_pick;
-  logic                   first_found;
-
-  sfl_bit_pick_from #(
-    .N(SB_DEPTH)
-  ) u_first_pick (
-    .vec_i   (candidate),
-    .start_i (head_idx),
-    .onehot_o(first_pick),
-    .found_o (first_found)
-  );
-
-  assign rank_pick[0]  = (partial != '0) ? partial : first_pick;
-  assign rank_found[0] = (partial != '0) || first_found;
-  assign remain[0]     = candidate;
-
-  for (genvar rank = 0; rank < Ranks; rank++) begin : g_rank
-    assign remain[rank+1] = remain[rank] & ~rank_pick[rank];
-
-    if (rank > 0) begin : g_next
-      sfl_bit_pick_from #(
-        .N(SB_DEPTH)
-      ) u_pick (
-        .vec_i   (remain[rank]),
-        .start_i (head_idx),
-        .onehot_o(rank_pick[rank]),
-        .found_o (rank_found[rank])
-      );
-    end
-
-    sfl_onehot_encode #(
-      .N(SB_DEPTH)
-    ) u_encode (
-      .onehot_i(rank_pick[rank]),
-      .index_o (rank_idx[rank])
-    );
-
-    if (rank == 0) begin : g_first_ok
-      assign rank_ok[rank] = rank_found[rank] && owned_ready[rank_idx[rank]];
-    end else begin : g_later_ok
-      assign rank_ok[rank] = rank_found[rank] && owned_ready[rank_idx[rank]] &&
-          (!tso || rank_ok[rank-1]);
-    end
-  end
-
-  // Give each bank the lowest pending word of the first ranked entry that has
-  // one there. A later entry is offered only behind entries offered whole.
-  offer_t [BANKS-1:0] offer;
-
-  logic [BANKS-1:0] offer_used;
-  logic             offer_go;
-  logic             offer_whole;
-  word_vec_t        offer_words;
-
-  always_comb begin
-    offer       = '0;
-    offer_used  = '0;
-    offer_go    = 1'b1;
-    offer_whole = 1'b1;
-    offer_words = '0;
-    for (int rank = 0; rank < Ranks; rank++) begin
-      if (offer_go && rank_ok[rank]) begin
-        offer_words = pending[rank_idx[rank]];
-        offer_whole = 1'b1;
-        for (int bank = 0; bank < BANKS; bank++) begin
-          if (offer_words[bank] || offer_words[bank+BANKS]) begin
-            if (!offer_used[bank]) begin
-              offer[bank].valid = 1'b1;
-              offer[bank].entry = rank_idx[rank];
-              offer[bank].word  = offer_words[bank] ? word_idx_t'(bank) : word_idx_t'(bank + BANKS);
-              offer[bank].rank  = 2'(rank);
-              offer_used[bank]        = 1'b1;
-              if (offer_words[bank] && offer_words[bank+BANKS]) begin
-                offer_whole = 1'b0;
-              end
-            end else begin
-              offer_whole = 1'b0;
-            end
-          end
-        end
-        for (int bank = 0; bank < BANKS; bank++) begin
-          if (offer[bank].valid && (offer[bank].rank == 2'(rank))) begin
-            offer[bank].last = offer_whole;
-          end
-        end
-        offer_go = offer_whole;
-      end else begin
-        offer_go = 1'b0;
-      end
-    end
-  end
-
-  // Present the offered words
-  logic urgent;
-
-  assign urgent = (count_q >= CountW'(HighWater)) || (refused_q >= StarveW'(StarveLimit)) ||
-      drain_wait_i;
-
-  always_comb begin
-    drain_o          = '0;
-    drain_o.urgent   = urgent;
-    drain_o.in_order = tso;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      drain_o.word[bank].valid = offer[bank].valid;
-      drain_o.word[bank].line  = line_q[offer[bank].entry];
-      drain_o.word[bank].way   = way_q[offer[bank].entry];
-      drain_o.word[bank].word  = offer[bank].word;
-      drain_o.word[bank].rank  = offer[bank].rank;
-      drain_o.word[bank].last  = offer[bank].last;
-      drain_o.word[bank].data  = data_q[offer[bank].entry][offer[bank].word*XLEN+:XLEN];
-      drain_o.word[bank].mask  = mask_q[offer[bank].entry][offer[bank].word*WORD_BYTES+:WORD_BYTES];
-    end
-  end
-
-  // Collect the offered entries and the accepted words per entry
+  // Offer words to the data arrays one cycle after choosing them
+  logic                      urgent_d;
+  logic                      write_joins;
+  sb_idx_t                   target_idx;
   word_vec_t  [SB_DEPTH-1:0] accepted;
-  logic       [   BANKS-1:0] offered_any;
   entry_vec_t                offered_entry;
+  logic                      offered_any;
+  logic                      first_offered;
+  line_addr_t                first_line;
 
-  always_comb begin
-    accepted      = '0;
-    offered_entry = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      offered_any[bank] = offer[bank].valid;
-      if (offer[bank].valid) begin
-        offered_entry[offer[bank].entry] = 1'b1;
-      end
-      if (offer[bank].valid && drain_accept_i[bank]) begin
-        accepted[offer[bank].entry][offer[bank].word] = 1'b1;
-      end
-    end
-  end
+  sfl_sb_drain u_drain (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tso_i         (tso),
+    .head_idx_i    (head_idx),
+    .valid_i       (valid),
+    .owned_i       (owned),
+    .oldest_epoch_i(in_oldest_epoch),
+    .partial_i     (partial),
+    .pending_i     (pending),
+    .order_wait_i  (wait_q),
+    .line_i        (line_q),
+    .way_i         (way_q),
+    .mask_i        (mask_q),
+    .data_i        (data_q),
+    .joined_valid_i(write_joins),
+    .joined_idx_i  (target_idx),
+    .urgent_i      (urgent_d),
+    .drain_wait_i  (drain_wait_i),
+    .drain_o       (drain_o),
+    .accept_i      (drain_accept_i),
+    .accepted_o    (accepted),
+    .offered_o     (offered_entry),
+    .offer_any_o   (offered_any),
+    .first_valid_o (first_offered),
+    .first_line_o  (first_line)
+  );
 
   // Report the partly written entry, or else the first offered one, as the
   // line that snoops and evictions must wait for. Holding the offered entry
@@ -307,8 +191,8 @@ module sfl_sb
     .index_o (partial_idx)
   );
 
-  assign busy_line_o.valid = (partial != '0) || (rank_ok[0] && offered_entry[rank_idx[0]]);
-  assign busy_line_o.line  = (partial != '0) ? line_q[partial_idx] : line_q[rank_idx[0]];
+  assign busy_line_o.valid = (partial != '0) || first_offered;
+  assign busy_line_o.line  = (partial != '0) ? line_q[partial_idx] : first_line;
 
   // Hand a line operation at the head to the atomics unit
   entry_ctrl_t head_ctrl;
@@ -337,23 +221,23 @@ module sfl_sb
   logic       alloc;
   logic       combine;
   sb_idx_t    combine_idx;
-  sb_idx_t    target_idx;
 
-  assign write_line    = write_i.pa[PA_W-1:LINE_OFF_W];
-  assign write_word    = write_i.pa[LINE_OFF_W-1:WORD_OFF_W];
-  assign write_zero    = (write_i.mtype == MOP_CBO) && (write_i.cbo_op == CBO_ZERO);
-  assign write_store   = (write_i.mtype == MOP_STORE) || write_zero;
+  assign write_line = write_i.pa[PA_W-1:LINE_OFF_W];
+  assign write_word = write_i.pa[LINE_OFF_W-1:WORD_OFF_W];
+  assign write_zero = (write_i.mtype == MOP_CBO) && (write_i.cbo_op == CBO_ZERO);
+  assign write_store = (write_i.mtype == MOP_STORE) || write_zero;
   assign write_line_op = (write_i.mtype == MOP_CBO) && (write_i.cbo_op != CBO_ZERO);
-  assign write_mask    = write_zero ? '1 : (line_mask_t'(write_i.mask) << (write_word * WORD_BYTES));
-  assign write_data    = write_zero ? '0 : {LINE_WORDS{write_i.data}};
-  assign youngest_idx  = tail_idx - sb_idx_t'(1);
-  assign full          = (count_q == FullCount);
+  assign write_mask = write_zero ? '1 : (line_mask_t'(write_i.mask) << (write_word * WORD_BYTES));
+  assign write_data = write_zero ? '0 : {LINE_WORDS{write_i.data}};
+  assign youngest_idx = tail_idx - sb_idx_t'(1);
+  assign full = (count_q == FullCount);
 
-  // Combine into the youngest entry of its line if it is in the current
-  // epoch and has not begun to write:
-  // only the youngest under TSO, any such entry under RVWMO. An entry offered
+  // Combine into an entry of the line that is in the current epoch and has
+  // not begun to write, only the youngest entry under TSO. An entry offered
   // in this cycle takes no more stores, because its words may be written now
-  // and the entry must stay whole or be the one partly written entry.
+  // and the entry must stay whole or be the one partly written entry. A store
+  // that joins an entry chosen for the next offer clears the last mark of
+  // that entry when the offer is presented.
   entry_vec_t superseded;
   entry_vec_t dropping;
 
@@ -395,15 +279,17 @@ module sfl_sb
   assign alloc         = write_fire && needs_entry;
   assign combine       = write_fire && write_store && combine_ok;
   assign target_idx    = combine ? combine_idx : tail_idx;
+  assign write_joins   = write_fire && write_store;
 
-  // Request ownership checks, oldest first, held until accepted
+  // Request ownership checks, oldest first. The next request is picked a
+  // cycle ahead without the presented one, so checks can go back to back.
   entry_vec_t                            check_request;
-  entry_vec_t                            check_pick;
-  sb_idx_t                               check_pick_idx;
-  logic                                  check_found;
-  logic                                  hold_q;
-  sb_idx_t                               hold_idx_q;
-  sb_idx_t                               check_idx;
+  entry_vec_t                            check_next;
+  logic                                  check_next_found;
+  sb_idx_t                               check_next_idx;
+  logic                                  check_valid_q;
+  sb_idx_t                               check_idx_q;
+  line_addr_t                            check_line_q;
   logic                                  check_slot_free;
   logic                                  check_fire;
   logic                                  rsp_fire;
@@ -413,7 +299,8 @@ module sfl_sb
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
-      check_request[i] = ctrl_q[i].valid && !ctrl_q[i].is_cbo && (ctrl_q[i].own == OWN_CHECK);
+      check_request[i] = ctrl_q[i].valid && !ctrl_q[i].is_cbo && (ctrl_q[i].own == OWN_CHECK) &&
+          !(check_valid_q && (check_idx_q == sb_idx_t'(i)));
     end
   end
 
@@ -422,27 +309,38 @@ module sfl_sb
   ) u_check_pick (
     .vec_i   (check_request),
     .start_i (head_idx),
-    .onehot_o(check_pick),
-    .found_o (check_found)
+    .onehot_o(check_next),
+    .found_o (check_next_found)
   );
 
   sfl_onehot_encode #(
     .N(SB_DEPTH)
   ) u_check_encode (
-    .onehot_i(check_pick),
-    .index_o (check_pick_idx)
+    .onehot_i(check_next),
+    .index_o (check_next_idx)
   );
 
-  assign check_idx       = hold_q ? hold_idx_q : check_pick_idx;
-  assign own_req_valid_o = (hold_q || check_found) && check_slot_free;
+  assign own_req_valid_o = check_valid_q && check_slot_free;
   assign check_fire      = own_req_valid_o && own_req_ready_i;
   assign rsp_fire        = coh_rsp_valid_i && (coh_rsp_i.client == COH_CLIENT_SB);
 
   always_comb begin
     own_req_o      = '0;
     own_req_o.op   = COH_OWN_CHECK;
-    own_req_o.line = line_q[check_idx];
-    own_req_o.set  = line_q[check_idx][SET_W-1:0];
+    own_req_o.line = check_line_q;
+    own_req_o.set  = check_line_q[SET_W-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      check_idx_q   <= '0;
+      check_line_q  <= '0;
+    end else if (!check_valid_q || check_fire) begin
+      check_valid_q <= check_next_found;
+      check_idx_q   <= check_next_idx;
+      check_line_q  <= line_q[check_next_idx];
+    end
   end
 
   sfl_fifo #(
@@ -454,19 +352,23 @@ module sfl_sb
     .flush_i     (1'b0),
     .push_valid_i(check_fire),
     .push_ready_o(check_slot_free),
-    .push_data_i (check_idx),
+    .push_data_i (check_idx_q),
     .pop_valid_o (rsp_pending),
     .pop_ready_i (rsp_fire),
     .pop_data_o  (rsp_idx),
     .count_o     (check_count)
   );
 
-  // Request MSHRs, oldest first
+  // Request MSHRs, oldest first, from a request picked a cycle ahead
   entry_vec_t miss_request;
+  entry_vec_t miss_next;
+  logic       miss_next_found;
+  sb_idx_t    miss_next_idx;
   entry_vec_t miss_pick;
   sb_idx_t    miss_idx;
-  logic       miss_found;
   logic       miss_fire;
+  miss_req_t  miss_req_d;
+  miss_req_t  miss_req_q;
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
@@ -477,10 +379,17 @@ module sfl_sb
   sfl_bit_pick_from #(
     .N(SB_DEPTH)
   ) u_miss_pick (
-    .vec_i   (miss_request),
+    .vec_i   (miss_request & ~miss_pick),
     .start_i (head_idx),
-    .onehot_o(miss_pick),
-    .found_o (miss_found)
+    .onehot_o(miss_next),
+    .found_o (miss_next_found)
+  );
+
+  sfl_onehot_encode #(
+    .N(SB_DEPTH)
+  ) u_miss_next_encode (
+    .onehot_i(miss_next),
+    .index_o (miss_next_idx)
   );
 
   sfl_onehot_encode #(
@@ -490,15 +399,27 @@ module sfl_sb
     .index_o (miss_idx)
   );
 
-  assign own_miss_valid_o = miss_found;
+  // Withdraw the held request once its entry has left OWN_MISS
+  assign own_miss_valid_o = (miss_pick & miss_request) != '0;
   assign miss_fire        = own_miss_valid_o && own_miss_rsp_i.accepted;
+  assign own_miss_req_o   = miss_req_q;
 
   always_comb begin
-    own_miss_req_o             = '0;
-    own_miss_req_o.kind        = MISS_OWN;
-    own_miss_req_o.line        = line_q[miss_idx];
-    own_miss_req_o.have_shared = ctrl_q[miss_idx].have_shared;
-    own_miss_req_o.way         = way_q[miss_idx];
+    miss_req_d             = '0;
+    miss_req_d.kind        = MISS_OWN;
+    miss_req_d.line        = line_q[miss_next_idx];
+    miss_req_d.have_shared = ctrl_q[miss_next_idx].have_shared;
+    miss_req_d.way         = way_q[miss_next_idx];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_pick  <= '0;
+      miss_req_q <= '0;
+    end else if (!own_miss_valid_o || miss_fire) begin
+      miss_pick  <= miss_next_found ? miss_next : '0;
+      miss_req_q <= miss_req_d;
+    end
   end
 
   // Find entries that a fill error drops in this cycle, so no store joins them
@@ -525,7 +446,29 @@ module sfl_sb
     end
   end
 
+  // Find the oldest live entry, where the head moves next
+  entry_vec_t oldest_live;
+  sb_idx_t    oldest_idx;
+  logic       any_live;
+
+  sfl_bit_pick_from #(
+    .N(SB_DEPTH)
+  ) u_oldest_pick (
+    .vec_i   (valid),
+    .start_i (head_idx),
+    .onehot_o(oldest_live),
+    .found_o (any_live)
+  );
+
+  sfl_onehot_encode #(
+    .N(SB_DEPTH)
+  ) u_oldest_encode (
+    .onehot_i(oldest_live),
+    .index_o (oldest_idx)
+  );
+
   // Update entries
+  entry_vec_t valid_d;
   entry_vec_t drop;
   entry_vec_t way_write;
   entry_vec_t done;
@@ -537,7 +480,7 @@ module sfl_sb
       logic        target;
       entry          = ctrl_q[i];
       target         = write_fire && write_store && (target_idx == sb_idx_t'(i));
-      at_drain_point = tso ? (head_idx == sb_idx_t'(i)) : (ctrl_q[i].epoch == oldest_epoch);
+      at_drain_point = tso ? oldest_live[i] : in_oldest_epoch[i];
       drop[i]        = 1'b0;
       way_write[i]   = 1'b0;
 
@@ -560,7 +503,7 @@ module sfl_sb
       end
 
       // Note requests sent
-      if (check_fire && (check_idx == sb_idx_t'(i))) begin
+      if (check_fire && (check_idx_q == sb_idx_t'(i))) begin
         entry.own           = OWN_CHECK_WAIT;
         entry.lost_in_check = 1'b0;
       end
@@ -595,8 +538,12 @@ module sfl_sb
         entry.own = OWN_CHECK;
       end
 
-      // Merge byte masks
+      // Merge byte masks. A line operation takes an entry with an empty mask,
+      // because a stale mask left in the slot would let loads forward from it.
       mask_d[i] = mask_q[i];
+      if (alloc && (tail_idx == sb_idx_t'(i))) begin
+        mask_d[i] = '0;
+      end
       if (target) begin
         mask_d[i] = (alloc ? '0 : mask_q[i]) | write_mask;
       end
@@ -616,7 +563,7 @@ module sfl_sb
       // Release a finished entry, a dropped one, and a finished line operation
       done[i] = ctrl_q[i].valid &&
           ((!ctrl_q[i].is_cbo && (accepted[i] != '0) && !lost_hit[i] &&
-            ((words_of(mask_d[i]) & ~sent_d[i]) == '0)) ||
+            ((pending[i] & ~accepted[i]) == '0)) ||
            (ctrl_q[i].own == OWN_DROPPED) ||
            (ctrl_q[i].is_cbo && cbo_done_i && (head_idx == sb_idx_t'(i))));
       if (done[i]) begin
@@ -654,53 +601,55 @@ module sfl_sb
     end
   end
 
-  // Move the head to the oldest live entry
-  entry_vec_t head_pick;
-  sb_idx_t    head_pick_idx;
-  logic       head_found;
-
-  sfl_bit_pick_from #(
-    .N(SB_DEPTH)
-  ) u_head_pick (
-    .vec_i   (valid_d),
-    .start_i (head_idx),
-    .onehot_o(head_pick),
-    .found_o (head_found)
-  );
-
-  sfl_onehot_encode #(
-    .N(SB_DEPTH)
-  ) u_head_encode (
-    .onehot_i(head_pick),
-    .index_o (head_pick_idx)
-  );
+  // Move the head to the entry that was oldest in this cycle. The head may
+  // then rest for a cycle on a slot that has just finished, which only delays
+  // the reuse of that slot, and keeps the accept of the drain out of the
+  // head and count update.
+  logic [StarveW-1:0] refused_d;
+  logic [ CountW-1:0] count_d;
 
   always_comb begin
-    tail_d  = tail_q + sb_ptr_t'(alloc);
-    epoch_d = epoch_q;
-    if (head_found) begin
-      head_d = {head_q[SB_IDX_W] ^ (head_pick_idx < head_idx), head_pick_idx};
-    end else begin
-      head_d = tail_d;
+    tail_d         = tail_q + sb_ptr_t'(alloc);
+    epoch_d        = epoch_q;
+    head_d         = tail_q;
+    oldest_epoch_d = epoch_q;
+    if (any_live) begin
+      head_d         = {head_q[SB_IDX_W] ^ (oldest_idx < head_idx), oldest_idx};
+      oldest_epoch_d = ctrl_q[oldest_idx].epoch;
     end
     if (write_fire && write_i.epoch_close) begin
       epoch_d = epoch_q + epoch_t'(1);
     end
+    count_d = CountW'(tail_d - head_d);
   end
 
+  // Count offers refused whole, and raise the drain priority after a few
+  always_comb begin
+    refused_d = refused_q;
+    if (drain_accept_i != '0) begin
+      refused_d = '0;
+    end else if (offered_any && (refused_q < StarveW'(StarveLimit))) begin
+      refused_d = refused_q + StarveW'(1);
+    end
+  end
+
+  // Count the live entries of the next cycle for the high-water mark, because
+  // the slot count lags while the head rests on a finished slot
+  logic [CountW-1:0] live_count_d;
+
+  assign live_count_d = CountW'($countones(valid_d));
+  assign urgent_d = (live_count_d >= CountW'(HighWater)) || (refused_d >= StarveW'(StarveLimit));
+
   // Send one release event a cycle, any order
-  entry_vec_t evt_request;
   entry_vec_t evt_pick;
   sb_idx_t    evt_idx;
   logic       evt_found;
   sb_event_t  release_evt_q;
 
-  assign evt_request = evt_pending_q | done;
-
   sfl_bit_pick_from #(
     .N(SB_DEPTH)
   ) u_evt_pick (
-    .vec_i   (evt_request),
+    .vec_i   (evt_pending_q),
     .start_i (head_idx),
     .onehot_o(evt_pick),
     .found_o (evt_found)
@@ -713,24 +662,23 @@ module sfl_sb
     .index_o (evt_idx)
   );
 
-  assign evt_pending_d = evt_request & ~evt_pick;
+  assign evt_pending_d = (evt_pending_q & ~evt_pick) | done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q        <= '0;
-      mask_q        <= '0;
-      sent_q        <= '0;
-      wait_q        <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-      count_q       <= '0;
-      epoch_q       <= '0;
-      evt_pending_q <= '0;
-      refused_q     <= '0;
-      ready_q       <= 1'b0;
-      hold_q        <= 1'b0;
-      hold_idx_q    <= '0;
-      release_evt_q <= '0;
+      ctrl_q         <= '0;
+      mask_q         <= '0;
+      sent_q         <= '0;
+      wait_q         <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      count_q        <= '0;
+      epoch_q        <= '0;
+      oldest_epoch_q <= '0;
+      evt_pending_q  <= '0;
+      refused_q      <= '0;
+      ready_q        <= 1'b0;
+      release_evt_q  <= '0;
     end else begin
       ctrl_q               <= ctrl_d;
       mask_q               <= mask_d;
@@ -738,21 +686,14 @@ module sfl_sb
       wait_q               <= wait_d;
       head_q               <= head_d;
       tail_q               <= tail_d;
-      count_q              <= CountW'(tail_d - head_d);
+      count_q              <= count_d;
       epoch_q              <= epoch_d;
+      oldest_epoch_q       <= oldest_epoch_d;
       evt_pending_q        <= evt_pending_d;
+      refused_q            <= refused_d;
       ready_q              <= 1'b1;
-      hold_q               <= own_req_valid_o && !own_req_ready_i;
-      hold_idx_q           <= check_idx;
       release_evt_q.valid  <= evt_found;
       release_evt_q.sb_idx <= evt_idx;
-      if ((offered_any != '0) && ((drain_accept_i & offered_any) == '0)) begin
-        if (refused_q < StarveW'(StarveLimit)) begin
-          refused_q <= refused_q + StarveW'(1);
-        end
-      end else begin
-        refused_q <= '0;
-      end
     end
   end
 
@@ -806,8 +747,7 @@ module sfl_sb
   assign unused_inputs = ^{active_cfg_i, e2_i[STORE_PIPE], e3_i[STORE_PIPE], write_i.pa[WORD_OFF_W-1:0],
                            coh_rsp_i.hit, coh_rsp_i.dirty, coh_rsp_i.released, coh_rsp_i.line,
                            coh_rsp_i.data, check_count, head_ctrl.have_shared,
-                           head_ctrl.lost_in_check, head_ctrl.own, head_ctrl.epoch, rank_pick[Ranks-1],
-                           remain[Ranks]};
+                           head_ctrl.lost_in_check, head_ctrl.own, head_ctrl.epoch};
 
   // Checks
 `ifndef SYNTHESIS
@@ -815,10 +755,22 @@ module sfl_sb
   logic              alloc_slot_free;
   logic              masks_nonzero;
   logic              tso_in_order;
+  logic              live_in_window;
 
   assign valid_count     = CountW'($countones(valid));
   assign alloc_slot_free = !ctrl_q[tail_idx].valid;
-  assign tso_in_order    = !tso || (partial == '0) || partial[head_idx];
+  assign tso_in_order    = !tso || (partial == '0) || (partial == oldest_live);
+
+  always_comb begin
+    live_in_window = 1'b1;
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      sb_idx_t distance;
+      distance = sb_idx_t'(i) - head_idx;
+      if (ctrl_q[i].valid && (CountW'(distance) >= count_q)) begin
+        live_in_window = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     masks_nonzero = 1'b1;
@@ -834,14 +786,14 @@ module sfl_sb
   `SFL_ASSERT(a_count_covers_valid, valid_count <= count_q)
   `SFL_ASSERT(a_count_matches_pointers, count_q == CountW'(tail_q - head_q))
   `SFL_ASSERT(a_alloc_at_free_tail, alloc |-> alloc_slot_free)
-  `SFL_ASSERT(a_head_valid, (count_q != '0) |-> head_ctrl.valid)
+  `SFL_ASSERT(a_live_in_window, live_in_window)
   `SFL_ASSERT(a_live_masks, masks_nonzero)
   `SFL_ASSERT(a_write_only_when_ready, write_valid_i && !write_ready_o |-> !write_fire)
   `SFL_ASSERT(
       a_write_types,
       write_valid_i |-> (write_i.mtype inside {MOP_STORE, MOP_CBO, MOP_FENCE, MOP_FENCE_TSO}))
   `SFL_ASSERT(a_no_write_in_reset_exit, !ready_q |-> !write_ready_o)
-  `SFL_ASSERT(a_accept_offered, (drain_accept_i & ~offered_any) == '0)
+  `SFL_ASSERT(a_accept_offered, (drain_accept_i != '0) |-> offered_any)
   `SFL_ASSERT(a_tso_partial_is_head, tso_in_order)
   `SFL_ASSERT(a_cbo_done_when_presented, cbo_done_i |-> cbo_valid_o)
   `SFL_ASSERT(a_own_req_stable, own_req_valid_o && !own_req_ready_i |=> own_req_valid_o && $stable

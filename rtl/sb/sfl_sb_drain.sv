@@ -1,0 +1,444 @@
+// Store buffer drain offer
+module sfl_sb_drain
+  import sfl_pkg::*;
+(
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  logic                                        tso_i,
+  input  sb_idx_t                                     head_idx_i,
+  input  logic         [SB_DEPTH-1:0]                 valid_i,
+  input  logic         [SB_DEPTH-1:0]                 owned_i,
+  input  logic         [SB_DEPTH-1:0]                 oldest_epoch_i,
+  input  logic         [SB_DEPTH-1:0]                 partial_i,
+  input  logic         [SB_DEPTH-1:0][LINE_WORDS-1:0] pending_i,
+  input  logic         [SB_DEPTH-1:0][  SB_DEPTH-1:0] order_wait_i,
+  input  line_addr_t   [SB_DEPTH-1:0]                 line_i,
+  input  way_t         [SB_DEPTH-1:0]                 way_i,
+  input  line_mask_t   [SB_DEPTH-1:0]                 mask_i,
+  input  line_data_t   [SB_DEPTH-1:0]                 data_i,
+  input  logic                                        joined_valid_i,
+  input  sb_idx_t                                     joined_idx_i,
+  input  logic                                        urgent_i,
+  input  logic                                        drain_wait_i,
+  output drain_write_t                                drain_o,
+  input  logic         [   BANKS-1:0]                 accept_i,
+  output logic         [SB_DEPTH-1:0][LINE_WORDS-1:0] accepted_o,
+  output logic         [SB_DEPTH-1:0]                 offered_o,
+  output logic                                        offer_any_o,
+  output logic                                        first_valid_o,
+  output line_addr_t                                  first_line_o
+);
+
+  `include "sfl_assert.svh"
+
+  localparam int unsigned Ranks = 4;
+  localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
+  localparam int unsigned RankW = $clog2(Ranks);
+
+  typedef logic [SB_DEPTH-1:0] entry_vec_t;
+  typedef logic [LINE_WORDS-1:0] word_vec_t;
+  typedef logic [WordIdxW-1:0] word_idx_t;
+  typedef logic [RankW-1:0] rank_t;
+
+  // Offered word of one bank, held for the cycle it is presented
+  typedef struct packed {
+    logic       valid;
+    entry_vec_t entry;
+    logic       upper;
+    rank_t      rank;
+    logic       last;
+    line_addr_t line;
+    way_t       way;
+  } slot_t;
+
+  slot_t      [BANKS-1:0] next_q;
+  slot_t      [BANKS-1:0] next_d;
+  entry_vec_t             next_entries_q;
+  entry_vec_t             next_entries_d;
+  entry_vec_t             next_whole_q;
+  entry_vec_t             next_whole_d;
+  slot_t      [BANKS-1:0] retry_q;
+  slot_t      [BANKS-1:0] retry_d;
+  entry_vec_t             retry_entries_q;
+  entry_vec_t             retry_entries_d;
+  entry_vec_t             retry_whole_q;
+  entry_vec_t             retry_whole_d;
+  entry_vec_t             retry_first_q;
+  entry_vec_t             retry_first_d;
+  rank_t                  retry_rank_q;
+  rank_t                  retry_rank_d;
+  logic                   all_taken_q;
+  logic                   retried_q;
+  logic                   urgent_q;
+  logic                   joined_q;
+  entry_vec_t             joined_entry_q;
+
+  // Present the chosen offer only after a fully accepted one, because it was
+  // chosen as if every word of the previous offer had been written. After a
+  // refusal, present the refused words once more, and after a second refusal
+  // present nothing for a cycle, so that the next offer is chosen from the
+  // real state. Drop the offer whole if one of its entries lost the line
+  // meanwhile, so that under TSO a later entry never goes ahead of it.
+  slot_t      [BANKS-1:0] slot;
+  entry_vec_t             slot_entries;
+  entry_vec_t             slot_whole;
+  logic                   present;
+  logic       [BANKS-1:0] live;
+  entry_vec_t             entry_live;
+  entry_vec_t             entry_whole;
+
+  // Fill the banks that a repeated offer leaves free with the chosen words of
+  // its first entry, when that entry is the one the chosen offer continues
+  slot_t      [BANKS-1:0] repeat_slot;
+  logic       [BANKS-1:0] extend;
+  logic                   clash;
+  entry_vec_t             repeat_whole;
+
+  always_comb begin
+    repeat_slot = retry_q;
+    clash       = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      extend[bank] = next_q[bank].valid && ((next_q[bank].entry & retry_first_q) != '0);
+      if (extend[bank] && retry_q[bank].valid) begin
+        clash = 1'b1;
+      end else if (extend[bank]) begin
+        repeat_slot[bank]      = next_q[bank];
+        repeat_slot[bank].rank = retry_rank_q;
+      end
+    end
+    repeat_whole = retry_whole_q;
+    if ((extend != '0) && !clash) begin
+      repeat_whole = repeat_whole | (retry_first_q & next_whole_q);
+    end
+  end
+
+  assign slot         = all_taken_q ? next_q : repeat_slot;
+  assign slot_entries = all_taken_q ? next_entries_q : retry_entries_q;
+  assign slot_whole   = all_taken_q ? next_whole_q : repeat_whole;
+  assign present      = (all_taken_q || !retried_q) && ((slot_entries & ~owned_i) == '0);
+  assign entry_live   = present ? slot_entries : '0;
+  assign entry_whole  = present ? (slot_whole & ~(joined_q ? joined_entry_q : '0)) : '0;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_present
+    word_idx_t word;
+
+    assign live[bank] = present && slot[bank].valid;
+    assign word       = {slot[bank].upper, BANK_W'(bank)};
+
+    // Read mask and data at presentation, so a store that joined the entry
+    // in the previous cycle is included
+    xdata_t     data_word;
+    byte_mask_t mask_word;
+
+    always_comb begin
+      data_word = '0;
+      mask_word = '0;
+      for (int i = 0; i < SB_DEPTH; i++) begin
+        if (slot[bank].entry[i]) begin
+          data_word = data_word | data_i[i][word*XLEN+:XLEN];
+          mask_word = mask_word | mask_i[i][word*WORD_BYTES+:WORD_BYTES];
+        end
+      end
+    end
+
+    always_comb begin
+      drain_o.word[bank]       = '0;
+      drain_o.word[bank].valid = live[bank];
+      drain_o.word[bank].line  = slot[bank].line;
+      drain_o.word[bank].way   = slot[bank].way;
+      drain_o.word[bank].word  = word;
+      drain_o.word[bank].rank  = slot[bank].rank;
+      drain_o.word[bank].last  = (slot[bank].entry & entry_whole) != '0;
+      drain_o.word[bank].data  = data_word;
+      drain_o.word[bank].mask  = mask_word;
+    end
+  end
+
+  assign drain_o.urgent   = urgent_q || drain_wait_i;
+  assign drain_o.in_order = tso_i;
+  assign offered_o        = entry_live;
+  assign offer_any_o      = live != '0;
+
+  // Name the line of the lowest presented rank
+  always_comb begin
+    first_valid_o = 1'b0;
+    first_line_o  = '0;
+    for (int rank = Ranks - 1; rank >= 0; rank--) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (live[bank] && (slot[bank].rank == rank_t'(rank))) begin
+          first_valid_o = 1'b1;
+          first_line_o  = slot[bank].line;
+        end
+      end
+    end
+  end
+
+  // Keep the refused words for the next cycle. A later RVWMO rank that is not
+  // whole is dropped, because the arrays never take it; it lost its last mark
+  // to a joining store and is chosen again from the entry.
+  always_comb begin
+    retry_d         = slot;
+    retry_entries_d = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      retry_d[bank].valid = live[bank] && !accept_i[bank] &&
+          (tso_i || (slot[bank].rank == '0) || ((slot[bank].entry & entry_whole) != '0));
+      if (retry_d[bank].valid) begin
+        retry_entries_d = retry_entries_d | slot[bank].entry;
+      end
+    end
+    retry_whole_d = entry_whole & retry_entries_d;
+  end
+
+  always_comb begin
+    retry_first_d = '0;
+    retry_rank_d  = '0;
+    for (int rank = Ranks - 1; rank >= 0; rank--) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (retry_d[bank].valid && (slot[bank].rank == rank_t'(rank))) begin
+          retry_first_d = slot[bank].entry;
+          retry_rank_d  = rank_t'(rank);
+        end
+      end
+    end
+  end
+
+  // Report accepted words per entry
+  always_comb begin
+    accepted_o = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int i = 0; i < SB_DEPTH; i++) begin
+        if (live[bank] && accept_i[bank] && slot[bank].entry[i]) begin
+          accepted_o[i][{slot[bank].upper, BANK_W'(bank)}] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Assume the presented words are written
+  word_vec_t  [SB_DEPTH-1:0] presented_words;
+  entry_vec_t                gone;
+  entry_vec_t                alive;
+  entry_vec_t                started;
+  entry_vec_t                ready;
+  word_vec_t  [SB_DEPTH-1:0] left;
+
+  always_comb begin
+    presented_words = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int i = 0; i < SB_DEPTH; i++) begin
+        if (live[bank] && slot[bank].entry[i]) begin
+          presented_words[i][{slot[bank].upper, BANK_W'(bank)}] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign gone    = entry_live & entry_whole;
+  assign alive   = valid_i & ~gone;
+  assign started = (partial_i | entry_live) & alive;
+
+  always_comb begin
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      left[i]  = pending_i[i] & ~presented_words[i];
+      ready[i] = alive[i] && owned_i[i] && (left[i] != '0);
+    end
+  end
+
+  // Rank TSO entries as consecutive slots from the oldest live one
+  entry_vec_t             oldest_pick;
+  logic                   oldest_found;
+  sb_idx_t                oldest_idx;
+  entry_vec_t [Ranks-1:0] tso_pick;
+  logic       [Ranks-1:0] tso_ok;
+
+  sfl_bit_pick_from #(
+    .N(SB_DEPTH)
+  ) u_oldest_pick (
+    .vec_i   (alive),
+    .start_i (head_idx_i),
+    .onehot_o(oldest_pick),
+    .found_o (oldest_found)
+  );
+
+  sfl_onehot_encode #(
+    .N(SB_DEPTH)
+  ) u_oldest_encode (
+    .onehot_i(oldest_pick),
+    .index_o (oldest_idx)
+  );
+
+  for (genvar rank = 0; rank < Ranks; rank++) begin : g_tso_rank
+    sb_idx_t idx;
+
+    assign idx            = oldest_idx + sb_idx_t'(rank);
+    assign tso_pick[rank] = entry_vec_t'(1) << idx;
+
+    if (rank == 0) begin : g_first
+      assign tso_ok[rank] = oldest_found && ready[idx];
+    end else begin : g_next
+      assign tso_ok[rank] = tso_ok[rank-1] && ready[idx];
+    end
+  end
+
+  // Rank RVWMO entries of the oldest epoch, the started entry first
+  entry_vec_t             candidate;
+  entry_vec_t [  Ranks:0] remain;
+  entry_vec_t [Ranks-1:0] pick;
+  logic       [Ranks-1:0] found;
+  entry_vec_t [Ranks-1:0] wmo_pick;
+  logic       [Ranks-1:0] wmo_found;
+  logic                   any_started;
+
+  always_comb begin
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      candidate[i] = ready[i] && oldest_epoch_i[i] && !started[i] && ((order_wait_i[i] & alive) == '0);
+    end
+  end
+
+  assign remain[0] = candidate;
+
+  for (genvar rank = 0; rank < Ranks; rank++) begin : g_wmo_pick
+    sfl_bit_pick_from #(
+      .N(SB_DEPTH)
+    ) u_pick (
+      .vec_i   (remain[rank]),
+      .start_i (head_idx_i),
+      .onehot_o(pick[rank]),
+      .found_o (found[rank])
+    );
+
+    assign remain[rank+1] = remain[rank] & ~pick[rank];
+  end
+
+  // Put the started entry ahead of the picks
+  assign any_started = started != '0;
+
+  always_comb begin
+    for (int rank = 0; rank < Ranks; rank++) begin
+      if (!any_started) begin
+        wmo_pick[rank]  = pick[rank];
+        wmo_found[rank] = found[rank];
+      end else if (rank == 0) begin
+        wmo_pick[rank]  = started;
+        wmo_found[rank] = (started & ready) != '0;
+      end else begin
+        wmo_pick[rank]  = pick[rank-1];
+        wmo_found[rank] = found[rank-1];
+      end
+    end
+  end
+
+  // Give each bank the lowest left word of the first ranked entry that has
+  // one there. A later entry follows only entries that are offered whole, and
+  // under RVWMO it must fit whole itself, because the arrays take a later
+  // RVWMO rank whole or not at all.
+  entry_vec_t [Ranks-1:0] rank_pick;
+  logic       [Ranks-1:0] rank_ok;
+  word_vec_t  [Ranks-1:0] rank_words;
+  line_addr_t [Ranks-1:0] rank_line;
+  way_t       [Ranks-1:0] rank_way;
+
+  always_comb begin
+    for (int rank = 0; rank < Ranks; rank++) begin
+      rank_pick[rank]  = tso_i ? tso_pick[rank] : wmo_pick[rank];
+      rank_ok[rank]    = tso_i ? tso_ok[rank] : wmo_found[rank];
+      rank_words[rank] = '0;
+      rank_line[rank]  = '0;
+      rank_way[rank]   = '0;
+      for (int i = 0; i < SB_DEPTH; i++) begin
+        if (rank_pick[rank][i]) begin
+          rank_words[rank] = rank_words[rank] | left[i];
+          rank_line[rank]  = rank_line[rank] | line_i[i];
+          rank_way[rank]   = rank_way[rank] | way_i[i];
+        end
+      end
+    end
+  end
+
+  logic [BANKS-1:0] bank_used;
+  logic             go;
+  logic             whole;
+
+  always_comb begin
+    next_d         = '0;
+    next_entries_d = '0;
+    next_whole_d   = '0;
+    bank_used      = '0;
+    go             = 1'b1;
+    for (int rank = 0; rank < Ranks; rank++) begin
+      logic [BANKS-1:0] banks;
+      logic [BANKS-1:0] both;
+      banks = rank_words[rank][BANKS-1:0] | rank_words[rank][LINE_WORDS-1:BANKS];
+      both  = rank_words[rank][BANKS-1:0] & rank_words[rank][LINE_WORDS-1:BANKS];
+      whole = ((banks & bank_used) == '0) && (both == '0);
+      if (go && rank_ok[rank] && (whole || tso_i || (rank == 0))) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (banks[bank] && !bank_used[bank]) begin
+            next_d[bank].valid = 1'b1;
+            next_d[bank].entry = rank_pick[rank];
+            next_d[bank].upper = !rank_words[rank][bank];
+            next_d[bank].rank  = rank_t'(rank);
+            next_d[bank].last  = whole;
+            next_d[bank].line  = rank_line[rank];
+            next_d[bank].way   = rank_way[rank];
+          end
+        end
+        bank_used      = bank_used | banks;
+        next_entries_d = next_entries_d | rank_pick[rank];
+        if (whole) begin
+          next_whole_d = next_whole_d | rank_pick[rank];
+        end
+        go = whole;
+      end else begin
+        go = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q          <= '0;
+      next_entries_q  <= '0;
+      next_whole_q    <= '0;
+      retry_q         <= '0;
+      retry_entries_q <= '0;
+      retry_whole_q   <= '0;
+      retry_first_q   <= '0;
+      retry_rank_q    <= '0;
+      all_taken_q     <= 1'b1;
+      retried_q       <= 1'b0;
+      urgent_q        <= 1'b0;
+      joined_q        <= 1'b0;
+      joined_entry_q  <= '0;
+    end else begin
+      next_q          <= next_d;
+      next_entries_q  <= next_entries_d;
+      next_whole_q    <= next_whole_d;
+      retry_q         <= retry_d;
+      retry_entries_q <= retry_entries_d;
+      retry_whole_q   <= retry_whole_d;
+      retry_first_q   <= retry_first_d;
+      retry_rank_q    <= retry_rank_d;
+      all_taken_q     <= (live & ~accept_i) == '0;
+      retried_q       <= !all_taken_q;
+      urgent_q        <= urgent_i;
+      joined_q        <= joined_valid_i;
+      joined_entry_q  <= entry_vec_t'(1) << joined_idx_i;
+    end
+  end
+
+  // Sink unused pick outputs
+  logic unused_picks;
+  assign unused_picks = ^{remain[Ranks]};
+
+  // Checks
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_checks
+    `SFL_ASSERT_ONEHOT0(a_slot_one_entry, slot[bank].entry)
+    `SFL_ASSERT(a_slot_has_entry, slot[bank].valid |-> (slot[bank].entry != '0))
+    `SFL_ASSERT(a_live_word_pending, live[bank] |-> ((slot[bank].entry & valid_i) != '0))
+  end
+  `SFL_ASSERT(a_accept_live, (accept_i & ~live) == '0)
+  `SFL_ASSERT_ONEHOT0(a_one_started, started)
+  `SFL_ASSERT_KNOWN(a_offer_known, {live, all_taken_q, urgent_q})
+
+endmodule
