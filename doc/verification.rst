@@ -342,9 +342,9 @@ and of the self-checks on the behavioral LSU.
      - 20,000 cycles of non-aliasing L1-hit traffic per figure, described
        under Throughput below.
      -
-     - ``lsu_throughput_way0`` passes (96.6% sequential, 82.1% random);
-       ``lsu_throughput`` passes (95.6% and 98.1% in RVWMO, 95.3% and 98.1%
-       in TSO)
+     - ``lsu_throughput_way0`` fails (88.2% sequential against 90%, 81.0%
+       random), a known issue; ``lsu_throughput`` passes (95.1% and 98.1% in
+       RVWMO, 95.4% and 98.1% in TSO)
    * - ``dr05_reader_writer``
      - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's
@@ -1157,7 +1157,7 @@ tests on the default build (the runs behind ``make test``).
    * - 2-load 1-store throughput, warm cache, random addresses, RVWMO and TSO
      - ``lsu_throughput``
      - 90% of the peak
-     - 95.6% and 95.3%
+     - 95.1% and 95.4%
    * - 2-load 1-store throughput, warm cache, sequential addresses, RVWMO and
        TSO
      - ``lsu_throughput``
@@ -1166,7 +1166,7 @@ tests on the default build (the runs behind ``make test``).
    * - 2-load 1-store throughput, every line in way 0, sequential and random
      - ``lsu_throughput_way0``
      - 90% of the peak (sequential); random reported only
-     - 96.6% and 82.1%
+     - 88.2% (target missed) and 81.0%
    * - one fully dirty way disabled, L2 at 30 cycles, from *t* to the
        acknowledge
      - ``dr07_way_disable_dirty``
