@@ -1175,7 +1175,7 @@ tests on the default build (the runs behind ``make test``).
    * - memory model switch, from the last older commit to the acknowledge
      - ``cfg_mode_switch_time``
      - 150 cycles after the drain
-     - 17 cycles RVWMO to TSO, 10 cycles TSO to RVWMO
+     - 13 cycles RVWMO to TSO, 17 cycles TSO to RVWMO
    * - largest snoop response time during a way flush
      - ``cfg_flush_snoop_all``
      - 40 cycles
