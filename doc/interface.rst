@@ -409,10 +409,19 @@ Translation and walker
 Every load-pipe and store-pipe part is translated in E2. An access is
 translated when ``xlate_cfg_i.mode`` is Sv39 or Sv48 and ``priv`` is S or U.
 In Bare mode, and always in M mode, the physical address is VA[47:0], and
-VA[63:48] must be zero or the access takes an access fault. The inputs are
-sampled by each part in its E2 cycle, so the core changes them only between
-ops, as the privileged specification requires for satp, privilege, SUM and
-MXR.
+VA[63:48] must be zero or the access takes an access fault.
+
+The DTLB registers ``xlate_cfg_i``, ``pmp_cfg_i``, ``pmp_addr_i`` and
+``pma_i`` at every clock edge. A part in E2 in cycle *t* is translated and
+checked with the values presented in cycle *t*-1. A change that is first
+presented in cycle *c* therefore applies exactly to the parts whose E2 cycle
+is *c*+1 or later. The privileged specification makes a change of satp, the
+privilege, SUM, MXR or PMP take effect between instructions, so you must
+present it no earlier than the E2 cycle of the last older part and before the
+E2 cycle of the first younger part. A core that writes these registers only
+when the write is the oldest op and no younger memory op has issued meets both
+conditions. A part that is already waiting in a queue executes again under
+the values in use when it reaches E2 again.
 
 The DTLB holds 48 translations in a fully associative array searched by all
 three pipes in the same cycle. An entry holds the VPN, the ASID, the global
@@ -668,10 +677,12 @@ has one PMP result. The checks follow the privileged specification:
 
 An access must also fall in a valid PMA region that allows it, as the checks
 table says, and that is cacheable. Untranslated accesses are checked on their
-address in E2. Translated accesses use the result kept in their entry,
-computed from the inputs of the cycle in which the fill is written. When any
-PMP or PMA input changes, every lookup in that cycle misses, every entry is
-removed at the end of it, and a fill written in that cycle is dropped. The
+address in E2 with the registered values. Translated accesses use the result
+kept in their entry, computed from the registered values of the cycle in which
+the fill is written. In the first cycle that uses changed PMP or PMA values
+(the cycle after the change at the inputs), every lookup misses, every entry
+is removed at the end of the cycle, and a fill written in that cycle is
+dropped. The
 privileged specification asks for SFENCE.VMA after a PMP write as well.
 
 Requests that meet
@@ -705,7 +716,7 @@ Requests that meet
      - the fault entry is removed; the part walks again
    * - a PMP or PMA input change while walks are outstanding
      - entries are removed; fills written after the change use the new inputs
-   * - a PMP or PMA change in the cycle a fill is written
+   * - a fill written in the first cycle that uses changed PMP or PMA values
      - the fill is dropped; its parts walk again
    * - a split load whose first part forwarded and whose second part
        faults

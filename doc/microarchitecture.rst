@@ -182,8 +182,8 @@ port carries only line transfers.
    * - module
      - contents
    * - ``sfl_dtlb``
-     - E2 checks for the three pipes, PMP and PMA change detection, the fill
-       stage, the E3 register
+     - settings register, E2 checks for the three pipes, PMP and PMA change
+       detection, the fill stage, the E3 register
    * - ``sfl_dtlb_array``
      - 48 entries in flops, three search ports, fence and fault-entry
        invalidation, overlap removal at fill, replacement
@@ -197,13 +197,15 @@ port carries only line transfers.
 
 The E2 path of a translated part is the 52-bit compare of VPN and ASID against
 every entry, the one-hot AND-OR select of the matching entry, the page
-permission check on the selected R, W, X and U bits, and the walk-ID choice
-on a miss. The PMP and PMA result is read from the entry as five bits, one per
-access kind (load, LR, store, SC, AMO), so no physical compare follows the
-CAM. An untranslated part runs the PMP and PMA check on its VA in parallel
-with the CAM, which it does not use. Every entry matches at its lookup size,
-and a fill removes every entry that overlaps the new one, so at most one entry
-matches and the select needs no priority.
+permission check on the selected R, W, X and U bits, and the walk-ID choice on
+a miss. Every setting on this path (satp mode, ASID, privilege, SUM, MXR, PMP
+and PMA) comes from the DTLB's own settings register, so no input port feeds
+the CAM or the walk table. The PMP and PMA result is read from the entry as
+five bits, one per access kind (load, LR, store, SC, AMO), so no physical
+compare follows the CAM. An untranslated part runs the PMP and PMA check on
+its VA in parallel with the CAM, which it does not use. Every entry matches at
+its lookup size, and a fill removes every entry that overlaps the new one, so
+at most one entry matches and the select needs no priority.
 
 Replacement takes the first invalid entry, and otherwise the first entry not
 used since the last sweep. A used bit is set by every hit and every fill, and
@@ -234,13 +236,24 @@ part waiting on it. Its request is loaded into the request register only in a
 cycle in which the owner equals ``rob_head_i`` and no kill is presented. A
 part that finds every slot busy releases an unsent D update owned by a younger
 op. Without this, four D updates for young stores could hold every slot while
-an older miss waited behind them. The request register loads at most one slot
-a cycle, lowest index first, and holds it until accepted. No request is loaded
-while ``sfence_valid_i`` is high.
+an older miss waited behind them. A D update owned by the head is never
+released, because it is loaded as soon as the request register is free. The
+request register loads at most one slot a cycle, lowest index first, and holds
+it until accepted. No request is loaded while ``sfence_valid_i`` is high.
 
-Each cycle the PMP and PMA inputs are compared with a registered copy. A
-difference turns every lookup of that cycle into a miss, clears the array and
-drops a fill written in that cycle.
+The settings register takes the translation, PMP and PMA inputs at every
+edge, and a change flag is registered from the compare of the PMP and PMA
+inputs with their copy. In the cycle in which the flag is set, the changed
+values are in use, every lookup misses, the array is cleared at the end of the
+cycle and a fill written in it is dropped.
+
+The walk table attaches the three pipes in pipe order, but only one-bit flags
+pass from one pipe to the next. The VPN, ASID and mode of every busy slot are
+compared with each pipe's page, and the ROB index of every slot owner with
+each pipe's, in parallel at the start of the cycle. The pipes are also
+compared with each other, and a slot that an earlier pipe takes in the cycle
+gets its match and age flags from those compares. Each choice (merge, free,
+release, plain) is a lowest-index pick (``sfl_bit_pick``) over four slots.
 
 The SQ and SB start their page-offset match on ``pipe_e2`` in E2.
 

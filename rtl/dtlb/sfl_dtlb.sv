@@ -66,29 +66,33 @@ module sfl_dtlb
   assign fence_accept   = sfence_valid_i && sfence_ready_o;
 
   // ---------------------------------------------------------------------------
-  // PMP and PMA change detection
+  // Settings register
   // ---------------------------------------------------------------------------
 
-  // Clear cached results whenever a PMP or PMA input moves, so a translated
-  // access never uses a result computed from older settings
+  // Register the translation and protection inputs, so a part in E2 uses the
+  // values presented in the cycle before. A PMP or PMA change is seen in the
+  // cycle the new values are first used, and clears every cached result then.
+  xlate_cfg_t                    xlate_q;
   pmp_cfg_t    [PMP_ENTRIES-1:0] pmp_cfg_q;
   pmp_addr_t   [PMP_ENTRIES-1:0] pmp_addr_q;
   pma_region_t [PMA_REGIONS-1:0] pma_q;
-  logic                          phys_change;
+  logic                          phys_change_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pmp_cfg_q  <= '0;
-      pmp_addr_q <= '0;
-      pma_q      <= '0;
+      xlate_q       <= '{mode: SATP_BARE, asid: '0, priv: PRIV_M, sum: 1'b0, mxr: 1'b0};
+      pmp_cfg_q     <= '0;
+      pmp_addr_q    <= '0;
+      pma_q         <= '0;
+      phys_change_q <= 1'b0;
     end else begin
-      pmp_cfg_q  <= pmp_cfg_i;
-      pmp_addr_q <= pmp_addr_i;
-      pma_q      <= pma_i;
+      xlate_q       <= xlate_cfg_i;
+      pmp_cfg_q     <= pmp_cfg_i;
+      pmp_addr_q    <= pmp_addr_i;
+      pma_q         <= pma_i;
+      phys_change_q <= (pmp_cfg_q != pmp_cfg_i) || (pmp_addr_q != pmp_addr_i) || (pma_q != pma_i);
     end
   end
-
-  assign phys_change = (pmp_cfg_q != pmp_cfg_i) || (pmp_addr_q != pmp_addr_i) || (pma_q != pma_i);
 
   // ---------------------------------------------------------------------------
   // Lookup
@@ -103,7 +107,7 @@ module sfl_dtlb
   tlb_entry_t                   fill_entry;
 
   // Translate only in Sv39 and Sv48 below M mode
-  assign translate = (xlate_cfg_i.mode != SATP_BARE) && (xlate_cfg_i.priv != PRIV_M);
+  assign translate = (xlate_q.mode != SATP_BARE) && (xlate_q.priv != PRIV_M);
 
   for (genvar pipe = 0; pipe < ADDR_PIPES; pipe++) begin : g_lookup
     assign lookup_valid[pipe] = e2_i[pipe].valid && translate;
@@ -117,12 +121,12 @@ module sfl_dtlb
     .rst_ni        (rst_ni),
     .lookup_valid_i(lookup_valid),
     .lookup_vpn_i  (lookup_vpn),
-    .lookup_asid_i (xlate_cfg_i.asid),
+    .lookup_asid_i (xlate_q.asid),
     .hit_o         (array_hit),
     .entry_o       (hit_entry),
     .write_i       (fill_write),
     .write_entry_i (fill_entry),
-    .flush_i       (phys_change),
+    .flush_i       (phys_change_q),
     .drop_faults_i (kill_valid_i),
     .sfence_i      (fence_accept),
     .sfence_req_i  (sfence_i)
@@ -170,10 +174,10 @@ module sfl_dtlb
     assign bare_too_wide = |req.va[VA_W-1:PA_W];
 
     sfl_dtlb_phys u_bare (
-      .pmp_cfg_i  (pmp_cfg_i),
-      .pmp_addr_i (pmp_addr_i),
-      .pma_i      (pma_i),
-      .priv_i     (xlate_cfg_i.priv),
+      .pmp_cfg_i  (pmp_cfg_q),
+      .pmp_addr_i (pmp_addr_q),
+      .pma_i      (pma_q),
+      .priv_i     (xlate_q.priv),
       .page_i     (req.va[PAGE_OFF_W+:PPN_W]),
       .allow_o    (bare_allow),
       .cacheable_o(bare_cacheable)
@@ -181,7 +185,7 @@ module sfl_dtlb
 
     // Require the upper VA bits to copy the top bit of the mode's range
     always_comb begin
-      if (xlate_cfg_i.mode == SATP_SV39) begin
+      if (xlate_q.mode == SATP_SV39) begin
         bad_va = !((&req.va[VA_W-1:38]) || (req.va[VA_W-1:38] == '0));
       end else begin
         bad_va = !((&req.va[VA_W-1:47]) || (req.va[VA_W-1:47] == '0));
@@ -189,10 +193,10 @@ module sfl_dtlb
     end
 
     // Check the entry. A PMP or PMA change in this cycle turns a hit into a miss.
-    assign hit = array_hit[pipe] && !phys_change;
+    assign hit = array_hit[pipe] && !phys_change_q;
     assign entry = hit_entry[pipe];
-    assign user_ok = (xlate_cfg_i.priv == PRIV_U) ? entry.u : (!entry.u || xlate_cfg_i.sum);
-    assign perm_ok = user_ok && (writes ? entry.w : (entry.r || (xlate_cfg_i.mxr && entry.x)));
+    assign user_ok = (xlate_q.priv == PRIV_U) ? entry.u : (!entry.u || xlate_q.sum);
+    assign perm_ok = user_ok && (writes ? entry.w : (entry.r || (xlate_q.mxr && entry.x)));
 
     always_comb begin
       page_fault   = 1'b0;
@@ -281,8 +285,8 @@ module sfl_dtlb
   ) u_walk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .asid_i           (xlate_cfg_i.asid),
-    .mode_i           (xlate_cfg_i.mode),
+    .asid_i           (xlate_q.asid),
+    .mode_i           (xlate_q.mode),
     .need_walk_i      (need_walk),
     .need_dirty_i     (need_dirty),
     .may_wait_i       (may_wait),
@@ -326,9 +330,9 @@ module sfl_dtlb
 
   // Check the accessed 4 KiB piece as an S-mode access; PMP treats S and U alike
   sfl_dtlb_phys u_fill_phys (
-    .pmp_cfg_i  (pmp_cfg_i),
-    .pmp_addr_i (pmp_addr_i),
-    .pma_i      (pma_i),
+    .pmp_cfg_i  (pmp_cfg_q),
+    .pmp_addr_i (pmp_addr_q),
+    .pma_i      (pma_q),
     .priv_i     (PRIV_S),
     .page_i     (fill_page),
     .allow_o    (fill_allow),
@@ -336,9 +340,9 @@ module sfl_dtlb
   );
 
   sfl_dtlb_span u_fill_span (
-    .pmp_cfg_i (pmp_cfg_i),
-    .pmp_addr_i(pmp_addr_i),
-    .pma_i     (pma_i),
+    .pmp_cfg_i (pmp_cfg_q),
+    .pmp_addr_i(pmp_addr_q),
+    .pma_i     (pma_q),
     .page_i    (fill_page),
     .level_i   (fill.level),
     .uniform_o (fill_uniform)
@@ -370,7 +374,7 @@ module sfl_dtlb
   end
 
   // Drop a stale fill, a fill in a PMP or PMA change, and a fault fill in a kill
-  assign fill_write = fill_valid && !fill_stale && !phys_change && !(fill_fault && kill_valid_i);
+  assign fill_write = fill_valid && !fill_stale && !phys_change_q && !(fill_fault && kill_valid_i);
 
   // ---------------------------------------------------------------------------
   // E3 register

@@ -44,17 +44,6 @@ module sfl_dtlb_walk
     return valid && (rob_older(kill.rob, rob) || (kill.inclusive && (rob == kill.rob)));
   endfunction
 
-  function automatic walk_id_t first_slot(slot_vec_t vec);
-    walk_id_t id;
-    id = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (vec[slot]) begin
-        id = walk_id_t'(slot);
-      end
-    end
-    return id;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------
@@ -92,6 +81,8 @@ module sfl_dtlb_walk
   logic                   req_fire;
   logic                   req_load;
   slot_vec_t              req_candidate;
+  slot_vec_t              req_pick_vec;
+  logic                   req_found;
   walk_id_t               req_pick;
 
   // Fill register
@@ -117,8 +108,17 @@ module sfl_dtlb_walk
   // Attach the E2 parts, in pipe order
   // ---------------------------------------------------------------------------
 
-  slot_vec_t cancel;
-  slot_vec_t release_slot;
+  // Each port sees the slots as the ports before it left them. Only one-bit
+  // flags ripple from port to port. The page and age compares are made once,
+  // in parallel, and a new slot takes its flags from the port-to-port compares.
+  slot_vec_t                          cancel;
+  slot_vec_t                          head_slot;
+  slot_vec_t                          release_slot;
+  logic      [PORTS-1:0][PORTS-1:0]   same_page;
+  logic      [PORTS-1:0][PORTS-1:0]   port_older;
+  slot_vec_t [PORTS-1:0]              key_hit;
+  slot_vec_t [PORTS-1:0]              owner_younger;
+  slot_vec_t [PORTS-1:0]              allocated;
 
   // Drop unsent D updates whose owner is killed
   always_comb begin
@@ -128,60 +128,194 @@ module sfl_dtlb_walk
     end
   end
 
+  // Find D updates owned by the head, which are presented next and never released
   always_comb begin
-    busy_d       = busy_q;
-    dirty_d      = dirty_q;
-    vpn_d        = vpn_q;
-    asid_d       = asid_q;
-    mode_d       = mode_q;
-    store_d      = store_q;
-    owner_d      = owner_q;
-    release_slot = '0;
-    walk_id_o    = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      head_slot[slot] = busy_q[slot] && dirty_q[slot] && !loaded_q[slot] &&
+          (owner_q[slot] == rob_head_i) && !kill_valid_i;
+    end
+  end
 
+  // Compare the ports with each other
+  always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      slot_vec_t merge;
-      slot_vec_t free;
-      slot_vec_t yield;
-      slot_vec_t plain;
-      walk_id_t  id;
-
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        merge[slot] = busy_d[slot] && !stale_q[slot] && (dirty_d[slot] == need_dirty_i[port]) &&
-            (vpn_d[slot] == vpn_i[port]) && (asid_d[slot] == asid_i) &&
-            (mode_d[slot] == mode_i);
-        free[slot] = !busy_d[slot];
-        yield[slot] = busy_d[slot] && dirty_d[slot] && !loaded_q[slot] &&
-            rob_older(rob_i[port], owner_d[slot]);
-        plain[slot] = busy_d[slot] && !dirty_d[slot];
+      for (int other = 0; other < PORTS; other++) begin
+        same_page[port][other]  = (vpn_i[port] == vpn_i[other]);
+        port_older[port][other] = rob_older(rob_i[port], rob_i[other]);
       end
+    end
+  end
 
-      id = '0;
-      if (need_walk_i[port] || need_dirty_i[port]) begin
-        if (merge != '0) begin
-          // Make the oldest part waiting for D the one that must reach the head
-          id = first_slot(merge);
-          if (need_dirty_i[port] && rob_older(rob_i[port], owner_d[id])) begin
-            owner_d[id] = rob_i[port];
+  // Compare the ports with the slots
+  for (genvar port = 0; port < PORTS; port++) begin : g_key
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      assign key_hit[port][slot] = busy_q[slot] && !stale_q[slot] &&
+          (vpn_q[slot] == vpn_i[port]) && (asid_q[slot] == asid_i) && (mode_q[slot] == mode_i);
+      assign owner_younger[port][slot] = rob_older(rob_i[port], owner_q[slot]);
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_attach
+    slot_vec_t                         busy_in;
+    slot_vec_t                         dirty_in;
+    slot_vec_t                         release_in;
+    slot_vec_t [PORTS-1:0]             key_in;
+    slot_vec_t [PORTS-1:0]             younger_in;
+    rob_idx_t  [SLOTS-1:0]             owner_in;
+    slot_vec_t                         busy_out;
+    slot_vec_t                         dirty_out;
+    slot_vec_t                         release_out;
+    slot_vec_t [PORTS-1:0]             key_out;
+    slot_vec_t [PORTS-1:0]             younger_out;
+    rob_idx_t  [SLOTS-1:0]             owner_out;
+    logic                              want;
+    slot_vec_t                         merge;
+    slot_vec_t                         free;
+    slot_vec_t                         yield;
+    slot_vec_t                         plain;
+    slot_vec_t                         merge_pick;
+    slot_vec_t                         free_pick;
+    slot_vec_t                         yield_pick;
+    slot_vec_t                         plain_pick;
+    logic                              merge_found;
+    logic                              free_found;
+    logic                              yield_found;
+    logic                              plain_found;
+    slot_vec_t                         chosen;
+    slot_vec_t                         taken;
+    slot_vec_t                         owned;
+    slot_vec_t                         released;
+
+    // Take the slots as the previous port left them
+    if (port == 0) begin : g_first
+      assign busy_in    = busy_q;
+      assign dirty_in   = dirty_q;
+      assign release_in = '0;
+      assign key_in     = key_hit;
+      assign younger_in = owner_younger;
+      assign owner_in   = owner_q;
+    end else begin : g_next
+      assign busy_in    = g_attach[port-1].busy_out;
+      assign dirty_in   = g_attach[port-1].dirty_out;
+      assign release_in = g_attach[port-1].release_out;
+      assign key_in     = g_attach[port-1].key_out;
+      assign younger_in = g_attach[port-1].younger_out;
+      assign owner_in   = g_attach[port-1].owner_out;
+    end
+
+    assign want  = need_walk_i[port] || need_dirty_i[port];
+    assign merge = key_in[port] & (need_dirty_i[port] ? dirty_in : ~dirty_in);
+    assign free  = ~busy_in;
+    assign yield = busy_in & dirty_in & ~loaded_q & ~head_slot & younger_in[port];
+    assign plain = busy_in & ~dirty_in;
+
+    sfl_bit_pick #(
+      .N(SLOTS)
+    ) u_merge_pick (
+      .vec_i   (merge),
+      .onehot_o(merge_pick),
+      .found_o (merge_found)
+    );
+
+    sfl_bit_pick #(
+      .N(SLOTS)
+    ) u_free_pick (
+      .vec_i   (free),
+      .onehot_o(free_pick),
+      .found_o (free_found)
+    );
+
+    sfl_bit_pick #(
+      .N(SLOTS)
+    ) u_yield_pick (
+      .vec_i   (yield),
+      .onehot_o(yield_pick),
+      .found_o (yield_found)
+    );
+
+    sfl_bit_pick #(
+      .N(SLOTS)
+    ) u_plain_pick (
+      .vec_i   (plain),
+      .onehot_o(plain_pick),
+      .found_o (plain_found)
+    );
+
+    // Merge, else take a free slot, else release a D update held for a
+    // younger op so the table cannot deadlock, else wait on a plain walk
+    always_comb begin
+      chosen   = '0;
+      taken    = '0;
+      owned    = '0;
+      released = '0;
+      if (want) begin
+        if (merge_found) begin
+          chosen = merge_pick;
+          if (need_dirty_i[port]) begin
+            owned = merge_pick & younger_in[port];
           end
-        end else if (free != '0) begin
-          id          = first_slot(free);
-          busy_d[id]  = 1'b1;
-          dirty_d[id] = need_dirty_i[port];
-          vpn_d[id]   = vpn_i[port];
-          asid_d[id]  = asid_i;
-          mode_d[id]  = mode_i;
-          store_d[id] = is_store_i[port];
-          owner_d[id] = rob_i[port];
-        end else if (may_wait_i[port] && (yield != '0)) begin
-          // Release a D update held for a younger op, so the table cannot deadlock
-          id               = first_slot(yield);
-          release_slot[id] = 1'b1;
-        end else if (plain != '0) begin
-          id = first_slot(plain);
+        end else if (free_found) begin
+          chosen = free_pick;
+          taken  = free_pick;
+          owned  = free_pick;
+        end else if (may_wait_i[port] && yield_found) begin
+          chosen   = yield_pick;
+          released = yield_pick;
+        end else if (plain_found) begin
+          chosen = plain_pick;
         end
       end
-      walk_id_o[port] = id;
+    end
+
+    sfl_onehot_encode #(
+      .N(SLOTS)
+    ) u_id (
+      .onehot_i(chosen),
+      .index_o (walk_id_o[port])
+    );
+
+    assign allocated[port] = taken;
+
+    // Pass the slots on to the next port
+    assign busy_out    = busy_in | taken;
+    assign dirty_out   = (dirty_in & ~taken) | (taken & {SLOTS{need_dirty_i[port]}});
+    assign release_out = release_in | released;
+
+    for (genvar other = 0; other < PORTS; other++) begin : g_other
+      assign key_out[other] = (key_in[other] & ~taken) | (taken & {SLOTS{same_page[other][port]}});
+      assign younger_out[other] = (younger_in[other] & ~owned) |
+          (owned & {SLOTS{port_older[other][port]}});
+    end
+
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_owner
+      assign owner_out[slot] = owned[slot] ? rob_i[port] : owner_in[slot];
+    end
+  end
+
+  assign busy_d       = g_attach[PORTS-1].busy_out;
+  assign dirty_d      = g_attach[PORTS-1].dirty_out;
+  assign owner_d      = g_attach[PORTS-1].owner_out;
+  assign release_slot = g_attach[PORTS-1].release_out;
+
+  // Flags that no port after the last one reads
+  logic unused_last;
+  assign unused_last = ^{g_attach[PORTS-1].key_out, g_attach[PORTS-1].younger_out};
+
+  // Write the keys of new slots
+  always_comb begin
+    vpn_d   = vpn_q;
+    asid_d  = asid_q;
+    mode_d  = mode_q;
+    store_d = store_q;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (allocated[port][slot]) begin
+          vpn_d[slot]   = vpn_i[port];
+          asid_d[slot]  = asid_i;
+          mode_d[slot]  = mode_i;
+          store_d[slot] = is_store_i[port];
+        end
+      end
     end
   end
 
@@ -243,8 +377,14 @@ module sfl_dtlb_walk
 
   assign done_pend_d = (done_pend_q & ~done_grant) | close_q;
 
-  assign walk_done_o.valid   = done_any;
-  assign walk_done_o.walk_id = first_slot(done_grant);
+  sfl_onehot_encode #(
+    .N(SLOTS)
+  ) u_done_id (
+    .onehot_i(done_grant),
+    .index_o (walk_done_o.walk_id)
+  );
+
+  assign walk_done_o.valid = done_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,16 +421,26 @@ module sfl_dtlb_walk
   // Walk requests
   // ---------------------------------------------------------------------------
 
-  // Send a D update only for the head, in a cycle without a kill
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      req_candidate[slot] = busy_q[slot] && !loaded_q[slot] && !close[slot] &&
-          (!dirty_q[slot] || ((owner_q[slot] == rob_head_i) && !kill_valid_i));
-    end
-  end
+  // Send a D update only for the head, in a cycle without a kill. A candidate
+  // never closes in this cycle: a sent walk is loaded, a cancel needs a kill,
+  // and a head slot is never released.
+  assign req_candidate = busy_q & ~loaded_q & (~dirty_q | head_slot);
 
-  assign req_pick = first_slot(req_candidate);
-  assign req_load = live_q && (req_candidate != '0) && (!req_valid_q || req_fire) &&
+  sfl_bit_pick #(
+    .N(SLOTS)
+  ) u_req_pick (
+    .vec_i   (req_candidate),
+    .onehot_o(req_pick_vec),
+    .found_o (req_found)
+  );
+
+  sfl_onehot_encode #(
+    .N(SLOTS)
+  ) u_req_id (
+    .onehot_i(req_pick_vec),
+    .index_o (req_pick)
+  );
+  assign req_load = live_q && req_found && (!req_valid_q || req_fire) &&
       !fence_pending_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -358,6 +508,7 @@ module sfl_dtlb_walk
   `SFL_ASSERT(a_sent_is_loaded, (sent_q & ~loaded_q) == '0)
   `SFL_ASSERT(a_idle_slot_clear, ((loaded_q | stale_q) & ~busy_q) == '0)
   `SFL_ASSERT(a_one_fill_per_walk, fill_valid_o |-> !(fill_fire && (walk_fill_i.id == fill_o.id)))
+  `SFL_ASSERT(a_candidate_stays_open, (req_candidate & close) == '0)
   `SFL_ASSERT(a_no_request_in_fence, (walk_req_valid_o && !$past(walk_req_valid_o)) |-> !$past(fence_pending_i))
 
 endmodule

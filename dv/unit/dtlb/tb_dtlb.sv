@@ -180,9 +180,15 @@ module tb_dtlb
     #1;
   endtask
 
+  // The DTLB registers its settings, so a part in E2 uses the values of the cycle before
+  xlate_cfg_t cfg_applied;
+
+  always @(posedge clk) cfg_applied <= xlate_cfg;
+
   // Present parts in E2 for one cycle and return their E3 results
   task automatic present(pipe_e2_t parts[Pipes], output pipe_e3_t results[Pipes]);
     @(negedge clk);
+    if (cfg_applied != xlate_cfg) @(negedge clk);
     for (int p = 0; p < Pipes; p++) e2[p] = parts[p];
     @(posedge clk);
     #1;
@@ -584,6 +590,7 @@ module tb_dtlb
 
     for (int unsigned n = 0; n < cycles; n++) begin
       @(negedge clk);
+      for (int p = 0; p < Pipes; p++) cfg_at[p] = xlate_cfg;
       walker_hold = $urandom_range(9) == 0;
       rob_head = rob(int'(cycle % 16));
       kill_valid = $urandom_range(49) == 0;
@@ -613,7 +620,6 @@ module tb_dtlb
         end
         e2[p] = $urandom_range(9) < 6 ? part(mtype, va, $urandom_range(15)) : '0;
         sent[p] = e2[p];
-        cfg_at[p] = xlate_cfg;
       end
       @(posedge clk);
       #1;
