@@ -338,6 +338,16 @@ store younger than the incoming store is excluded. The oldest match is held on
 ``violation_valid_o``/``violation_rob_o`` until a kill covers it, and an older
 match replaces it. The match also drives ``mdp_train_*``.
 
+The CAM results are registered as one bit per entry (and one per load pipe
+for loads in E4) at the end of the store's E3 cycle. In the next cycle the
+oldest-first pick over the age matrix runs on these flops, the winner is
+compared with the held violation, and the oldest of them drives
+``violation_*`` directly and is registered as the new held violation, unless
+the kill of that cycle covers it. The training pick runs on its own register
+of store-pipe hits in the same cycle and drives ``mdp_train_*`` directly. Both
+outputs therefore appear in the cycle after the store's E3, the cycle of its
+``st_done``, while no CAM feeds a pick in the same cycle.
+
 ``line_lost`` events (snoop invalidation, a SnpToShared that downgrades E or
 M, and eviction) mark performed load
 parts of the line, and loads in E2 to E4 (E2 matches on VA[11:6]). In TSO a

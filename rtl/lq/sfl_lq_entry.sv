@@ -178,12 +178,12 @@ module sfl_lq_entry
           ready_d = 1'b1;
         end
         default: begin
+          wait_d = result_wait;
           if (result_woken) begin
             ready_d     = 1'b1;
             bus_error_d = bus_error_q || result_fill_error;
           end else begin
             waiting_d = 1'b1;
-            wait_d    = result_wait;
           end
         end
       endcase

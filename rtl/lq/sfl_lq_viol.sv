@@ -27,29 +27,50 @@ module sfl_lq_viol
 
   `include "sfl_assert.svh"
 
-  logic     [N-1:0] cand_grant;
-  logic             cand_any;
-  lq_ptr_t          cand_ptr;
-  rob_idx_t         cand_rob;
-  logic     [N-1:0] train_grant;
-  logic             train_any;
-  vaddr_t           train_pc;
+  logic     [         N-1:0] cand_q;
+  logic     [LOAD_PIPES-1:0] e4_cand_q;
+  lq_ptr_t  [LOAD_PIPES-1:0] e4_ptr_q;
+  rob_idx_t [LOAD_PIPES-1:0] e4_rob_q;
+  logic     [         N-1:0] cand_grant;
+  logic                      cand_any;
+  lq_ptr_t                   cand_ptr;
+  rob_idx_t                  cand_rob;
 
-  logic             held_valid_q;
-  logic             held_valid_d;
-  lq_ptr_t          held_ptr_q;
-  lq_ptr_t          held_ptr_d;
-  rob_idx_t         held_rob_q;
-  rob_idx_t         held_rob_d;
-  logic             train_valid_q;
-  vaddr_t           train_pc_q;
-  sq_idx_t          train_sq_idx_q;
+  logic                      held_valid_q;
+  lq_ptr_t                   held_ptr_q;
+  rob_idx_t                  held_rob_q;
+  logic                      out_valid;
+  lq_ptr_t                   out_ptr;
+  rob_idx_t                  out_rob;
 
-  // Oldest entry candidate
+  logic     [         N-1:0] train_q;
+  sq_idx_t                   train_sq_idx_q;
+  logic     [         N-1:0] train_grant;
+  logic                      train_any;
+  vaddr_t                    train_pc;
+
+  // Register the CAM results, so the oldest pick starts from flops. The
+  // entries stay put for the cycle, because a live entry is never reallocated
+  // in the cycle after it was live.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q    <= '0;
+      e4_cand_q <= '0;
+      e4_ptr_q  <= '0;
+      e4_rob_q  <= '0;
+    end else begin
+      cand_q    <= cand_i;
+      e4_cand_q <= e4_cand_i;
+      e4_ptr_q  <= e4_ptr_i;
+      e4_rob_q  <= e4_rob_i;
+    end
+  end
+
+  // Pick the oldest registered candidate
   sfl_oldest_pick #(
     .N(N)
   ) u_cand_pick (
-    .req_i        (cand_i),
+    .req_i        (cand_q),
     .older_i      (older_i),
     .grant_o      (cand_grant),
     .grant_valid_o(cand_any)
@@ -66,46 +87,58 @@ module sfl_lq_viol
     end
   end
 
-  // Keep the held violation unless a kill covers it, then let older ones in.
-  // The E4 candidates arrive late in the cycle, so they are merged last.
+  // Present the oldest of the held violation and the new candidates. Every
+  // candidate was live when its CAM hit, so nothing here was killed before.
   always_comb begin
-    held_valid_d = held_valid_q && !kill_covers(kill_valid_i, kill_i, held_rob_q);
-    held_ptr_d   = held_ptr_q;
-    held_rob_d   = held_rob_q;
-    if (cand_any && (!held_valid_d || lq_ptr_older(cand_ptr, held_ptr_d))) begin
-      held_valid_d = 1'b1;
-      held_ptr_d   = cand_ptr;
-      held_rob_d   = cand_rob;
+    out_valid = held_valid_q;
+    out_ptr   = held_ptr_q;
+    out_rob   = held_rob_q;
+    if (cand_any && (!out_valid || lq_ptr_older(cand_ptr, out_ptr))) begin
+      out_valid = 1'b1;
+      out_ptr   = cand_ptr;
+      out_rob   = cand_rob;
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      if (e4_cand_i[p] && (!held_valid_d || lq_ptr_older(e4_ptr_i[p], held_ptr_d))) begin
-        held_valid_d = 1'b1;
-        held_ptr_d   = e4_ptr_i[p];
-        held_rob_d   = e4_rob_i[p];
+      if (e4_cand_q[p] && (!out_valid || lq_ptr_older(e4_ptr_q[p], out_ptr))) begin
+        out_valid = 1'b1;
+        out_ptr   = e4_ptr_q[p];
+        out_rob   = e4_rob_q[p];
       end
     end
   end
 
+  assign violation_valid_o = out_valid;
+  assign violation_rob_o   = out_rob;
+
+  // Hold it until a kill covers it. A kill that covers the oldest covers the rest.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_valid_q <= 1'b0;
       held_ptr_q   <= '0;
       held_rob_q   <= '0;
     end else begin
-      held_valid_q <= held_valid_d;
-      held_ptr_q   <= held_ptr_d;
-      held_rob_q   <= held_rob_d;
+      held_valid_q <= out_valid && !kill_covers(kill_valid_i, kill_i, out_rob);
+      held_ptr_q   <= out_ptr;
+      held_rob_q   <= out_rob;
     end
   end
 
-  assign violation_valid_o = held_valid_q;
-  assign violation_rob_o   = held_rob_q;
+  // Train the predictor on the oldest load that a store address hit, picked
+  // from the registered hits in the cycle the violation is presented
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_q        <= '0;
+      train_sq_idx_q <= '0;
+    end else begin
+      train_q        <= train_i;
+      train_sq_idx_q <= train_sq_idx_i;
+    end
+  end
 
-  // Predictor training on the oldest load that a store address hit
   sfl_oldest_pick #(
     .N(N)
   ) u_train_pick (
-    .req_i        (train_i),
+    .req_i        (train_q),
     .older_i      (older_i),
     .grant_o      (train_grant),
     .grant_valid_o(train_any)
@@ -120,31 +153,16 @@ module sfl_lq_viol
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      train_valid_q  <= 1'b0;
-      train_pc_q     <= '0;
-      train_sq_idx_q <= '0;
-    end else begin
-      train_valid_q <= train_any;
-      if (train_any) begin
-        train_pc_q     <= train_pc;
-        train_sq_idx_q <= train_sq_idx_i;
-      end
-    end
-  end
-
-  assign mdp_train_valid_o  = train_valid_q;
-  assign mdp_train_pc_o     = train_pc_q;
+  assign mdp_train_valid_o  = train_any;
+  assign mdp_train_pc_o     = train_pc;
   assign mdp_train_sq_idx_o = train_sq_idx_q;
 
   // Checks
   `SFL_ASSERT_ONEHOT0(a_cand_onehot0, cand_grant)
   `SFL_ASSERT_ONEHOT0(a_train_onehot0, train_grant)
-  `SFL_ASSERT(a_cand_live, cand_any |-> ((cand_grant & cand_i) != '0))
+  `SFL_ASSERT(a_cand_live, cand_any |-> ((cand_grant & cand_q) != '0))
   `SFL_ASSERT(a_held_known, !$isunknown({held_valid_q, held_ptr_q, held_rob_q}))
-  `SFL_ASSERT(a_new_only_older,
-              held_valid_q && held_valid_d && (held_ptr_d != held_ptr_q) && !kill_covers(
-              kill_valid_i, kill_i, held_rob_q) |-> lq_ptr_older(held_ptr_d, held_ptr_q))
+  `SFL_ASSERT(a_out_only_older,
+              held_valid_q && (out_ptr != held_ptr_q) |-> lq_ptr_older(out_ptr, held_ptr_q))
 
 endmodule
