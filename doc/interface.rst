@@ -571,18 +571,31 @@ privilege, SUM and MXR, as the privileged specification describes.
      - writable, atomic
      - A and D
      - 15, 7
-   * - CBO
+   * - CBO.ZERO
      - W
      - W
      - writable
      - A and D
      - 15, 7
+   * - CBO.CLEAN, CBO.FLUSH, CBO.INVAL
+     - R, W, or X with MXR
+     - R or W
+     - readable or writable
+     - A
+     - 15, 7
 
 Every access also needs a cacheable PMA region, because the L2 port moves
 only whole lines. A U-mode access needs U set. An S-mode access to a page with
-U set needs SUM. The address pipes do not carry the CBO operation, so every
-CBO, including CBO.CLEAN, CBO.FLUSH and CBO.INVAL, is checked as a store and
-sets D.
+U set needs SUM.
+
+CBO.CLEAN, CBO.FLUSH and CBO.INVAL follow The RISC-V Instruction Set Manual,
+Volume I, chapter "CMO" Extensions for Base Cache Management Operation ISA,
+section Traps, subsection Page-Fault, Guest-Page-Fault, and Access-Fault
+Exceptions. Such an operation is permitted wherever a load or a store to the
+same address would be. It needs A and never checks or sets D. When it is not
+permitted, it takes a store page fault if the page permits no access, and a
+store access fault otherwise. CBO.ZERO is checked as a store, as the same
+subsection requires, and sets D.
 
 An AMO, LR or SC that is not aligned to its size raises a misaligned fault
 (LR as a load, AMO and SC as a store/AMO fault). Every other misaligned access
@@ -607,16 +620,16 @@ is later killed. A part that hits an entry with A clear and passes its checks
 starts a walk with ``set_accessed`` (merging as a miss does) and executes again
 after it.
 
-A store, AMO, SC or CBO that hits an entry with W set and D clear, and passes
-its checks, needs a D update. It waits on a walk ID that is reserved for the
-update, and the request is not presented until ``rob_head_i`` equals the ROB
-index of the oldest op waiting on that ID in a cycle without ``kill_valid_i``.
-The request, with ``is_store``, ``set_accessed`` and ``set_dirty`` set, is
-presented from the next cycle. Once presented it completes even if a kill
-(for example an interrupt) then covers the op. A killed op never has its D
-update presented, so D is set only for a store, AMO, SC or CBO that was the
-non-speculative ROB head. The core must name an op on ``rob_head_i`` only when
-no older op is left.
+A store, AMO, SC or CBO.ZERO that hits an entry with W set and D clear, and
+passes its checks, needs a D update. It waits on a walk ID that is reserved
+for the update, and the request is not presented until ``rob_head_i`` equals
+the ROB index of the oldest op waiting on that ID in a cycle without
+``kill_valid_i``. The request, with ``is_store``, ``set_accessed`` and
+``set_dirty`` set, is presented from the next cycle. Once presented it
+completes even if a kill (for example an interrupt) then covers the op. A
+killed op never has its D update presented, so D is set only for a store, AMO,
+SC or CBO.ZERO that was the non-speculative ROB head. The core must name an op
+on ``rob_head_i`` only when no older op is left.
 
 Later parts that need D on the same page and ASID wait on the same ID, and the
 oldest of them is the one that must reach the head. A part needing a walk ID
@@ -1113,9 +1126,9 @@ to the line after the operation is held until the L2 has acknowledged the
 WriteBack or Evict.
 
 CBO.ZERO is a store of 64 zero bytes to the line and behaves as any other
-store. A CBO needs the permission that a store needs, and its faults are
-store faults. The enable bits that decide whether CBO instructions are
-legal belong to the core.
+store. The permissions that each CBO needs are given in Faults and
+permissions, and every CBO fault is a store fault. The enable bits that decide
+whether CBO instructions are legal belong to the core.
 
 Prefetch
 ~~~~~~~~

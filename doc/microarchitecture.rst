@@ -174,7 +174,9 @@ PMA and PMP and combines faults with the priority misaligned, page fault,
 access fault. A DTLB miss sets ``tlb_miss`` and ``walk_id``, and the queue
 replays the part after ``walk_done``. ``cacheable`` is cleared for a region
 without the cacheable attribute, which raises an access fault because the L2
-port carries only line transfers.
+port carries only line transfers. ``pipe_e2`` carries ``cbo_op`` from the SQ
+info port, so the DTLB can check CBO.CLEAN, CBO.FLUSH and CBO.INVAL for load
+or store permission and CBO.ZERO as a store.
 
 .. list-table:: DTLB sub-modules
    :header-rows: 1

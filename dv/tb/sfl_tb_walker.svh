@@ -249,9 +249,11 @@ class sfl_tb_walker;
     return 0;
   endfunction
 
-  // Translate one part of an access; returns the cause, or 0 without a fault. Every CBO is checked as a store.
+  // Translate one part of an access; returns the cause, or 0 without a fault. CBO.ZERO is checked
+  // as a store. CBO.CLEAN, CBO.FLUSH and CBO.INVAL pass where a load or a store would, and fault as stores.
   function int part_outcome(logic [63:0] va, int unsigned bytes, mop_type_e mtype, cbo_op_e cbo_op,
                             output logic [47:0] pa);
+    bit manage = mtype == MOP_CBO && cbo_op != CBO_ZERO;
     bit is_write = mtype inside {MOP_STORE, MOP_AMO, MOP_SC, MOP_CBO};
     bit page_read = mtype inside {MOP_LOAD, MOP_LR, MOP_PREFETCH};
     bit pmp_read = mtype inside {MOP_LOAD, MOP_LR, MOP_PREFETCH, MOP_AMO};
@@ -273,7 +275,8 @@ class sfl_tb_walker;
       flags = leaf[7:0];
       if (cfg.priv == PRIV_U && !flags.u) return page_cause;
       if (cfg.priv == PRIV_S && flags.u && !cfg.sum) return page_cause;
-      if (is_write && !flags.w) return page_cause;
+      if (manage && !(flags.r || flags.w || (cfg.mxr && flags.x))) return page_cause;
+      if (is_write && !manage && !flags.w) return page_cause;
       if (page_read && !(flags.r || (cfg.mxr && flags.x))) return page_cause;
       if (access_fault_vpn.exists(va[47:12])) return access_cause;
       full_pa = {leaf[53:10], 12'h0};
@@ -283,6 +286,11 @@ class sfl_tb_walker;
       pa = full_pa[47:0];
     end else if (va[63:48] != 0) begin
       return access_cause;
+    end
+    if (manage) begin
+      if (!(pma_allows(pa, 1, 0, 0) && pmp_allows(pa, bytes, 1, 0)) &&
+          !(pma_allows(pa, 0, 1, 0) && pmp_allows(pa, bytes, 0, 1))) return access_cause;
+      return 0;
     end
     if (!pma_allows(pa, mtype inside {MOP_LOAD, MOP_LR, MOP_PREFETCH}, is_write, need_atomic)) return access_cause;
     if (!pmp_allows(pa, bytes, pmp_read, is_write)) return access_cause;

@@ -231,6 +231,7 @@ module sfl_agu
       e2_d[pipe].size        = info[pipe].size;
       e2_d[pipe].is_unsigned = info[pipe].is_unsigned;
       e2_d[pipe].amo_op      = info[pipe].amo_op;
+      e2_d[pipe].cbo_op      = info[pipe].cbo_op;
       e2_d[pipe].lq_ptr      = info[pipe].lq_ptr;
       e2_d[pipe].sq_ptr      = info[pipe].sq_ptr;
       e2_d[pipe].split       = crosses && !line_op && !atomic;

@@ -150,7 +150,10 @@ module sfl_dtlb
     logic          live;
     access_kind_e  kind;
     logic          writes;
+    logic          manage;
     logic          is_prefetch;
+    logic          entry_allow;
+    logic          bare_allowed;
     logic          bare_too_wide;
     access_allow_t bare_allow;
     logic          bare_cacheable;
@@ -169,6 +172,10 @@ module sfl_dtlb
     assign kind = access_kind(req.mtype);
     assign writes = access_writes(req.mtype);
     assign is_prefetch = (req.mtype == MOP_PREFETCH);
+
+    // Let CBO.CLEAN, CBO.FLUSH and CBO.INVAL through wherever a load or a
+    // store would go. They need A but not D, and fault as stores.
+    assign manage = (req.mtype == MOP_CBO) && (req.cbo_op != CBO_ZERO);
 
     // Check an untranslated address directly
     assign bare_too_wide = |req.va[VA_W-1:PA_W];
@@ -196,7 +203,12 @@ module sfl_dtlb
     assign hit = array_hit[pipe] && !phys_change_q;
     assign entry = hit_entry[pipe];
     assign user_ok = (xlate_q.priv == PRIV_U) ? entry.u : (!entry.u || xlate_q.sum);
-    assign perm_ok = user_ok && (writes ? entry.w : (entry.r || (xlate_q.mxr && entry.x)));
+    assign perm_ok = user_ok && (manage ? (entry.r || entry.w || (xlate_q.mxr && entry.x)) :
+                                 writes ? entry.w : (entry.r || (xlate_q.mxr && entry.x)));
+    assign entry_allow = manage ? (entry.allow[ACC_LOAD] || entry.allow[ACC_STORE]) :
+        entry.allow[kind];
+    assign bare_allowed = manage ? (bare_allow[ACC_LOAD] || bare_allow[ACC_STORE]) :
+        bare_allow[kind];
 
     always_comb begin
       page_fault   = 1'b0;
@@ -214,13 +226,13 @@ module sfl_dtlb
           access_fault = 1'b1;
         end else if (!perm_ok) begin
           page_fault = 1'b1;
-        end else if (!entry.allow[kind]) begin
+        end else if (!entry_allow) begin
           access_fault = 1'b1;
         end else if (is_prefetch) begin
           need_walk[pipe] = 1'b0;
         end else if (!entry.a) begin
           need_walk[pipe] = 1'b1;
-        end else if (writes && !entry.d) begin
+        end else if (writes && !manage && !entry.d) begin
           need_dirty[pipe] = 1'b1;
         end
       end
@@ -254,7 +266,7 @@ module sfl_dtlb
       end else begin
         e3_d[pipe].pa        = req.va[PA_W-1:0];
         e3_d[pipe].cacheable = bare_cacheable && !bare_too_wide;
-        if (!req.fault.valid && (bare_too_wide || !bare_allow[kind])) begin
+        if (!req.fault.valid && (bare_too_wide || !bare_allowed)) begin
           e3_d[pipe].fault.valid = 1'b1;
           e3_d[pipe].fault.cause = writes ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
         end

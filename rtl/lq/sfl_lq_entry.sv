@@ -358,6 +358,7 @@ module sfl_lq_entry
           aq: aq_q,
           rl: rl_q,
           amo_op: amo_op_q,
+          cbo_op: CBO_CLEAN,
           lq_ptr: '{wrap: wrap_q, idx: EntryIdx},
           sq_ptr: sq_ptr_q,
           order_wait: order_wait,

@@ -681,6 +681,7 @@ module sfl_sq
     info_o.aq          = ctrl_q[info_idx].aq;
     info_o.rl          = info_q[info_idx].rl;
     info_o.amo_op      = info_q[info_idx].amo_op;
+    info_o.cbo_op      = info_q[info_idx].cbo_op;
     info_o.lq_ptr      = info_q[info_idx].lq_ptr;
     info_o.sq_ptr      = '{wrap: ctrl_q[info_idx].wrap, idx: info_idx};
     info_o.order_wait  = 1'b0;

@@ -541,6 +541,111 @@ module tb_dtlb
   endtask
 
 
+  // CBO.CLEAN, CBO.FLUSH and CBO.INVAL need load or store permission and A, never D
+  task automatic cbo_access(cbo_op_e op, logic [63:0] va, output pipe_e3_t result);
+    pipe_e2_t parts[Pipes];
+    pipe_e3_t results[Pipes];
+    foreach (parts[p]) parts[p] = '0;
+    parts[StorePipe] = part(MOP_CBO, va, 1);
+    parts[StorePipe].cbo_op = op;
+    present(parts, results);
+    result = results[StorePipe];
+  endtask
+
+  task automatic expect_cbo(cbo_op_e op, logic [63:0] va, bit fault, exc_cause_e cause, string what);
+    pipe_e3_t r;
+    cbo_access(op, va, r);
+    if (fault) begin
+      check(r.req.valid && !r.tlb_miss && r.fault.valid && r.fault.cause == cause,
+            $sformatf("%s %s: miss %0d fault %0d cause %0d, expected cause %0d", op.name(), what,
+                      r.tlb_miss, r.fault.valid, r.fault.cause, cause));
+    end else begin
+      check(r.req.valid && !r.tlb_miss && !r.fault.valid && r.pa == {va[47:12] + 36'h1_0000, va[11:0]},
+            $sformatf("%s %s: miss %0d fault %0d cause %0d pa %h", op.name(), what, r.tlb_miss,
+                      r.fault.valid, r.fault.cause, r.pa));
+    end
+  endtask
+
+  task automatic test_cbo_permissions();
+    pipe_e3_t r;
+    int unsigned start_dirty;
+    cbo_op_e manage_ops[3] = '{CBO_CLEAN, CBO_FLUSH, CBO_INVAL};
+    $display("dtlb: CBO permissions");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+
+    // PMP: read-only at PA 0xB000_4000, nothing at 0xB000_5000, read and write elsewhere
+    pmp_cfg = '0;
+    pmp_addr = '0;
+    pmp_cfg[0] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b0, r: 1'b1};
+    pmp_addr[0] = pmp_addr_t'(48'hB000_4000 >> 2) | pmp_addr_t'('h1ff);
+    pmp_cfg[1] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b0, r: 1'b0};
+    pmp_addr[1] = pmp_addr_t'(48'hB000_5000 >> 2) | pmp_addr_t'('h1ff);
+    pmp_cfg[2] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b1};
+    pmp_addr[2] = '1;
+    tick(2);
+
+    // Pages at VA 0xA000_x000, PA 0xB000_x000
+    map(64'hA000_0000, LEVEL_4K, 44'hB_0000, 0, 1, 0, 0, 0, 1, 0);  // read-only
+    map(64'hA000_1000, LEVEL_4K, 44'hB_0001, 0, 1, 1, 0, 0, 1, 0);  // writable, D clear
+    map(64'hA000_2000, LEVEL_4K, 44'hB_0002, 0, 0, 0, 1, 0, 1, 1);  // execute-only
+    map(64'hA000_3000, LEVEL_4K, 44'hB_0003, 1, 1, 1, 0, 0, 1, 1);  // user page
+    map(64'hA000_4000, LEVEL_4K, 44'hB_0004, 0, 1, 1, 0, 0, 1, 1);  // PMP read-only
+    map(64'hA000_5000, LEVEL_4K, 44'hB_0005, 0, 1, 1, 0, 0, 1, 1);  // PMP no access
+    map(64'hA000_6000, LEVEL_4K, 44'hB_0006, 0, 1, 0, 0, 0, 0, 0);  // A clear
+    for (int page = 0; page < 6; page++) walk_in(0, MOP_LOAD, 64'hA000_0000 + 64'(page) * 64'h1000, "CBO page");
+
+    start_dirty = dirty_requests;
+    foreach (manage_ops[i]) begin
+      expect_cbo(manage_ops[i], 64'hA000_0040, 0, EXC_STORE_PAGE, "read-only page");
+      expect_cbo(manage_ops[i], 64'hA000_1040, 0, EXC_STORE_PAGE, "clean writable page, no D update");
+      expect_cbo(manage_ops[i], 64'hA000_2040, 1, EXC_STORE_PAGE, "execute-only page without MXR");
+      expect_cbo(manage_ops[i], 64'hA000_3040, 1, EXC_STORE_PAGE, "user page in S mode without SUM");
+      expect_cbo(manage_ops[i], 64'hA000_4040, 0, EXC_STORE_PAGE, "PMP read-only");
+      expect_cbo(manage_ops[i], 64'hA000_5040, 1, EXC_STORE_ACCESS, "PMP no access");
+    end
+    check(dirty_requests == start_dirty, "CBO.CLEAN, CBO.FLUSH and CBO.INVAL request no D update");
+    xlate_cfg.mxr = 1'b1;
+    expect_cbo(CBO_FLUSH, 64'hA000_2080, 0, EXC_STORE_PAGE, "execute-only page with MXR");
+    xlate_cfg.mxr = 1'b0;
+
+    // CBO.ZERO is a store
+    expect_cbo(CBO_ZERO, 64'hA000_0040, 1, EXC_STORE_PAGE, "read-only page");
+    expect_cbo(CBO_ZERO, 64'hA000_4040, 1, EXC_STORE_ACCESS, "PMP read-only");
+    cbo_access(CBO_ZERO, 64'hA000_1040, r);
+    check(r.tlb_miss && !r.fault.valid, "CBO.ZERO on a clean writable page waits for its D update");
+
+    // A is set by a walk without D
+    begin
+      int unsigned start_requests = requests;
+      cbo_access(CBO_INVAL, 64'hA000_6000, r);
+      check(r.tlb_miss && !r.fault.valid, "CBO.INVAL on a page with A clear walks");
+      if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+      check(requests == start_requests + 1 && last_req.set_accessed && !last_req.set_dirty,
+            "the A walk of a CBO sets no D");
+      expect_cbo(CBO_INVAL, 64'hA000_6000, 0, EXC_STORE_PAGE, "page after its A walk");
+    end
+
+    // Bare S mode uses PMP directly
+    xlate_cfg.mode = SATP_BARE;
+    begin
+      pipe_e3_t bare;
+      cbo_access(CBO_CLEAN, 64'hB000_4000, bare);
+      check(!bare.fault.valid && !bare.tlb_miss && bare.pa == 48'hB000_4000, "Bare CBO.CLEAN on PMP read-only");
+      cbo_access(CBO_CLEAN, 64'hB000_5000, bare);
+      check(bare.fault.valid && bare.fault.cause == EXC_STORE_ACCESS, "Bare CBO.CLEAN on PMP no access");
+      cbo_access(CBO_ZERO, 64'hB000_4000, bare);
+      check(bare.fault.valid && bare.fault.cause == EXC_STORE_ACCESS, "Bare CBO.ZERO on PMP read-only");
+    end
+
+    // Restore the open PMP
+    pmp_cfg = '0;
+    pmp_addr = '0;
+    pmp_cfg[0] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b1};
+    pmp_addr[0] = '1;
+    xlate_cfg.mode = SATP_SV39;
+    tick(2);
+  endtask
+
   // A part that joins a walk in the cycle its fill is written is still woken
   task automatic test_join_at_fill();
     pipe_e3_t r;
@@ -619,6 +724,7 @@ module tb_dtlb
                                                                           : MOP_PREFETCH;
         end
         e2[p] = $urandom_range(9) < 6 ? part(mtype, va, $urandom_range(15)) : '0;
+        if (mtype == MOP_CBO) e2[p].cbo_op = cbo_op_e'($urandom_range(3));
         sent[p] = e2[p];
       end
       @(posedge clk);
@@ -635,8 +741,10 @@ module tb_dtlb
         foreach (leaves[i]) begin
           if (covers(leaves[i], vpn)) begin
             bit user_ok = cfg_at[p].priv == PRIV_U ? leaves[i].flags.u : (!leaves[i].flags.u || cfg_at[p].sum);
+            bit manage = sent[p].mtype == MOP_CBO && sent[p].cbo_op != CBO_ZERO;
             mapped = 1;
-            allowed = user_ok && (access_writes(sent[p].mtype) ? leaves[i].flags.w :
+            allowed = user_ok && (manage ? (leaves[i].flags.r || leaves[i].flags.w || (cfg_at[p].mxr && leaves[i].flags.x)) :
+                                  access_writes(sent[p].mtype) ? leaves[i].flags.w :
                                   (leaves[i].flags.r || (cfg_at[p].mxr && leaves[i].flags.x)));
             pa = {leaves[i].ppn[35:0], 12'h0} + 48'((sent[p].va[47:0] & ((48'(1) << (12 + 9 * int'(leaves[i].level))) - 1)));
           end
@@ -717,6 +825,7 @@ module tb_dtlb
     test_fences();
     test_stale_and_full();
     test_join_at_fill();
+    test_cbo_permissions();
     test_random(20000);
 
     $display("dtlb: %0d checks, %0d errors, %0d walk requests", checks, errors, requests);
