@@ -478,6 +478,13 @@ the privileged specification describes. When it finds a valid leaf it sets A,
 and D when ``set_dirty`` is 1, atomically in memory, and returns the leaf as
 written. The DTLB sends ``set_dirty`` only for a leaf that it holds with W set.
 
+A request carries no privilege, SUM or MXR, so the walker cannot check the
+leaf permissions before it sets A. A is set in every valid leaf that a walk
+reaches, even when the access then takes a page fault on the permissions of
+that leaf. The virtual-memory algorithm of the privileged specification checks
+the permissions first and leaves A clear in that case, so this is a known
+deviation.
+
 A walk ID is busy from the cycle its request is accepted to the cycle its fill
 is accepted, and each ID has at most one walk outstanding. Fills may come in
 any order and at any time from the cycle after the request. The walker must

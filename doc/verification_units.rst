@@ -381,10 +381,12 @@ mode, a walk and the hits after it, superpages, permissions by access type
 with SUM and MXR, page faults, D updates only at the ROB head and never for a
 killed op, a superpage split by a PMP bound and the SFENCE.VMA by address of
 one of its pieces (second-review case 5), fences by ASID and global entries,
-and a part that joins a walk in the cycle of its fill. Another directed
-section covers the permissions of CBO.CLEAN, CBO.FLUSH, CBO.INVAL and
+and a part that joins a walk in the cycle of its fill. Two more directed
+sections cover the permissions of CBO.CLEAN, CBO.FLUSH, CBO.INVAL and
 CBO.ZERO (read-only, clean, execute-only and user pages, PMP read-only and
-no-access regions, an A walk, Bare mode). A random run of 20,000
+no-access regions, an A walk, Bare mode), and the apply point of a SUM change
+and a PMP change, where a part in the cycle of the change still uses the old
+value and a part in the next cycle the new one. A random run of 20,000
 cycles follows, with kills, fences, walker stalls, changes of privilege,
 SUM, MXR and ASID, and every CBO operation on the store pipe. Because the
 DTLB registers its settings, the bench presents a part at least one cycle

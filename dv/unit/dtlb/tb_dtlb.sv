@@ -646,6 +646,49 @@ module tb_dtlb
     tick(2);
   endtask
 
+  // A setting presented in cycle c applies to parts in E2 from cycle c+1 on
+  task automatic test_apply_point();
+    pipe_e3_t r;
+    $display("dtlb: apply point of SUM and PMP changes");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    map(64'hC000_0000, LEVEL_4K, 44'hC_0000, 1, 1, 1, 0, 0, 1, 1);
+    walk_in(0, MOP_LOAD, 64'hC000_0000, "user page");
+
+    // Set SUM in the E2 cycle of one part and keep it for the next
+    @(negedge clk);
+    xlate_cfg.sum = 1'b1;
+    e2[0] = part(MOP_LOAD, 64'hC000_0008, 1);
+    @(posedge clk);
+    #1;
+    r = e3[0];
+    check(r.fault.valid && r.fault.cause == EXC_LOAD_PAGE, "a part in the cycle of a SUM change uses the old SUM");
+    @(negedge clk);
+    e2[0] = part(MOP_LOAD, 64'hC000_0010, 2);
+    @(posedge clk);
+    #1;
+    r = e3[0];
+    check(!r.fault.valid && !r.tlb_miss && r.pa == 48'hC000_0010, "a part in the next cycle uses the new SUM");
+
+    // Change an unused PMP entry in the E2 cycle of one part
+    @(negedge clk);
+    pmp_addr[PMP_ENTRIES-1] = pmp_addr[PMP_ENTRIES-1] + 46'h400;
+    e2[0] = part(MOP_LOAD, 64'hC000_0018, 3);
+    @(posedge clk);
+    #1;
+    r = e3[0];
+    check(!r.tlb_miss && !r.fault.valid, "a lookup in the cycle of a PMP change still hits");
+    @(negedge clk);
+    e2[0] = part(MOP_LOAD, 64'hC000_0020, 4);
+    @(posedge clk);
+    #1;
+    r = e3[0];
+    check(r.tlb_miss, "the first lookup that uses the new PMP misses");
+    @(negedge clk);
+    e2[0] = '0;
+    if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+    expect_hit(0, MOP_LOAD, 64'hC000_0028, 48'hC000_0028, "hit after the walk under the new PMP");
+  endtask
+
   // A part that joins a walk in the cycle its fill is written is still woken
   task automatic test_join_at_fill();
     pipe_e3_t r;
@@ -826,6 +869,7 @@ module tb_dtlb
     test_stale_and_full();
     test_join_at_fill();
     test_cbo_permissions();
+    test_apply_point();
     test_random(20000);
 
     $display("dtlb: %0d checks, %0d errors, %0d walk requests", checks, errors, requests);
