@@ -241,8 +241,8 @@ module sfl_sq_fwd
   // Sink unused payload
   logic unused_payload;
   assign unused_payload = ^{e2_i.valid, e2_i.replay, e2_i.rob, e2_i.mtype, e2_i.size,
-                            e2_i.is_unsigned, e2_i.amo_op, e2_i.lq_ptr, e2_i.sq_ptr, e2_i.split,
-                            e2_i.half, e2_i.order_wait, e2_i.fwd_disable, e2_i.fault,
+                            e2_i.is_unsigned, e2_i.amo_op, e2_i.cbo_op, e2_i.lq_ptr, e2_i.sq_ptr,
+                            e2_i.split, e2_i.half, e2_i.order_wait, e2_i.fwd_disable, e2_i.fault,
                             e2_i.va[VA_W-1:PAGE_OFF_W], e2_i.va[WORD_OFF_W-1:0],
                             part0_pa_i, part1_pa_i,
                             e3_i.pa[PAGE_OFF_W-1:0], e3_i.walk_id, e3_i.cacheable, e3_i.fault,
