@@ -17,7 +17,7 @@ table=dv/mutants/mutants.tsv
 
 [ -d "$dir" ] || { echo "draw: $dir is missing" >&2; exit 1; }
 [ -f "$table" ] || { echo "draw: $table is missing" >&2; exit 1; }
-make --no-print-directory -s list-tests | tr ' ' '\n' | grep -qx "$test_name" || {
+make --no-print-directory -s list-tests | tr ' ' '\n' | grep -x "$test_name" > /dev/null || {
   echo "draw: $test_name is not in dv/tests.mk" >&2
   exit 1
 }
