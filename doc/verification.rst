@@ -1641,11 +1641,11 @@ and ``sfl_amo`` are drawn but were not run.
      - unit
      - test
      - outcome
-   * - M001, M003, M004, M012, M015
+   * - M001, M003, M004, M032, M033, M034
      - ``sfl_sb``
      - ``sb``
      - killed
-   * - M013, M014
+   * - M014
      - ``sfl_sb``
      - ``sb``
      - survived, waived without a proof of equivalence (``dv/mutants/waived.txt``)
@@ -1673,6 +1673,16 @@ and ``sfl_amo`` are drawn but were not run.
      - ``sfl_sq``
      - ``lsu_random``
      - killed, store addresses are never recorded and 5,544 load values are wrong
+
+The lines of rows M012, M013 and M015 of ``sfl_sb`` are gone since the drain
+was split into ``sfl_sb_drain``, so those rows left the table and M032 to
+M034 were drawn in their place.
+
+With the LSU built as a library and compiles through ``ccache``, the rows of
+``sfl_sb``, ``sfl_mdp`` and ``sfl_dtlb`` took 5 minutes and those of
+``sfl_agu``, ``sfl_sq`` and ``sfl_cfg`` 34 minutes, of which 16 went to the
+first bench build (``make mutants MUTANT_JOBS=2`` with ``MUTANT_UNITS``
+naming the three units, on an eight-core machine at a load of about 24).
 
 Note that M029 is caught by a single load in ``lsu_random``. A change of that
 test's stimulus can therefore let it survive, and the row must then get a
