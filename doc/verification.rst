@@ -771,6 +771,25 @@ the figures measured the same way before the library split.
      - not run
      - 206 s, 37 s, 48 s, 37 s
 
+``scripts/elab.sh`` finds combinational loops with Yosys ``check
+-force-detailed-loop-check``, which follows each bit through every cell,
+instead of splitting every cell into single bits and searching for strongly
+connected components. The split took about 70 s of the 94 s that the
+smallest build needed, and the check now takes 20 s for that build and 55 s
+for the default build (loaded machine). A loop added to a copy of
+``sfl_lsu`` was found by the new check. ``make -j2 elab`` runs both builds
+at once.
+
+The time of ``.ci/run`` could not be measured in full. Two runs from fresh
+clones, one with all eight cores and one pinned to two (``taskset -c 0,1``),
+ran at the same time while other jobs and a synthesis run held the load
+between 17 and 27. Lint took 590 s in both, which shows that the load, not
+the core count, set the pace, and neither run finished its test stage before
+it had to be stopped. A Verilator lint of one build takes 44 s of processor
+time, and ``make lint`` runs it on ten builds besides the unit lints, so lint
+needs at least 440 s of processor time: about a minute on eight idle cores
+and four minutes on two.
+
 Translation and atomics tests
 -----------------------------
 
