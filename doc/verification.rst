@@ -784,8 +784,12 @@ The time of ``.ci/run`` could not be measured in full. Two runs from fresh
 clones, one with all eight cores and one pinned to two (``taskset -c 0,1``),
 ran at the same time while other jobs and a synthesis run held the load
 between 17 and 27. Lint took 590 s in both, which shows that the load, not
-the core count, set the pace, and neither run finished its test stage before
-it had to be stopped. A Verilator lint of one build takes 44 s of processor
+the core count, set the pace. In the eight-core run both LSU libraries were
+built 8 minutes into the test stage, and 33 minutes in, the five top-level
+benches had compiled about a third of their files, so neither run finished
+its test stage before it had to be stopped. An earlier eight-core run, in
+which every build started at once, had compiled 14 of the 88 library files
+after 15 minutes of its test stage. A Verilator lint of one build takes 44 s of processor
 time, and ``make lint`` runs it on ten builds besides the unit lints, so lint
 needs at least 440 s of processor time: about a minute on eight idle cores
 and four minutes on two.
