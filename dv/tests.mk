@@ -36,6 +36,7 @@ LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
              dtlb_smoke amo_smoke cfg_smoke
 LSU4_TESTS := dr05_reader_writer mh_random
 LSU4_TESTS += sr4_sc_aq_sb
+LSU4_TESTS += mh_atomics
 LSU_MIN_TESTS := lsu_min_random
 # Translation and protection, atomics and CBOs
 LSU_TESTS += xl_sv39_pages xl_sv48_pages xl_permissions xl_split_fault xl_pmp_pma xl_walks xl_sfence_asid \
@@ -91,6 +92,12 @@ BENCH_tb_ideal_sr4_sc_aq_sb := dv/tests/ideal4
 TOP_tb_ideal_sr4_sc_aq_sb := sfl_tb_top
 ARGS_tb_ideal_sr4_sc_aq_sb := +TEST=sr4_sc_aq_sb
 
+# Four-hart counters and locks on AMOs and LR/SC against the behavioral LSUs
+TESTS += tb_ideal_mh_atomics
+BENCH_tb_ideal_mh_atomics := dv/tests/ideal4
+TOP_tb_ideal_mh_atomics := sfl_tb_top
+ARGS_tb_ideal_mh_atomics := +TEST=mh_atomics
+
 # Seeds on which a test failed once; each stays in the suite
 SEED_CASES := dr03_snoop_sb_nonhead_seed2 dr03_snoop_sb_nonhead_seed5
 TESTS += $(SEED_CASES)
@@ -99,6 +106,11 @@ ARGS_dr03_snoop_sb_nonhead_seed2 := +TEST=dr03_snoop_sb_nonhead
 SEED_dr03_snoop_sb_nonhead_seed2 := 2
 ARGS_dr03_snoop_sb_nonhead_seed5 := +TEST=dr03_snoop_sb_nonhead
 SEED_dr03_snoop_sb_nonhead_seed5 := 5
+SEED_CASES_CBO := amo_cbo_seed2 amo_cbo_seed4
+TESTS += $(SEED_CASES_CBO)
+$(foreach t,$(SEED_CASES_CBO),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=amo_cbo))
+SEED_amo_cbo_seed2 := 2
+SEED_amo_cbo_seed4 := 4
 
 # Reconfiguration and throughput tests
 CFG_TESTS := lsu_throughput_way0 dr07_way_disable_dirty dr12_flush_during_upgrade cfg_mode_switch_time \
@@ -122,6 +134,13 @@ SLOW_TESTS += $(SB4_TESTS)
 $(foreach t,$(SB_MDP_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(SB4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
 $(foreach t,$(SB_MDP_TESTS) $(SB4_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# Ordering boundaries, load holds, an invalidation at retire and the store-side DR-05 on one LSU
+ORDER_TESTS := sb_epoch_amo sb_epoch_lr sb_epoch_sc sb_epoch_release sb_epoch_sfence sb_epoch_cbo_clean \
+               sb_epoch_cbo_flush sb_epoch_cbo_inval ld_hold_fence_acquire tso_snoop_at_retire dr05_sb_head_snoop \
+               cfg_mode_switch_busy_sc dr12_flush_upgrade_lrsc cfg_way_disable_reservation
+TESTS += $(ORDER_TESTS)
+$(foreach t,$(ORDER_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 
 # The same tests against the behavioral LSU, where it models what they need
 CFG_IDEAL := cfg_mode_random cfg_fwd_random cfg_lq_limit_random cfg_sq_limit_random cfg_all_random cfg_reject \
@@ -221,3 +240,7 @@ ifneq ($(SLOW),1)
 TESTS := $(filter-out $(FOUR_LSU_LONG),$(FOUR_LSU_TESTS)) $(filter-out $(FOUR_LSU_TESTS),$(TESTS))
 SLOW_TESTS := $(filter-out $(TESTS),$(SLOW_TESTS) $(FOUR_LSU_LONG))
 endif
+
+# Formal harnesses in simulation: the concurrent form of every proof's
+# properties, under random inputs that meet the proofs' assumptions
+TESTS += formal_sva
