@@ -1012,7 +1012,7 @@ cycle and operation where each first went wrong.
        rounds of LR, SC.aqrl of 1 and a load of the other word, 150 of a
        store of 1, FENCE W,R and a load of the other word. Both loads
        returning 0 is an error (with both SCs succeeding in the LR/SC
-       rounds). Runs with ``make test SLOW=1``.
+       rounds). Runs in ``make test``.
      - SR-4
      - passes on the RTL (``make test SLOW=1``) and on the behavioral bench
    * - ``mh_atomics``
