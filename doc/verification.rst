@@ -858,6 +858,29 @@ the figures measured the same way before the library split.
      - not run
      - 206 s, 37 s, 48 s, 37 s
 
+``scripts/elab.sh`` finds combinational loops with Yosys ``check
+-force-detailed-loop-check``, which follows each bit through every cell,
+instead of splitting every cell into single bits and searching for strongly
+connected components. The split took about 70 s of the 94 s that the
+smallest build needed, and the check now takes 20 s for that build and 55 s
+for the default build (loaded machine). A loop added to a copy of
+``sfl_lsu`` was found by the new check. ``make -j2 elab`` runs both builds
+at once.
+
+The time of ``.ci/run`` could not be measured in full. Two runs from fresh
+clones, one with all eight cores and one pinned to two (``taskset -c 0,1``),
+ran at the same time while other jobs and a synthesis run held the load
+between 17 and 27. Lint took 590 s in both, which shows that the load, not
+the core count, set the pace. In the eight-core run both LSU libraries were
+built 8 minutes into the test stage, and 33 minutes in, the five top-level
+benches had compiled about a third of their files, so neither run finished
+its test stage before it had to be stopped. An earlier eight-core run, in
+which every build started at once, had compiled 14 of the 88 library files
+after 15 minutes of its test stage. A Verilator lint of one build takes 44 s of processor
+time, and ``make lint`` runs it on ten builds besides the unit lints, so lint
+needs at least 440 s of processor time: about a minute on eight idle cores
+and four minutes on two.
+
 Translation and atomics tests
 -----------------------------
 
@@ -989,7 +1012,7 @@ cycle and operation where each first went wrong.
        rounds of LR, SC.aqrl of 1 and a load of the other word, 150 of a
        store of 1, FENCE W,R and a load of the other word. Both loads
        returning 0 is an error (with both SCs succeeding in the LR/SC
-       rounds). Runs with ``make test SLOW=1``.
+       rounds). Runs in ``make test``.
      - SR-4
      - passes on the RTL (``make test SLOW=1``) and on the behavioral bench
    * - ``mh_atomics``
