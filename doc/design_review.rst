@@ -166,7 +166,10 @@ lands. The status column is updated whenever the test suite runs.
      - The flush engine waits at any line with a live MSHR, and a
        reservation is cleared whenever its line leaves the cache. An apply
        that changes the memory model clears the reservation, and it waits
-       until the AMO, LR or SC in the SQ has finished.
+       until the AMO, LR or SC in the SQ has finished. The flush waits at the
+       reserved line while the window is open and takes no new line while
+       the atomics unit asks for the coherence port, so an older SC that
+       performs inside the window does so before the flush takes its line.
      - ``dr12_flush_during_upgrade`` (flush during an Upgrade),
        ``dr12_lrsc_way_disable`` (way disable during an LR/SC window),
        ``dr12_flush_upgrade_lrsc`` (flush during an Upgrade and an LR/SC
@@ -176,10 +179,9 @@ lands. The status column is updated whenever the test suite runs.
        switch while an SC waits behind a full store buffer, and an SC after a
        mode switch)
      - ``amo_smoke``, ``dr12_flush_during_upgrade``,
-       ``dr12_lrsc_way_disable``, ``dr12_flush_upgrade_lrsc`` and
-       ``cfg_mode_switch_busy_sc`` pass (``make test``);
-       ``cfg_way_disable_reservation`` fails (known issue); the model passed
-       when it was last run
+       ``dr12_lrsc_way_disable``, ``dr12_flush_upgrade_lrsc``,
+       ``cfg_mode_switch_busy_sc`` and ``cfg_way_disable_reservation`` pass
+       (``make test``); the model passed when it was last run
    * - SR-1
      - Line X, dirty, waits in the writeback buffer. A load of X finds no
        MSHR and sends ReadShared, which can reach the L2 before the

@@ -1038,6 +1038,14 @@ held snoop go fails. Victim selection skips the reserved line, and a way
 flush of it waits, until the window closes or a held snoop has been served.
 After the window no request waits for the reservation.
 
+A way flush never holds up an AMO, LR or SC. An SC that was accepted on the
+dispatch port before the apply is older than the change and runs under the old
+settings, even though the apply has stopped dispatch. If it performs while the
+window is open, it performs on its reserved line before the flush takes that
+line, and it can succeed, so a reconfiguration that arrives between an LR and
+its SC does not break the pair. Once the window has closed, the flush may take
+the line and clear the reservation, and an SC that performs after that fails.
+
 .. list-table:: Events that clear the reservation
    :header-rows: 1
 
@@ -1052,7 +1060,8 @@ After the window no request waits for the reservation.
    * - eviction of the line, or a CBO.CLEAN, CBO.FLUSH or CBO.INVAL of it
      - the eviction waits while the window is open
    * - way flush of the line's way
-     - the flush waits while the window is open
+     - the flush waits while the window is open, and an older SC performs
+       first as described above
    * - a kill that covers the LR that set the reservation, while the LR is
        at the SQ head
      - a kill of younger ops leaves the reservation valid
@@ -1352,7 +1361,8 @@ The flush passes a line only when nothing else is using it:
      - flushes it; the entry loses ownership and asks again when it next
        drains, which brings the line into an enabled way
    * - an LR reservation is set on the line
-     - flushes it and clears the reservation, so a later SC fails
+     - waits while the window is open and then flushes it and clears the
+       reservation (see Reservation for the SC that performs in between)
 
 Snoops keep priority over the flush on the coherence port. A snoop to a line
 that the flush has not reached is answered from its state, and a snoop to a
@@ -1578,7 +1588,9 @@ Where requests meet
      - the reservation stays valid unless the kill covers the LR that set it
    * - a way disable and the reserved line
      - the flush waits until the window closes or a held snoop has been
-       served, then evicts the line and clears the reservation
+       served, then evicts the line and clears the reservation. An older SC
+       that performs inside the window performs first, as described under
+       Reservation.
    * - a memory-model apply while an AMO, LR or SC is in the SQ
      - the apply waits until the op has performed and left the SQ, then
        clears the reservation

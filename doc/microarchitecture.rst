@@ -659,3 +659,12 @@ again ahead of new lines. The answer of a retried line carries its set in the
 low bits of ``line`` and its way, because answers can come back out of order.
 At most four lines are pending at once. The flush is done when the walk has
 passed the last set and no line is pending.
+
+The engine takes no new line into its request register while the atomics unit
+presents a request on the coherence port. The port grants the AMO client last,
+so without this an SC at the SQ head would wait for the whole flush while the
+flush retries its reserved line, and would find the line gone once the window
+had closed. A line already in the request register stays there until it is
+taken, and the flush resumes when the AMO request has been accepted. The
+atomics unit sends one request at a time, so the flush loses at most a few
+cycles to each older AMO, LR, SC or CBO line operation.

@@ -29,6 +29,7 @@ module sfl_cfg
   input  logic                             coh_rsp_valid_i,
   input  coh_rsp_t                         coh_rsp_i,
   input  logic          [  RELEASE_CREDIT_W-1:0] release_credit_i,
+  input  logic                             amo_req_valid_i,
   output logic          [  RELEASE_CREDIT_W-1:0] flush_pending_o
 );
 
@@ -318,10 +319,14 @@ module sfl_cfg
   // Present one line a cycle, retried lines first. A new line is taken only
   // while every pending line can still be released into the writeback
   // buffer and the tracker, because the MSHRs cannot refuse a dropped line.
+  // No new line is taken while the atomics unit asks for the port. The port
+  // grants the AMO client last, and an SC older than the apply must reach its
+  // reserved line while the window still keeps the flush off it.
   assign out_load   = !out_valid_q || flush_req_ready_i;
-  assign take_retry = flush_active_q && out_load && retry_valid;
-  assign take_sweep = flush_active_q && out_load && !retry_valid && !sweep_done_q
-                      && (pending_q < release_credit_i) && (pending_q < FLIGHT_MAX);
+  assign take_retry = flush_active_q && out_load && !amo_req_valid_i && retry_valid;
+  assign take_sweep = flush_active_q && out_load && !amo_req_valid_i && !retry_valid
+                      && !sweep_done_q && (pending_q < release_credit_i)
+                      && (pending_q < FLIGHT_MAX);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,6 +481,7 @@ module sfl_cfg
   `SFL_ASSERT(a_flush_answer_pending, flush_rsp |-> (pending_q != '0))
   `SFL_ASSERT(a_flush_retry_room, flush_retry |-> retry_push_ready)
   `SFL_ASSERT(a_flush_pending_bound, pending_q <= FLIGHT_MAX)
+  `SFL_ASSERT(a_flush_yields_to_amo, (amo_req_valid_i && out_load) |=> !flush_req_valid_o)
   `SFL_ASSERT(a_flush_only_in_apply, flush_active_q |-> (apply_state_q == APPLY_WAIT))
   `SFL_ASSERT(
       a_flush_leaving_ways_only,

@@ -229,6 +229,7 @@ module sfl_lsu
     .coh_rsp_valid_i  (coh_rsp_valid),
     .coh_rsp_i        (coh_rsp),
     .release_credit_i (release_credit),
+    .amo_req_valid_i  (coh_req_valid[COH_CLIENT_AMO]),
     .flush_pending_o  (flush_pending)
   );
 

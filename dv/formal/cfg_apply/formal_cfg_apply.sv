@@ -62,6 +62,7 @@ module formal_cfg_apply
     .coh_rsp_valid_i  (1'b0),
     .coh_rsp_i        ('0),
     .release_credit_i (release_credit_i),
+    .amo_req_valid_i  (1'b0),
     .flush_pending_o  (flush_pending)
   );
 
