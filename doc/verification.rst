@@ -956,7 +956,8 @@ cycle and operation where each first went wrong.
      - LR, then WAY_ENABLE set to way 0 only or to every way but 0, then SC.
        The SC result must follow whether the line left the cache.
      - DR-12
-     - passes (2 SCs succeed, 6 fail)
+     - fails: the SC after a kill of the younger load fails with a valid
+       reservation
    * - ``sr4_sc_aq_sb``
      - Four-LSU bench, harts 0 and 1, 300 rounds on fresh zeroed words. 150
        rounds of LR, SC.aqrl of 1 and a load of the other word, 150 of a
