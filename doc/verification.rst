@@ -784,52 +784,79 @@ in the suite under its own name (``dr03_snoop_sb_nonhead_seed2`` and
 Build and run times
 -------------------
 
-The benches are built at ``-O1`` (``SIM_OPT``), with the run-once
-construction code at ``-O0`` and long functions split, instead of ``-O2``
-everywhere. Verilator groups the generated C++ into as many files as it has
-build jobs (``SIM_JOBS``, by default the number of cores), so a build is only
-as parallel as that setting. The four-LSU bench generates about 3.5 times the
-C++ of the one-LSU bench (220 MB against 63 MB), because Verilator 5.052
-schedules every instance of ``sfl_lsu`` on its own, even when the module is
-not inlined. A hierarchical build (``hier_block``), which would compile
-``sfl_lsu`` once as a library, is refused by Verilator 5.052 for this design
-(``--lib-create with --timing and delays``), because the testbench needs
-``--timing`` and the LSU contains a construct that Verilator treats as a
-delay.
+The top-level benches (``dv/tests/lsu``, ``dv/tests/lsu4`` and
+``dv/tests/lsu_min``) do not compile the LSU together with the testbench.
+Verilator first builds ``sfl_lsu`` alone as a library (``--lib-create``) from
+``dv/tests/model/model.f``, once for each set of LSU parameters that the
+bench's ``-G`` lines and the test's ``VFLAGS`` give. The bench then
+instantiates the library's wrapper through ``dv/tests/model/sfl_lsu.sv``,
+which has the ports and parameters of ``sfl_lsu``. The one-LSU and four-LSU
+benches share one library, so the four LSU instances cost one design compile.
+The LSU has no timing constructs, so only the testbench is built with
+``--timing``. A hierarchical build (``hier_block``) is not used, because
+Verilator 5.052 refuses it together with ``--timing``.
 
-The figures below were measured with ``make test BUILD=<folder> SIM_JOBS=2
+The library contains the design's assertions and the bound performance
+probe, and it is built with the same ``--assert``, ``--x-assign unique`` and
+``--x-initial unique`` settings as before. A failing assertion in the library
+stops the test with ``%Error`` and ``$stop``. This was tried with an
+assertion that fails on the first store completion, added to a copy of the
+tree, which stopped ``lsu_hit_miss`` in cycle 279. The log of ``lsu_random``
+on seed 1 from the library bench matches, line for line apart from run
+times, the logs of benches that compile the LSU with the testbench.
+
+The C++ is built at ``-O1`` (``SIM_OPT``), with the run-once construction
+code at ``-O0`` and long functions split. Compiles go through ``ccache`` when
+it is installed (``.ci/run`` installs the Debian package), with the cache in
+``$(BUILD)/ccache``. A rebuild after a change of one RTL line therefore
+compiles only the generated files that changed, unless the change alters the
+model's header, which all files include. Under ``make -j N`` the C++ compiles
+take the job slots of make, so N bounds the whole run; without ``-j`` each
+build takes ``SIM_JOBS`` compile jobs.
+
+Where the build time of the one-LSU bench goes was measured on a bench that
+compiled the LSU with the testbench, at three compile jobs: the Verilator run
+took 50 s on one thread, and the 193 C++ files took 1,560 s of compile time
+in all (design 835 s, testbench classes 581 s, Verilator's runtime 39 s).
+The design alone generates about 62 MB of C++. Compiling one design file
+at ``-O0`` instead of ``-O1`` saved a quarter of its time and one testbench
+file half. ``-O0`` was not taken up, because the tests would run slower.
+
+The figures below were measured with ``make test BUILD=<folder>
 ONLY=<tests>`` while other jobs kept the eight-core machine at a load of 13
-to 25, so they are upper bounds for an idle machine. Wall times of builds
-at ``SIM_JOBS=2`` use two compile jobs only. The full ``.ci/run`` was not run
-on this shared machine.
+to 23, so they are upper bounds for an idle machine. The earlier column gives
+the figures measured the same way before the library split.
 
-.. list-table:: Build and run times (loaded machine, ``SIM_JOBS=2``)
+.. list-table:: Build and run times (loaded machine)
    :header-rows: 1
 
    * - item
-     - before (``-O2``)
-     - after (``-O1``)
-   * - one-LSU bench build, wall (Verilator, C++)
-     - 669 s (39 s, 628 s)
-     - 389 s (58 s, 323 s)
-   * - one-LSU bench build, CPU
-     - 840 s
-     - 240 s
-   * - four-LSU bench build, wall (Verilator, C++)
+     - LSU compiled with the testbench
+     - LSU as a library
+   * - one-LSU bench build, ``SIM_JOBS=2``
+     - 389 s
+     - 484 s (library 270 s, testbench 214 s)
+   * - four-LSU bench build with the library built, ``SIM_JOBS=2``
+     - 1,747 s
+     - 244 s
+   * - rebuild of an unchanged bench
      - not measured
-     - 1,747 s (173 s, 1,549 s)
-   * - ``lsu_random`` run, CPU
-     - 3.9 s
-     - 4.2 s
-   * - ``lsu_throughput`` run, CPU
-     - 13.7 s
-     - 17.7 s
-   * - ``mh_random`` run, wall
+     - 11 s
+   * - rebuild and run of one mutant (``make mutants``, row M016)
      - not measured
-     - 211 s
-   * - ``litmus_mp`` run with 150 iterations per form and mode, wall
+     - 84 s
+   * - the same for a row that changes the model's header (M028)
      - not measured
-     - 445 s
+     - 294 s
+   * - ``mh_random`` run, seeds 1 to 5, wall
+     - not measured
+     - 13 to 18 s
+   * - plain and fenced litmus tests, 75 iterations per form and mode, each, wall
+     - not measured
+     - 137 to 205 s
+   * - ``sr4_sc_aq_sb``, ``dr01_mode_switch_mp``, ``sb_tso_order_mh``, ``dr05_sb_head_writer``, wall
+     - not run
+     - 206 s, 37 s, 48 s, 37 s
 
 Translation and atomics tests
 -----------------------------
@@ -1038,6 +1065,14 @@ measured from the last older store commit or load retirement to the
 acknowledge, which includes the drain, so it is an upper bound of the
 specified figure.
 
+In ``cfg_way_disable_reservation`` and ``dr12_flush_upgrade_lrsc`` the core
+model does not report an SC that fails while it still counts the reservation
+as valid. The core model sees a reservation lost only when the WriteBack or
+Evict is on the request channel, which can come after an SC that the flush
+has already failed, so these tests judge the SC outcome from the cycles
+themselves, as the table says. A model change clears the reservation in the
+core model in the acknowledge cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 52 24
@@ -1110,14 +1145,43 @@ specified figure.
    * - ``cfg_mode_switch_busy``
      - A model switch while 24 committed stores to missing lines fill the
        store buffer, the L2 answers in 150 cycles and a SnpToInvalid meets a
-       load miss whose read is open. The SC part of this corner case needs
-       atomics in the core model and is not run.
-     - passes without the SC part
+       load miss whose read is open. The SC part of this corner case is
+       ``cfg_mode_switch_busy_sc``.
+     - passes
+   * - ``cfg_mode_switch_busy_sc``
+     - The same corner case with an SC. An LR, 24 stores to missing lines
+       and an SC are run, and once the SC is committed and waits for the full
+       store buffer, a younger load misses, its line is snooped while the
+       read is open, and the model is switched. The SC must return before the
+       acknowledge and, because nothing took its line, succeed. Four more
+       rounds switch the model between an LR and its SC, which must then
+       fail.
+     - passes: the SC waited behind 5 to 11 open reads in each of 6 rounds
+       and succeeded, and the switch was acknowledged 161 to 322 cycles
+       after the request
    * - ``dr12_flush_during_upgrade``
      - A line made shared in way 0, a store to it that sends an Upgrade, and
        way 0 disabled while the Upgrade is open (L2 at 120 to 260 cycles).
-       The LR/SC window part needs atomics in the core model and is not run.
-     - passes without the LR/SC part
+       The LR/SC window part is ``dr12_flush_upgrade_lrsc``.
+     - passes
+   * - ``dr12_flush_upgrade_lrsc``
+     - Way 0 holds a reserved line and a shared line. An LR, a store to the
+       shared line (Upgrade answered in 16 cycles) and an SC are run, and
+       way 0 is disabled as soon as the LR returns. The flush must not
+       release a line while its Upgrade is open, and must not release the
+       reserved line ahead of the SC within 64 cycles of the LR's result.
+     - passes; every SC failed, because the flush took the shared line from
+       its store buffer entry after the Upgrade, and the SC then waited past
+       the window for the entry's second ReadUnique
+   * - ``cfg_way_disable_reservation``
+     - Way 0 holds a reserved line. An LR and an SC whose address is issued
+       20 cycles (early) or 110 cycles (late) after dispatch are run, and
+       way 0 is disabled as soon as the LR returns. The early SC is committed
+       inside the window, so the flush must wait for it and the SC must
+       succeed. In every round the reserved line must leave exactly once,
+       and not ahead of the SC within 64 cycles of the LR's result.
+     - fails: each early SC is held until the flush is acknowledged and then
+       fails, although the flush waited for the window (known issue)
    * - ``dr01_mode_switch_mp``
      - Four-LSU bench. Hart 0 stores data, switches its model and stores the
        flag, 40 times, alternating the direction. Hart 1, in TSO, loads the
@@ -1130,9 +1194,10 @@ Store buffer order tests
 
 The store buffer tests check the order in which committed stores become
 visible to other agents. Each tracked store is an aligned doubleword with a
-unique value, and the test gives it an epoch at commit: a FENCE, a FENCE.TSO
-or a memory model change starts a new epoch, and in TSO every store has an
-epoch of its own. A store is seen to be visible when its value reaches the L2
+unique value, and the test gives it an epoch at commit. A FENCE with W in its
+predecessor set, FENCE.TSO, an AMO, LR or SC, CBO.CLEAN, CBO.FLUSH,
+CBO.INVAL, SFENCE.VMA or a memory model change starts a new epoch, and in TSO
+every store has an epoch of its own. A store is seen to be visible when its value reaches the L2
 model, in a snoop answer with data or a WriteBack. Once a store of epoch *e*
 is visible, every committed store of an earlier epoch must be visible too. The
 check is decided whenever the L2 is the coherence point for that store's line
@@ -1158,7 +1223,33 @@ behavioral LSU the memory image is observed every cycle instead.
    * - ``sb_epoch_mode_change``
      - The same groups with no fence, and a model switch applied at random
        points while the stores flow.
-     - fails: a switch to RVWMO requested in cycle 4324 is not acknowledged within 3,000 cycles
+     - fails: a switch to RVWMO requested in cycle 4184 is not acknowledged
+       before the 3,000-cycle watchdog fires. The store buffer is still
+       draining then, because snoops take back lines that its entries owned,
+       and the interface specification gives no bound on that drain. With the
+       watchdog raised in a run that was not kept, the switch was acknowledged
+       6,947 cycles after the request and every visibility check passed.
+   * - ``sb_epoch_amo``, ``sb_epoch_lr``, ``sb_epoch_sc``,
+       ``sb_epoch_release``
+     - Four rounds alternating RVWMO and TSO, each of 24 groups of the same
+       kind, with an AMO (random aq and rl), an LR, an SC after an LR placed
+       ahead of the group, or an AMO.rl or SC.rl as the boundary. The
+       atomics go to four owned lines that the injector also snoops, and
+       stores to those lines are not tracked, because an AMO or SC may
+       overwrite them.
+     - pass (434, 423, 405 and 431 checks decided)
+   * - ``sb_epoch_cbo_clean``, ``sb_epoch_cbo_flush``,
+       ``sb_epoch_cbo_inval``
+     - The same rounds with a CBO of a random slow or fast line as the
+       boundary.
+     - fail: a load that waited behind the store buffer returns the value
+       of a store to another line at the same word offset (known issue)
+   * - ``sb_epoch_sfence``
+     - The same rounds. In each group the slow stores commit, the fast stores
+       are dispatched and held from issue, and SFENCE.VMA is presented. At
+       the handshake no ReadUnique or Upgrade of a slow store's line may be
+       open, and the fast stores issue only after it.
+     - passes (412 checks decided)
    * - ``sb_tso_order``
      - The same groups in TSO with no boundary, so every store is ordered.
      - passes
@@ -1178,10 +1269,76 @@ behavioral LSU the memory image is observed every cycle instead.
        word while hart 1 stores to it every 35 cycles. The watchdog stops the
        test after 1,000 cycles without progress.
      - passes on the behavioral four-LSU bench; not run on the RTL
+   * - ``dr05_sb_head_snoop``
+     - One LSU. 80 groups of a store and a FENCE to one word, in TSO and then
+       in RVWMO, while the injector sends SnpToInvalid (or SnpToShared in a
+       quarter of the cases) 1 to 8 cycles after every fill of the line, as a
+       steady writer on another hart would. The oldest store not yet seen at
+       the L2 when a fill arrives must be in the answer to the next snoop,
+       and every snoop must be answered within 40 cycles. The watchdog stops
+       the test after 1,000 cycles without progress.
+     - fails: 34 of 147 fills were followed by an answer without the head
+       store; at most 5 fills before a store became visible, worst answer
+       13 cycles (known issue)
 
-Epochs closed by AMO, LR, SC, a release, SFENCE.VMA and CBO.CLEAN, CBO.FLUSH
-and CBO.INVAL are not tested yet, because the core model does not dispatch
-these operations.
+A release (rl) is carried only by AMO, LR and SC, which close the epoch
+anyway, so ``sb_epoch_release`` runs AMO.rl and SC.rl. The core model sees a
+reservation lost only at the snoop answer, which can come after an SC that
+the snoop has already failed, so these tests do not report a failed SC.
+
+Load order tests
+----------------
+
+``ld_hold_fence_acquire`` checks the holds on younger loads, 84 groups in
+RVWMO and then 84 in TSO. Each group has two older stores and an older load
+that miss (L2 at 80 cycles), then the holding operation, then three younger
+loads of owned lines that issue at once. The release point of a fence is its
+commit or the last ReadUnique answer of the older stores, whichever is later,
+because a store cannot drain before its line is owned. The release point of
+an AMO, LR or SC is its ``amo_done``. A younger load whose first writeback is
+not later than the release point is an error where the hold table of the
+interface specification asks for a hold. Every kind must have younger loads
+issued before the release, so that the hold is exercised. Groups with a
+replay are not checked (none occurred on seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - holding operation
+     - hold required
+     - result (seed 1, 36 younger loads per kind and model)
+   * - FENCE R,R, FENCE R,W, FENCE.TSO, LR.aq, AMO.aq, SC.aq
+     - both models
+     - every load issued before the release and none wrote back before it
+   * - AMO without aq
+     - TSO only
+     - in RVWMO all 36 wrote back before the AMO's result, in TSO none
+
+``tso_snoop_at_retire`` runs in TSO. An older load of line Y is held from
+issue while a younger load of line X performs, and another agent's new value
+for X is placed behind a SnpToInvalid of X. The older load then hits, so both
+retire five cycles after its issue, and the snoop is presented at a planned
+offset from that retire, 17 offsets from 14 cycles before to 2 after, four
+rounds each. The outcome is judged from the cycles seen at the ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - timing
+     - required outcome
+   * - snoop answered at least two cycles before the older load writes back
+     - the younger load is named for replay and retires with the new value
+   * - snoop accepted in or after the retire cycle
+     - not named, old value
+   * - anything between
+     - either, with the new value exactly when the load was named
+
+On seed 1 every offset from 2 cycles before to 2 cycles after the retire was
+reached. Offsets of 6 or more cycles before the retire gave a replay and the
+new value (11 rounds had to), and 5 cycles before to 2 after gave the old
+value (12 rounds had to). The test passes.
 
 Throughput
 ----------

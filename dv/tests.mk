@@ -106,6 +106,11 @@ ARGS_dr03_snoop_sb_nonhead_seed2 := +TEST=dr03_snoop_sb_nonhead
 SEED_dr03_snoop_sb_nonhead_seed2 := 2
 ARGS_dr03_snoop_sb_nonhead_seed5 := +TEST=dr03_snoop_sb_nonhead
 SEED_dr03_snoop_sb_nonhead_seed5 := 5
+SEED_CASES_CBO := amo_cbo_seed2 amo_cbo_seed4
+TESTS += $(SEED_CASES_CBO)
+$(foreach t,$(SEED_CASES_CBO),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=amo_cbo))
+SEED_amo_cbo_seed2 := 2
+SEED_amo_cbo_seed4 := 4
 
 # Reconfiguration and throughput tests
 CFG_TESTS := lsu_throughput_way0 dr07_way_disable_dirty dr12_flush_during_upgrade cfg_mode_switch_time \
@@ -129,6 +134,13 @@ SLOW_TESTS += $(SB4_TESTS)
 $(foreach t,$(SB_MDP_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(SB4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
 $(foreach t,$(SB_MDP_TESTS) $(SB4_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# Ordering boundaries, load holds, an invalidation at retire and the store-side DR-05 on one LSU
+ORDER_TESTS := sb_epoch_amo sb_epoch_lr sb_epoch_sc sb_epoch_release sb_epoch_sfence sb_epoch_cbo_clean \
+               sb_epoch_cbo_flush sb_epoch_cbo_inval ld_hold_fence_acquire tso_snoop_at_retire dr05_sb_head_snoop \
+               cfg_mode_switch_busy_sc dr12_flush_upgrade_lrsc cfg_way_disable_reservation
+TESTS += $(ORDER_TESTS)
+$(foreach t,$(ORDER_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 
 # The same tests against the behavioral LSU, where it models what they need
 CFG_IDEAL := cfg_mode_random cfg_fwd_random cfg_lq_limit_random cfg_sq_limit_random cfg_all_random cfg_reject \
@@ -218,11 +230,13 @@ $(foreach t,mh_random $(addprefix mh_random_seed,$(EXTRA_SEEDS)),$(eval TIMEOUT_
 # dr03_snoop_sb_nonhead already keeps seeds 2 and 5, which failed once
 $(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))
 
-# The four-LSU bench takes far longer to build than the one-LSU bench (about
-# half an hour with two jobs), so every test on it runs only with SLOW=1,
-# outside CI
-FOUR_LSU_TESTS := $(foreach t,$(TESTS),$(if $(filter dv/tests/lsu4,$(BENCH_$(t))),$(t)))
+# The four-LSU bench shares its LSU library with the one-LSU bench, so its
+# tests run in make test. Those listed in FOUR_LSU_LONG run too long for CI
+# and join the run only with SLOW=1. The four-LSU tests go first, because
+# they run longest and make -j starts tests in list order.
+FOUR_LSU_LONG :=
+FOUR_LSU_TESTS := $(foreach t,$(TESTS) $(SLOW_TESTS),$(if $(filter dv/tests/lsu4,$(BENCH_$(t))),$(t)))
 ifneq ($(SLOW),1)
-TESTS := $(filter-out $(FOUR_LSU_TESTS),$(TESTS))
-SLOW_TESTS += $(FOUR_LSU_TESTS)
+TESTS := $(filter-out $(FOUR_LSU_LONG),$(FOUR_LSU_TESTS)) $(filter-out $(FOUR_LSU_TESTS),$(TESTS))
+SLOW_TESTS := $(filter-out $(TESTS),$(SLOW_TESTS) $(FOUR_LSU_LONG))
 endif

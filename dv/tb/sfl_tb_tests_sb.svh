@@ -25,6 +25,7 @@ class sfl_tb_sb_tests extends sfl_tb_cfg_tests;
   int unsigned observations;
   int unsigned decided_checks;
   int unsigned epochs_closed[string];
+  bit untracked[logic [41:0]];
   bit track_order;
 
   function new(sfl_tb_ports port_list, int unsigned lq_size, int unsigned sq_size, string test_name,
@@ -62,7 +63,9 @@ class sfl_tb_sb_tests extends sfl_tb_cfg_tests;
   endtask
 
   function bit boundary(sfl_tb_op op);
-    return op.mtype inside {MOP_FENCE, MOP_FENCE_TSO};
+    if (op.mtype == MOP_FENCE) return op.fence_pred.w;
+    if (op.mtype inside {MOP_FENCE_TSO, MOP_AMO, MOP_LR, MOP_SC}) return 1;
+    return op.mtype == MOP_CBO && op.cbo_op != CBO_ZERO;
   endfunction
 
   // Give each committed store its epoch; TSO puts every store in an epoch of its own
@@ -84,12 +87,12 @@ class sfl_tb_sb_tests extends sfl_tb_cfg_tests;
       last_setting[h] = setting;
       if (boundary(op)) begin
         epoch[h]++;
-        epochs_closed[op.mtype.name()]++;
+        epochs_closed[op.mtype == MOP_CBO ? op.cbo_op.name() : op.mtype.name()]++;
         continue;
       end
       if (op.mtype != MOP_STORE) continue;
       if (tso) epoch[h]++;
-      if (op.size == SIZE_D && op.va[2:0] == 0 && !by_value.exists(op.data)) begin
+      if (op.size == SIZE_D && op.va[2:0] == 0 && !by_value.exists(op.data) && !untracked.exists(op.va[47:6])) begin
         sfl_tb_sb_record record = new();
         sfl_tb_sb_record list[$];
         record.hart = h;
@@ -112,6 +115,17 @@ class sfl_tb_sb_tests extends sfl_tb_cfg_tests;
       end
       if (tso) epoch[h]++;
     end
+  endfunction
+
+  // Close the epoch for a boundary that is not an op in the stream (SFENCE.VMA)
+  function void close_epoch(int h, string kind);
+    if (!epoch.exists(h)) begin
+      epoch[h] = 1;
+      last_setting[h] = cfg[h].settings.size() - 1;
+      visible_epoch[h] = 0;
+    end
+    epoch[h]++;
+    epochs_closed[kind]++;
   endfunction
 
   // Find what the L2 holds after every snoop answer with data and every WriteBack
