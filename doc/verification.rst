@@ -476,8 +476,8 @@ and of the self-checks on the behavioral LSU.
    * - ``litmus_*_atomic``
      - The same shapes with AMOSWAP, LR and the AQ and RL bits.
      -
-     - pass on the merged RTL with ``make test SLOW=1`` (seed 1, 75
-       iterations per mode, no relaxed outcome and no axiom violation)
+     - pass on the RTL (seed 1, 75 iterations per mode, no relaxed outcome
+       and no axiom violation)
    * - ``replay_<program>``
      - Program replay (Program replay).
      -
@@ -664,8 +664,8 @@ writer, and saw the new flag in only 5 to 11 of 150 iterations, so the window
 in which MP could relax was reached rarely. The readers now start up to 40
 cycles later. That change was checked on the behavioral LSU only.
 
-The atomic forms were run on the merged RTL with ``make test SLOW=1`` on seed
-1 and 75 iterations per mode. None relaxed, each took 47 to 76 s of wall
+The atomic forms were run on the RTL with ``make test`` on seed 1 and 75
+iterations per mode. None relaxed, each took 47 to 76 s of wall
 time after the four-LSU build, and the axiom check found no violation in any
 block.
 
@@ -990,9 +990,9 @@ cycle and operation where each first went wrong.
        rounds of LR, SC.aqrl of 1 and a load of the other word, 150 of a
        store of 1, FENCE W,R and a load of the other word. Both loads
        returning 0 is an error (with both SCs succeeding in the LR/SC
-       rounds). Runs with ``make test SLOW=1``.
+       rounds).
      - SR-4
-     - passes on the RTL (``make test SLOW=1``) and on the behavioral bench
+     - passes on the RTL and on the behavioral bench
    * - ``mh_atomics``
      - Four-LSU bench, four harts, 60 rounds each. A round is an AMOADD.D or
        AMOADD.W of a shared counter, an LR/SC increment of a shared counter
@@ -1003,11 +1003,10 @@ cycle and operation where each first went wrong.
        must end free. The program waits for the result of each LR, SC, swap
        and guarded load before it dispatches the next op. Lock words and
        counters hold unique values, so the reference model checks every
-       value read and the AMO and LR/SC pairs. Runs on the RTL with
-       ``make test SLOW=1`` and on the behavioral bench as
-       ``tb_ideal_mh_atomics`` in ``make test``.
+       value read and the AMO and LR/SC pairs. Also runs on the behavioral
+       bench as ``tb_ideal_mh_atomics``.
      -
-     - passes on the RTL (``make test SLOW=1``, 12,046 cycles, 46 LR/SC lock
+     - passes on the RTL (12,046 cycles, 46 LR/SC lock
        acquisitions in 250 attempts) and on the behavioral bench
 Reconfiguration tests
 ---------------------
