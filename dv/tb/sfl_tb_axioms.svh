@@ -547,8 +547,10 @@ class sfl_tb_axioms;
     end
   endfunction
 
-  // No write of another hart between the read and the write of an AMO or a successful LR/SC pair
+  // No write of another hart between the read and the write of an AMO or a successful LR/SC pair,
+  // and no two such pairs that read the same write of a byte
   function void check_atomicity();
+    int pair_of[logic [79:0]];
     for (int id = 1; id < events.size(); id++) begin
       sfl_tb_ax_event item = events[id];
       sfl_tb_ax_event reader;
@@ -566,6 +568,10 @@ class sfl_tb_axioms;
         if (offset < 0 || offset >= int'(reader.size)) continue;
         source = reader.source[offset];
         if (source < 0) continue;
+        if (pair_of.exists({addr, 32'(source)}))
+          violation("atomicity", $sformatf("%s and %s both read byte %h from the same write",
+                                           events[pair_of[{addr, 32'(source)}]].describe(), item.describe(), addr));
+        pair_of[{addr, 32'(source)}] = id;
         ids.push_back(0);
         local_of[0] = 0;
         foreach (entry.writes[k]) begin

@@ -254,12 +254,23 @@ class sfl_tb_axioms_check;
     load(2, X, b);
     expect_result("amo_chain", MODEL_TSO, "");
 
+    // Build two AMOs that both read the initial value
+    begin_case();
+    a = fresh();
+    b = fresh();
+    void'(trace.record(0, AX_AMO, X, 8, initial_word(X), a));
+    void'(trace.record(1, AX_AMO, X, 8, initial_word(X), b));
+    expect_result("amo_same_read", MODEL_TSO, "atomicity");
+
     // Enter AMO writes the way the core model does, once with a store of another hart inside
     for (int split = 0; split < 2; split++) begin
       a = fresh();
       b = fresh();
       expect_refmodel(split ? string'("refmodel_amo_split") : string'("refmodel_amo_atomic"), split, a, b);
     end
+    a = fresh();
+    b = fresh();
+    expect_refmodel_same_read(a, b);
 
     sfl_tb_log::info($sformatf("axioms check: %0d traces", cases));
   endtask
@@ -296,5 +307,26 @@ class sfl_tb_axioms_check;
     else
       sfl_tb_log::error($sformatf("axioms check %s: %0d coherence violations, wanted %s", name,
                                   model.coherence_violations, inside_pair ? "at least one" : "none"));
+  endfunction
+
+  // Harts 0 and 1 both read the initial value of X by AMO and write a and b; one increment is lost
+  function void expect_refmodel_same_read(logic [63:0] a, logic [63:0] b);
+    sfl_tb_refmodel model = new(4, image);
+    int unsigned errors_before = sfl_tb_log::errors;
+    string first_before = sfl_tb_log::first_error;
+    model.shared_words = 1;
+    cases++;
+    model.atomic_read(0, X, 8, initial_word(X));
+    model.amo_record_value(initial_word(X), model.atomic_write(0, 1, X, 8, a));
+    model.atomic_read(1, X, 8, initial_word(X));
+    model.amo_record_value(initial_word(X), model.atomic_write(1, 1, X, 8, b));
+    sfl_tb_log::info("axioms check refmodel_amo_same_read: the next error is expected");
+    model.coherence_check();
+    sfl_tb_log::errors = errors_before;
+    sfl_tb_log::first_error = first_before;
+    if (model.coherence_violations != 0)
+      sfl_tb_log::info($sformatf("axioms check refmodel_amo_same_read: %0d coherence violations as expected",
+                                 model.coherence_violations));
+    else sfl_tb_log::error("axioms check refmodel_amo_same_read: no coherence violation, wanted at least one");
   endfunction
 endclass

@@ -231,6 +231,7 @@ class sfl_tb_core;
   string reservation_why;
   logic [41:0] snoop_line[int];
   logic [63:0] reservation_value;
+  int unsigned reservation_bytes;
   int unsigned amo_results;
   int unsigned sc_results[2];
   int unsigned faults_seen[int];
@@ -953,6 +954,7 @@ class sfl_tb_core;
           sfl_tb_log::error($sformatf("core %0d: %s returns %h, expected %h", hart, op.describe(), done.data,
                                       expected));
         reservation_value = read_raw;
+        reservation_bytes = op.bytes();
         reservation = RES_VALID;
         reservation_addr = op.pa;
         reservation_cycle = sfl_tb_log::cycle;
@@ -975,9 +977,10 @@ class sfl_tb_core;
 
         // An AMO that leaves its word unchanged adds no version to a multi-hart run
         if (!refmodel.shared_words) void'(refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), new_raw));
-        else if (shared && (refmodel.byte_values || new_raw != old_raw))
-          refmodel.amo_record_value(read_raw, refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), new_raw,
-                                                                 op.sq_commit_cycle));
+        else if (shared && (refmodel.byte_values || new_raw != old_raw)) begin
+          int unsigned written = refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), new_raw, op.sq_commit_cycle);
+          if (refmodel.byte_values || op.bytes() == 8) refmodel.amo_record_value(read_raw, written);
+        end
       end
       default: begin
         bit same_line = reservation inside {RES_VALID, RES_EITHER} && reservation_addr[47:6] == op.pa[47:6];
@@ -994,7 +997,8 @@ class sfl_tb_core;
           void'(refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), op.data));
         else if (done.data == 0 && shared) begin
           int unsigned written = refmodel.atomic_write(hart, op.order, op.pa, op.bytes(), op.data, op.sq_commit_cycle);
-          if (reservation_addr[47:3] == op.pa[47:3]) refmodel.amo_record_value(reservation_value, written);
+          if (reservation_addr[47:3] == op.pa[47:3] && (refmodel.byte_values || reservation_bytes == 8 && op.bytes() == 8))
+            refmodel.amo_record_value(reservation_value, written);
         end
         reservation = RES_NONE;
       end

@@ -690,6 +690,16 @@ class sfl_tb_refmodel;
             bad++;
           end
         end
+
+        // Only one atomic write can follow the write it read
+        for (int q = p + 1; q < pair_write.size(); q++) begin
+          if (pair_read[q] != pair_read[p] || !store_by_id.exists(pair_write[q]) ||
+              store_by_id[pair_write[q]].addr[47:3] != words[i])
+            continue;
+          sfl_tb_log::error($sformatf("refmodel: AMO writes %0d and %0d both read store %0d on word %h", pair_write[p],
+                                      pair_write[q], pair_read[p], {words[i], 3'b0}));
+          bad++;
+        end
       end
     end
     coherence_violations = bad;
