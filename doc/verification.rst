@@ -144,7 +144,8 @@ program order, and then checks the run in three steps:
    dependent operations.
 3. Atomicity. No store of another hart may fall between the read and the
    write of an AMO, or between an LR and its successful SC, in the coherence
-   order of any byte.
+   order of any byte, and no two such pairs may read the same write of a
+   byte.
 
 The coherence order is derived, not observed, so the check finds only
 cycles that every order consistent with the trace would contain. An AMO is
@@ -158,24 +159,27 @@ committed write of the hart, dated by the cycle in which the core committed
 the op, so that loads of other harts may return them. For doublewords in runs
 without byte values, the read and the write also join the hart's coherence
 trace of the word as a pair that no other write may split, and the
-reference model reports a write that falls between them. Another hart can
+reference model reports a write that falls between them and two pairs that
+read the same write. Another hart can
 read an atomic's value before that atomic's result reaches the core model,
 so a value that no write has yet been entered for is checked again once no
 committed atomic is left without its result. An AMO that leaves its
 doubleword unchanged adds no version.
 
-The test ``tb_axioms_check`` feeds the checker 21 hand-written traces, 14 of
+The test ``tb_axioms_check`` feeds the checker 22 hand-written traces, 15 of
 which break one rule each (relaxed MP, SB with fences, LB and IRIW under
 TSO, MP with fences and with release and acquire, IRIW with fences, 2+2W,
 CoRR on one byte of a doubleword, CoRR against the L2's order, an unwritten
-value, a store inside an AMO and inside an LR/SC pair). Each must give the
+value, a store inside an AMO and inside an LR/SC pair, two AMOs that read
+the same write). Each must give the
 violation named, and the seven allowed traces (for example SB without fences
 in both models, MP and LB without fences in RVWMO, and SB with FENCE.TSO)
-must give none. Two more traces enter an AMO into the reference model
+must give none. Three more traces enter AMOs into the reference model
 through the calls that the core model uses. In one, a store of another hart
-falls between the AMO's read and its write, and the reference model's
-coherence check must report it. In the other, the AMO reads that store, and
-no violation may be reported.
+falls between the AMO's read and its write, and in another, two AMOs of
+different harts read the same value. The reference model's coherence check
+must report both. In the third, the AMO reads the other hart's store, and no
+violation may be reported.
 
 Running the tests
 -----------------
@@ -454,8 +458,8 @@ and of the self-checks on the behavioral LSU.
      - DR-07
      - passes
    * - ``tb_axioms_check``
-     - The axiom check against 21 hand-written traces, and the reference
-       model's AMO pair check against two more (Reference model).
+     - The axiom check against 22 hand-written traces, and the reference
+       model's AMO pair check against three more (Reference model).
      -
      - passes
    * - ``tb_ideal_litmus_mp``, ``_sb``, ``_lb``, ``_iriw``, ``_2p2w``,
