@@ -488,8 +488,7 @@ and of the self-checks on the behavioral LSU.
      - ``fence``, ``forward``, ``sort``, ``memcpy_misaligned``,
        ``memset_misaligned``, ``sizes_ext`` and ``transpose`` pass;
        ``list_walk`` fails on the MSHR assertion ``a_snoop_bound``;
-       ``atomic_amo`` passes and ``atomic_lrsc`` fails on the SQ assertion
-       ``a_alloc_at_tail`` (merged RTL, ``make test``)
+       ``atomic_amo`` and ``atomic_lrsc`` pass (merged RTL, ``make test``)
    * - ``err_read_shared``, ``err_read_unique``, ``err_upgrade``
      - Error responses on ReadShared, ReadUnique and Upgrade with crossing
        snoops (L2 errors).
@@ -669,7 +668,7 @@ in which MP could relax was reached rarely. The readers now start up to 40
 cycles later. That change was checked on the behavioral LSU only.
 
 The atomic forms were run on the RTL with ``make test`` on seed 1 and 75
-iterations per mode. None relaxed, each took 47 to 76 s of wall
+iterations per mode. None relaxed, each took 30 to 42 s of wall
 time after the four-LSU build, and the axiom check found no violation in any
 block.
 
@@ -681,22 +680,22 @@ block.
      - outcomes
    * - ``litmus_mp_atomic``
      - RVWMO
-     - flag,data 0,0: 61; 0,1: 9; 1,1: 5
+     - flag,data 0,1: 4; 1,1: 71
    * - ``litmus_mp_atomic``
      - TSO
-     - flag,data 0,0: 71; 0,1: 4
+     - flag,data 0,0: 69; 0,1: 2; 1,1: 4
    * - ``litmus_sb_atomic``
      - RVWMO
-     - 0,1: 40; 1,0: 15; 1,1: 20
+     - 0,1: 41; 1,0: 15; 1,1: 19
    * - ``litmus_sb_atomic``
      - TSO
-     - 1,0: 69; 1,1: 6
+     - 0,1: 73; 1,1: 2
    * - ``litmus_lb_atomic``
      - RVWMO
      - 0,0: 60; 0,1: 8; 1,0: 7
    * - ``litmus_lb_atomic``
      - TSO
-     - 0,0: 5; 0,1: 70
+     - 0,0: 5; 1,0: 70
    * - ``litmus_iriw_atomic``
      - RVWMO
      - 01,01: 1; 11,11: 74
@@ -705,13 +704,13 @@ block.
      - 11,11: 75
    * - ``litmus_2p2w_atomic``
      - RVWMO
-     - x,y 2,1: 69; 2,2: 6
+     - x,y 1,2: 63; 2,1: 1; 2,2: 11
    * - ``litmus_2p2w_atomic``
      - TSO
-     - x,y 1,2: 73; 2,2: 2
+     - x,y 1,2: 72; 2,2: 3
    * - ``litmus_corr_atomic``
      - RVWMO
-     - 0,0: 40; 1,1: 35
+     - 0,0: 39; 1,1: 36
    * - ``litmus_corr_atomic``
      - TSO
      - 0,0: 45; 1,1: 30
@@ -982,13 +981,12 @@ cycle and operation where each first went wrong.
        of the kills also drop the ops behind them, so about a fifth of the
        listed ops retire.
      - DR-04
-     - passes (400 AMO results, 78 SCs succeed, 59 fail)
+     - passes (324 AMO results, 84 SCs succeed, 24 fail)
    * - ``dr12_lrsc_way_disable``
      - LR, then WAY_ENABLE set to way 0 only or to every way but 0, then SC.
        The SC result must follow whether the line left the cache.
      - DR-12
-     - fails: the SC after a kill of the younger load fails with a valid
-       reservation
+     - passes (4 SCs succeed, 4 fail)
    * - ``sr4_sc_aq_sb``
      - Four-LSU bench, harts 0 and 1, 300 rounds on fresh zeroed words. 150
        rounds of LR, SC.aqrl of 1 and a load of the other word, 150 of a
@@ -1010,8 +1008,8 @@ cycle and operation where each first went wrong.
        value read and the AMO and LR/SC pairs. Also runs on the behavioral
        bench as ``tb_ideal_mh_atomics``.
      -
-     - passes on the RTL (12,046 cycles, 46 LR/SC lock
-       acquisitions in 250 attempts) and on the behavioral bench
+     - passes on the RTL (10,440 cycles, 49 LR/SC lock
+       acquisitions in 156 attempts) and on the behavioral bench
 Reconfiguration tests
 ---------------------
 
