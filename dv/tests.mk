@@ -240,3 +240,7 @@ ifneq ($(SLOW),1)
 TESTS := $(filter-out $(FOUR_LSU_LONG),$(FOUR_LSU_TESTS)) $(filter-out $(FOUR_LSU_TESTS),$(TESTS))
 SLOW_TESTS := $(filter-out $(TESTS),$(SLOW_TESTS) $(FOUR_LSU_LONG))
 endif
+
+# Formal harnesses in simulation: the concurrent form of every proof's
+# properties, under random inputs that meet the proofs' assumptions
+TESTS += formal_sva
