@@ -144,7 +144,8 @@ program order, and then checks the run in three steps:
    dependent operations.
 3. Atomicity. No store of another hart may fall between the read and the
    write of an AMO, or between an LR and its successful SC, in the coherence
-   order of any byte.
+   order of any byte, and no two such pairs may read the same write of a
+   byte.
 
 The coherence order is derived, not observed, so the check finds only
 cycles that every order consistent with the trace would contain. An AMO is
@@ -158,24 +159,27 @@ committed write of the hart, dated by the cycle in which the core committed
 the op, so that loads of other harts may return them. For doublewords in runs
 without byte values, the read and the write also join the hart's coherence
 trace of the word as a pair that no other write may split, and the
-reference model reports a write that falls between them. Another hart can
+reference model reports a write that falls between them and two pairs that
+read the same write. Another hart can
 read an atomic's value before that atomic's result reaches the core model,
 so a value that no write has yet been entered for is checked again once no
 committed atomic is left without its result. An AMO that leaves its
 doubleword unchanged adds no version.
 
-The test ``tb_axioms_check`` feeds the checker 21 hand-written traces, 14 of
+The test ``tb_axioms_check`` feeds the checker 22 hand-written traces, 15 of
 which break one rule each (relaxed MP, SB with fences, LB and IRIW under
 TSO, MP with fences and with release and acquire, IRIW with fences, 2+2W,
 CoRR on one byte of a doubleword, CoRR against the L2's order, an unwritten
-value, a store inside an AMO and inside an LR/SC pair). Each must give the
+value, a store inside an AMO and inside an LR/SC pair, two AMOs that read
+the same write). Each must give the
 violation named, and the seven allowed traces (for example SB without fences
 in both models, MP and LB without fences in RVWMO, and SB with FENCE.TSO)
-must give none. Two more traces enter an AMO into the reference model
+must give none. Three more traces enter AMOs into the reference model
 through the calls that the core model uses. In one, a store of another hart
-falls between the AMO's read and its write, and the reference model's
-coherence check must report it. In the other, the AMO reads that store, and
-no violation may be reported.
+falls between the AMO's read and its write, and in another, two AMOs of
+different harts read the same value. The reference model's coherence check
+must report both. In the third, the AMO reads the other hart's store, and no
+violation may be reported.
 
 Running the tests
 -----------------
@@ -454,8 +458,8 @@ and of the self-checks on the behavioral LSU.
      - DR-07
      - passes
    * - ``tb_axioms_check``
-     - The axiom check against 21 hand-written traces, and the reference
-       model's AMO pair check against two more (Reference model).
+     - The axiom check against 22 hand-written traces, and the reference
+       model's AMO pair check against three more (Reference model).
      -
      - passes
    * - ``tb_ideal_litmus_mp``, ``_sb``, ``_lb``, ``_iriw``, ``_2p2w``,
@@ -476,16 +480,15 @@ and of the self-checks on the behavioral LSU.
    * - ``litmus_*_atomic``
      - The same shapes with AMOSWAP, LR and the AQ and RL bits.
      -
-     - pass on the merged RTL with ``make test SLOW=1`` (seed 1, 75
-       iterations per mode, no relaxed outcome and no axiom violation)
+     - pass on the RTL (seed 1, 75 iterations per mode, no relaxed outcome
+       and no axiom violation)
    * - ``replay_<program>``
      - Program replay (Program replay).
      -
      - ``fence``, ``forward``, ``sort``, ``memcpy_misaligned``,
        ``memset_misaligned``, ``sizes_ext`` and ``transpose`` pass;
        ``list_walk`` fails on the MSHR assertion ``a_snoop_bound``;
-       ``atomic_amo`` passes and ``atomic_lrsc`` fails on the SQ assertion
-       ``a_alloc_at_tail`` (merged RTL, ``make test``)
+       ``atomic_amo`` and ``atomic_lrsc`` pass (merged RTL, ``make test``)
    * - ``err_read_shared``, ``err_read_unique``, ``err_upgrade``
      - Error responses on ReadShared, ReadUnique and Upgrade with crossing
        snoops (L2 errors).
@@ -664,8 +667,8 @@ writer, and saw the new flag in only 5 to 11 of 150 iterations, so the window
 in which MP could relax was reached rarely. The readers now start up to 40
 cycles later. That change was checked on the behavioral LSU only.
 
-The atomic forms were run on the merged RTL with ``make test SLOW=1`` on seed
-1 and 75 iterations per mode. None relaxed, each took 47 to 76 s of wall
+The atomic forms were run on the RTL with ``make test`` on seed 1 and 75
+iterations per mode. None relaxed, each took 30 to 42 s of wall
 time after the four-LSU build, and the axiom check found no violation in any
 block.
 
@@ -677,22 +680,22 @@ block.
      - outcomes
    * - ``litmus_mp_atomic``
      - RVWMO
-     - flag,data 0,0: 61; 0,1: 9; 1,1: 5
+     - flag,data 0,1: 4; 1,1: 71
    * - ``litmus_mp_atomic``
      - TSO
-     - flag,data 0,0: 71; 0,1: 4
+     - flag,data 0,0: 69; 0,1: 2; 1,1: 4
    * - ``litmus_sb_atomic``
      - RVWMO
-     - 0,1: 40; 1,0: 15; 1,1: 20
+     - 0,1: 41; 1,0: 15; 1,1: 19
    * - ``litmus_sb_atomic``
      - TSO
-     - 1,0: 69; 1,1: 6
+     - 0,1: 73; 1,1: 2
    * - ``litmus_lb_atomic``
      - RVWMO
      - 0,0: 60; 0,1: 8; 1,0: 7
    * - ``litmus_lb_atomic``
      - TSO
-     - 0,0: 5; 0,1: 70
+     - 0,0: 5; 1,0: 70
    * - ``litmus_iriw_atomic``
      - RVWMO
      - 01,01: 1; 11,11: 74
@@ -701,13 +704,13 @@ block.
      - 11,11: 75
    * - ``litmus_2p2w_atomic``
      - RVWMO
-     - x,y 2,1: 69; 2,2: 6
+     - x,y 1,2: 63; 2,1: 1; 2,2: 11
    * - ``litmus_2p2w_atomic``
      - TSO
-     - x,y 1,2: 73; 2,2: 2
+     - x,y 1,2: 72; 2,2: 3
    * - ``litmus_corr_atomic``
      - RVWMO
-     - 0,0: 40; 1,1: 35
+     - 0,0: 39; 1,1: 36
    * - ``litmus_corr_atomic``
      - TSO
      - 0,0: 45; 1,1: 30
@@ -1001,12 +1004,12 @@ cycle and operation where each first went wrong.
        of the kills also drop the ops behind them, so about a fifth of the
        listed ops retire.
      - DR-04
-     - passes (400 AMO results, 78 SCs succeed, 59 fail)
+     - passes (324 AMO results, 84 SCs succeed, 24 fail)
    * - ``dr12_lrsc_way_disable``
      - LR, then WAY_ENABLE set to way 0 only or to every way but 0, then SC.
        The SC result must follow whether the line left the cache.
      - DR-12
-     - passes (2 SCs succeed, 6 fail)
+     - passes (4 SCs succeed, 4 fail)
    * - ``sr4_sc_aq_sb``
      - Four-LSU bench, harts 0 and 1, 300 rounds on fresh zeroed words. 150
        rounds of LR, SC.aqrl of 1 and a load of the other word, 150 of a
@@ -1014,7 +1017,7 @@ cycle and operation where each first went wrong.
        returning 0 is an error (with both SCs succeeding in the LR/SC
        rounds). Runs in ``make test``.
      - SR-4
-     - passes on the RTL (``make test SLOW=1``) and on the behavioral bench
+     - passes on the RTL and on the behavioral bench
    * - ``mh_atomics``
      - Four-LSU bench, four harts, 60 rounds each. A round is an AMOADD.D or
        AMOADD.W of a shared counter, an LR/SC increment of a shared counter
@@ -1025,12 +1028,11 @@ cycle and operation where each first went wrong.
        must end free. The program waits for the result of each LR, SC, swap
        and guarded load before it dispatches the next op. Lock words and
        counters hold unique values, so the reference model checks every
-       value read and the AMO and LR/SC pairs. Runs on the RTL with
-       ``make test SLOW=1`` and on the behavioral bench as
-       ``tb_ideal_mh_atomics`` in ``make test``.
+       value read and the AMO and LR/SC pairs. Also runs on the behavioral
+       bench as ``tb_ideal_mh_atomics``.
      -
-     - passes on the RTL (``make test SLOW=1``, 12,046 cycles, 46 LR/SC lock
-       acquisitions in 250 attempts) and on the behavioral bench
+     - passes on the RTL (10,440 cycles, 49 LR/SC lock
+       acquisitions in 156 attempts) and on the behavioral bench
 Reconfiguration tests
 ---------------------
 
