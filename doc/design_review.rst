@@ -86,9 +86,9 @@ lands. The status column is updated whenever the test suite runs.
      - ``dr05_sb_head_writer`` with the cycle watchdog;
        ``dr05_sb_head_snoop`` (one LSU, a snoop 1 to 8 cycles after every
        fill, the head store must be in the next answer)
-     - ``dr05_sb_head_snoop`` passes (``make test``);
-       ``dr05_sb_head_writer`` passes on the behavioral four-LSU bench
-       (``tb_ideal_dr05_sb_head_writer``)
+     - ``dr05_sb_head_snoop`` passes (``make test``), and
+       ``dr05_sb_head_writer`` passes on the four-LSU bench
+       (``make test SLOW=1``)
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
