@@ -409,10 +409,19 @@ Translation and walker
 Every load-pipe and store-pipe part is translated in E2. An access is
 translated when ``xlate_cfg_i.mode`` is Sv39 or Sv48 and ``priv`` is S or U.
 In Bare mode, and always in M mode, the physical address is VA[47:0], and
-VA[63:48] must be zero or the access takes an access fault. The inputs are
-sampled by each part in its E2 cycle, so the core changes them only between
-ops, as the privileged specification requires for satp, privilege, SUM and
-MXR.
+VA[63:48] must be zero or the access takes an access fault.
+
+The DTLB registers ``xlate_cfg_i``, ``pmp_cfg_i``, ``pmp_addr_i`` and
+``pma_i`` at every clock edge. A part in E2 in cycle *t* is translated and
+checked with the values presented in cycle *t*-1. A change that is first
+presented in cycle *c* therefore applies exactly to the parts whose E2 cycle
+is *c*+1 or later. The privileged specification makes a change of satp, the
+privilege, SUM, MXR or PMP take effect between instructions, so you must
+present it no earlier than the E2 cycle of the last older part and before the
+E2 cycle of the first younger part. A core that writes these registers only
+when the write is the oldest op and no younger memory op has issued meets both
+conditions. A part that is already waiting in a queue executes again under
+the values in use when it reaches E2 again.
 
 The DTLB holds 48 translations in a fully associative array searched by all
 three pipes in the same cycle. An entry holds the VPN, the ASID, the global
@@ -468,6 +477,13 @@ The walker walks the page table of ``mode`` from the root that satp names, as
 the privileged specification describes. When it finds a valid leaf it sets A,
 and D when ``set_dirty`` is 1, atomically in memory, and returns the leaf as
 written. The DTLB sends ``set_dirty`` only for a leaf that it holds with W set.
+
+A request carries no privilege, SUM or MXR, so the walker cannot check the
+leaf permissions before it sets A. A is set in every valid leaf that a walk
+reaches, even when the access then takes a page fault on the permissions of
+that leaf. The virtual-memory algorithm of the privileged specification checks
+the permissions first and leaves A clear in that case, so this is a known
+deviation.
 
 A walk ID is busy from the cycle its request is accepted to the cycle its fill
 is accepted, and each ID has at most one walk outstanding. Fills may come in
@@ -562,18 +578,31 @@ privilege, SUM and MXR, as the privileged specification describes.
      - writable, atomic
      - A and D
      - 15, 7
-   * - CBO
+   * - CBO.ZERO
      - W
      - W
      - writable
      - A and D
      - 15, 7
+   * - CBO.CLEAN, CBO.FLUSH, CBO.INVAL
+     - R, W, or X with MXR
+     - R or W
+     - readable or writable
+     - A
+     - 15, 7
 
 Every access also needs a cacheable PMA region, because the L2 port moves
 only whole lines. A U-mode access needs U set. An S-mode access to a page with
-U set needs SUM. The address pipes do not carry the CBO operation, so every
-CBO, including CBO.CLEAN, CBO.FLUSH and CBO.INVAL, is checked as a store and
-sets D.
+U set needs SUM.
+
+CBO.CLEAN, CBO.FLUSH and CBO.INVAL follow The RISC-V Instruction Set Manual,
+Volume I, chapter "CMO" Extensions for Base Cache Management Operation ISA,
+section Traps, subsection Page-Fault, Guest-Page-Fault, and Access-Fault
+Exceptions. Such an operation is permitted wherever a load or a store to the
+same address would be. It needs A and never checks or sets D. When it is not
+permitted, it takes a store page fault if the page permits no access, and a
+store access fault otherwise. CBO.ZERO is checked as a store, as the same
+subsection requires, and sets D.
 
 An AMO, LR or SC that is not aligned to its size raises a misaligned fault
 (LR as a load, AMO and SC as a store/AMO fault). Every other misaligned access
@@ -598,16 +627,16 @@ is later killed. A part that hits an entry with A clear and passes its checks
 starts a walk with ``set_accessed`` (merging as a miss does) and executes again
 after it.
 
-A store, AMO, SC or CBO that hits an entry with W set and D clear, and passes
-its checks, needs a D update. It waits on a walk ID that is reserved for the
-update, and the request is not presented until ``rob_head_i`` equals the ROB
-index of the oldest op waiting on that ID in a cycle without ``kill_valid_i``.
-The request, with ``is_store``, ``set_accessed`` and ``set_dirty`` set, is
-presented from the next cycle. Once presented it completes even if a kill
-(for example an interrupt) then covers the op. A killed op never has its D
-update presented, so D is set only for a store, AMO, SC or CBO that was the
-non-speculative ROB head. The core must name an op on ``rob_head_i`` only when
-no older op is left.
+A store, AMO, SC or CBO.ZERO that hits an entry with W set and D clear, and
+passes its checks, needs a D update. It waits on a walk ID that is reserved
+for the update, and the request is not presented until ``rob_head_i`` equals
+the ROB index of the oldest op waiting on that ID in a cycle without
+``kill_valid_i``. The request, with ``is_store``, ``set_accessed`` and
+``set_dirty`` set, is presented from the next cycle. Once presented it
+completes even if a kill (for example an interrupt) then covers the op. A
+killed op never has its D update presented, so D is set only for a store, AMO,
+SC or CBO.ZERO that was the non-speculative ROB head. The core must name an op
+on ``rob_head_i`` only when no older op is left.
 
 Later parts that need D on the same page and ASID wait on the same ID, and the
 oldest of them is the one that must reach the head. A part needing a walk ID
@@ -668,10 +697,12 @@ has one PMP result. The checks follow the privileged specification:
 
 An access must also fall in a valid PMA region that allows it, as the checks
 table says, and that is cacheable. Untranslated accesses are checked on their
-address in E2. Translated accesses use the result kept in their entry,
-computed from the inputs of the cycle in which the fill is written. When any
-PMP or PMA input changes, every lookup in that cycle misses, every entry is
-removed at the end of it, and a fill written in that cycle is dropped. The
+address in E2 with the registered values. Translated accesses use the result
+kept in their entry, computed from the registered values of the cycle in which
+the fill is written. In the first cycle that uses changed PMP or PMA values
+(the cycle after the change at the inputs), every lookup misses, every entry
+is removed at the end of the cycle, and a fill written in that cycle is
+dropped. The
 privileged specification asks for SFENCE.VMA after a PMP write as well.
 
 Requests that meet
@@ -705,7 +736,7 @@ Requests that meet
      - the fault entry is removed; the part walks again
    * - a PMP or PMA input change while walks are outstanding
      - entries are removed; fills written after the change use the new inputs
-   * - a PMP or PMA change in the cycle a fill is written
+   * - a fill written in the first cycle that uses changed PMP or PMA values
      - the fill is dropped; its parts walk again
    * - a split load whose first part forwarded and whose second part
        faults
@@ -1134,9 +1165,9 @@ to the line after the operation is held until the L2 has acknowledged the
 WriteBack or Evict.
 
 CBO.ZERO is a store of 64 zero bytes to the line and behaves as any other
-store. A CBO needs the permission that a store needs, and its faults are
-store faults. The enable bits that decide whether CBO instructions are
-legal belong to the core.
+store. The permissions that each CBO needs are given in Faults and
+permissions, and every CBO fault is a store fault. The enable bits that decide
+whether CBO instructions are legal belong to the core.
 
 Prefetch
 ~~~~~~~~

@@ -86,12 +86,34 @@ bytes. The AMO's new value, or the data of a successful SC, is then entered as
 a committed store placed ahead of every younger store. A load dispatched while
 an AMO, LR or SC is in flight takes its expected value when it retires, which
 for a single hart is again the newest committed value. CBO.ZERO is a 64-byte
-store of zeros. The core model keeps the hart's reservation as seen at the
-ports: set by an LR result, cleared by an SC, a kill, a model change, a CBO of
-the line, a snoop answer or WriteBack or Evict of the line, and left open when
-such an event comes while a committed SC is performing. An SC that succeeds
-without a reservation for its line is an error, and so is an SC that fails
-with a reservation that nothing cleared (turned off in random tests). Faults
+store of zeros. The core model never kills a committed op. A random kill that
+would reach the committed AMO, LR or SC at the head starts after it instead.
+
+The core model keeps the hart's reservation as seen at the ports. It is set
+by an LR result and cleared by an SC, a model change, a CBO of the line, or a
+WriteBack or Evict of the line, and it is left open when such an event comes
+while a committed SC is performing. A kill leaves it valid, because the LR
+that set it has been committed and a kill never covers a committed op. A snoop to the reserved line
+ends the reservation at some point between its acceptance on the snoop port
+and its response, so the core model sees it in two steps:
+
+.. list-table:: SC outcomes around a snoop to the reserved line
+   :header-rows: 1
+
+   * - SC result seen
+     - allowed outcome
+   * - before the snoop is accepted
+     - success (failure only where the window or a kill allows it)
+   * - from the acceptance up to the response
+     - failure, and success only for an SC committed before the acceptance
+       or for a snoop accepted within 64 cycles of the LR result, which the
+       window may hold until the SC has performed
+   * - after the response
+     - failure
+
+An SC that succeeds without a reservation for its line is an error, and so is
+an SC that fails with a reservation that nothing cleared (turned off in random
+tests). Faults
 are compared by cause and ``tval``. An op that takes the fault the reference
 expected traps: it is dropped and the younger ops are dispatched again. An AMO
 whose fault arrives after its commit is retired and everything younger is
@@ -128,8 +150,19 @@ The coherence order is derived, not observed, so the check finds only
 cycles that every order consistent with the trace would contain. An AMO is
 one event that both reads and writes. A multi-hart load of any size is also
 checked at retirement byte by byte: each byte comes from the own youngest
-older store or from a committed store of another hart (AMO and SC writes of
-other harts are left to the axiom check).
+older store or from a committed write of another hart.
+
+In a multi-hart run the value that an AMO or LR returns is checked like a
+load. The AMO's new value and the data of a successful SC are entered as a
+committed write of the hart, dated by the cycle in which the core committed
+the op, so that loads of other harts may return them. For doublewords in runs
+without byte values, the read and the write also join the hart's coherence
+trace of the word as a pair that no other write may split, and the
+reference model reports a write that falls between them. Another hart can
+read an atomic's value before that atomic's result reaches the core model,
+so a value that no write has yet been entered for is checked again once no
+committed atomic is left without its result. An AMO that leaves its
+doubleword unchanged adds no version.
 
 The test ``tb_axioms_check`` feeds the checker 21 hand-written traces, 14 of
 which break one rule each (relaxed MP, SB with fences, LB and IRIW under
@@ -138,7 +171,11 @@ CoRR on one byte of a doubleword, CoRR against the L2's order, an unwritten
 value, a store inside an AMO and inside an LR/SC pair). Each must give the
 violation named, and the seven allowed traces (for example SB without fences
 in both models, MP and LB without fences in RVWMO, and SB with FENCE.TSO)
-must give none.
+must give none. Two more traces enter an AMO into the reference model
+through the calls that the core model uses. In one, a store of another hart
+falls between the AMO's read and its write, and the reference model's
+coherence check must report it. In the other, the AMO reads that store, and
+no violation may be reported.
 
 Running the tests
 -----------------
@@ -171,8 +208,11 @@ seed with ``+seed=<n>`` (or ``+SEED=<n>``).
 The behavioral LSU performs loads in program order against a single memory,
 forwards from older stores, names a load on ``replay_rob_o`` when an older
 store to its bytes resolves after it performed, and writes memory at commit.
-It exists only to check the core model and the reference model, and the
-``tb_ideal_*`` tests run LSU tests against it.
+A load waits while an older fence is still in the store queue, and AMO, LR
+and SC perform when the core commits them. A write by one hart ends the
+reservation that another hart holds on the line, as a snoop would. It exists
+only to check the core model and the reference model, and the ``tb_ideal_*``
+tests run LSU tests against it.
 
 ``make test`` builds the benches with ``--x-assign unique --x-initial unique``
 and runs each test with ``+verilator+rand+reset+2`` on its fixed seed. To run
@@ -342,9 +382,9 @@ and of the self-checks on the behavioral LSU.
      - 20,000 cycles of non-aliasing L1-hit traffic per figure, described
        under Throughput below.
      -
-     - ``lsu_throughput_way0`` passes (96.6% sequential, 82.1% random);
-       ``lsu_throughput`` passes (95.6% and 98.1% in RVWMO, 95.3% and 98.1%
-       in TSO)
+     - ``lsu_throughput_way0`` fails (88.2% sequential against 90%, 81.0%
+       random), a known issue; ``lsu_throughput`` passes (95.1% and 98.1% in
+       RVWMO, 95.4% and 98.1% in TSO)
    * - ``dr05_reader_writer``
      - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's
@@ -414,20 +454,19 @@ and of the self-checks on the behavioral LSU.
      - DR-07
      - passes
    * - ``tb_axioms_check``
-     - The axiom check against 21 hand-written traces (Reference model).
+     - The axiom check against 21 hand-written traces, and the reference
+       model's AMO pair check against two more (Reference model).
      -
      - passes
    * - ``tb_ideal_litmus_mp``, ``_sb``, ``_lb``, ``_iriw``, ``_2p2w``,
        ``_corr``
      - The plain and fenced litmus forms on four behavioral LSUs.
      -
-     - pass except ``tb_ideal_litmus_sb``: the behavioral LSU does not hold
-       a load behind an older FENCE w,r, and the test reports it
+     - pass
    * - ``tb_ideal_litmus_*_atomic``
      - The atomic litmus forms on four behavioral LSUs.
      -
-     - ``tb_ideal_litmus_mp_atomic`` passes; the others were not run before
-       this table was written
+     - pass
    * - ``litmus_mp``, ``litmus_sb``, ``litmus_lb``, ``litmus_iriw``,
        ``litmus_2p2w``, ``litmus_corr``
      - Litmus tests, plain and fenced, in RVWMO and TSO (Litmus tests).
@@ -437,8 +476,8 @@ and of the self-checks on the behavioral LSU.
    * - ``litmus_*_atomic``
      - The same shapes with AMOSWAP, LR and the AQ and RL bits.
      -
-     - ``litmus_mp_atomic`` failed on the SQ assertion ``a_alloc_at_tail``
-       before the atomics unit was merged; none was run on the merged RTL
+     - pass on the merged RTL with ``make test SLOW=1`` (seed 1, 75
+       iterations per mode, no relaxed outcome and no axiom violation)
    * - ``replay_<program>``
      - Program replay (Program replay).
      -
@@ -625,6 +664,54 @@ writer, and saw the new flag in only 5 to 11 of 150 iterations, so the window
 in which MP could relax was reached rarely. The readers now start up to 40
 cycles later. That change was checked on the behavioral LSU only.
 
+The atomic forms were run on the merged RTL with ``make test SLOW=1`` on seed
+1 and 75 iterations per mode. None relaxed, each took 47 to 76 s of wall
+time after the four-LSU build, and the axiom check found no violation in any
+block.
+
+.. list-table:: Atomic litmus outcomes on the four-LSU bench (seed 1)
+   :header-rows: 1
+
+   * - test
+     - mode
+     - outcomes
+   * - ``litmus_mp_atomic``
+     - RVWMO
+     - flag,data 0,0: 61; 0,1: 9; 1,1: 5
+   * - ``litmus_mp_atomic``
+     - TSO
+     - flag,data 0,0: 71; 0,1: 4
+   * - ``litmus_sb_atomic``
+     - RVWMO
+     - 0,1: 40; 1,0: 15; 1,1: 20
+   * - ``litmus_sb_atomic``
+     - TSO
+     - 1,0: 69; 1,1: 6
+   * - ``litmus_lb_atomic``
+     - RVWMO
+     - 0,0: 60; 0,1: 8; 1,0: 7
+   * - ``litmus_lb_atomic``
+     - TSO
+     - 0,0: 5; 0,1: 70
+   * - ``litmus_iriw_atomic``
+     - RVWMO
+     - 01,01: 1; 11,11: 74
+   * - ``litmus_iriw_atomic``
+     - TSO
+     - 11,11: 75
+   * - ``litmus_2p2w_atomic``
+     - RVWMO
+     - x,y 2,1: 69; 2,2: 6
+   * - ``litmus_2p2w_atomic``
+     - TSO
+     - x,y 1,2: 73; 2,2: 2
+   * - ``litmus_corr_atomic``
+     - RVWMO
+     - 0,0: 40; 1,1: 35
+   * - ``litmus_corr_atomic``
+     - TSO
+     - 0,0: 45; 1,1: 30
+
 Program replay
 --------------
 
@@ -697,52 +784,79 @@ in the suite under its own name (``dr03_snoop_sb_nonhead_seed2`` and
 Build and run times
 -------------------
 
-The benches are built at ``-O1`` (``SIM_OPT``), with the run-once
-construction code at ``-O0`` and long functions split, instead of ``-O2``
-everywhere. Verilator groups the generated C++ into as many files as it has
-build jobs (``SIM_JOBS``, by default the number of cores), so a build is only
-as parallel as that setting. The four-LSU bench generates about 3.5 times the
-C++ of the one-LSU bench (220 MB against 63 MB), because Verilator 5.052
-schedules every instance of ``sfl_lsu`` on its own, even when the module is
-not inlined. A hierarchical build (``hier_block``), which would compile
-``sfl_lsu`` once as a library, is refused by Verilator 5.052 for this design
-(``--lib-create with --timing and delays``), because the testbench needs
-``--timing`` and the LSU contains a construct that Verilator treats as a
-delay.
+The top-level benches (``dv/tests/lsu``, ``dv/tests/lsu4`` and
+``dv/tests/lsu_min``) do not compile the LSU together with the testbench.
+Verilator first builds ``sfl_lsu`` alone as a library (``--lib-create``) from
+``dv/tests/model/model.f``, once for each set of LSU parameters that the
+bench's ``-G`` lines and the test's ``VFLAGS`` give. The bench then
+instantiates the library's wrapper through ``dv/tests/model/sfl_lsu.sv``,
+which has the ports and parameters of ``sfl_lsu``. The one-LSU and four-LSU
+benches share one library, so the four LSU instances cost one design compile.
+The LSU has no timing constructs, so only the testbench is built with
+``--timing``. A hierarchical build (``hier_block``) is not used, because
+Verilator 5.052 refuses it together with ``--timing``.
 
-The figures below were measured with ``make test BUILD=<folder> SIM_JOBS=2
+The library contains the design's assertions and the bound performance
+probe, and it is built with the same ``--assert``, ``--x-assign unique`` and
+``--x-initial unique`` settings as before. A failing assertion in the library
+stops the test with ``%Error`` and ``$stop``. This was tried with an
+assertion that fails on the first store completion, added to a copy of the
+tree, which stopped ``lsu_hit_miss`` in cycle 279. The log of ``lsu_random``
+on seed 1 from the library bench matches, line for line apart from run
+times, the logs of benches that compile the LSU with the testbench.
+
+The C++ is built at ``-O1`` (``SIM_OPT``), with the run-once construction
+code at ``-O0`` and long functions split. Compiles go through ``ccache`` when
+it is installed (``.ci/run`` installs the Debian package), with the cache in
+``$(BUILD)/ccache``. A rebuild after a change of one RTL line therefore
+compiles only the generated files that changed, unless the change alters the
+model's header, which all files include. Under ``make -j N`` the C++ compiles
+take the job slots of make, so N bounds the whole run; without ``-j`` each
+build takes ``SIM_JOBS`` compile jobs.
+
+Where the build time of the one-LSU bench goes was measured on a bench that
+compiled the LSU with the testbench, at three compile jobs: the Verilator run
+took 50 s on one thread, and the 193 C++ files took 1,560 s of compile time
+in all (design 835 s, testbench classes 581 s, Verilator's runtime 39 s).
+The design alone generates about 62 MB of C++. Compiling one design file
+at ``-O0`` instead of ``-O1`` saved a quarter of its time and one testbench
+file half. ``-O0`` was not taken up, because the tests would run slower.
+
+The figures below were measured with ``make test BUILD=<folder>
 ONLY=<tests>`` while other jobs kept the eight-core machine at a load of 13
-to 25, so they are upper bounds for an idle machine. Wall times of builds
-at ``SIM_JOBS=2`` use two compile jobs only. The full ``.ci/run`` was not run
-on this shared machine.
+to 23, so they are upper bounds for an idle machine. The earlier column gives
+the figures measured the same way before the library split.
 
-.. list-table:: Build and run times (loaded machine, ``SIM_JOBS=2``)
+.. list-table:: Build and run times (loaded machine)
    :header-rows: 1
 
    * - item
-     - before (``-O2``)
-     - after (``-O1``)
-   * - one-LSU bench build, wall (Verilator, C++)
-     - 669 s (39 s, 628 s)
-     - 389 s (58 s, 323 s)
-   * - one-LSU bench build, CPU
-     - 840 s
-     - 240 s
-   * - four-LSU bench build, wall (Verilator, C++)
+     - LSU compiled with the testbench
+     - LSU as a library
+   * - one-LSU bench build, ``SIM_JOBS=2``
+     - 389 s
+     - 484 s (library 270 s, testbench 214 s)
+   * - four-LSU bench build with the library built, ``SIM_JOBS=2``
+     - 1,747 s
+     - 244 s
+   * - rebuild of an unchanged bench
      - not measured
-     - 1,747 s (173 s, 1,549 s)
-   * - ``lsu_random`` run, CPU
-     - 3.9 s
-     - 4.2 s
-   * - ``lsu_throughput`` run, CPU
-     - 13.7 s
-     - 17.7 s
-   * - ``mh_random`` run, wall
+     - 11 s
+   * - rebuild and run of one mutant (``make mutants``, row M016)
      - not measured
-     - 211 s
-   * - ``litmus_mp`` run with 150 iterations per form and mode, wall
+     - 84 s
+   * - the same for a row that changes the model's header (M028)
      - not measured
-     - 445 s
+     - 294 s
+   * - ``mh_random`` run, seeds 1 to 5, wall
+     - not measured
+     - 13 to 18 s
+   * - plain and fenced litmus tests, 75 iterations per form and mode, each, wall
+     - not measured
+     - 137 to 205 s
+   * - ``sr4_sc_aq_sb``, ``dr01_mode_switch_mp``, ``sb_tso_order_mh``, ``dr05_sb_head_writer``, wall
+     - not run
+     - 206 s, 37 s, 48 s, 37 s
 
 Translation and atomics tests
 -----------------------------
@@ -841,9 +955,11 @@ cycle and operation where each first went wrong.
        then CBO.FLUSH or CBO.CLEAN, LR then loads that evict its line, aq and
        rl with an own store between, misaligned LR and SC. Then SnpToInvalid
        2 cycles into the window and 84 cycles after the LR, with the SC
-       released after it. SC must both succeed and fail.
+       released after it. SC must both succeed and fail, and an SC result
+       around a snoop to the reserved line must follow the outcomes of the
+       Reference model section.
      - DR-12
-     - fails: a second ``amo_done`` after a kill, then a hang
+     - passes (21 SCs succeed, 27 fail)
    * - ``amo_cbo``
      - CBO.CLEAN, CBO.FLUSH, CBO.INVAL (after a CLEAN) and CBO.ZERO on dirty
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
@@ -858,9 +974,11 @@ cycle and operation where each first went wrong.
      - passes
    * - ``amo_random``
      - 2,500 random loads, stores, AMOs, LR/SC pairs, CBOs, prefetches and
-       FENCEs per model with kills and snoops, in RVWMO and then TSO.
+       FENCEs per model with kills and snoops, in RVWMO and then TSO. Half
+       of the kills also drop the ops behind them, so about a fifth of the
+       listed ops retire.
      - DR-04
-     - fails: SQ assertion ``a_alloc_at_tail``
+     - passes (400 AMO results, 78 SCs succeed, 59 fail)
    * - ``dr12_lrsc_way_disable``
      - LR, then WAY_ENABLE set to way 0 only or to every way but 0, then SC.
        The SC result must follow whether the line left the cache.
@@ -873,7 +991,23 @@ cycle and operation where each first went wrong.
        returning 0 is an error (with both SCs succeeding in the LR/SC
        rounds). Runs with ``make test SLOW=1``.
      - SR-4
-     - not run on the RTL; passes on the behavioral bench
+     - passes on the RTL (``make test SLOW=1``) and on the behavioral bench
+   * - ``mh_atomics``
+     - Four-LSU bench, four harts, 60 rounds each. A round is an AMOADD.D or
+       AMOADD.W of a shared counter, an LR/SC increment of a shared counter
+       retried until the SC succeeds, or a load and store increment of a
+       counter under a lock taken by LR/SC or by AMOSWAP.AQ and released by
+       a store with ``rl``. Each hart counts in its own field, so every
+       field must end equal to that hart's completed rounds, and every lock
+       must end free. The program waits for the result of each LR, SC, swap
+       and guarded load before it dispatches the next op. Lock words and
+       counters hold unique values, so the reference model checks every
+       value read and the AMO and LR/SC pairs. Runs on the RTL with
+       ``make test SLOW=1`` and on the behavioral bench as
+       ``tb_ideal_mh_atomics`` in ``make test``.
+     -
+     - passes on the RTL (``make test SLOW=1``, 12,046 cycles, 46 LR/SC lock
+       acquisitions in 250 attempts) and on the behavioral bench
 Reconfiguration tests
 ---------------------
 
@@ -1287,7 +1421,7 @@ tests on the default build (the runs behind ``make test``).
    * - 2-load 1-store throughput, warm cache, random addresses, RVWMO and TSO
      - ``lsu_throughput``
      - 90% of the peak
-     - 95.6% and 95.3%
+     - 95.1% and 95.4%
    * - 2-load 1-store throughput, warm cache, sequential addresses, RVWMO and
        TSO
      - ``lsu_throughput``
@@ -1296,7 +1430,7 @@ tests on the default build (the runs behind ``make test``).
    * - 2-load 1-store throughput, every line in way 0, sequential and random
      - ``lsu_throughput_way0``
      - 90% of the peak (sequential); random reported only
-     - 96.6% and 82.1%
+     - 88.2% (target missed) and 81.0%
    * - one fully dirty way disabled, L2 at 30 cycles, from *t* to the
        acknowledge
      - ``dr07_way_disable_dirty``
@@ -1305,7 +1439,7 @@ tests on the default build (the runs behind ``make test``).
    * - memory model switch, from the last older commit to the acknowledge
      - ``cfg_mode_switch_time``
      - 150 cycles after the drain
-     - 17 cycles RVWMO to TSO, 10 cycles TSO to RVWMO
+     - 13 cycles RVWMO to TSO, 17 cycles TSO to RVWMO
    * - largest snoop response time during a way flush
      - ``cfg_flush_snoop_all``
      - 40 cycles
@@ -1339,6 +1473,211 @@ Reconfiguration tests. The earlier RTL, before the reworked units were
 merged, gave 644 cycles for the way disable and 69.9% and 68.9% for the way 0
 throughput.
 
+Formal proofs
+-------------
+
+Each proof instantiates one unit or primitive at a small size in a harness
+under ``dv/formal/<proof>``. The harness drives the inputs as the surrounding
+logic does, within the handshakes of the interface specification and the
+microarchitecture document, and keeps its own reference of what the outputs
+must be. ``make formal`` runs every proof with SymbiYosys (``-j2`` runs two at
+a time), prints one line per proof, and fails unless each one ends in PASS.
+
+Yosys accepts only immediate assertions or a clocked ``assert property`` of
+one expression, so each harness states its properties in that form under
+``FORMAL`` and again as concurrent SVA (``a_*`` assertions, ``m_*``
+assumptions) in the other branch. The test ``formal_sva`` in ``make test``
+runs every harness at the sizes of its proofs (the replay harness at 8
+entries only) in Verilator for 40,000 cycles
+with a reset in mid-traffic, under random inputs that meet the assumptions,
+which Verilator checks as assertions. It fails when a harness never reaches
+its corner case (a full queue, a grant after the longest wait, a pick across
+the wrap, replays on both load pipes, an accepted and a rejected apply, a
+wrapped store hand-off, a kill).
+
+Every clocked harness starts in reset and may be reset again at any step. A cover
+task for each harness shows that the assumptions leave its corner case
+reachable, and fails when a cover statement is not reached. ``abc pdr``
+proves a property for every reachable state, so its proofs have no depth. A
+proof that ends in a counterexample is FAIL and is listed, with its reason,
+in ``dv/formal/known_failing.txt``, which is empty today. An error, an
+unknown status or the 480-second limit (``FORMAL_TIMEOUT``) fails ``make
+formal`` whether or not the proof is listed.
+
+.. list-table:: Formal proofs (``make formal``)
+   :header-rows: 1
+   :widths: 14 20 38 10 8 10
+
+   * - proof
+     - unit and size
+     - property
+     - engine
+     - depth
+     - result and time
+   * - ``fifo_depth2``, ``fifo_depth3``, ``fifo_depth4``
+     - ``sfl_fifo``, depth 2, 3 and 4, 4-bit entries
+     - Every pushed value pops exactly once and in push order. ``count_o``
+       equals the reference count, ``push_ready_o`` is low exactly when
+       full and ``pop_valid_o`` high exactly when not empty. Flush and reset
+       empty the queue.
+     - ``abc pdr``
+     - unbounded
+     - proved, 3, 5 and 5 s
+   * - ``rr_arb_ports4``, ``rr_arb_ports5``
+     - ``sfl_rr_arb``, 4 and 5 ports
+     - The grant is one-hot, requested, and valid exactly when a port
+       requests. A port that keeps its request is granted after at most N-1
+       grants to other ports, which is N cycles when every grant is taken.
+     - ``abc pdr``
+     - unbounded
+     - proved, 3 and 2 s
+   * - ``oldest_pick_entries4``, ``oldest_pick_entries6``,
+       ``oldest_pick_entries8``
+     - ``sfl_lq_age`` feeding ``sfl_oldest_pick``, 4, 6 and 8 entries
+     - With entries allocated at the tail and retired at the head,
+       ``older_o`` orders every pair of live entries by allocation and is a
+       strict total order over all entries. The pick is the oldest live
+       requester.
+     - ``abc pdr``
+     - unbounded
+     - proved, 5, 9 and 14 s
+   * - ``lq_replay_entries4``, ``lq_replay_entries8``
+     - ``sfl_lq_age`` feeding ``sfl_lq_replay``, 4 and 8 entries
+     - The selection takes the oldest live requesters, two when at least two
+       request. In the next cycle the two load-pipe replays name exactly the
+       selected entries, once each, with the SQ index they had.
+     - ``abc pdr``
+     - unbounded
+     - proved, 5 and 14 s
+   * - ``cfg_apply_prove``
+     - ``sfl_cfg``, LQ 16, SQ 12, 4 MSHRs, 4 ways
+     - A rejected apply is acknowledged in *t+1* with ``APPLY_REJECTED`` and
+       never stops dispatch. An accepted apply holds ``dispatch_stop`` until
+       its acknowledge, which carries ``APPLY_OK`` and the shadow set sampled
+       in *t* as the active set. MODEL, CTRL and the queue limits change only
+       at an acknowledge. Once the LQ, SQ and store buffer are empty and no
+       MSHR is in use, the acknowledge comes within the specification's 150
+       cycles. No flush request is made while no way leaves.
+     - ``abc pdr``
+     - unbounded
+     - proved, 8 s
+   * - ``sq_drain_prove``
+     - ``sfl_sq``, 4 entries, aligned doubleword stores
+     - Every committed store reaches ``sb_write`` exactly once, in program
+       order, with its word address, full mask and data, and never before
+       its commit. A store removed by a kill never reaches it.
+       ``sq_drain_evt`` follows the hand-offs in order. ``st_done`` comes
+       once per live store, after its address.
+     - ``abc pdr``
+     - unbounded
+     - proved, 285 s
+   * - ``bit_pick_bits12``, ``bit_pick_bits16``
+     - ``sfl_bit_pick`` (lowest and highest), ``sfl_bit_pick_from`` and
+       ``sfl_onehot_encode``, 12 and 16 bits
+     - Each pick is one-hot and names the lowest, the highest, or the first
+       set bit at or after the start (wrapping). ``found_o`` is exact and
+       the encode returns the picked index.
+     - ``abc pdr``
+     - unbounded
+     - proved, 4 and 4 s
+   * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
+       ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``
+     - the harnesses above (FIFO depth 3, 5 ports, 6 and 8 entries)
+     - The corner cases named above are reachable under the assumptions.
+     - ``smtbmc yices``
+     - 12 steps, 20 for the SQ
+     - reached, 2 to 19 s
+
+The times are wall-clock seconds of one ``make formal BUILD=<folder> -j2`` run,
+which took 286 seconds in all while other jobs kept the eight-core machine at
+a load of about 24, so they are upper bounds for an idle machine. The SQ
+proof sets the total, because it runs beside all the others.
+
+The harnesses leave these cases out:
+
+* The SQ proof uses an SQ of 4 entries, below the smallest build (12), and
+  only aligned doubleword stores. It has no AMO, LR, SC, fence, CBO, split
+  store or DTLB miss, and the harness issues no address in a cycle in which
+  the SQ presents a replay. A kill starts at a live store and comes in a
+  cycle without dispatch, address issue or store data. At 12 entries the same harness did not
+  finish within 600 seconds (one of its four properties was proved), so that
+  size is not in ``make formal``.
+* The configuration proof keeps every way enabled, so the way flush engine
+  and the coherence port answers are not covered, and it counts the wait
+  bound only from a cycle with every queue drained. It writes no register in
+  the cycle *t* in which the apply is sampled, because the interface
+  specification does not say whether a write accepted in that cycle joins the
+  apply. An apply request in the first cycle after reset is taken in the
+  second, because no port accepts a transfer in the first.
+* The LQ age harness drives ``head_idx_i`` from its own head register and
+  checks the allocation order only between live entries, so the proof does
+  not fix whether the matrix follows the head in the same cycle or one cycle
+  later. It does not cover how ``sfl_lq`` produces the head or uses the
+  matrix. The replay harness drives ``entry_i`` with free values and checks
+  only the selection, the LQ index and the SQ index of each replay, not its
+  address, half or bus error.
+* The arbiter harness advances only while a grant is offered.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is
+listed in ``dv/mutants/enabled_units.txt`` to its own copy of the tree, and
+runs the row's test there. The rows are deliberate test bugs and never enter
+the product tree. A row is killed when its test fails a check or the
+testbench's cycle watchdog fires. A build error, a wall-clock time-out or a
+missing result is reported as such and fails the run, as does a survivor
+that is not waived. To try the rows of units that are not enabled, you set
+``MUTANT_UNITS`` (for example ``make mutants MUTANT_UNITS="sfl_sq sfl_cfg"``).
+
+The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq`` and
+``sfl_cfg`` are enabled. The rows of ``sfl_lq``, ``sfl_dcache``, ``sfl_mshr``
+and ``sfl_amo`` are drawn but were not run.
+
+.. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
+   :header-rows: 1
+
+   * - rows
+     - unit
+     - test
+     - outcome
+   * - M001, M003, M004, M012, M015
+     - ``sfl_sb``
+     - ``sb``
+     - killed
+   * - M013, M014
+     - ``sfl_sb``
+     - ``sb``
+     - survived, waived without a proof of equivalence (``dv/mutants/waived.txt``)
+   * - M005
+     - ``sfl_mdp``
+     - ``mdp``
+     - killed
+   * - M017, M018
+     - ``sfl_dtlb``
+     - ``dtlb``
+     - killed
+   * - M016
+     - ``sfl_agu``
+     - ``lsu_split``
+     - killed by the cycle watchdog, no op is dispatched
+   * - M028
+     - ``sfl_cfg``
+     - ``cfg_smoke``
+     - killed, the register port refuses every access
+   * - M029
+     - ``sfl_sq``
+     - ``lsu_random``
+     - killed by one load of seed 1 that took the data of a younger store
+   * - M030
+     - ``sfl_sq``
+     - ``lsu_random``
+     - killed, store addresses are never recorded and 5,544 load values are wrong
+
+Note that M029 is caught by a single load in ``lsu_random``. A change of that
+test's stimulus can therefore let it survive, and the row must then get a
+directed test.
+
 Known issues and limits
 -----------------------
 
@@ -1346,11 +1685,11 @@ The failing tests above are in the known-failing list with their reasons.
 
 The testbench has these limits:
 
-* AMO, LR and SC values are checked only in single-hart runs. In multi-hart
-  runs the AMO write is not entered into the reference model, so those runs
-  must not mix AMOs with checked loads of the same words, except where the
-  axiom check judges them (the litmus tests). ``sr4_sc_aq_sb`` checks its own
-  outcome instead.
+* In multi-hart runs without byte values, an AMO or SC of a word
+  (``.W``) is left out of the value and pair checks, because those checks
+  key on whole doublewords. Its effect is checked only through the final
+  values of ``mh_atomics``. ``sr4_sc_aq_sb`` marks its lines unknown and
+  checks its own outcome instead.
 * The walker model answers every request. An access fault from the walker is
   only produced for pages a test lists, and no test lists one.
 * Single-hart tests other than the reconfiguration, store buffer and
