@@ -43,7 +43,7 @@ KNOWN_FAILING := dv/known_failing.txt
 ONLY ?=
 RUN_TESTS := $(if $(ONLY),$(ONLY),$(TESTS))
 
-.PHONY: all help lint test elab model synth programs mutants format clean tools list-tests FORCE
+.PHONY: all help lint test elab model synth programs mutants coverage format clean tools list-tests FORCE
 FORCE:
 
 all: lint test elab
@@ -57,6 +57,7 @@ help:
 	@echo "  synth    synthesis and timing of the default build (SYNTH_TOP=<unit> for one unit)"
 	@echo "  programs RV64 programs and their memory traces (mk/programs.mk)"
 	@echo "  mutants  mutant runs for the units in dv/mutants/enabled_units.txt"
+	@echo "  coverage line, branch and cover point coverage of rtl/ on the one-LSU bench (mk/coverage.mk)"
 	@echo "  format   Verible formatting in place (FORMAT_FILES=<files> for a subset)"
 	@echo "  clean    remove $(BUILD)"
 	@echo "Outputs go under BUILD=$(BUILD)."
@@ -265,6 +266,18 @@ include mk/programs.mk
 else
 programs:
 	@echo "programs: FAILED, mk/programs.mk is missing, so no program can be built" >&2
+	@exit 1
+endif
+
+# ---------------------------------------------------------------------------
+# Coverage
+# ---------------------------------------------------------------------------
+
+ifneq ($(wildcard mk/coverage.mk),)
+include mk/coverage.mk
+else
+coverage:
+	@echo "coverage: FAILED, mk/coverage.mk is missing, so coverage cannot be measured" >&2
 	@exit 1
 endif
 

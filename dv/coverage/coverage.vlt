@@ -1,0 +1,4 @@
+`verilator_config
+
+// Testbench sources
+coverage_off -file "*/tb/*"

@@ -1,0 +1,77 @@
+# Line, branch and cover point coverage of the RTL
+
+COV_DIR := $(BUILD)/coverage
+COV_BENCH := dv/tests/lsu
+COV_TOP := sfl_tb_top
+COV_CONFIG := dv/coverage/coverage.vlt
+COV_MONITOR := dv/coverage/sfl_lsu_port_cover.sv
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_TARGET := 90
+
+# Build with the flags of the test benches plus coverage, in one Verilator run,
+# so that the coverage build does not depend on how make test builds its benches
+COV_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+             --coverage-line --coverage-user \
+             -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
+             $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE)) \
+             --output-split-cfuncs 2000 -j $(SIM_JOBS) $(WAIVERS) $(COV_CONFIG)
+
+# Every seed-1 test of the one-LSU bench except the long throughput runs,
+# which add L1-hit traffic only
+COV_SKIP := lsu_throughput lsu_throughput_way0
+COV_TESTS ?= $(filter-out $(COV_SKIP),$(foreach t,$(TESTS),$(if $(and $(filter $(COV_BENCH),$(BENCH_$(t))),$(if $(SEED_$(t)),,1),$(if $(VFLAGS_$(t)),,1)),$(t))))
+
+COV_SOURCES := $(shell find rtl dv/tb dv/coverage $(COV_BENCH) -type f 2>/dev/null)
+
+.PHONY: coverage
+
+# Build the coverage bench
+$(COV_DIR)/bench/build.status: $(COV_SOURCES) | tools
+	@mkdir -p $(COV_DIR)/bench
+	@echo "coverage: building $(COV_BENCH)/tb.f with line and user coverage"
+	@rm -f $@
+	@if [ ! -f $(COV_BENCH)/tb.f ]; then \
+	  echo "coverage: $(COV_BENCH)/tb.f is missing" | tee $(COV_DIR)/bench/build.log; \
+	  echo failed > $@; \
+	elif $(VERILATOR) $(COV_FLAGS) -Mdir $(COV_DIR)/bench -o V$(COV_TOP) --top $(COV_TOP) -F $(COV_BENCH)/tb.f \
+	    $(COV_MONITOR) > $(COV_DIR)/bench/build.log 2>&1; then \
+	  echo ok > $@; echo "coverage: bench built"; \
+	else \
+	  echo failed > $@; echo "coverage: bench build FAILED, see $(COV_DIR)/bench/build.log"; \
+	fi
+
+# Run one test with its own data file
+define cov_test
+$(COV_DIR)/tests/$(1).result: $(COV_DIR)/bench/build.status FORCE
+	@mkdir -p $(COV_DIR)/data
+	@rm -f $(COV_DIR)/data/$(1).dat
+	@scripts/run_test.sh $(1) $(COV_DIR)/bench/V$(COV_TOP) $(COV_DIR)/bench/build.status $$@ \
+	  $(call test_seed,$(1)) $(call test_timeout,$(1)) $(ARGS_$(1)) \
+	  +verilator+coverage+file+$(COV_DIR)/data/$(1).dat
+endef
+$(foreach t,$(COV_TESTS),$(eval $(call cov_test,$(t))))
+
+# Merge the passing runs and judge rtl/ against the target
+coverage: $(foreach t,$(COV_TESTS),$(COV_DIR)/tests/$(t).result)
+	@command -v verilator_coverage >/dev/null || { echo "coverage: FAILED, verilator_coverage is not installed" >&2; exit 1; }
+	@[ "$$(cat $(COV_DIR)/bench/build.status)" = ok ] || { echo "coverage: FAILED, the bench did not build" >&2; exit 1; }
+	@rm -f $(COV_DIR)/merged.dat
+	@data=(); failed=0; \
+	for test in $(COV_TESTS); do \
+	  read -r result detail < $(COV_DIR)/tests/$$test.result; \
+	  if [ "$$result" = PASS ]; then \
+	    if [ ! -s $(COV_DIR)/data/$$test.dat ]; then \
+	      echo "coverage: $$test passed but wrote no coverage data" >&2; failed=1; \
+	    fi; \
+	    data+=($(COV_DIR)/data/$$test.dat); \
+	  elif grep -q "^$$test[[:space:]]" $(KNOWN_FAILING); then \
+	    echo "coverage: $$test left out, known failing ($$result)"; \
+	  else \
+	    echo "coverage: $$test $$result, $$detail" >&2; failed=1; \
+	  fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "coverage: FAILED, a test did not give its data" >&2; exit 1; fi; \
+	echo "coverage: merging $${#data[@]} of $(words $(COV_TESTS)) runs"; \
+	verilator_coverage --write $(COV_DIR)/merged.dat "$${data[@]}"
+	@scripts/coverage_report.py --merged $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  --out $(COV_DIR) --target $(COV_TARGET)
