@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import functools
 import re
 import subprocess
 import sys
@@ -25,17 +26,55 @@ def read_exclusions(path):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split(None, 2)
-        match = re.fullmatch(r"\*|(\d+)(?:-(\d+))?", fields[1]) if len(fields) > 1 else None
-        if len(fields) < 3 or not match:
+        lines = fields[1] if len(fields) > 1 else ""
+        valid = re.fullmatch(r"\*|\d+(-\d+)?|/.+/|synthesis-off", lines)
+        if len(fields) < 3 or not valid:
             fail(f"{path} line {number} is not <file> <lines> <reason>: {text}")
-        if fields[1] == "*":
-            first, last = 0, sys.maxsize
-        else:
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
-        exclusions.append({"file": fields[0], "first": first, "last": last,
-                           "reason": fields[2], "where": f"{path}:{number}", "points": set()})
+        exclusions.append({"file": fields[0], "lines": lines, "reason": fields[2],
+                           "where": f"{path}:{number}", "points": set()})
     return exclusions
+
+
+@functools.lru_cache(maxsize=None)
+def source_of(path):
+    return tuple(Path(path).read_text().splitlines()) if Path(path).is_file() else ()
+
+
+@functools.lru_cache(maxsize=None)
+def synthesis_off_lines(path):
+    # Lines between `ifndef SYNTHESIS and its `else or `endif
+    source = source_of(path)
+    lines = set()
+    stack = []
+    for number, text in enumerate(source, 1):
+        directive = re.match(r"\s*`(ifndef|ifdef|elsif|else|endif)\b\s*(\w*)", text)
+        if directive:
+            kind, name = directive.groups()
+            if kind in ("ifdef", "ifndef"):
+                stack.append(name == "SYNTHESIS" and kind == "ifndef")
+            elif kind == "else" and stack:
+                stack[-1] = False
+            elif kind == "endif" and stack:
+                stack.pop()
+            continue
+        if any(stack):
+            lines.add(number)
+    return lines
+
+
+def excludes(entry, path, line):
+    if not fnmatch.fnmatch(path, entry["file"]):
+        return False
+    lines = entry["lines"]
+    source = source_of(path)
+    if lines == "*":
+        return True
+    if lines == "synthesis-off":
+        return line in synthesis_off_lines(path)
+    if lines.startswith("/"):
+        return 0 < line <= len(source) and re.search(lines[1:-1], source[line - 1]) is not None
+    first, _, last = lines.partition("-")
+    return int(first) <= line <= int(last or first)
 
 
 def parse_record(text):
@@ -138,8 +177,7 @@ def main():
         key = "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
 
         line = int(fields.get("l", "0"))
-        excluded = next((e for e in exclusions if fnmatch.fnmatch(path, e["file"])
-                         and e["first"] <= line <= e["last"]), None)
+        excluded = next((e for e in exclusions if excludes(e, path, line)), None)
         if excluded:
             excluded["points"].add(key)
             continue
@@ -151,7 +189,7 @@ def main():
         fail(f"{args.merged} holds no line or branch point of rtl/")
     unused = [e for e in exclusions if not e["points"]]
     for entry in unused:
-        print(f"coverage: exclusion {entry['where']} ({entry['file']} {entry['first']}) matches no point",
+        print(f"coverage: exclusion {entry['where']} ({entry['file']} {entry['lines']}) matches no point",
               file=sys.stderr)
     if unused:
         fail(f"{len(unused)} exclusions match no coverage point, so {args.exclusions} is out of date")
@@ -228,9 +266,7 @@ def main():
     report.append("")
     report.append("exclusions")
     for entry in exclusions:
-        report.append(f"  {entry['file']} {entry['first'] if entry['last'] != sys.maxsize else '*'}"
-                      f"{'-' + str(entry['last']) if entry['last'] not in (entry['first'], sys.maxsize) else ''}: "
-                      f"{len(entry['points'])} points, {entry['reason']}")
+        report.append(f"  {entry['file']} {entry['lines']}: {len(entry['points'])} points, {entry['reason']}")
 
     report.append("")
     report.append("cover points")
@@ -260,7 +296,7 @@ def main():
     print("\n".join(report))
     if verdicts:
         fail(f"{len(verdicts)} misses against the coverage targets, see {args.out / 'summary.txt'}")
-    print("coverage: line and branch coverage of rtl/ and of every unit meet the target, every cover point hit")
+    print(f"coverage: line and branch coverage of rtl/ meet the target of {args.target:.0f}%, and every cover point was hit")
 
 
 if __name__ == "__main__":
