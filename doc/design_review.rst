@@ -78,16 +78,17 @@ lands. The status column is updated whenever the test suite runs.
        before the head's ownership check came back, so the head never
        drained.
      - high
-     - The hold after a fill is to cover every requester that waited on the
-       MSHR, until the waiting store buffer entry starts writing the line and
-       never longer than 12 cycles. This is specified but not built: the RTL
-       holds only for merged loads, for a fixed 12 cycles.
+     - The hold after a fill covers every requester that waited on the MSHR.
+       Merged loads are released 12 cycles after the fill, and a waiting
+       store buffer entry (or AMO) by its first word written into the line,
+       which the data cache reports to the MSHRs. The hold never lasts past
+       12 cycles after the fill, and an error fill opens none.
      - ``dr05_sb_head_writer`` with the cycle watchdog;
        ``dr05_sb_head_snoop`` (one LSU, a snoop 1 to 8 cycles after every
        fill, the head store must be in the next answer)
      - ``dr05_sb_head_writer`` passes on the behavioral four-LSU bench
        (``tb_ideal_dr05_sb_head_writer``) and was not run on the RTL;
-       ``dr05_sb_head_snoop`` fails until the fix is built (known issue)
+       ``dr05_sb_head_snoop`` not yet run on the RTL with the hold
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
