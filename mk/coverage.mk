@@ -5,11 +5,14 @@ COV_BENCH := dv/tests/lsu
 COV_TOP := sfl_tb_top
 COV_CONFIG := dv/coverage/coverage.vlt
 COV_MONITOR := dv/coverage/sfl_lsu_port_cover.sv
+COV_MODEL_LIST := dv/tests/model/model.f
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_TARGET := 90
 
-# Build with the flags of the test benches plus coverage, in one Verilator run,
-# so that the coverage build does not depend on how make test builds its benches
+# Build the bench and the RTL in one Verilator run with coverage. make test
+# links the LSU as a separately verilated library behind a shell module, so
+# the bench list is taken without that shell and without the shared package,
+# which the LSU list brings, and its paths are made relative to the top.
 COV_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
              --coverage-line --coverage-user \
              -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
@@ -21,7 +24,7 @@ COV_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial
 COV_SKIP := lsu_throughput lsu_throughput_way0
 COV_TESTS ?= $(filter-out $(COV_SKIP),$(foreach t,$(TESTS),$(if $(and $(filter $(COV_BENCH),$(BENCH_$(t))),$(if $(SEED_$(t)),,1),$(if $(VFLAGS_$(t)),,1)),$(t))))
 
-COV_SOURCES := $(shell find rtl dv/tb dv/coverage $(COV_BENCH) -type f 2>/dev/null)
+COV_SOURCES := $(shell find rtl dv/tb dv/coverage dv/tests/model $(COV_BENCH) -type f 2>/dev/null)
 
 .PHONY: coverage
 
@@ -30,11 +33,17 @@ $(COV_DIR)/bench/build.status: $(COV_SOURCES) | tools
 	@mkdir -p $(COV_DIR)/bench
 	@echo "coverage: building $(COV_BENCH)/tb.f with line and user coverage"
 	@rm -f $@
-	@if [ ! -f $(COV_BENCH)/tb.f ]; then \
-	  echo "coverage: $(COV_BENCH)/tb.f is missing" | tee $(COV_DIR)/bench/build.log; \
+	@if [ ! -f $(COV_BENCH)/tb.f ] || [ ! -f $(COV_MODEL_LIST) ]; then \
+	  echo "coverage: $(COV_BENCH)/tb.f or $(COV_MODEL_LIST) is missing" | tee $(COV_DIR)/bench/build.log; \
 	  echo failed > $@; \
-	elif $(VERILATOR) $(COV_FLAGS) -Mdir $(COV_DIR)/bench -o V$(COV_TOP) --top $(COV_TOP) -F $(COV_BENCH)/tb.f \
-	    $(COV_MONITOR) > $(COV_DIR)/bench/build.log 2>&1; then \
+	elif ! awk -v dir=$(COV_BENCH) '/^[[:space:]]*($$|\/\/|#)/ || /model\/sfl_lsu\.sv$$/ || /sfl_pkg\.sv$$/ { next } \
+	    /^\+incdir\+/ { print "+incdir+" dir "/" substr($$0, 9); next } \
+	    /^-[Ff] / { print $$1, dir "/" $$2; next } { print dir "/" $$0 }' \
+	    $(COV_BENCH)/tb.f > $(COV_DIR)/bench/bench.f; then \
+	  echo "coverage: $(COV_BENCH)/tb.f cannot be read" | tee $(COV_DIR)/bench/build.log; \
+	  echo failed > $@; \
+	elif $(VERILATOR) $(COV_FLAGS) -Mdir $(COV_DIR)/bench -o V$(COV_TOP) --top $(COV_TOP) \
+	    -F $(COV_MODEL_LIST) -f $(COV_DIR)/bench/bench.f $(COV_MONITOR) > $(COV_DIR)/bench/build.log 2>&1; then \
 	  echo ok > $@; echo "coverage: bench built"; \
 	else \
 	  echo failed > $@; echo "coverage: bench build FAILED, see $(COV_DIR)/bench/build.log"; \

@@ -62,17 +62,20 @@ def synthesis_off_lines(path):
     return lines
 
 
-def excludes(entry, path, line):
+def excludes(entry, path, fields):
     if not fnmatch.fnmatch(path, entry["file"]):
         return False
     lines = entry["lines"]
+    line = int(fields.get("l", "0"))
     source = source_of(path)
     if lines == "*":
         return True
     if lines == "synthesis-off":
         return line in synthesis_off_lines(path)
     if lines.startswith("/"):
-        return 0 < line <= len(source) and re.search(lines[1:-1], source[line - 1]) is not None
+        # A pattern matches any source line of the point
+        return any(0 < number <= len(source) and re.search(lines[1:-1], source[number - 1])
+                   for number in source_lines(fields))
     first, _, last = lines.partition("-")
     return int(first) <= line <= int(last or first)
 
@@ -172,12 +175,11 @@ def main():
         # Fold the instances of one source point together: drop the hierarchy
         # and the parameter suffix that Verilator gives each specialization
         fields["f"] = path
-        fields["page"] = re.sub(r"__[A-Za-z0-9]+$", "", fields.get("page", ""))
+        fields["page"] = re.sub(r"__.*$", "", fields.get("page", ""))
         fields.pop("h", None)
         key = "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
 
-        line = int(fields.get("l", "0"))
-        excluded = next((e for e in exclusions if excludes(e, path, line)), None)
+        excluded = next((e for e in exclusions if excludes(e, path, fields)), None)
         if excluded:
             excluded["points"].add(key)
             continue
@@ -257,8 +259,9 @@ def main():
 
     for path in sorted(points, key=rank):
         counts = points[path]
-        report.append(f"{path}: line {percent(*counts['line']):.1f}% ({counts['line'][0]}/{counts['line'][1]}), "
-                      f"branch {percent(*counts['branch']):.1f}% ({counts['branch'][0]}/{counts['branch'][1]})")
+        cells = [f"{kind} {percent(*counts[kind]):.1f}% ({counts[kind][0]}/{counts[kind][1]})"
+                 if counts[kind][1] else f"{kind} none" for kind in KINDS]
+        report.append(f"{path}: {', '.join(cells)}")
         for kind in KINDS:
             if missed[path][kind]:
                 report.append(f"  missed {kind}: {spans(missed[path][kind])}")
