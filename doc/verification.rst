@@ -1473,6 +1473,422 @@ Reconfiguration tests. The earlier RTL, before the reworked units were
 merged, gave 644 cycles for the way disable and 69.9% and 68.9% for the way 0
 throughput.
 
+Coverage
+--------
+
+``make coverage`` measures how much of the RTL the top-level tests run. It
+builds the one-LSU bench (``dv/tests/lsu``) and the RTL into one model with
+Verilator line and user coverage, runs a set of tests on it with their usual
+seeds and plusargs, merges the data files of the passing runs with
+``verilator_coverage`` and reports ``rtl/`` in total and per unit, after the
+exclusions below. The report is written to ``$(BUILD)/coverage/summary.txt``,
+and the sources annotated with hit counts to ``$(BUILD)/coverage/annotated``.
+
+The bench list is the one ``make test`` uses, with the LSU shell of the
+library build replaced by the LSU's own list (``dv/tests/model/model.f``), so
+that one data file per run holds every design point. The testbench files are
+not instrumented (``dv/coverage/coverage.vlt``).
+
+The points are those of ``verilator_coverage``. A line point is a block of
+statements that run together, and a case item is one line point. A branch
+point is one arm of an ``if``, including the missing ``else``, or of a
+conditional operator. A continuous assignment carries no line point, only the
+branch points of its conditional operators. Every instance of a module, and
+every specialization that Verilator makes for a parameter value, is folded
+into one point per source location, which is hit when any instance runs it.
+The 64 LQ entries therefore give one set of points.
+
+Target and failure
+~~~~~~~~~~~~~~~~~~
+
+The requirements ask for 90% of the RTL's lines and 90% of its branches, and
+for the test plan's cover points. ``make coverage`` fails when:
+
+* the line or branch figure of ``rtl/`` is below 90%;
+* a cover point was never hit;
+* a test that is not in ``dv/known_failing.txt`` fails;
+* a step cannot run, for example the bench does not build, a passing test
+  wrote no data file, a record or a summary line cannot be parsed, or an
+  exclusion matches no point.
+
+A unit below 90% is printed on a ``unit:`` line but does not fail the target,
+because the requirement is set for the RTL as a whole. The script
+``scripts/coverage_report.py`` only splits the records by file and applies
+the exclusions. The merging and the totals come from ``verilator_coverage``,
+and the script fails when its own count differs from the tool's summary.
+
+Tests
+~~~~~
+
+The set is every test of ``dv/tests/lsu`` on seed 1, which is every
+directed test per feature and every random test, except ``lsu_throughput``
+and ``lsu_throughput_way0``. These two take the longest and add only L1-hit
+traffic. The list is ``COV_TESTS`` in ``mk/coverage.mk``, and you can run
+another set with ``make coverage COV_TESTS="<names>"``. A test in the
+known-failing list still runs, but its data is left out, because a run that
+stopped on a fault is not the stimulus the test describes. In the run below
+this left out ``sb_epoch_mode_change``, ``sb_epoch_cbo_clean``,
+``sb_epoch_cbo_flush``, ``sb_epoch_cbo_inval`` and
+``cfg_way_disable_reservation``. Seeds 2 to 5, the four-LSU bench and the
+smallest build are not measured.
+
+Results
+~~~~~~~
+
+The figures below come from one run of ``make -j2 coverage SIM_JOBS=2`` on
+the tree merged from the integration branch, with 101 of the 106 tests
+merged (the five left out are listed under Tests).
+
+.. list-table:: Coverage of ``rtl/`` after exclusions (``make coverage``)
+   :header-rows: 1
+
+   * - unit
+     - line points hit
+     - branch points hit
+   * - ``rtl/agu``
+     - 100.0% (17 of 17)
+     - 96.9% (31 of 32)
+   * - ``rtl/amo``
+     - 95.1% (58 of 61)
+     - 96.5% (83 of 86)
+   * - ``rtl/cfg``
+     - 97.4% (38 of 39)
+     - 100.0% (42 of 42)
+   * - ``rtl/common``
+     - 100.0% (19 of 19)
+     - 97.4% (37 of 38)
+   * - ``rtl/dcache``
+     - 99.2% (120 of 121)
+     - 98.7% (148 of 150)
+   * - ``rtl/dtlb``
+     - 97.4% (74 of 76)
+     - 97.2% (105 of 108)
+   * - ``rtl/lq``
+     - 100.0% (108 of 108)
+     - 100.0% (108 of 108)
+   * - ``rtl/mdp``
+     - 97.5% (39 of 40)
+     - 100.0% (34 of 34)
+   * - ``rtl/mshr``
+     - 100.0% (132 of 132)
+     - 99.1% (224 of 226)
+   * - ``rtl/sb``
+     - 100.0% (59 of 59)
+     - 100.0% (102 of 102)
+   * - ``rtl/sq``
+     - 100.0% (78 of 78)
+     - 98.9% (93 of 94)
+   * - ``rtl/`` in total
+     - 98.9% (742 of 750)
+     - 98.7% (1,007 of 1,020)
+
+Both figures of ``rtl/`` meet the 90% target, and so does every unit.
+``rtl/top`` and ``rtl/sfl_pkg.sv`` have no point in the data.
+
+Note that a block point is hit when any statement of the block runs,
+continuous assignments are not measured, and no expression, toggle or FSM
+coverage is collected. The figures show how much of the procedural code the
+tests reach, not that every condition was seen with every value.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one exclusion a line: a file pattern, a
+line, a range of lines, ``*``, ``synthesis-off`` or a ``/pattern/`` matched
+against the source lines of a point, and then the reason.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+
+   * - files
+     - lines
+     - points
+     - reason
+   * - ``rtl/common/macros/*``
+     - every line
+     - 23
+     - Simulation models of the ASAP7 fakeram and fakeregfile macros, which
+       the layout places as hard macros.
+   * - ``rtl/*``
+     - ``synthesis-off``
+     - 34
+     - Checks between ```ifndef SYNTHESIS`` and ```endif``. Synthesis never
+       sees them, and their failure arms run only when a check fails.
+   * - ``rtl/*``
+     - case items of the form ``<label>: return``
+     - 4
+     - Verilator 5.052 never counts a case item whose statement is a
+       ``return``, so the point reads zero whatever runs. This was tried on
+       a small example outside the project, in which every item ran and
+       every count stayed zero (``size_mask`` in ``sfl_agu``).
+   * - ``rtl/sq/sfl_sq.sv``, ``rtl/sq/sfl_sq_fwd.sv``
+     - the ``if`` arms that return in ``ptr_distance`` and ``offset_match``
+     - 2
+     - The same tool fault for an ``if`` arm that ends in a ``return``, also
+       tried on a small example.
+
+Patterns are used instead of line numbers where they can be, so that an
+exclusion follows its code when the file changes. ``make coverage`` fails
+when an exclusion matches no point.
+
+Missed points
+~~~~~~~~~~~~~
+
+Eight line points and thirteen branch points were never hit. Each was read
+in the source and is listed below as unreachable by design (a candidate for
+an exclusion, not excluded yet) or as needing a test.
+
+.. list-table:: Missed points (``make coverage``, seed 1)
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - place
+     - condition never seen
+     - verdict
+   * - ``sfl_dtlb``, the ``TLB_FAULT_ACCESS`` arm of the E2 fault selection
+       and the ``TLB_FAULT_ACCESS`` value of a faulting fill
+     - A walk fill with ``access_fault``, and a hit on the entry it leaves.
+     - Needs a test. The walker model produces an access fault only for
+       pages that a test lists, and no test lists one.
+   * - ``sfl_dtlb``, the ``!entry.a`` arm
+     - A hit on an entry whose A bit is clear.
+     - Needs a test, or a ruling in the interface specification. Every walk
+       sets A, so the walker model never fills an entry with A clear.
+   * - ``sfl_dtlb``, the load cause of a translated access fault
+     - A load under Sv39 or Sv48 that PMP or PMA denies.
+     - Needs a test. ``xl_pmp_pma`` denies only stores under translation.
+   * - ``sfl_dtlb_walk``, a walk request sent in the cycle a fence is
+       accepted
+     - ``req_fire`` together with ``fence_accept_i``.
+     - Needs a test that places SFENCE.VMA against a new miss.
+   * - ``sfl_fifo``, the ``flush_i`` arm
+     - A PMP or PMA change seen by the DTLB (``phys_change``), the only
+       instance whose flush is not tied low.
+     - Needs a test that changes PMP or PMA while walks are queued.
+   * - ``sfl_amo``, the retry arm of ``AMO_READ``
+     - A coherence port retry answered to an AMO read.
+     - Needs a test that meets an AMO with a snoop or a flush of its line.
+   * - ``sfl_amo``, the error arm of ``AMO_FILL`` and the access fault it
+       gives
+     - An L2 error response to the read of an AMO, LR or SC.
+     - Needs a test. No test in the set gave an error to such a read.
+   * - ``sfl_amo``, ``default`` of the state case
+     - A state outside the enumeration.
+     - Unreachable by design.
+   * - ``sfl_dcache_coh``, the ``COH_CLEAN`` command
+     - No unit issues ``COH_CLEAN``. ``sfl_amo`` performs CBO.CLEAN with a
+       lookup and an eviction.
+     - Unreachable in the current RTL. The owner of the coherence port
+       should remove the command or use it for CBO.CLEAN.
+   * - ``sfl_mshr_victim``, the wait for release space when the shared copy
+       sits in a way that is leaving
+     - A victim in a disabled way while no WriteBack or Evict slot is free.
+     - Needs a test that disables a way while the release tracker is full.
+   * - ``sfl_mshr_snoop``, the saturation of the input wait counter
+     - A snoop held at the input for the counter's full range.
+     - Unreachable in a design that meets the 40-cycle snoop bound.
+   * - ``sfl_agu``, the clamp of the SQ limit to the build
+     - An active SQ limit above the build.
+     - Unreachable by design, because ``sfl_cfg`` rejects such a limit.
+   * - ``sfl_sq``, the ``'0`` arm of the PC read
+     - A PC read of a slot index above the SQ depth.
+     - Unreachable by design in the default build, because the predictor
+       reads only allocated slots.
+   * - ``sfl_cfg``, ``default`` of the register write case
+     - A write to an address that holds no register.
+     - Needs a test of a write to an unused address.
+   * - ``sfl_mdp``, ``default`` of the training state case
+     - A state outside the enumeration.
+     - Unreachable by design.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan in this document names no cover points, and the RTL contains
+only the four cover properties of ``sfl_mdp``. ``make coverage`` therefore
+also compiles ``dv/coverage/sfl_lsu_port_cover.sv``, a module of cover
+properties that is bound into ``sfl_lsu`` and reads only its ports. It is
+not part of the shipped RTL and is not in ``make test``. Every point below
+was hit, and a point without a hit fails ``make coverage``.
+
+.. list-table:: Cover points (``make coverage``)
+   :header-rows: 1
+
+   * - point
+     - condition
+     - hits
+   * - ``c_dispatch_three``
+     - Three micro-ops dispatched in one cycle
+     - 45,639
+   * - ``c_dispatch_held``
+     - Dispatch offered and none accepted, outside a kill
+     - 268,624
+   * - ``c_issue_full_width``
+     - Two loads, a store address and store data accepted in one cycle
+     - 16,128
+   * - ``c_load_issue_held``
+     - A load issue held on pipe 0
+     - 52,371
+   * - ``c_store_issue_held``
+     - A store-address issue held
+     - 3,447
+   * - ``c_two_store_commits``
+     - Two store commits in one cycle
+     - 26,530
+   * - ``c_two_load_writebacks``
+     - Two load writebacks in one cycle
+     - 21,219
+   * - ``c_replay``
+     - A replay named
+     - 7,584
+   * - ``c_replay_with_kill``
+     - A replay named in a kill cycle
+     - 3,807
+   * - ``c_load_page_fault``
+     - A load written back with a page fault
+     - 86
+   * - ``c_load_access_fault``
+     - A load written back with an access fault
+     - 44
+   * - ``c_load_fault_next_page``
+     - A load page fault whose ``tval`` is a page start (the second part of a split load)
+     - 43
+   * - ``c_store_page_fault``
+     - A store completed with a page fault
+     - 251
+   * - ``c_store_access_fault``
+     - A store completed with an access fault
+     - 119
+   * - ``c_amo_done``
+     - An AMO, LR or SC result without a fault
+     - 1,418
+   * - ``c_amo_misaligned``
+     - An AMO, LR or SC result with a misaligned fault
+     - 9
+   * - ``c_sfence``
+     - SFENCE.VMA accepted
+     - 116
+   * - ``c_walk_request``
+     - A walk request accepted
+     - 862
+   * - ``c_walk_request_held``
+     - A walk request held by the walker
+     - 50
+   * - ``c_walk_set_dirty``
+     - A walk request that sets D
+     - 27
+   * - ``c_walk_fill_fault``
+     - A walk fill with a page fault
+     - 126
+   * - ``c_read_shared``
+     - ReadShared sent
+     - 12,750
+   * - ``c_read_unique``
+     - ReadUnique sent
+     - 11,574
+   * - ``c_upgrade``
+     - Upgrade sent
+     - 1,732
+   * - ``c_writeback``
+     - A WriteBack beat sent
+     - 11,518
+   * - ``c_evict``
+     - Evict sent
+     - 6,517
+   * - ``c_request_held``
+     - An L2 request held by the L2
+     - 5,216
+   * - ``c_response_error``
+     - An L2 response with an error
+     - 775
+   * - ``c_bus_error``
+     - ``bus_err_valid_o`` asserted
+     - 751
+   * - ``c_snoop_to_shared``
+     - SnpToShared accepted
+     - 8,092
+   * - ``c_snoop_to_invalid``
+     - SnpToInvalid accepted
+     - 14,041
+   * - ``c_snoop_held``
+     - A snoop held at the input
+     - 1
+   * - ``c_snoop_answer_data``
+     - A snoop answer beat with data
+     - 25,636
+   * - ``c_snoop_answer_held``
+     - A snoop answer held by the L2
+     - 3,978
+   * - ``c_snoop_with_fill_beat``
+     - A snoop accepted in the cycle of a fill beat
+     - 826
+   * - ``c_snoop_with_kill``
+     - A snoop accepted in a kill cycle
+     - 76
+   * - ``c_apply_ok``
+     - An apply acknowledged as done
+     - 549
+   * - ``c_apply_rejected``
+     - An apply acknowledged as rejected
+     - 8
+   * - ``c_apply_with_snoop``
+     - A snoop accepted while an apply waits
+     - 958
+   * - ``c_apply_with_kill``
+     - A kill while an apply waits
+     - 163
+   * - ``c_apply_with_store_commit``
+     - A store commit while an apply waits
+     - 1,434
+   * - ``c_group_store_load``
+     - A dependence found on a store of the same dispatch group (``sfl_mdp``)
+     - 16,258
+   * - ``c_periodic_clear``
+     - The periodic clearing while the SSIT holds valid entries (``sfl_mdp``)
+     - 1
+   * - ``c_train_steals_slots``
+     - A training read while dispatch is valid on the training port (``sfl_mdp``)
+     - 99
+   * - ``c_train_two_writes``
+     - A training in its second write, to the store's SSIT entry (``sfl_mdp``)
+     - 53
+
+The tests themselves check most of the windows that the test plan asks them
+to reach (for example every gap of ``dr02_store_load_gap`` and every offset
+of ``sr2_stale_tag_fill``). The following points are implied by the test
+plan and the corner cases of the requirements but are not written as cover
+points, because each needs internal state or a relation across several
+ports that a port monitor cannot see without a model of its own:
+
+* an older store address issued 4 cycles before to 4 cycles after an
+  overlapping load (``dr02_store_load_gap``);
+* a load of the victim in each cycle from 4 before to 4 after the last fill
+  beat (``sr2_stale_tag_fill``);
+* SnpToInvalid in E1 to E4 of a hitting load (``dr02_snoop_stage``), and an
+  invalidation in the cycle its load retires in TSO (``tso_snoop_at_retire``);
+* a mode switch while an SC waits, a snoop hits a filling MSHR and the store
+  buffer is full;
+* a split load whose first part forwards and whose second part takes a page
+  fault;
+* a way disabled while an MSHR fills into it;
+* forwarding disabled while a forwarded load is in flight;
+* four walks outstanding, and an SC at the end of the 64-cycle reservation
+  window;
+* the largest snoop answer time against the 40-cycle bound.
+
+Run time
+~~~~~~~~
+
+``make -j2 coverage SIM_JOBS=2`` took 1,419 s from an empty coverage folder
+while other jobs kept the eight-core machine at a load of about 24: 655 s to
+build the bench (66 s in Verilator, 573 s of C++ with two jobs) and 764 s to
+run the 106 tests with two jobs. An earlier run of the same tests on the tree
+before the last merge took 459 s to build and 676 s to run. The time on an
+idle machine was not measured. The bench is rebuilt only when a file under
+``rtl``, ``dv/tb``, ``dv/coverage``, ``dv/tests/model`` or the bench folder
+changes, and its C++ compiles go through ``ccache`` when it is installed.
+The target is not in ``.ci/run``.
+
 Known issues and limits
 -----------------------
 
