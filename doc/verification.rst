@@ -1889,6 +1889,211 @@ idle machine was not measured. The bench is rebuilt only when a file under
 changes, and its C++ compiles go through ``ccache`` when it is installed.
 The target is not in ``.ci/run``.
 
+Formal proofs
+-------------
+
+Each proof instantiates one unit or primitive at a small size in a harness
+under ``dv/formal/<proof>``. The harness drives the inputs as the surrounding
+logic does, within the handshakes of the interface specification and the
+microarchitecture document, and keeps its own reference of what the outputs
+must be. ``make formal`` runs every proof with SymbiYosys (``-j2`` runs two at
+a time), prints one line per proof, and fails unless each one ends in PASS.
+
+Yosys accepts only immediate assertions or a clocked ``assert property`` of
+one expression, so each harness states its properties in that form under
+``FORMAL`` and again as concurrent SVA (``a_*`` assertions, ``m_*``
+assumptions) in the other branch. The test ``formal_sva`` in ``make test``
+runs every harness at the sizes of its proofs (the replay harness at 8
+entries only) in Verilator for 40,000 cycles
+with a reset in mid-traffic, under random inputs that meet the assumptions,
+which Verilator checks as assertions. It fails when a harness never reaches
+its corner case (a full queue, a grant after the longest wait, a pick across
+the wrap, replays on both load pipes, an accepted and a rejected apply, a
+wrapped store hand-off, a kill).
+
+Every clocked harness starts in reset and may be reset again at any step. A cover
+task for each harness shows that the assumptions leave its corner case
+reachable, and fails when a cover statement is not reached. ``abc pdr``
+proves a property for every reachable state, so its proofs have no depth. A
+proof that ends in a counterexample is FAIL and is listed, with its reason,
+in ``dv/formal/known_failing.txt``, which is empty today. An error, an
+unknown status or the 480-second limit (``FORMAL_TIMEOUT``) fails ``make
+formal`` whether or not the proof is listed.
+
+.. list-table:: Formal proofs (``make formal``)
+   :header-rows: 1
+   :widths: 14 20 38 10 8 10
+
+   * - proof
+     - unit and size
+     - property
+     - engine
+     - depth
+     - result and time
+   * - ``fifo_depth2``, ``fifo_depth3``, ``fifo_depth4``
+     - ``sfl_fifo``, depth 2, 3 and 4, 4-bit entries
+     - Every pushed value pops exactly once and in push order. ``count_o``
+       equals the reference count, ``push_ready_o`` is low exactly when
+       full and ``pop_valid_o`` high exactly when not empty. Flush and reset
+       empty the queue.
+     - ``abc pdr``
+     - unbounded
+     - proved, 3, 5 and 5 s
+   * - ``rr_arb_ports4``, ``rr_arb_ports5``
+     - ``sfl_rr_arb``, 4 and 5 ports
+     - The grant is one-hot, requested, and valid exactly when a port
+       requests. A port that keeps its request is granted after at most N-1
+       grants to other ports, which is N cycles when every grant is taken.
+     - ``abc pdr``
+     - unbounded
+     - proved, 3 and 2 s
+   * - ``oldest_pick_entries4``, ``oldest_pick_entries6``,
+       ``oldest_pick_entries8``
+     - ``sfl_lq_age`` feeding ``sfl_oldest_pick``, 4, 6 and 8 entries
+     - With entries allocated at the tail and retired at the head,
+       ``older_o`` orders every pair of live entries by allocation and is a
+       strict total order over all entries. The pick is the oldest live
+       requester.
+     - ``abc pdr``
+     - unbounded
+     - proved, 5, 9 and 14 s
+   * - ``lq_replay_entries4``, ``lq_replay_entries8``
+     - ``sfl_lq_age`` feeding ``sfl_lq_replay``, 4 and 8 entries
+     - The selection takes the oldest live requesters, two when at least two
+       request. In the next cycle the two load-pipe replays name exactly the
+       selected entries, once each, with the SQ index they had.
+     - ``abc pdr``
+     - unbounded
+     - proved, 5 and 14 s
+   * - ``cfg_apply_prove``
+     - ``sfl_cfg``, LQ 16, SQ 12, 4 MSHRs, 4 ways
+     - A rejected apply is acknowledged in *t+1* with ``APPLY_REJECTED`` and
+       never stops dispatch. An accepted apply holds ``dispatch_stop`` until
+       its acknowledge, which carries ``APPLY_OK`` and the shadow set sampled
+       in *t* as the active set. MODEL, CTRL and the queue limits change only
+       at an acknowledge. Once the LQ, SQ and store buffer are empty and no
+       MSHR is in use, the acknowledge comes within the specification's 150
+       cycles. No flush request is made while no way leaves.
+     - ``abc pdr``
+     - unbounded
+     - proved, 8 s
+   * - ``sq_drain_prove``
+     - ``sfl_sq``, 4 entries, aligned doubleword stores
+     - Every committed store reaches ``sb_write`` exactly once, in program
+       order, with its word address, full mask and data, and never before
+       its commit. A store removed by a kill never reaches it.
+       ``sq_drain_evt`` follows the hand-offs in order. ``st_done`` comes
+       once per live store, after its address.
+     - ``abc pdr``
+     - unbounded
+     - proved, 285 s
+   * - ``bit_pick_bits12``, ``bit_pick_bits16``
+     - ``sfl_bit_pick`` (lowest and highest), ``sfl_bit_pick_from`` and
+       ``sfl_onehot_encode``, 12 and 16 bits
+     - Each pick is one-hot and names the lowest, the highest, or the first
+       set bit at or after the start (wrapping). ``found_o`` is exact and
+       the encode returns the picked index.
+     - ``abc pdr``
+     - unbounded
+     - proved, 4 and 4 s
+   * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
+       ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``
+     - the harnesses above (FIFO depth 3, 5 ports, 6 and 8 entries)
+     - The corner cases named above are reachable under the assumptions.
+     - ``smtbmc yices``
+     - 12 steps, 20 for the SQ
+     - reached, 2 to 19 s
+
+The times are wall-clock seconds of one ``make formal BUILD=<folder> -j2`` run,
+which took 286 seconds in all while other jobs kept the eight-core machine at
+a load of about 24, so they are upper bounds for an idle machine. The SQ
+proof sets the total, because it runs beside all the others.
+
+The harnesses leave these cases out:
+
+* The SQ proof uses an SQ of 4 entries, below the smallest build (12), and
+  only aligned doubleword stores. It has no AMO, LR, SC, fence, CBO, split
+  store or DTLB miss, and the harness issues no address in a cycle in which
+  the SQ presents a replay. A kill starts at a live store and comes in a
+  cycle without dispatch, address issue or store data. At 12 entries the same harness did not
+  finish within 600 seconds (one of its four properties was proved), so that
+  size is not in ``make formal``.
+* The configuration proof keeps every way enabled, so the way flush engine
+  and the coherence port answers are not covered, and it counts the wait
+  bound only from a cycle with every queue drained. It writes no register in
+  the cycle *t* in which the apply is sampled, because the interface
+  specification does not say whether a write accepted in that cycle joins the
+  apply. An apply request in the first cycle after reset is taken in the
+  second, because no port accepts a transfer in the first.
+* The LQ age harness drives ``head_idx_i`` from its own head register and
+  checks the allocation order only between live entries, so the proof does
+  not fix whether the matrix follows the head in the same cycle or one cycle
+  later. It does not cover how ``sfl_lq`` produces the head or uses the
+  matrix. The replay harness drives ``entry_i`` with free values and checks
+  only the selection, the LQ index and the SQ index of each replay, not its
+  address, half or bus error.
+* The arbiter harness advances only while a grant is offered.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is
+listed in ``dv/mutants/enabled_units.txt`` to its own copy of the tree, and
+runs the row's test there. The rows are deliberate test bugs and never enter
+the product tree. A row is killed when its test fails a check or the
+testbench's cycle watchdog fires. A build error, a wall-clock time-out or a
+missing result is reported as such and fails the run, as does a survivor
+that is not waived. To try the rows of units that are not enabled, you set
+``MUTANT_UNITS`` (for example ``make mutants MUTANT_UNITS="sfl_sq sfl_cfg"``).
+
+The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq`` and
+``sfl_cfg`` are enabled. The rows of ``sfl_lq``, ``sfl_dcache``, ``sfl_mshr``
+and ``sfl_amo`` are drawn but were not run.
+
+.. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
+   :header-rows: 1
+
+   * - rows
+     - unit
+     - test
+     - outcome
+   * - M001, M003, M004, M012, M015
+     - ``sfl_sb``
+     - ``sb``
+     - killed
+   * - M013, M014
+     - ``sfl_sb``
+     - ``sb``
+     - survived, waived without a proof of equivalence (``dv/mutants/waived.txt``)
+   * - M005
+     - ``sfl_mdp``
+     - ``mdp``
+     - killed
+   * - M017, M018
+     - ``sfl_dtlb``
+     - ``dtlb``
+     - killed
+   * - M016
+     - ``sfl_agu``
+     - ``lsu_split``
+     - killed by the cycle watchdog, no op is dispatched
+   * - M028
+     - ``sfl_cfg``
+     - ``cfg_smoke``
+     - killed, the register port refuses every access
+   * - M029
+     - ``sfl_sq``
+     - ``lsu_random``
+     - killed by one load of seed 1 that took the data of a younger store
+   * - M030
+     - ``sfl_sq``
+     - ``lsu_random``
+     - killed, store addresses are never recorded and 5,544 load values are wrong
+
+Note that M029 is caught by a single load in ``lsu_random``. A change of that
+test's stimulus can therefore let it survive, and the row must then get a
+directed test.
+
 Known issues and limits
 -----------------------
 
