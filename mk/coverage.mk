@@ -63,6 +63,7 @@ $(foreach t,$(COV_TESTS),$(eval $(call cov_test,$(t))))
 # Merge the passing runs and judge rtl/ against the target
 coverage: $(foreach t,$(COV_TESTS),$(COV_DIR)/tests/$(t).result)
 	@command -v verilator_coverage >/dev/null || { echo "coverage: FAILED, verilator_coverage is not installed" >&2; exit 1; }
+	@[ -n "$(strip $(COV_TESTS))" ] || { echo "coverage: FAILED, no tests in COV_TESTS" >&2; exit 1; }
 	@[ "$$(cat $(COV_DIR)/bench/build.status)" = ok ] || { echo "coverage: FAILED, the bench did not build" >&2; exit 1; }
 	@rm -f $(COV_DIR)/merged.dat
 	@data=(); failed=0; \
@@ -80,6 +81,7 @@ coverage: $(foreach t,$(COV_TESTS),$(COV_DIR)/tests/$(t).result)
 	  fi; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "coverage: FAILED, a test did not give its data" >&2; exit 1; fi; \
+	if [ $${#data[@]} -eq 0 ]; then echo "coverage: FAILED, no test passed" >&2; exit 1; fi; \
 	echo "coverage: merging $${#data[@]} of $(words $(COV_TESTS)) runs"; \
 	verilator_coverage --write $(COV_DIR)/merged.dat "$${data[@]}"
 	@scripts/coverage_report.py --merged $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \

@@ -152,6 +152,7 @@ def main():
         fail(f"{args.merged} is missing")
 
     # Split the merged records into design points, exclusions and cover points
+    print(f"coverage: reading {args.merged} and {args.exclusions}")
     header = None
     kept = []
     covers = []
@@ -197,6 +198,7 @@ def main():
         fail(f"{len(unused)} exclusions match no coverage point, so {args.exclusions} is out of date")
 
     # Let the tool merge the folded points
+    print(f"coverage: folding {len(kept)} design records into {args.out / 'design.dat'}")
     args.out.mkdir(parents=True, exist_ok=True)
     folded = args.out / "design_points.dat"
     design_data = args.out / "design.dat"
@@ -232,6 +234,7 @@ def main():
             fail(f"{kind} points counted here {totals[kind]} differ from verilator_coverage {tool[kind]}")
 
     # Annotate the sources for reading the misses
+    print(f"coverage: annotating the sources into {args.out / 'annotated'}")
     annotate = subprocess.run([args.verilator_coverage, "--annotate", str(args.out / "annotated"),
                                str(design_data)], capture_output=True, text=True, check=False)
     if annotate.returncode != 0:
