@@ -1486,8 +1486,9 @@ and the sources annotated with hit counts to ``$(BUILD)/coverage/annotated``.
 
 The bench list is the one ``make test`` uses, with the LSU shell of the
 library build replaced by the LSU's own list (``dv/tests/model/model.f``), so
-that one data file per run holds every design point. The testbench files are
-not instrumented (``dv/coverage/coverage.vlt``).
+that the design is compiled with coverage in the same model as the
+testbench. The testbench files are not instrumented
+(``dv/coverage/coverage.vlt``).
 
 The points are those of ``verilator_coverage``. A line point is a block of
 statements that run together, and a case item is one line point. A branch
