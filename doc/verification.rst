@@ -1553,8 +1553,8 @@ merged (the five left out are listed under Tests).
      - 95.1% (58 of 61)
      - 96.5% (83 of 86)
    * - ``rtl/cfg``
-     - 97.4% (38 of 39)
-     - 100.0% (42 of 42)
+     - 97.3% (36 of 37)
+     - 100.0% (40 of 40)
    * - ``rtl/common``
      - 100.0% (19 of 19)
      - 97.4% (37 of 38)
@@ -1577,11 +1577,11 @@ merged (the five left out are listed under Tests).
      - 100.0% (59 of 59)
      - 100.0% (102 of 102)
    * - ``rtl/sq``
-     - 100.0% (78 of 78)
-     - 98.9% (93 of 94)
+     - 100.0% (71 of 71)
+     - 98.9% (89 of 90)
    * - ``rtl/`` in total
-     - 98.9% (742 of 750)
-     - 98.7% (1,007 of 1,020)
+     - 98.9% (733 of 741)
+     - 98.7% (1,001 of 1,014)
 
 Both figures of ``rtl/`` meet the 90% target, and so does every unit.
 ``rtl/top`` and ``rtl/sfl_pkg.sv`` have no point in the data.
@@ -1880,14 +1880,15 @@ ports that a port monitor cannot see without a model of its own:
 Run time
 ~~~~~~~~
 
-``make -j2 coverage SIM_JOBS=2`` took 1,419 s from an empty coverage folder
-while other jobs kept the eight-core machine at a load of about 24: 655 s to
-build the bench (66 s in Verilator, 573 s of C++ with two jobs) and 764 s to
-run the 106 tests with two jobs. An earlier run of the same tests on the tree
-before the last merge took 459 s to build and 676 s to run. The time on an
-idle machine was not measured. The bench is rebuilt only when a file under
-``rtl``, ``dv/tb``, ``dv/coverage``, ``dv/tests/model`` or the bench folder
-changes, and its C++ compiles go through ``ccache`` when it is installed.
+``make -j2 coverage SIM_JOBS=2`` took 855 s from an empty coverage folder
+while other jobs kept the eight-core machine at a load of 14 to 24. The
+bench build took 373 s (46 s in Verilator, 318 s of C++ with two jobs),
+with the ``ccache`` folder of an earlier build of a slightly older tree in
+place, and the 106 tests took 482 s with two jobs. The same target with a
+cold cache, on the tree before the last merge, took 1,419 s (655 s to build,
+764 s to run). The time on an idle machine was not measured. The bench is
+rebuilt only when a file under ``rtl``, ``dv/tb``, ``dv/coverage``,
+``dv/tests/model`` or the bench folder changes.
 The target is not in ``.ci/run``.
 
 Formal proofs
