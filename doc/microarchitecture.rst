@@ -174,7 +174,9 @@ PMA and PMP and combines faults with the priority misaligned, page fault,
 access fault. A DTLB miss sets ``tlb_miss`` and ``walk_id``, and the queue
 replays the part after ``walk_done``. ``cacheable`` is cleared for a region
 without the cacheable attribute, which raises an access fault because the L2
-port carries only line transfers.
+port carries only line transfers. ``pipe_e2`` carries ``cbo_op`` from the SQ
+info port, so the DTLB can check CBO.CLEAN, CBO.FLUSH and CBO.INVAL for load
+or store permission and CBO.ZERO as a store.
 
 .. list-table:: DTLB sub-modules
    :header-rows: 1
@@ -182,8 +184,8 @@ port carries only line transfers.
    * - module
      - contents
    * - ``sfl_dtlb``
-     - E2 checks for the three pipes, PMP and PMA change detection, the fill
-       stage, the E3 register
+     - settings register, E2 checks for the three pipes, PMP and PMA change
+       detection, the fill stage, the E3 register
    * - ``sfl_dtlb_array``
      - 48 entries in flops, three search ports, fence and fault-entry
        invalidation, overlap removal at fill, replacement
@@ -197,13 +199,15 @@ port carries only line transfers.
 
 The E2 path of a translated part is the 52-bit compare of VPN and ASID against
 every entry, the one-hot AND-OR select of the matching entry, the page
-permission check on the selected R, W, X and U bits, and the walk-ID choice
-on a miss. The PMP and PMA result is read from the entry as five bits, one per
-access kind (load, LR, store, SC, AMO), so no physical compare follows the
-CAM. An untranslated part runs the PMP and PMA check on its VA in parallel
-with the CAM, which it does not use. Every entry matches at its lookup size,
-and a fill removes every entry that overlaps the new one, so at most one entry
-matches and the select needs no priority.
+permission check on the selected R, W, X and U bits, and the walk-ID choice on
+a miss. Every setting on this path (satp mode, ASID, privilege, SUM, MXR, PMP
+and PMA) comes from the DTLB's own settings register, so no input port feeds
+the CAM or the walk table. The PMP and PMA result is read from the entry as
+five bits, one per access kind (load, LR, store, SC, AMO), so no physical
+compare follows the CAM. An untranslated part runs the PMP and PMA check on
+its VA in parallel with the CAM, which it does not use. Every entry matches at
+its lookup size, and a fill removes every entry that overlaps the new one, so
+at most one entry matches and the select needs no priority.
 
 Replacement takes the first invalid entry, and otherwise the first entry not
 used since the last sweep. A used bit is set by every hit and every fill, and
@@ -234,13 +238,24 @@ part waiting on it. Its request is loaded into the request register only in a
 cycle in which the owner equals ``rob_head_i`` and no kill is presented. A
 part that finds every slot busy releases an unsent D update owned by a younger
 op. Without this, four D updates for young stores could hold every slot while
-an older miss waited behind them. The request register loads at most one slot
-a cycle, lowest index first, and holds it until accepted. No request is loaded
-while ``sfence_valid_i`` is high.
+an older miss waited behind them. A D update owned by the head is never
+released, because it is loaded as soon as the request register is free. The
+request register loads at most one slot a cycle, lowest index first, and holds
+it until accepted. No request is loaded while ``sfence_valid_i`` is high.
 
-Each cycle the PMP and PMA inputs are compared with a registered copy. A
-difference turns every lookup of that cycle into a miss, clears the array and
-drops a fill written in that cycle.
+The settings register takes the translation, PMP and PMA inputs at every
+edge, and a change flag is registered from the compare of the PMP and PMA
+inputs with their copy. In the cycle in which the flag is set, the changed
+values are in use, every lookup misses, the array is cleared at the end of the
+cycle and a fill written in it is dropped.
+
+The walk table attaches the three pipes in pipe order, but only one-bit flags
+pass from one pipe to the next. The VPN, ASID and mode of every busy slot are
+compared with each pipe's page, and the ROB index of every slot owner with
+each pipe's, in parallel at the start of the cycle. The pipes are also
+compared with each other, and a slot that an earlier pipe takes in the cycle
+gets its match and age flags from those compares. Each choice (merge, free,
+release, plain) is a lowest-index pick (``sfl_bit_pick``) over four slots.
 
 The SQ and SB start their page-offset match on ``pipe_e2`` in E2.
 
@@ -324,6 +339,16 @@ that are in E2 to E4 of a load pipe. A load part that took all its bytes from a
 store younger than the incoming store is excluded. The oldest match is held on
 ``violation_valid_o``/``violation_rob_o`` until a kill covers it, and an older
 match replaces it. The match also drives ``mdp_train_*``.
+
+The CAM results are registered as one bit per entry (and one per load pipe
+for loads in E4) at the end of the store's E3 cycle. In the next cycle the
+oldest-first pick over the age matrix runs on these flops, the winner is
+compared with the held violation, and the oldest of them drives
+``violation_*`` directly and is registered as the new held violation, unless
+the kill of that cycle covers it. The training pick runs on its own register
+of store-pipe hits in the same cycle and drives ``mdp_train_*`` directly. Both
+outputs therefore appear in the cycle after the store's E3, the cycle of its
+``st_done``, while no CAM feeds a pick in the same cycle.
 
 ``line_lost`` events (snoop invalidation, a SnpToShared that downgrades E or
 M, and eviction) mark performed load
@@ -417,40 +442,85 @@ committed, reached the head and every older store has drained from the SB.
 Store buffer
 ------------
 
-Entries are allocated at the tail in order and may finish in any order. The
-head moves to the oldest live entry, so a slot freed out of order is reused
-once the head has passed it, and the occupancy that backpressures the SQ counts
-those slots. Each entry keeps a line, a byte mask, its data, the way, its
-ownership state, its epoch and the words already written (``sent``). An entry
-allocated while older entries of its line are live records them in a wait
-vector and is not offered until they are finished, and a store combines only
-into the youngest entry of its line.
+Entries are allocated at the tail in order and may finish in any order. Each
+entry keeps a line, a byte mask, its data, the way, its ownership state, its
+epoch and the words already written (``sent``). An entry allocated while older
+entries of its line are live records them in a wait vector and is not offered
+until they are finished, and a store combines only into the youngest entry of
+its line. The head moves in each cycle to the entry that was the oldest live
+one in the cycle before, so it can rest for one cycle on a slot that has just
+finished. A slot freed out of order is reused once the head has passed it, and
+the occupancy that backpressures the SQ counts those slots.
 
 An entry asks for ownership with ``COH_OWN_CHECK`` as soon as it is allocated.
 On ``M`` or ``E`` it is owned and keeps the way. Otherwise it sends
 ``MISS_OWN`` (``have_shared`` and ``way`` set for a line in S) and checks again
 after the MSHR's ``fill_done``. A ``line_lost`` event clears the owned bit of
 every entry of that line. A lost entry asks again at the drain point, which is
-the head under TSO and the oldest epoch under RVWMO.
+the oldest live entry under TSO and the oldest epoch under RVWMO. The next
+ownership check and the next ``MISS_OWN`` are picked, oldest first, one cycle
+before they are presented, and the pick leaves out the request being
+presented, so checks still go back to back. A ``MISS_OWN`` whose entry leaves
+``OWN_MISS`` before it is taken is withdrawn.
 
-Each cycle the SB ranks up to four entries (``rank`` 0 to 3). The one partly
-written entry, if any, is rank 0. Under TSO the ranks are consecutive live
-entries from the head, and the chain stops at the first entry that is not
-owned. Under RVWMO they are the owned entries of the oldest epoch, oldest
-first. Each bank gets the lowest pending word of the first ranked entry that
-has one there, and a later entry is offered only when every entry before it
-fits whole into the offer (``last``). The data cache accepts a rank only when
-every word of the ranks before it is accepted and those entries are finished,
-so at most one entry is ever partly written. That entry's line, or else the
-line of the rank 0 entry while it is offered, is ``busy_line``, which the
-coherence port uses to retry snoops, evictions and cleans. A word with a partial byte mask is read into the single merge stage,
-one a cycle, and written back once its macro is free. An entry offered in a
-cycle takes no more stores in that cycle.
+The drain offer is chosen one cycle before it is presented to the data
+arrays, and it is chosen as if every word presented in the choosing cycle were
+written. It is therefore presented only when every word of the previous offer
+was accepted. After a refusal the refused words are presented again, and the
+banks they leave free take the chosen words of their first entry when the
+chosen offer continues that entry. After a second refusal in a row the cycle
+is left empty, so that the next offer is chosen from the real state and an
+offer that can never be taken is not repeated. An offer is dropped whole when
+one of its entries is no longer owned, so that under TSO a later entry never
+goes ahead of it. The data and byte masks are read from the entries when the
+offer is presented, so a store that joined an entry in the choosing cycle is
+written too. That store clears the ``last`` mark of its entry in the offer,
+because the joined word is not in it.
 
-Finished entries queue their ``sb_release`` events, which leave one a cycle.
-A CBO.CLEAN, CBO.FLUSH or CBO.INVAL entry is presented on ``cbo_valid`` and
-``cbo`` when it is the head, is held, and is freed in the cycle of
-``cbo_done``.
+The SB ranks up to four entries (``rank`` 0 to 3). The one partly written
+entry, if any, is rank 0. Under TSO the ranks are consecutive slots from the
+oldest live entry, and the chain stops at the first slot that is not owned.
+Under RVWMO they are the owned entries of the oldest epoch, oldest first. Each
+bank gets the lowest pending word of the first ranked entry that has one
+there, and a later entry is offered only when every entry before it fits
+whole into the offer (``last``). Under RVWMO a later entry must also fit whole
+itself, because the data cache takes it whole or not at all. The data cache
+accepts a rank in the cycle it is presented, and under TSO only when every
+word of the ranks before it is accepted and those entries are finished, so at
+most one entry is ever partly written. That entry's line, or else the line of
+the rank 0 entry while it is presented, is ``busy_line``, which the coherence
+port uses to retry snoops, evictions and cleans. A word with a partial byte
+mask is read into the single merge stage, one a cycle, and written back once
+its macro is free. An entry presented in a cycle takes no more stores in that
+cycle.
+
+The SB raises ``urgent`` from a register when it holds 12 or more live
+entries, or after four offers in a row were refused whole, and directly while
+``drain_wait`` is high. Finished entries queue their ``sb_release_evt`` events,
+which leave one a cycle from the cycle after the entry finished. A CBO.CLEAN,
+CBO.FLUSH or CBO.INVAL entry is allocated with an empty byte mask, so no load
+forwards from it. It is presented on ``cbo_valid`` and ``cbo`` when the head
+rests on it, is held, and is freed in the cycle of ``cbo_done``.
+
+.. list-table:: Store buffer outputs to other units
+   :header-rows: 1
+
+   * - output
+     - driven from
+   * - ``drain`` (line, way, word, rank, valid)
+     - offer register, cleared when the offer is not presented
+   * - ``drain`` (data, mask, last)
+     - entry registers, selected by the offer register
+   * - ``drain.urgent``
+     - register, or ``drain_wait``
+   * - SB client of ``coh_req``, ``own_miss_req``
+     - request registers
+   * - ``sb_release_evt``, ``sb_empty``
+     - registers
+   * - ``busy_line``
+     - partly written entry, or the offer register
+   * - ``sb_write_ready``
+     - combining match of the incoming store
 
 Data cache and coherence port
 -----------------------------
