@@ -1537,8 +1537,17 @@ Results
 ~~~~~~~
 
 The figures below come from one run of ``make -j2 coverage SIM_JOBS=2`` on
-the tree merged from the integration branch, with 101 of the 106 tests
-merged (the five left out are listed under Tests).
+the tree merged from the integration branch before the store buffer drain
+was split into ``sfl_sb_drain``, with 101 of the 106 tests merged (the five
+left out are listed under Tests).
+
+On the tree with ``sfl_sb_drain``, ``make coverage`` fails, because
+``replay_atomic_lrsc``, which is not in the known-failing list, fails on the
+coverage bench. On seed 1 the SC.D at PC 0x10140 to VA 0x12280, written back
+in cycle 345, returns 1 (failed) where the trace gives 0 (succeeded), and the
+test reports it in cycle 763. Whether it also fails in ``make test`` on that
+tree was not checked. The coverage figures must be measured again once it
+passes or is listed.
 
 .. list-table:: Coverage of ``rtl/`` after exclusions (``make coverage``)
    :header-rows: 1
