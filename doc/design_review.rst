@@ -61,8 +61,7 @@ lands. The status column is updated whenever the test suite runs.
      - ``amo_ops`` (every AMO with younger loads in RVWMO and TSO),
        ``amo_random``; ``amo_smoke`` (an AMO with a younger load of its word
        issued before it performs)
-     - ``amo_smoke`` and ``amo_ops`` pass; ``amo_random`` fails on a
-       testbench fault (known issue)
+     - pass (``make test``)
    * - DR-05
      - A load missing on a line another hart writes every 35 cycles was woken
        after the fill, but a SnpToInvalid right after the last beat took the

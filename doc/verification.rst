@@ -1194,9 +1194,10 @@ core model in the acknowledge cycle.
        way 0 is disabled as soon as the LR returns. The flush must not
        release a line while its Upgrade is open, and must not release the
        reserved line ahead of the SC within 64 cycles of the LR's result.
-     - passes; every SC failed, because the flush took the shared line from
-       its store buffer entry after the Upgrade, and the SC then waited past
-       the window for the entry's second ReadUnique
+     - passes; in the last run 1 of 8 SCs succeeded, and the others failed
+       because the flush took the shared line from its store buffer entry
+       after the Upgrade, and the SC then waited past the window for the
+       entry's second ReadUnique
    * - ``cfg_way_disable_reservation``
      - Way 0 holds a reserved line. An LR and an SC whose address is issued
        20 cycles (early) or 110 cycles (late) after dispatch are run, and
@@ -1204,8 +1205,8 @@ core model in the acknowledge cycle.
        inside the window, so the flush must wait for it and the SC must
        succeed. In every round the reserved line must leave exactly once,
        and not ahead of the SC within 64 cycles of the LR's result.
-     - fails: each early SC is held until the flush is acknowledged and then
-       fails, although the flush waited for the window (known issue)
+     - passes: the early SC succeeds and the late SC fails in each of the
+       four rounds
    * - ``dr01_mode_switch_mp``
      - Four-LSU bench. Hart 0 stores data, switches its model and stores the
        flag, 40 times, alternating the direction. Hart 1, in TSO, loads the
