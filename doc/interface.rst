@@ -924,14 +924,19 @@ open. The hold is tied to the requesters that waited on the MSHR:
    * - a store buffer entry that asked for ownership
      - the entry starts writing the line, after which the rule for a line that
        a store buffer entry is writing applies
+   * - an AMO, LR or SC
+     - the atomics unit's lookup of the line is answered without retry, after
+       which the line lock or the reservation applies; merged loads are
+       released with it
    * - no requester left (prefetch only, or every store dropped)
      - at once
 
 The hold closes when every requester is released, and never later than
 12 cycles after the fill. A snoop held by it therefore waits at most 12 cycles
 before the lookup, and with the at most 12 cycles of a store buffer write that
-follows, its answer stays within the 40-cycle bound. A fill that ends in an
-error opens no hold.
+follows, its answer stays within the 40-cycle bound. Because the hold of an
+atomic op ends when the line lock or the reservation begins, it is never added
+to their waits. A fill that ends in an error opens no hold.
 
 Atomics and cache-block operations
 ----------------------------------
@@ -1064,10 +1069,12 @@ During the window the reservation resists the loss of its line. A snoop to
 the reserved line is held for at most 8 cycles, counted from the first cycle
 in which a snoop to that line is refused. If the SC performs within that
 time the snoop is served after it, otherwise the snoop is then served and the
-reservation is cleared. An SC that starts after the reservation has let a
-held snoop go fails. Victim selection skips the reserved line, and a way
-flush of it waits, until the window closes or a held snoop has been served.
-After the window no request waits for the reservation.
+reservation is cleared. An LR that sets the reservation again on the same
+line keeps the count, so a refused snoop is never held twice. An SC that
+starts after the reservation has let a held snoop go fails. Victim selection
+skips the reserved line, and a way flush of it waits, until the window closes
+or a held snoop has been served. After the window no request waits for the
+reservation.
 
 A way flush never holds up an AMO, LR or SC. An SC that was accepted on the
 dispatch port before the apply is older than the change and runs under the old

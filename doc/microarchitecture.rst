@@ -706,12 +706,16 @@ and whether an ownership requester (an SB entry or the atomics unit) waited.
 The data cache reports the line of every word written into the arrays on
 ``line_write``, one cycle after the write, and the first such word for the
 held line releases the ownership requester. From then on the line is the
-SB's busy line (or the AMO's locked line), so the coherence port retries the
-snoop and hurries the drain. Loads are released when the 12-cycle window
-ends. The hold closes when no requester is left, and always at the end of the
-window. An LR writes no word, so a line filled for an LR is held for the
-whole window. A miss whose ownership check found the line already in E or M
-completes without a fill and opens no hold.
+SB's busy line, so the coherence port retries the snoop and hurries the
+drain. Loads are released when the 12-cycle window ends. The hold closes when
+no requester is left, and always at the end of the window. The snoop unit
+also watches the coherence answers, and an answer without retry to the
+atomics unit for the held line closes the whole hold. From then on the AMO's
+line lock or the LR's reservation keeps the line, and a hold that went on
+would add its wait to theirs. An LR writes no word, so without this a line
+filled for an LR would be held for the whole window on top of the
+reservation's 8 cycles. A miss whose ownership check found the line already
+in E or M completes without a fill and opens no hold.
 
 Configuration
 -------------

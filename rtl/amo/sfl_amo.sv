@@ -420,12 +420,16 @@ module sfl_amo
       model_q        <= MODEL_RVWMO;
     end else begin
       model_q <= active_cfg_i.model;
+      // Keep the snoop hold count when an LR sets the reservation again on
+      // its own line, because a refused snoop would otherwise wait twice.
       if (resv_set) begin
-        resv_valid_q   <= 1'b1;
-        resv_line_q    <= head_line;
-        resv_window_q  <= WindowStart;
-        resv_snooped_q <= 1'b0;
-        resv_hold_q    <= '0;
+        resv_valid_q  <= 1'b1;
+        resv_line_q   <= head_line;
+        resv_window_q <= WindowStart;
+        if (!resv_valid_q || (resv_line_q != head_line)) begin
+          resv_snooped_q <= 1'b0;
+          resv_hold_q    <= '0;
+        end
       end else if (resv_clear || ((state_q == AMO_EXEC) && (head_i.mtype == MOP_LR))) begin
         resv_valid_q  <= 1'b0;
         resv_window_q <= '0;

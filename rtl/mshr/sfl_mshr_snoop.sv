@@ -63,6 +63,7 @@ module sfl_mshr_snoop
   logic         [ MSHR_COUNT-1:0]                  recent_loads_q;
   logic         [ MSHR_COUNT-1:0]                  recent_own_q;
   logic         [ MSHR_COUNT-1:0]                  recent_written;
+  logic         [ MSHR_COUNT-1:0]                  recent_taken;
 
   logic         [  SNOOP_MAX-1:0]                  free;
   slot_t                                           free_slot;
@@ -365,10 +366,20 @@ module sfl_mshr_snoop
     end
   end
 
+  // Find holds whose line the atomics unit has read
+  always_comb begin
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      recent_taken[i] = coh_rsp_valid_i && (coh_rsp_i.client == COH_CLIENT_AMO)
+                        && !coh_rsp_i.retry && (coh_rsp_i.line == recent_line_q[i]);
+    end
+  end
+
   // Open a hold when a fill with waiting requesters completes. Merged loads
   // replay first and are released when the window ends. A store buffer entry
-  // or an AMO is released by its first word written into the line, after
-  // which the port retries snoops on its busy line instead.
+  // is released by its first word written into the line, after which the port
+  // retries snoops on its busy line instead. An answer to the atomics unit
+  // closes the whole hold, because its lock or reservation keeps the line
+  // from then on and the two waits would otherwise add up.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
@@ -389,7 +400,7 @@ module sfl_mshr_snoop
           if (recent_written[i]) begin
             recent_own_q[i] <= 1'b0;
           end
-          if ((recent_count_q[i] == WindowOne)
+          if ((recent_count_q[i] == WindowOne) || recent_taken[i]
               || (!recent_loads_q[i] && (!recent_own_q[i] || recent_written[i]))) begin
             recent_valid_q[i] <= 1'b0;
           end
