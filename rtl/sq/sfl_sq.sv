@@ -144,17 +144,17 @@ module sfl_sq
   assign head_local = local_idx_t'(head_q.idx);
 
   // Entry views for the searches
-  entry_vec_t                              entry_wrap;
-  entry_vec_t                              entry_forwardable;
-  entry_vec_t                              entry_line_op;
-  entry_vec_t                              part0_live;
-  entry_vec_t                              part1_live;
-  entry_vec_t                              data_valid;
+  entry_vec_t                  entry_wrap;
+  entry_vec_t                  entry_forwardable;
+  entry_vec_t                  entry_line_op;
+  entry_vec_t                  part0_live;
+  entry_vec_t                  part1_live;
+  entry_vec_t                  data_valid;
 
   // Allocate at dispatch
-  logic        [DISPATCH_W-1:0]            alloc_valid;
-  sq_ptr_t     [DISPATCH_W-1:0]            alloc_expected;
-  step_t                                   alloc_count;
+  logic       [DISPATCH_W-1:0] alloc_valid;
+  sq_ptr_t    [DISPATCH_W-1:0] alloc_expected;
+  step_t                       alloc_count;
 
   always_comb begin
     alloc_count = '0;
@@ -235,6 +235,7 @@ module sfl_sq
 
   // Take AMO, LR and SC addresses from the load pipes
   logic    [ADDR_PIPES-1:0] wr_valid;
+  logic    [ADDR_PIPES-1:0] wr_fwd_valid;
   sq_idx_t [ADDR_PIPES-1:0] wr_idx;
   logic    [ADDR_PIPES-1:0] wr_half;
   paddr_t  [ADDR_PIPES-1:0] wr_pa;
@@ -281,6 +282,15 @@ module sfl_sq
     wr_pa[STORE_PIPE]      = st_e3.pa;
     wr_mask[STORE_PIPE]    = st_e3.req.mask;
     wr_line_op[STORE_PIPE] = (ctrl_q[st_idx].mtype == MOP_CBO);
+  end
+
+  // Leave line operations that carry no data out of the forwarding search,
+  // because a younger load of their line is free to read it before or after
+  always_comb begin
+    wr_fwd_valid = wr_valid;
+    if ((ctrl_q[st_idx].mtype == MOP_CBO) && (info_q[st_idx].cbo_op != CBO_ZERO)) begin
+      wr_fwd_valid[STORE_PIPE] = 1'b0;
+    end
   end
 
   // Accept store data
@@ -393,8 +403,8 @@ module sfl_sq
   end
 
   assign sb_write_valid_o = head_ctrl.valid && head_committed && head_ready;
-  assign move_fire        = sb_write_valid_o && sb_write_ready_i;
-  assign move_last        = move_fire && head_last;
+  assign move_fire = sb_write_valid_o && sb_write_ready_i;
+  assign move_last = move_fire && head_last;
 
   // Hand an AMO, LR or SC at the head to the atomics unit, which frees it
   // once it has performed or failed, or once its reported fault is committed
@@ -745,7 +755,9 @@ module sfl_sq
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       logic source;
-      source = ctrl_q[i].valid && (ctrl_q[i].mtype inside {MOP_STORE, MOP_AMO, MOP_SC, MOP_CBO});
+      source = ctrl_q[i].valid &&
+               ((ctrl_q[i].mtype inside {MOP_STORE, MOP_AMO, MOP_SC}) ||
+                ((ctrl_q[i].mtype == MOP_CBO) && (info_q[i].cbo_op == CBO_ZERO)));
       entry_wrap[i] = ctrl_q[i].wrap;
       entry_forwardable[i] = (ctrl_q[i].mtype == MOP_STORE) && !ctrl_q[i].split;
       entry_line_op[i] = (ctrl_q[i].mtype == MOP_CBO);
@@ -775,7 +787,7 @@ module sfl_sq
       .part1_mask_i       (mask1_q),
       .data_valid_i       (data_valid),
       .data_i             (data_q),
-      .wr_valid_i         (wr_valid),
+      .wr_valid_i         (wr_fwd_valid),
       .wr_idx_i           (wr_idx),
       .wr_half_i          (wr_half),
       .wr_pa_i            (wr_pa),
