@@ -131,15 +131,15 @@ converter reads (doc/programs.rst).
 | load-to-use, forwarded from the SQ | 5 cycles | 4 cycles | `make test` (lsu_forward) |
 | 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 95.1% / 95.4% | `make test` (lsu_throughput) |
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
-| throughput with every line in way 0, sequential / random (stress case) | 90% of peak | @WAY0@ (random reported only) | `make test` (lsu_throughput_way0) |
-| largest snoop response time | 40 cycles | @SNOOP@ | `make test` |
+| throughput with every line in way 0, sequential / random (stress case) | 90% of peak | 90.1% / 82.9% (random reported only) | `make test` (lsu_throughput_way0) |
+| largest snoop response time | 40 cycles | 37 cycles (mh_random, four harts) | `make test` |
 | largest snoop response during a way flush | 40 cycles | 17 cycles | `make test` (cfg_flush_snoop_all) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 13 / 17 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 146 / 210 | `make test` (mdp_replay_count) |
-| line / branch coverage of rtl/ | 90% / 90% | @COV@ | `make coverage` |
+| line / branch coverage of rtl/ | 90% / 90% | 98.9% / 98.7% after exclusions, on the tree before the last store buffer and SQ changes | `make coverage` |
 | formal proofs | all proved | 15 unbounded proofs and 5 cover checks pass | `make formal` |
-| setup slack at 384 MHz, slow corner | no negative slack | @SYNTH@ | `make synth` |
+| setup slack at 384 MHz, slow corner | no negative slack | -1,934 ps on the design before this release's timing fixes (store buffer drain selection); not rerun on this release | `make synth` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
@@ -149,9 +149,45 @@ need the same macro.
 ## Known issues
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
-@FAILING@
+- A switch from TSO to RVWMO under store traffic and heavy snoops is not
+  acknowledged before the cycle watchdog (sb_epoch_mode_change). The store
+  buffer keeps asking for lines that snoops take back, and the cause of the
+  missing progress was not found. The specification bounds only the time
+  after the drain, not the drain itself.
+- In the program replay of atomic_lrsc an SC fails where the reference log
+  has it succeed (replay_atomic_lrsc, seed 1, cycle 345). Whether the
+  reservation was lost as the specification allows under the replay's snoop
+  injection, or wrongly, was not found. The replay cannot rerun the
+  program's retry loop.
+- The way-0 stress figure passes by 0.1 points on one seed, so a small
+  change of the load or cache timing can take it back under 90%.
 Not built or not run:
-@NOTRUN@
+- Timing: the last full synthesis of this release's design ran before its
+  timing fixes and failed at the slow corner by 1,934 ps, on paths from the
+  store buffer head into the cache, the atomics unit, the SQ, the LQ and the
+  MSHRs, and by 678 ps in the DTLB (doc/implementation.rst). After the fixes
+  each unit was synthesized alone (`make synth SYNTH_TOP=<unit>`): the store
+  buffer, the atomics unit and the MSHRs have no failing path between flops,
+  the DTLB fails by 42 ps on a port path judged against the block's port
+  budget, the cache fails by up to 576 ps on paths from its load pipe input
+  port, and the 64-entry LQ did not finish (its 16-entry build passes). The
+  full run on this release did not finish before the release.
+- A snoop's after-fill hold, the 8-cycle reservation hold and the SC line
+  lock are each bounded, not their sum, and the 40-cycle answer relies on
+  the atomics unit's lookup following the fill within a few cycles. The
+  largest answer seen is 37 cycles.
+- `make pnr` and the gate-level check are not run.
+- Mutants: the rows of sfl_sb, sfl_mdp, sfl_dtlb, sfl_agu, sfl_sq and
+  sfl_cfg run in CI and are killed, except M014 (sfl_sb), which is waived
+  without a proof of equivalence. The rows of sfl_lq, sfl_dcache, sfl_mshr
+  and sfl_amo are drawn but not run.
+- Coverage counts Verilator's line blocks and branches only, with no
+  expression or toggle coverage, over the one-LSU bench. The cover points
+  that need internal state (the DR-02 and SR-2 windows, a snoop in each
+  stage, four walks outstanding) are not built.
+- The SQ to store buffer proof runs at 4 entries with aligned doubleword
+  stores only, and the configuration proof keeps every way enabled.
+- The time of `.ci/run` on a two-core machine has not been measured.
 Weaknesses found by reasoning or by reading the code, not covered by a test:
 - CBO.CLEAN invalidates a dirty line after writing it back, because the L2
   port has no write-back-and-keep request, and CBO.INVAL writes dirty data
