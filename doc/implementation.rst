@@ -125,11 +125,10 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` on the default build,
-with the flow's hierarchical mode. The run was made on the design as it stood
-before the last store-buffer and atomics changes of the same release, so the
-store buffer's final drain selection is not in this netlist. Synthesis took
-104 minutes on an eight-core machine that other jobs were loading, against
-the aim of about an hour.
+with the flow's hierarchical mode, on the complete design with translation,
+atomics and the predictor, before the timing fixes of the same release.
+Synthesis took 119 minutes on an eight-core machine that other jobs were
+loading, against the aim of about an hour.
 
 .. list-table:: Results of ``make synth``, default build
    :header-rows: 1
@@ -137,14 +136,14 @@ the aim of about an hour.
    * - result
      - value
    * - cells
-     - 842,271 standard cells and 62 macros (32 ``fakeram_256x64``,
+     - 871,375 standard cells and 62 macros (32 ``fakeram_256x64``,
        27 ``fakeregfile_64x64``, 3 ``fakeregfile_128x64``)
    * - worst setup slack, WC
-     - -1,761 ps, 21,582 of 85,693 endpoints violate
+     - -1,934 ps, 31,218 of 86,853 endpoints violate
    * - worst setup slack, BC
-     - +518 ps
+     - +411 ps
    * - worst hold slack, WC and BC
-     - +7.1 ps and -0.4 ps (two endpoints), before clock tree synthesis
+     - +7.1 ps and +1.1 ps, before clock tree synthesis
 
 .. list-table:: Cells, flops and slack by unit (``make synth``)
    :header-rows: 1
@@ -153,70 +152,107 @@ the aim of about an hour.
      - cells
      - flops
      - setup slack, WC
-     - setup slack, BC
      - worst path, WC
    * - ``u_lq``
-     - 300,950
-     - 25,014
-     - -660 ps
-     - +844 ps
-     - SB head pointer to the LQ violation register
+     - 300,557
+     - 25,078
+     - -613 ps
+     - SB control to an LQ entry's wait register
    * - ``u_sq``
-     - 149,666
-     - 17,437
-     - +140 ps
-     - +1,168 ps
-     - SQ head to the SQ count
+     - 170,823
+     - 17,677
+     - -1,233 ps
+     - SB control to the SQ data event
    * - ``u_sb``
-     - 122,802
+     - 124,062
      - 10,859
-     - -1,761 ps
-     - +518 ps
-     - SB head pointer through the drain selection back to the head
+     - -1,934 ps
+     - SB head pointer through the drain selection to the count
    * - ``u_dcache``
-     - 96,273
-     - 6,963
-     - -1,155 ps
-     - +805 ps
+     - 98,306
+     - 7,082
+     - -1,424 ps
      - SB head pointer to the drain tracking register
    * - ``u_dtlb``
-     - 75,612
+     - 75,207
      - 7,658
-     - -700 ps
-     - +617 ps
-     - ``xlate_cfg_i`` to the walk slot owner
+     - -678 ps
+     - ``xlate_cfg_i`` to the walk request
    * - ``u_mshr``
-     - 63,521
-     - 7,524
-     - -231 ps
-     - +1,073 ps
-     - SB head pointer to the MSHR table
+     - 65,866
+     - 7,697
+     - -203 ps
+     - SB control to the MSHR table
    * - ``u_mdp``
-     - 27,316
+     - 26,142
      - 2,244
-     - +986 ps
-     - +1,470 ps
+     - +1,045 ps
      - training register to the SSIT write data
    * - top, ``u_agu``, ``u_cfg`` and ``u_amo`` (flattened into the top)
-     - 6,065
-     - 485
-     - +538 ps (``u_agu``), +1,336 ps (``u_cfg``)
-     - +1,214 ps, +1,588 ps
-     - kill to the E2 register; apply request to the flush state
+     - 10,412
+     - 907
+     - -1,340 ps (``u_amo``), +540 ps (``u_agu``), +1,257 ps (``u_cfg``)
+     - SB head pointer to the AMO result
 
 The largest contributors are the load queue (its 64 by 64 age matrix, the
 three store-address CAMs and the two lost-line CAMs), the store queue with
 its two forwarding searches, and the store buffer, whose 1 KiB of data sits
 in flops as the plan requires. Their size is what the plan expects for
-structures searched every cycle. The store buffer's selection of up to four
-drain words from sixteen entries, in program order under TSO and by epoch
-under RVWMO, is the worst path, and it also feeds the cache's drain tracking,
-the MSHR table and the LQ through the buffer's busy line. These paths fail by
-up to 1.8 ns at the slow corner and must be pipelined in the RTL (register
-the drain selection a cycle ahead of the array write). The DTLB's walk-slot
-update from the translation inputs fails by 0.7 ns. No timing exception was
-added and the clock was not relaxed. This is the first of the two timing
-attempts, and the negative slack stands as a known issue.
+structures searched every cycle. Nearly every failing path started in the
+store buffer, whose drain selection ran from its head pointer through the
+pick of up to four words into its own state and out through the drain port,
+the busy line and the ownership requests into the other units. No timing
+exception was added and the clock was not relaxed.
+
+Timing fixes and unit runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second attempt changed the RTL where the first run failed. The store
+buffer chooses its drain offer a cycle ahead and presents it, its ownership
+checks and its MSHR requests from registers. The DTLB registers the
+translation, PMP and PMA settings and compares the walk slots in parallel.
+The LQ registers its CAM hits and E4 candidates before the oldest picks, and
+the cache registers the victim tag write of the coherence port. Each unit
+was then synthesized alone with ``make synth SYNTH_TOP=<unit>``. A unit run
+times the unit's own ports against the block's 30% port budget, so its port
+paths are pessimistic, while its paths between flops compare with the full
+run.
+
+.. list-table:: Unit runs after the timing fixes (``make synth SYNTH_TOP=<unit>``)
+   :header-rows: 1
+
+   * - unit
+     - setup slack, WC
+     - between flops, WC
+     - note
+   * - ``sfl_sb``
+     - +114 ps
+     - +386 ps
+     - worst path to ``busy_line_o``
+   * - ``sfl_amo``
+     - +675 ps
+     - no failing path
+     - worst path port to port
+   * - ``sfl_dtlb``
+     - -42 ps
+     - +946 ps
+     - 193 endpoints from the ``e2_i`` port into the walk slot owner
+   * - ``sfl_dcache``
+     - -576 ps
+     - +318 ps
+     - every failing path starts at the load pipe's ``e3_i`` port
+   * - ``sfl_mshr``
+     - -380 ps
+     - no failing path
+     - 17 paths from a miss request port to a miss response port
+   * - ``sfl_lq`` (16 entries, ``SYNTH_BUILD=lq16``)
+     - +240 ps
+     - +1,125 ps
+     - the 64-entry run did not finish
+
+The full run on the fixed design did not finish before this release, so
+whether the paths between units close is not known. The negative slack
+stands as a known issue after the second attempt.
 
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives
