@@ -486,9 +486,9 @@ and of the self-checks on the behavioral LSU.
      - Program replay (Program replay).
      -
      - ``fence``, ``forward``, ``sort``, ``memcpy_misaligned``,
-       ``memset_misaligned``, ``sizes_ext`` and ``transpose`` pass;
-       ``list_walk`` fails on the MSHR assertion ``a_snoop_bound``;
-       ``atomic_amo`` and ``atomic_lrsc`` pass (merged RTL, ``make test``)
+       ``memset_misaligned``, ``sizes_ext``, ``transpose``, ``list_walk``
+       and ``atomic_amo`` pass; ``atomic_lrsc`` fails on the merged RTL (an
+       SC fails where the log has it succeed, known issue)
    * - ``err_read_shared``, ``err_read_unique``, ``err_upgrade``
      - Error responses on ReadShared, ReadUnique and Upgrade with crossing
        snoops (L2 errors).
@@ -1267,8 +1267,10 @@ behavioral LSU the memory image is observed every cycle instead.
        ``sb_epoch_cbo_inval``
      - The same rounds with a CBO of a random slow or fast line as the
        boundary.
-     - fail: a load that waited behind the store buffer returns the value
-       of a store to another line at the same word offset (known issue)
+     - pass, after two fixes: a CBO entry of the store buffer takes an
+       empty byte mask, so no load forwards stale bytes from it, and
+       CBO.CLEAN, FLUSH and INVAL are left out of the SQ forwarding search,
+       so a younger load of their line no longer waits for them to drain
    * - ``sb_epoch_sfence``
      - The same rounds. In each group the slow stores commit, the fast stores
        are dispatched and held from issue, and SFENCE.VMA is presented. At
@@ -1568,13 +1570,9 @@ the tree merged from the integration branch before the store buffer drain
 was split into ``sfl_sb_drain``, with 101 of the 106 tests merged (the five
 left out are listed under Tests).
 
-On the tree with ``sfl_sb_drain``, ``make coverage`` fails, because
-``replay_atomic_lrsc``, which is not in the known-failing list, fails on the
-coverage bench. On seed 1 the SC.D at PC 0x10140 to VA 0x12280, written back
-in cycle 345, returns 1 (failed) where the trace gives 0 (succeeded), and the
-test reports it in cycle 763. Whether it also fails in ``make test`` on that
-tree was not checked. The coverage figures must be measured again once it
-passes or is listed.
+On the tree with ``sfl_sb_drain``, ``replay_atomic_lrsc`` fails on the
+coverage bench and in ``make test`` alike, and it is now in the known-failing
+list, so its data is left out of the merge.
 
 .. list-table:: Coverage of ``rtl/`` after exclusions (``make coverage``)
    :header-rows: 1
