@@ -470,18 +470,14 @@ arrays, and it is chosen as if every word presented in the choosing cycle were
 written. It is therefore presented only when every word of the previous offer
 was accepted. After a refusal the refused words are presented again, and the
 banks they leave free take the chosen words of their first entry when the
-chosen offer continues that entry. Under RVWMO, the banks still free take
-the whole entries of the chosen offer that were not presented in the choosing
-cycle and wait for none that were, ranked after every repeated word. The
-refused words are repeated for as long as each repeat has at least one word
-accepted. A repeat that is refused whole is followed by an empty cycle, so
-that the next offer is chosen from the real state and an offer that can never
-be taken is not repeated. An offer is dropped whole when one of its entries
-is no longer owned, so that under TSO a later entry never goes ahead of it.
-The data and byte masks are read from the entries when the offer is
-presented, so a store that joined an entry in the choosing cycle is written
-too. That store clears the ``last`` mark of its entry in the offer, because
-the joined word is not in it.
+chosen offer continues that entry. After a second refusal in a row the cycle
+is left empty, so that the next offer is chosen from the real state and an
+offer that can never be taken is not repeated. An offer is dropped whole when
+one of its entries is no longer owned, so that under TSO a later entry never
+goes ahead of it. The data and byte masks are read from the entries when the
+offer is presented, so a store that joined an entry in the choosing cycle is
+written too. That store clears the ``last`` mark of its entry in the offer,
+because the joined word is not in it.
 
 The SB ranks up to four entries (``rank`` 0 to 3). The one partly written
 entry, if any, is rank 0. Under TSO the ranks are consecutive slots from the

@@ -386,9 +386,9 @@ and of the self-checks on the behavioral LSU.
      - 20,000 cycles of non-aliasing L1-hit traffic per figure, described
        under Throughput below.
      -
-     - both pass: ``lsu_throughput_way0`` at 90.1% sequential (82.9% random,
-       reported only), ``lsu_throughput`` at 95.1% and 98.1% in RVWMO, 95.4%
-       and 98.1% in TSO
+     - ``lsu_throughput_way0`` fails (88.2% sequential against 90%, 81.0%
+       random), a known issue; ``lsu_throughput`` passes (95.1% and 98.1% in
+       RVWMO, 95.4% and 98.1% in TSO)
    * - ``dr05_reader_writer``
      - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's
@@ -1379,11 +1379,10 @@ count. Each of the four figures must reach 90%. ``lsu_throughput_way0`` keeps
 the earlier stress form: 128 lines of an empty cache, all in way 0, so loads
 and drains share 4 of the 32 data macros. Its sequential figure must reach
 90%, and its random figure is reported only. The performance probe bound
-into the LSU prints where load slots went in each window. In the
-``lsu_throughput_way0`` run, the window over both figures lost 10,547 of
-82,100 load slots: 8,630 to replays (6,889 load-load macro conflicts and 1,748
-drain conflicts), 911 to short dispatch and 1,006 to a full SQ or store
-buffer.
+into the LSU prints where load slots went in each window. In the run on the
+merged RTL, the way 0 random window lost 7,297 of 41,054 load slots:
+6,337 to replays (5,087 load-load macro conflicts and 1,259 drain
+conflicts), 339 to short dispatch and 621 to a full SQ or store buffer.
 
 Dependence predictor tests
 --------------------------
@@ -1459,7 +1458,7 @@ tests on the default build (the runs behind ``make test``).
    * - 2-load 1-store throughput, every line in way 0, sequential and random
      - ``lsu_throughput_way0``
      - 90% of the peak (sequential); random reported only
-     - 90.1% and 82.9%
+     - 88.2% (target missed) and 81.0%
    * - one fully dirty way disabled, L2 at 30 cycles, from *t* to the
        acknowledge
      - ``dr07_way_disable_dirty``

@@ -39,7 +39,6 @@ module sfl_sb_drain
   typedef logic [LINE_WORDS-1:0] word_vec_t;
   typedef logic [WordIdxW-1:0] word_idx_t;
   typedef logic [RankW-1:0] rank_t;
-  typedef logic [BANKS-1:0] bank_vec_t;
 
   // Offered word of one bank, held for the cycle it is presented
   typedef struct packed {
@@ -68,12 +67,6 @@ module sfl_sb_drain
   entry_vec_t             retry_first_d;
   rank_t                  retry_rank_q;
   rank_t                  retry_rank_d;
-  rank_t                  retry_top_q;
-  rank_t                  retry_top_d;
-  logic       [BANKS-1:0] fill_able_q;
-  logic       [BANKS-1:0] fill_able_d;
-  bank_vec_t  [BANKS-1:0] fill_banks_q;
-  bank_vec_t  [BANKS-1:0] fill_banks_d;
   logic                   all_taken_q;
   logic                   retried_q;
   logic                   urgent_q;
@@ -82,12 +75,10 @@ module sfl_sb_drain
 
   // Present the chosen offer only after a fully accepted one, because it was
   // chosen as if every word of the previous offer had been written. After a
-  // refusal, present the refused words again for as long as each repeat gets
-  // a word accepted. A repeat refused whole is followed by an empty cycle, so
-  // that the next offer is chosen from the real state and an offer that can
-  // never be taken is not repeated. Drop the offer whole if one of its entries
-  // lost the line meanwhile, so that under TSO a later entry never goes ahead
-  // of it.
+  // refusal, present the refused words once more, and after a second refusal
+  // present nothing for a cycle, so that the next offer is chosen from the
+  // real state. Drop the offer whole if one of its entries lost the line
+  // meanwhile, so that under TSO a later entry never goes ahead of it.
   slot_t      [BANKS-1:0] slot;
   entry_vec_t             slot_entries;
   entry_vec_t             slot_whole;
@@ -121,52 +112,17 @@ module sfl_sb_drain
     end
   end
 
-  // Fill the banks that a repeated RVWMO offer leaves free with whole
-  // entries of the chosen offer. Only entries that were not presented in the
-  // choosing cycle and wait for none that were qualify, because the chosen
-  // offer is stale for the presented ones alone. They rank after every
-  // repeated word.
-  slot_t      [BANKS-1:0] base_slot;
-  slot_t      [BANKS-1:0] fill_slot;
-  logic       [BANKS-1:0] fill;
-  logic       [BANKS-1:0] retry_banks;
-  entry_vec_t             fill_entries;
-  entry_vec_t             joined_mask;
-
-  always_comb begin
-    fill_slot    = next_q;
-    fill_entries = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      retry_banks[bank] = retry_q[bank].valid;
-    end
-    for (int bank = 0; bank < BANKS; bank++) begin
-      fill[bank] = !all_taken_q && !retried_q && fill_able_q[bank]
-          && ((fill_banks_q[bank] & retry_banks) == '0)
-          && ((next_q[bank].entry & ~owned_i) == '0)
-          && (({1'b0, next_q[bank].rank} + {1'b0, retry_top_q}) < (RankW + 1)'(Ranks - 1));
-      fill_slot[bank].rank = next_q[bank].rank + retry_top_q + rank_t'(1);
-      if (fill[bank]) begin
-        fill_entries = fill_entries | next_q[bank].entry;
-      end
-    end
-  end
-
-  assign base_slot    = all_taken_q ? next_q : repeat_slot;
+  assign slot         = all_taken_q ? next_q : repeat_slot;
   assign slot_entries = all_taken_q ? next_entries_q : retry_entries_q;
   assign slot_whole   = all_taken_q ? next_whole_q : repeat_whole;
   assign present      = (all_taken_q || !retried_q) && ((slot_entries & ~owned_i) == '0);
-  assign entry_live   = (present ? slot_entries : '0) | fill_entries;
-  assign joined_mask  = joined_q ? joined_entry_q : '0;
-  assign entry_whole  = (present ? (slot_whole & ~joined_mask) : '0) | fill_entries;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_slot
-    assign slot[bank] = fill[bank] ? fill_slot[bank] : base_slot[bank];
-  end
+  assign entry_live   = present ? slot_entries : '0;
+  assign entry_whole  = present ? (slot_whole & ~(joined_q ? joined_entry_q : '0)) : '0;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_present
     word_idx_t word;
 
-    assign live[bank] = fill[bank] || (present && base_slot[bank].valid);
+    assign live[bank] = present && slot[bank].valid;
     assign word       = {slot[bank].upper, BANK_W'(bank)};
 
     // Read mask and data at presentation, so a store that joined the entry
@@ -231,15 +187,6 @@ module sfl_sb_drain
       end
     end
     retry_whole_d = entry_whole & retry_entries_d;
-  end
-
-  always_comb begin
-    retry_top_d = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (retry_d[bank].valid && (slot[bank].rank > retry_top_d)) begin
-        retry_top_d = slot[bank].rank;
-      end
-    end
   end
 
   always_comb begin
@@ -408,20 +355,6 @@ module sfl_sb_drain
     end
   end
 
-  // Find the ranks that may fill a repeated offer
-  entry_vec_t             waits_live;
-  logic       [Ranks-1:0] rank_free;
-
-  always_comb begin
-    for (int i = 0; i < SB_DEPTH; i++) begin
-      waits_live[i] = (order_wait_i[i] & entry_live) != '0;
-    end
-    for (int rank = 0; rank < Ranks; rank++) begin
-      rank_free[rank] = !tso_i && ((rank_pick[rank] & (entry_live | waits_live)) == '0)
-          && !(joined_valid_i && rank_pick[rank][joined_idx_i]);
-    end
-  end
-
   logic [BANKS-1:0] bank_used;
   logic             go;
   logic             whole;
@@ -430,8 +363,6 @@ module sfl_sb_drain
     next_d         = '0;
     next_entries_d = '0;
     next_whole_d   = '0;
-    fill_able_d    = '0;
-    fill_banks_d   = '0;
     bank_used      = '0;
     go             = 1'b1;
     for (int rank = 0; rank < Ranks; rank++) begin
@@ -450,8 +381,6 @@ module sfl_sb_drain
             next_d[bank].last  = whole;
             next_d[bank].line  = rank_line[rank];
             next_d[bank].way   = rank_way[rank];
-            fill_able_d[bank]  = whole && rank_free[rank];
-            fill_banks_d[bank] = banks & ~bank_used;
           end
         end
         bank_used      = bank_used | banks;
@@ -476,9 +405,6 @@ module sfl_sb_drain
       retry_whole_q   <= '0;
       retry_first_q   <= '0;
       retry_rank_q    <= '0;
-      retry_top_q     <= '0;
-      fill_able_q     <= '0;
-      fill_banks_q    <= '0;
       all_taken_q     <= 1'b1;
       retried_q       <= 1'b0;
       urgent_q        <= 1'b0;
@@ -493,11 +419,8 @@ module sfl_sb_drain
       retry_whole_q   <= retry_whole_d;
       retry_first_q   <= retry_first_d;
       retry_rank_q    <= retry_rank_d;
-      retry_top_q     <= retry_top_d;
-      fill_able_q     <= fill_able_d;
-      fill_banks_q    <= fill_banks_d;
       all_taken_q     <= (live & ~accept_i) == '0;
-      retried_q       <= !all_taken_q && ((live & accept_i) == '0);
+      retried_q       <= !all_taken_q;
       urgent_q        <= urgent_i;
       joined_q        <= joined_valid_i;
       joined_entry_q  <= entry_vec_t'(1) << joined_idx_i;
@@ -512,7 +435,6 @@ module sfl_sb_drain
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_checks
     `SFL_ASSERT_ONEHOT0(a_slot_one_entry, slot[bank].entry)
     `SFL_ASSERT(a_slot_has_entry, slot[bank].valid |-> (slot[bank].entry != '0))
-    `SFL_ASSERT(a_fill_free_bank, fill[bank] |-> !(present && base_slot[bank].valid))
     `SFL_ASSERT(a_live_word_pending, live[bank] |-> ((slot[bank].entry & valid_i) != '0))
   end
   `SFL_ASSERT(a_accept_live, (accept_i & ~live) == '0)
