@@ -131,7 +131,7 @@ converter reads (doc/programs.rst).
 | load-to-use, forwarded from the SQ | 5 cycles | 4 cycles | `make test` (lsu_forward) |
 | 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 95.1% / 95.4% | `make test` (lsu_throughput) |
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
-| throughput with every line in way 0, sequential / random (stress case) | 90% of peak | 90.1% / 82.9% (random reported only) | `make test` (lsu_throughput_way0) |
+| throughput with every line in way 0, sequential / random (stress case) | 90% of peak | 88.2% / 81.0% (random reported only), missed | `make test` (lsu_throughput_way0) |
 | largest snoop response time | 40 cycles | 37 cycles (mh_random, four harts) | `make test` |
 | largest snoop response during a way flush | 40 cycles | 17 cycles | `make test` (cfg_flush_snoop_all) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 13 / 17 cycles | `make test` (cfg_mode_switch_time) |
@@ -159,8 +159,11 @@ Failing tests and missed figures (each listed in dv/known_failing.txt):
   reservation was lost as the specification allows under the replay's snoop
   injection, or wrongly, was not found. The replay cannot rerun the
   program's retry loop.
-- The way-0 stress figure passes by 0.1 points on one seed, so a small
-  change of the load or cache timing can take it back under 90%.
+- The way-0 stress case reaches 88.2% sequential against the 90% target
+  (lsu_throughput_way0), because the pipelined drain presents only the
+  refused words after a refusal and leaves a cycle empty after a second
+  one. A drain that refilled free banks during a repeat reached 90.1% but
+  lost a committed store in lsu_random seed 3, so it was taken out.
 Not built or not run:
 - Timing: the last full synthesis of this release's design ran before its
   timing fixes and failed at the slow corner by 1,934 ps, on paths from the
