@@ -250,9 +250,56 @@ run.
      - +1,125 ps
      - the 64-entry run did not finish
 
-The full run on the fixed design did not finish before this release, so
-whether the paths between units close is not known. The negative slack
-stands as a known issue after the second attempt.
+A second full run of ``make synth`` on the design with the store buffer,
+DTLB, LQ and cache fixes (before the last MSHR, atomics and SQ changes of
+this release) took 109 minutes and gave 879,112 cells and 62 macros, worst
+setup slack -1,049 ps at WC (26,514 endpoints) and +606 ps at BC.
+
+.. list-table:: Slack by unit after the timing fixes (``make synth``)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - setup slack, WC
+     - worst path, WC
+   * - ``u_sq``
+     - 172,928
+     - -1,049 ps
+     - SQ head to the SQ count
+   * - ``u_sb``
+     - 116,617
+     - -938 ps
+     - SQ head through the store buffer write to the drain urgency register
+   * - ``u_dcache``
+     - 101,506
+     - -492 ps
+     - SQ head to the drain tracking register
+   * - ``u_amo``
+     - (in the top)
+     - -409 ps
+     - SQ head to the AMO result
+   * - ``u_lq``
+     - 302,042
+     - -330 ps
+     - SQ head to an LQ entry's ready register
+   * - ``u_mshr``
+     - 69,036
+     - -67 ps
+     - SQ head to the MSHR table
+   * - ``u_dtlb``
+     - 77,191
+     - +673 ps
+     - registered settings to a walk slot
+   * - ``u_agu``, ``u_mdp``, ``u_cfg``, top
+     - 39,792
+     - +505 ps or more
+     - kill to the E2 register
+
+The DTLB now meets timing. The store buffer's own drain selection no longer
+fails, and the worst paths now start at the SQ head, through the hand-off of
+committed stores into the store buffer and on into the cache, the atomics
+unit, the LQ and the MSHRs. That hand-off must be registered next. The
+negative slack stands as a known issue after the second attempt.
 
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives

@@ -139,7 +139,7 @@ converter reads (doc/programs.rst).
 | replays of one random program, predictor on / off | none set | 146 / 210 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/ | 90% / 90% | 98.9% / 98.7% after exclusions, on the tree before the last store buffer and SQ changes | `make coverage` |
 | formal proofs | all proved | 15 unbounded proofs and 5 cover checks pass | `make formal` |
-| setup slack at 384 MHz, slow corner | no negative slack | -1,934 ps on the design before this release's timing fixes (store buffer drain selection); not rerun on this release | `make synth` |
+| setup slack at 384 MHz, slow corner | no negative slack | -1,049 ps after the timing fixes (SQ head through the store buffer write), -1,934 ps before them | `make synth` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
@@ -165,16 +165,13 @@ Failing tests and missed figures (each listed in dv/known_failing.txt):
   one. A drain that refilled free banks during a repeat reached 90.1% but
   lost a committed store in lsu_random seed 3, so it was taken out.
 Not built or not run:
-- Timing: the last full synthesis of this release's design ran before its
-  timing fixes and failed at the slow corner by 1,934 ps, on paths from the
-  store buffer head into the cache, the atomics unit, the SQ, the LQ and the
-  MSHRs, and by 678 ps in the DTLB (doc/implementation.rst). After the fixes
-  each unit was synthesized alone (`make synth SYNTH_TOP=<unit>`): the store
-  buffer, the atomics unit and the MSHRs have no failing path between flops,
-  the DTLB fails by 42 ps on a port path judged against the block's port
-  budget, the cache fails by up to 576 ps on paths from its load pipe input
-  port, and the 64-entry LQ did not finish (its 16-entry build passes). The
-  full run on this release did not finish before the release.
+- Timing misses at the slow corner after the second attempt: worst setup
+  slack -1,049 ps (it was -1,934 ps before this release's fixes), on paths
+  from the SQ head through the hand-off of committed stores into the store
+  buffer and on into the cache, the atomics unit, the LQ and the MSHRs
+  (doc/implementation.rst). The DTLB and the store buffer's drain selection
+  now meet timing. The run was made before the last MSHR, atomics and SQ
+  changes of this release and took 109 minutes.
 - A snoop's after-fill hold, the 8-cycle reservation hold and the SC line
   lock are each bounded, not their sum, and the 40-cycle answer relies on
   the atomics unit's lookup following the fill within a few cycles. The
