@@ -137,7 +137,7 @@ converter reads (doc/programs.rst).
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 13 / 17 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 146 / 210 | `make test` (mdp_replay_count) |
-| line / branch coverage of rtl/ | 90% / 90% | 98.9% / 98.7% after exclusions, on the tree before the last store buffer and SQ changes | `make coverage` |
+| line / branch coverage of rtl/ | 90% / 90% | 99.0% / 98.8% after exclusions | `make coverage` |
 | formal proofs | all proved | 15 unbounded proofs and 5 cover checks pass | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -1,049 ps after the timing fixes (SQ head through the store buffer write), -1,934 ps before them | `make synth` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
