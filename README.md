@@ -187,7 +187,9 @@ Not built or not run:
   stage, four walks outstanding) are not built.
 - The SQ to store buffer proof runs at 4 entries with aligned doubleword
   stores only, and the configuration proof keeps every way enabled.
-- The time of `.ci/run` on a two-core machine has not been measured.
+- `.ci/run` took 2,011 s on an eight-core machine (lint 233 s, test 813 s,
+  elab 59 s, coverage 288 s, formal 171 s, mutants 447 s), over the
+  half-hour aim. Its time on a two-core machine has not been measured.
 Weaknesses found by reasoning or by reading the code, not covered by a test:
 - CBO.CLEAN invalidates a dirty line after writing it back, because the L2
   port has no write-back-and-keep request, and CBO.INVAL writes dirty data
