@@ -51,6 +51,38 @@ module sfl_sb_drain
     way_t       way;
   } slot_t;
 
+  typedef slot_t [BANKS-1:0] offer_t;
+  typedef word_vec_t [SB_DEPTH-1:0] entry_words_t;
+
+  // Mark the words of the given banks in their entries
+  function automatic entry_words_t words_by_entry(offer_t offer, logic [BANKS-1:0] banks);
+    entry_words_t words;
+    words = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int i = 0; i < SB_DEPTH; i++) begin
+        if (banks[bank] && offer[bank].entry[i]) begin
+          words[i][{offer[bank].upper, BANK_W'(bank)}] = 1'b1;
+        end
+      end
+    end
+    return words;
+  endfunction
+
+  // Find the bank of the lowest rank among the given banks, the highest bank
+  // on a tie
+  function automatic bank_idx_t first_bank(offer_t offer, logic [BANKS-1:0] banks);
+    bank_idx_t first;
+    first = '0;
+    for (int rank = Ranks - 1; rank >= 0; rank--) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (banks[bank] && (offer[bank].rank == rank_t'(rank))) begin
+          first = bank_idx_t'(bank);
+        end
+      end
+    end
+    return first;
+  endfunction
+
   slot_t      [BANKS-1:0] next_q;
   slot_t      [BANKS-1:0] next_d;
   entry_vec_t             next_entries_q;
@@ -160,18 +192,11 @@ module sfl_sb_drain
   assign offer_any_o      = live != '0;
 
   // Name the line of the lowest presented rank
-  always_comb begin
-    first_valid_o = 1'b0;
-    first_line_o  = '0;
-    for (int rank = Ranks - 1; rank >= 0; rank--) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        if (live[bank] && (slot[bank].rank == rank_t'(rank))) begin
-          first_valid_o = 1'b1;
-          first_line_o  = slot[bank].line;
-        end
-      end
-    end
-  end
+  bank_idx_t first_live_bank;
+
+  assign first_live_bank = first_bank(slot, live);
+  assign first_valid_o   = live != '0;
+  assign first_line_o    = first_valid_o ? slot[first_live_bank].line : '0;
 
   // Keep the refused words for the next cycle. A later RVWMO rank that is not
   // whole is dropped, because the arrays never take it; it lost its last mark
@@ -189,49 +214,30 @@ module sfl_sb_drain
     retry_whole_d = entry_whole & retry_entries_d;
   end
 
+  logic      [BANKS-1:0] retry_banks;
+  bank_idx_t             retry_bank;
+
   always_comb begin
-    retry_first_d = '0;
-    retry_rank_d  = '0;
-    for (int rank = Ranks - 1; rank >= 0; rank--) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        if (retry_d[bank].valid && (slot[bank].rank == rank_t'(rank))) begin
-          retry_first_d = slot[bank].entry;
-          retry_rank_d  = rank_t'(rank);
-        end
-      end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      retry_banks[bank] = retry_d[bank].valid;
     end
+    retry_bank    = first_bank(slot, retry_banks);
+    retry_first_d = (retry_banks != '0) ? slot[retry_bank].entry : '0;
+    retry_rank_d  = (retry_banks != '0) ? slot[retry_bank].rank : '0;
   end
 
   // Report accepted words per entry
-  always_comb begin
-    accepted_o = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      for (int i = 0; i < SB_DEPTH; i++) begin
-        if (live[bank] && accept_i[bank] && slot[bank].entry[i]) begin
-          accepted_o[i][{slot[bank].upper, BANK_W'(bank)}] = 1'b1;
-        end
-      end
-    end
-  end
+  assign accepted_o = words_by_entry(slot, live & accept_i);
 
   // Assume the presented words are written
-  word_vec_t  [SB_DEPTH-1:0] presented_words;
-  entry_vec_t                gone;
-  entry_vec_t                alive;
-  entry_vec_t                started;
-  entry_vec_t                ready;
-  word_vec_t  [SB_DEPTH-1:0] left;
+  entry_words_t presented_words;
+  entry_vec_t   gone;
+  entry_vec_t   alive;
+  entry_vec_t   started;
+  entry_vec_t   ready;
+  entry_words_t left;
 
-  always_comb begin
-    presented_words = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      for (int i = 0; i < SB_DEPTH; i++) begin
-        if (live[bank] && slot[bank].entry[i]) begin
-          presented_words[i][{slot[bank].upper, BANK_W'(bank)}] = 1'b1;
-        end
-      end
-    end
-  end
+  assign presented_words = words_by_entry(slot, live);
 
   assign gone    = entry_live & entry_whole;
   assign alive   = valid_i & ~gone;
