@@ -17,41 +17,36 @@ module formal_lq_replay
   localparam int unsigned CountW = $clog2(N + 1);
   localparam int unsigned IndexW = $clog2(N);
 
-  // Allocate at the tail and retire at the head, as the LQ does
-  logic [IndexW-1:0] head_q;
-  logic [CountW-1:0] count_q;
+  // Queue pointers and age matrix
+  logic [IndexW-1:0]             head_q;
+  logic [CountW-1:0]             count_q;
+  logic [     N-1:0][     N-1:0] older;
+  logic [     N-1:0][IndexW-1:0] position;
+  logic [     N-1:0]             live;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q  <= '0;
-      count_q <= '0;
-    end else begin
-      head_q <= (32'(head_q) + 32'(retire_count_i) >= N) ?
-          IndexW'(32'(head_q) + 32'(retire_count_i) - N) :
-          IndexW'(32'(head_q) + 32'(retire_count_i));
-      count_q <= count_q + alloc_count_i - retire_count_i;
-    end
-  end
+  formal_lq_queue #(
+    .N(N)
+  ) u_queue (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_count_i (alloc_count_i),
+    .retire_count_i(retire_count_i),
+    .head_o        (head_q),
+    .count_o       (count_q),
+    .older_o       (older),
+    .position_o    (position),
+    .live_o        (live)
+  );
 
-  // Age matrix and replay selection under test
-  logic         [         N-1:0][N-1:0] older;
-  logic         [         N-1:0]        select;
-  logic         [LOAD_PIPES-1:0]        replay_valid;
-  pipe_replay_t [LOAD_PIPES-1:0]        replay;
-  vaddr_t       [         N-1:0]        va;
+  // Replay selection under test
+  logic         [         N-1:0] select;
+  logic         [LOAD_PIPES-1:0] replay_valid;
+  pipe_replay_t [LOAD_PIPES-1:0] replay;
+  vaddr_t       [         N-1:0] va;
 
   for (genvar e = 0; e < N; e++) begin : g_va
     assign va[e] = vaddr_t'(e);
   end
-
-  sfl_lq_age #(
-    .N(N)
-  ) u_age (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .head_idx_i(lq_idx_t'(head_q)),
-    .older_o   (older)
-  );
 
   sfl_lq_replay #(
     .N(N)
@@ -67,16 +62,6 @@ module formal_lq_replay
     .replay_valid_o(replay_valid),
     .replay_o      (replay)
   );
-
-  // Position of each entry counted from the head
-  logic [N-1:0][IndexW-1:0] position;
-  logic [N-1:0]             live;
-
-  for (genvar e = 0; e < N; e++) begin : g_entry
-    assign position[e] = (IndexW'(e) >= head_q) ? IndexW'(IndexW'(e) - head_q) :
-        IndexW'(32'(e) + N - 32'(head_q));
-    assign live[e] = (CountW'(position[e]) < count_q);
-  end
 
   // Selection checks: at most one per pipe, the oldest requesters first
   int unsigned requested;
@@ -135,12 +120,7 @@ module formal_lq_replay
                      (selected == ((requested < LOAD_PIPES) ? requested : LOAD_PIPES));
 
 `ifdef FORMAL
-  // Start in reset, keep the queue within its depth and request only live entries
-  logic started_q = 1'b0;
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-  assume property (@(posedge clk_i) started_q || !rst_ni);
-  assume property (@(posedge clk_i) retire_count_i <= count_q);
-  assume property (@(posedge clk_i) 32'(alloc_count_i) + 32'(count_q) <= N);
+  // Request only live entries
   assume property (@(posedge clk_i) (req_i & ~live) == '0);
 
   // Check the selection and the registered replays
@@ -152,11 +132,7 @@ module formal_lq_replay
   cover property (@(posedge clk_i) rst_ni && replay_valid == '1 && selected_q[N-1] &&
                                    selected_q[0]);
 `else
-  // Keep the queue within its depth and request only live entries
-  m_retire_live :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) retire_count_i <= count_q);
-  m_alloc_free :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) 32'(alloc_count_i) + 32'(count_q) <= N);
+  // Request only live entries
   m_request_live :
   assume property (@(posedge clk_i) disable iff (!rst_ni) (req_i & ~live) == '0);
 

@@ -14,43 +14,30 @@ module formal_oldest_pick
   localparam int unsigned CountW = $clog2(N + 1);
   localparam int unsigned IndexW = $clog2(N);
 
-  // Allocate at the tail and retire at the head, as the LQ does
-  logic [IndexW-1:0] head_q;
-  logic [CountW-1:0] count_q;
-  logic [IndexW-1:0] head_next;
+  // Queue pointers and age matrix
+  logic [IndexW-1:0]             head_q;
+  logic [CountW-1:0]             count_q;
+  logic [     N-1:0][     N-1:0] older;
+  logic [     N-1:0][IndexW-1:0] position;
+  logic [     N-1:0]             live;
 
-  always_comb begin
-    head_next = head_q;
-    if (32'(head_q) + 32'(retire_count_i) >= N) begin
-      head_next = IndexW'(32'(head_q) + 32'(retire_count_i) - N);
-    end else begin
-      head_next = IndexW'(32'(head_q) + 32'(retire_count_i));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q  <= '0;
-      count_q <= '0;
-    end else begin
-      head_q  <= head_next;
-      count_q <= count_q + alloc_count_i - retire_count_i;
-    end
-  end
-
-  // Age matrix and picker under test
-  logic [N-1:0][N-1:0] older;
-  logic [N-1:0]        grant;
-  logic                grant_valid;
-
-  sfl_lq_age #(
+  formal_lq_queue #(
     .N(N)
-  ) u_age (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .head_idx_i(lq_idx_t'(head_q)),
-    .older_o   (older)
+  ) u_queue (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_count_i (alloc_count_i),
+    .retire_count_i(retire_count_i),
+    .head_o        (head_q),
+    .count_o       (count_q),
+    .older_o       (older),
+    .position_o    (position),
+    .live_o        (live)
   );
+
+  // Picker under test
+  logic [N-1:0] grant;
+  logic         grant_valid;
 
   sfl_oldest_pick #(
     .N(N)
@@ -60,16 +47,6 @@ module formal_oldest_pick
     .grant_o      (grant),
     .grant_valid_o(grant_valid)
   );
-
-  // Position of each entry counted from the head
-  logic [N-1:0][IndexW-1:0] position;
-  logic [N-1:0]             live;
-
-  for (genvar e = 0; e < N; e++) begin : g_entry
-    assign position[e] = (IndexW'(e) >= head_q) ? IndexW'(IndexW'(e) - head_q)
-                                                : IndexW'(32'(e) + N - 32'(head_q));
-    assign live[e] = (CountW'(position[e]) < count_q);
-  end
 
   // Oldest live requester, scanned from the head
   logic [N-1:0] expected_grant;
@@ -114,12 +91,7 @@ module formal_oldest_pick
   end
 
 `ifdef FORMAL
-  // Start in reset, keep the queue within its depth and request only live entries
-  logic started_q = 1'b0;
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-  assume property (@(posedge clk_i) started_q || !rst_ni);
-  assume property (@(posedge clk_i) retire_count_i <= count_q);
-  assume property (@(posedge clk_i) 32'(alloc_count_i) + 32'(count_q) <= N);
+  // Request only live entries
   assume property (@(posedge clk_i) (req_i & ~live) == '0);
 
   // Check the order and the pick
@@ -133,11 +105,7 @@ module formal_oldest_pick
   cover property (@(posedge clk_i) rst_ni && 32'(count_q) == N && 32'(head_q) == N - 1 &&
                                    req_i[0] && req_i[N-1] && grant[N-1]);
 `else
-  // Keep the queue within its depth and request only live entries
-  m_retire_live :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) retire_count_i <= count_q);
-  m_alloc_free :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) 32'(alloc_count_i) + 32'(count_q) <= N);
+  // Request only live entries
   m_request_live :
   assume property (@(posedge clk_i) disable iff (!rst_ni) (req_i & ~live) == '0);
 

@@ -8,6 +8,7 @@
 ../../../rtl/sq/sfl_sq.sv
 ../../formal/fifo/formal_fifo.sv
 ../../formal/rr_arb/formal_rr_arb.sv
+../../formal/common/formal_lq_queue.sv
 ../../formal/oldest_pick/formal_oldest_pick.sv
 ../../formal/cfg_apply/formal_cfg_apply.sv
 ../../formal/sq_drain/formal_sq_drain.sv
