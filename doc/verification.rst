@@ -2069,6 +2069,11 @@ The harnesses leave these cases out:
   address, half or bus error.
 * The arbiter harness advances only while a grant is offered.
 
+The age-order and replay harnesses share one queue environment
+(``dv/formal/common/formal_lq_queue.sv``). It holds the head and count
+registers, the age matrix and the assumptions that keep the queue within its
+depth, and each harness adds only the requests it drives.
+
 Mutants
 -------
 
@@ -2081,9 +2086,9 @@ missing result is reported as such and fails the run, as does a survivor
 that is not waived. To try the rows of units that are not enabled, you set
 ``MUTANT_UNITS`` (for example ``make mutants MUTANT_UNITS="sfl_sq sfl_cfg"``).
 
-The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq`` and
-``sfl_cfg`` are enabled. The rows of ``sfl_lq``, ``sfl_dcache``, ``sfl_mshr``
-and ``sfl_amo`` are drawn but were not run.
+The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq``,
+``sfl_cfg`` and ``sfl_lq`` are enabled. The rows of ``sfl_dcache``,
+``sfl_mshr`` and ``sfl_amo`` are drawn but were not run.
 
 .. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
    :header-rows: 1
@@ -2124,6 +2129,30 @@ and ``sfl_amo`` are drawn but were not run.
      - ``sfl_sq``
      - ``lsu_random``
      - killed, store addresses are never recorded and 5,544 load values are wrong
+   * - M006
+     - ``sfl_lq``
+     - ``lq``
+     - killed, a line-lost event names a load off its line (``violation_rob_o``)
+   * - M007
+     - ``sfl_lq``
+     - ``lq``
+     - killed, the tail moves on idle dispatch slots (``lq_count_o``)
+   * - M008
+     - ``sfl_lq``
+     - ``lq``
+     - killed, the info port returns a wrong payload for entry 0 (``info_o``)
+   * - M009
+     - ``sfl_lq``
+     - ``lq``
+     - killed, every live load trains the predictor (``mdp_train``)
+   * - M010
+     - ``sfl_lq``
+     - ``lq``
+     - killed, a load woken in its wait cycle is never replayed (replay selection)
+   * - M011
+     - ``sfl_lq``
+     - ``lq``
+     - killed, no entry is allocated (``a_count_matches_entries``)
 
 The lines of rows M012, M013 and M015 of ``sfl_sb`` are gone since the drain
 was split into ``sfl_sb_drain``, so those rows left the table and M032 to
@@ -2133,7 +2162,10 @@ With the LSU built as a library and compiles through ``ccache``, the rows of
 ``sfl_sb``, ``sfl_mdp`` and ``sfl_dtlb`` took 5 minutes and those of
 ``sfl_agu``, ``sfl_sq`` and ``sfl_cfg`` 34 minutes, of which 16 went to the
 first bench build (``make mutants MUTANT_JOBS=2`` with ``MUTANT_UNITS``
-naming the three units, on an eight-core machine at a load of about 24).
+naming the three units, on an eight-core machine at a load of about 24). The
+six rows of ``sfl_lq`` took 24 minutes, of which 1.5 went to the baseline
+run (``make mutants MUTANT_UNITS=sfl_lq MUTANT_JOBS=2``, at a load of about
+20).
 
 Note that M029 is caught by a single load in ``lsu_random``. A change of that
 test's stimulus can therefore let it survive, and the row must then get a
