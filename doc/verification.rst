@@ -2152,7 +2152,7 @@ The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq``,
    * - M011
      - ``sfl_lq``
      - ``lq``
-     - killed, no entry is allocated (``a_count_matches_entries``)
+     - killed, no entry is allocated (``a_count_matches_entries``, and ``info_o`` with assertions off)
 
 The lines of rows M012, M013 and M015 of ``sfl_sb`` are gone since the drain
 was split into ``sfl_sb_drain``, so those rows left the table and M032 to
@@ -2163,9 +2163,9 @@ With the LSU built as a library and compiles through ``ccache``, the rows of
 ``sfl_agu``, ``sfl_sq`` and ``sfl_cfg`` 34 minutes, of which 16 went to the
 first bench build (``make mutants MUTANT_JOBS=2`` with ``MUTANT_UNITS``
 naming the three units, on an eight-core machine at a load of about 24). The
-six rows of ``sfl_lq`` took 24 minutes, of which 1.5 went to the baseline
-run (``make mutants MUTANT_UNITS=sfl_lq MUTANT_JOBS=2``, at a load of about
-20).
+six rows of ``sfl_lq`` took 24 minutes in a first run and 11 minutes in a
+second one after the compiles were cached (``make mutants
+MUTANT_UNITS=sfl_lq MUTANT_JOBS=2``, at a load of about 20).
 
 Note that M029 is caught by a single load in ``lsu_random``. A change of that
 test's stimulus can therefore let it survive, and the row must then get a
