@@ -79,8 +79,33 @@ run_in_tree() {
   echo "$result"
 }
 
+# Prove a row equivalent with its eqy file, which names the product RTL as
+# @GOLD@ and the mutated copy as @GATE@
+proof_dir=dv/mutants/equivalence
+prove_equivalent() {
+  local id=$1 dir=$2 config
+  config="$root/$proof_dir/$id.eqy"
+  if ! command -v eqy > /dev/null; then
+    echo "eqy is not installed" > "$dir/proof.log"
+    echo "no-result"
+    return
+  fi
+  if [ ! -f "$config" ]; then
+    echo "$proof_dir/$id.eqy is missing" > "$dir/proof.log"
+    echo "no-result"
+    return
+  fi
+  sed -e "s#@GOLD@#$root/rtl#g" -e "s#@GATE@#$dir/tree/rtl#g" "$config" > "$dir/$id.eqy"
+  if (cd "$dir" && timeout "${MUTANT_PROOF_TIMEOUT:-1800}" eqy -f -j1 "$id.eqy") > "$dir/proof.log" 2>&1 &&
+     grep -q "DONE (PASS" "$dir/proof.log"; then
+    echo "equivalent"
+  else
+    echo "not-proved"
+  fi
+}
+
 # Every catching test must pass on the unmutated tree first
-mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u)
+mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | grep -vx eqy | sort -u)
 for test_name in "${tests[@]}"; do
   echo "mutants: baseline run of $test_name"
   rm -rf "$out/baseline"
@@ -95,8 +120,9 @@ rm -rf "$out/baseline"
 
 # Apply one row to its own copy and run its test
 run_one() {
-  local row=$1 id unit file line kind old new test_name dir current indent result
+  local row=$1 id unit file line kind old new test_name dir current indent result start
   IFS=$'\t' read -r id unit file line kind old new test_name <<< "$row"
+  start=$(date +%s)
   dir="$out/$id"
   rm -rf "$dir"
   copy_tree "$dir/tree"
@@ -107,9 +133,14 @@ run_one() {
     indent=${current%%[![:space:]]*}
     awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' \
       "$dir/tree/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/tree/$file"
-    result=$(run_in_tree "$dir/tree" "$test_name" "$dir/run.log")
-    cp "$dir/tree/build/tests/$test_name.log" "$dir/test.log" 2>/dev/null || true
+    if [ "$test_name" = eqy ]; then
+      result=$(prove_equivalent "$id" "$dir")
+    else
+      result=$(run_in_tree "$dir/tree" "$test_name" "$dir/run.log")
+      cp "$dir/tree/build/tests/$test_name.log" "$dir/test.log" 2>/dev/null || true
+    fi
     case "$result" in
+      equivalent|not-proved) echo "$result" > "$dir/outcome" ;;
       PASS) echo "survived" > "$dir/outcome" ;;
       FAIL) echo "killed" > "$dir/outcome" ;;
       BUILD-ERROR) echo "build-error" > "$dir/outcome" ;;
@@ -118,7 +149,7 @@ run_one() {
     esac
   fi
   rm -rf "$dir/tree"
-  echo "mutants: $id $unit $file:$line $(cat "$dir/outcome")"
+  echo "mutants: $id $unit $file:$line $(cat "$dir/outcome") in $(( $(date +%s) - start )) s"
 }
 
 for row in "${rows[@]}"; do
@@ -131,6 +162,7 @@ wait
 
 # Summarize; only a kill by the test counts
 killed=0
+equivalent=0
 bad=0
 printf '%s\n' "id	unit	file	line	outcome	test" > "$out/results.tsv"
 for row in "${rows[@]}"; do
@@ -139,6 +171,8 @@ for row in "${rows[@]}"; do
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$outcome" "$test_name" >> "$out/results.tsv"
   if [ "$outcome" = killed ]; then
     killed=$((killed + 1))
+  elif [ "$outcome" = equivalent ]; then
+    equivalent=$((equivalent + 1))
   elif [ "$outcome" = survived ] && [ -n "${waived[$id]+set}" ]; then
     echo "mutants: $id survived, waived: ${waived[$id]}"
   else
@@ -146,7 +180,7 @@ for row in "${rows[@]}"; do
     bad=$((bad + 1))
   fi
 done
-echo "mutants: $killed killed of ${#rows[@]}, results in $out/results.tsv"
+echo "mutants: $killed killed and $equivalent proved equivalent of ${#rows[@]}, results in $out/results.tsv"
 if [ "$bad" -ne 0 ]; then
   echo "mutants: FAILED, $bad rows neither killed nor waived" >&2
   exit 1
