@@ -210,6 +210,11 @@ PROTOCOL_TESTS := test_l2_evict_after_snoop_response test_mshr_miss_held_behind_
 TESTS += $(PROTOCOL_TESTS)
 $(foreach t,$(PROTOCOL_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 
+# Directed tests for mutant rows that the other tests miss
+MUTANT_TESTS := mshr_flush_victim_room
+TESTS += $(MUTANT_TESTS)
+$(foreach t,$(MUTANT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
 # Random top-level tests on five fixed seeds: seed 1 under the plain name and
 # seeds 2 to 5 as <name>_seed<n>. A seed that failed once stays in the list.
 # The litmus tests are left out, because each already runs hundreds of
