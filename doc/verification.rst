@@ -2081,9 +2081,17 @@ missing result is reported as such and fails the run, as does a survivor
 that is not waived. To try the rows of units that are not enabled, you set
 ``MUTANT_UNITS`` (for example ``make mutants MUTANT_UNITS="sfl_sq sfl_cfg"``).
 
-The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq`` and
-``sfl_cfg`` are enabled. The rows of ``sfl_lq``, ``sfl_dcache``, ``sfl_mshr``
-and ``sfl_amo`` are drawn but were not run.
+A row whose test column reads ``eqy`` is proved equivalent instead of being
+run. The script applies the row to its copy as usual and runs
+``dv/mutants/equivalence/<id>.eqy``, with the product RTL as the gold design
+and the copy as the gate. The row counts only when eqy reports PASS, and a
+missing eqy or proof file, a failed proof or a time-out
+(``MUTANT_PROOF_TIMEOUT``, 1,800 s by default) fails the run.
+
+The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq``,
+``sfl_cfg`` and ``sfl_mshr`` are enabled. The rows of ``sfl_dcache`` were run
+but are not enabled, because three of them survive without a test or a proof.
+The rows of ``sfl_lq`` and ``sfl_amo`` are drawn but were not run.
 
 .. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
    :header-rows: 1
@@ -2099,7 +2107,8 @@ and ``sfl_amo`` are drawn but were not run.
    * - M014
      - ``sfl_sb``
      - ``sb``
-     - survived, waived without a proof of equivalence (``dv/mutants/waived.txt``)
+     - survived, also against the ``err_*`` tests, waived without a proof of
+       equivalence (``dv/mutants/waived.txt``)
    * - M005
      - ``sfl_mdp``
      - ``mdp``
@@ -2124,6 +2133,42 @@ and ``sfl_amo`` are drawn but were not run.
      - ``sfl_sq``
      - ``lsu_random``
      - killed, store addresses are never recorded and 5,544 load values are wrong
+   * - M019
+     - ``sfl_dcache``
+     - ``lsu_hit_miss``
+     - killed by ``a_shared_read_one_row`` in cycle 195 (``lsu_random``
+       needs 550 cycles)
+   * - M020
+     - ``sfl_dcache``
+     - ``lsu_random``
+     - survived, not resolved
+   * - M021
+     - ``sfl_dcache``
+     - ``lsu_random``
+     - survived, not resolved
+   * - M022
+     - ``sfl_dcache``
+     - ``lsu_random``
+     - survived, not resolved
+   * - M023
+     - ``sfl_mshr``
+     - ``mshr_flush_victim_room``
+     - killed by ``a_victim_leaves_cbo_entry`` about 390 cycles after the
+       apply request
+   * - M024, M027
+     - ``sfl_mshr``
+     - ``eqy``
+     - proved equivalent
+   * - M025
+     - ``sfl_mshr``
+     - ``lsu_random``
+     - killed in cycle 10 by the port check that the L1 accepts every
+       response after reset
+   * - M026
+     - ``sfl_mshr``
+     - ``lsu_random``
+     - killed by the cycle watchdog in cycle 33,461, a WriteBack tracker entry
+       is never freed
 
 The lines of rows M012, M013 and M015 of ``sfl_sb`` are gone since the drain
 was split into ``sfl_sb_drain``, so those rows left the table and M032 to
@@ -2134,6 +2179,47 @@ With the LSU built as a library and compiles through ``ccache``, the rows of
 ``sfl_agu``, ``sfl_sq`` and ``sfl_cfg`` 34 minutes, of which 16 went to the
 first bench build (``make mutants MUTANT_JOBS=2`` with ``MUTANT_UNITS``
 naming the three units, on an eight-core machine at a load of about 24).
+
+The proofs of M024 and M027 hold for the default build. M024 adds a pass to
+the loop that encodes the snoop send slot, and that pass ORs in
+``slot_t'(SNOOP_MAX)``, which truncates to zero. M027 changes the reset value
+of ``install_error_q``, which is read only while ``install_q`` is set, and
+every cycle that sets ``install_q`` also loads ``install_error_q``. Its eqy
+file leaves the two registers unmatched and merges the install stage into
+the partition of ``done_error_q``, so that the induction sees them together.
+
+M023 lets the victim engine evict into the release entries that the flush
+engine still needs for its pending lines. It survived ``lsu_random`` and the
+way and flush tests (``cfg_way_random``, ``cfg_all_random``,
+``dr07_way_disable_dirty``, ``cfg_way_disable_fill``, ``cfg_flush_snoop_all``,
+``cfg_reset_mid_flush``, ``dr12_flush_during_upgrade`` and
+``cfg_flush_sb_owner``), so ``mshr_flush_victim_room`` was written for it.
+The test dirties every line of the cache, with known lines in ways 0 to 3,
+then sends loads and stores to 112 fresh lines and disables ways 0 to 3
+while their misses evict. The L2 takes 150 cycles to acknowledge each
+WriteBack, so the release entries stay nearly full. Every line of ways 0 to 3
+must leave the L1 exactly once, with a WriteBack.
+
+The surviving rows of ``sfl_dcache`` are these:
+
+* M020 runs the loop that selects the hit word once past the last bank, so
+  it reads ``rdata_i`` and ``e4_bank_q`` out of range. Verilator reads those
+  bits as zero, so no test can see the row, and it survived ``lsu_random``
+  with seeds 1 to 5, ``lsu_hit_miss`` and ``lsu_macro_conflict``. eqy does
+  not prove it equivalent, because Yosys takes the out-of-range bits as
+  undefined and ``cache_word`` then differs.
+* M021 resets ``merge_valid_q`` to one. The data array then writes
+  ``merge_held_q`` into word 0 of set 0 in way 0 during reset and in the
+  first cycle after it, and marks that line busy for one cycle. The line is
+  invalid after reset and a fill writes every word of it, so none of this is
+  seen at the ports. It was not proved, because the written macro and the
+  line state lie in different modules.
+* M022 stops a store drain from setting the dirty bit. The dirty bits reach
+  only the ``dirty`` field of the coherence answer, which no client reads,
+  and the update enable of ``sfl_dcache_coh``, where a dirty line is always
+  in M and every change it can take from M already changes the state. The
+  row was not proved, because that needs the invariant that a dirty line is
+  in M, which holds across ``sfl_dcache_state`` and ``sfl_dcache_coh``.
 
 Note that M029 is caught by a single load in ``lsu_random``. A change of that
 test's stimulus can therefore let it survive, and the row must then get a
