@@ -2179,6 +2179,11 @@ With the LSU built as a library and compiles through ``ccache``, the rows of
 ``sfl_agu``, ``sfl_sq`` and ``sfl_cfg`` 34 minutes, of which 16 went to the
 first bench build (``make mutants MUTANT_JOBS=2`` with ``MUTANT_UNITS``
 naming the three units, on an eight-core machine at a load of about 24).
+The rows of ``sfl_dcache`` and ``sfl_mshr`` took 20 minutes, of which 4 went
+to the baseline runs of their three tests. A row took between 101 s and
+309 s, and the two proofs took 309 s (M024) and 101 s (M027), with
+``MUTANT_UNITS`` naming the two units on the same machine at a load of
+about 20.
 
 The proofs of M024 and M027 hold for the default build. M024 adds a pass to
 the loop that encodes the snoop send slot, and that pass ORs in
