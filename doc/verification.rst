@@ -2180,8 +2180,8 @@ With the LSU built as a library and compiles through ``ccache``, the rows of
 first bench build (``make mutants MUTANT_JOBS=2`` with ``MUTANT_UNITS``
 naming the three units, on an eight-core machine at a load of about 24).
 The rows of ``sfl_dcache`` and ``sfl_mshr`` took 20 minutes, of which 4 went
-to the baseline runs of their three tests. A row took between 101 s and
-309 s, and the two proofs took 309 s (M024) and 101 s (M027), with
+to the baseline runs of their three tests. A simulated row took between
+123 s and 206 s, and the proofs took 309 s (M024) and 101 s (M027), with
 ``MUTANT_UNITS`` naming the two units on the same machine at a load of
 about 20.
 
