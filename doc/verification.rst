@@ -2107,8 +2107,9 @@ The rows of ``sfl_lq`` and ``sfl_amo`` are drawn but were not run.
    * - M014
      - ``sfl_sb``
      - ``sb``
-     - survived, also against the ``err_*`` tests, waived without a proof of
-       equivalence (``dv/mutants/waived.txt``)
+     - survived, also against ``err_read_unique``, ``err_read_shared``,
+       ``err_upgrade`` and ``err_mixed`` (seeds 1 to 5), waived without a
+       proof of equivalence (``dv/mutants/waived.txt``)
    * - M005
      - ``sfl_mdp``
      - ``mdp``
@@ -2204,6 +2205,13 @@ then sends loads and stores to 112 fresh lines and disables ways 0 to 3
 while their misses evict. The L2 takes 150 cycles to acknowledge each
 WriteBack, so the release entries stay nearly full. Every line of ways 0 to 3
 must leave the L1 exactly once, with a WriteBack.
+
+M014 stops the store buffer from clearing the byte mask of an entry whose
+ownership request ended in an error. The entry stays valid for one more
+cycle, and a load that reaches E3 in that cycle forwards the dropped stores
+instead of waiting for a replay. The interface specification leaves the
+value of such a load open, and the reference model marks the line unknown at
+the bus error, so no check can see the row, and the waiver stays.
 
 The surviving rows of ``sfl_dcache`` are these:
 
