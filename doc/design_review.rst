@@ -49,8 +49,13 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - Owned bit per SB entry, cleared by snoop or eviction and requested
        again at the drain point. Victim selection and the flush engine skip
-       lines with a live MSHR, the draining SB entry or an AMO lock.
-     - ``dr03_snoop_sb_nonhead``, ``dr03_thrash_during_drain``
+       lines with a live MSHR, the draining SB entry or an AMO lock. Under
+       TSO the drain point is the four oldest entries. With only the oldest
+       entry, snoops took the lines of the waiting entries, each entry cost
+       one L2 round trip at the head, and a mode switch under that traffic
+       was not acknowledged within the 3,000-cycle watchdog.
+     - ``dr03_snoop_sb_nonhead``, ``dr03_thrash_during_drain``,
+       ``sb_epoch_mode_change`` (seeds 1 to 5)
      - passes (``make test``)
    * - DR-04
      - ``amoadd.d`` then ``ld`` of the same word. The load forwarded rs2 from

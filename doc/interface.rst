@@ -267,6 +267,14 @@ ownership of its line (E or M) as soon as it is allocated, whatever its
 position, and it writes into the L1 only while it owns the line. A fence and a
 mode change take no entry.
 
+A snoop, an eviction or a way flush can take the line from an entry that has
+not yet written it. The entry then asks for ownership again once it reaches
+the drain point, which is the four oldest entries under TSO and the oldest
+epoch under RVWMO. Under TSO the three entries behind the oldest one
+therefore have their requests in flight while it writes, so the buffer does
+not spend a whole L2 round trip on each entry when snoops keep taking lines
+from waiting entries.
+
 A store is visible to the hart's own loads from the cycle after it enters the
 buffer (they forward from the entry or wait for it). It becomes visible to
 other harts when its word is written into the L1. A snoop to a line whose
@@ -1412,6 +1420,11 @@ With one fully dirty way of 128 lines and the L2 answering in 30 cycles, a way
 disable completes within 600 cycles of *t*. A memory model change completes
 within 150 cycles of the drain of the last older committed store, when the
 older loads have already retired.
+
+The drain before a memory model change is bounded by the stores that are
+already in the SQ and the store buffer, because dispatch is stopped from
+*t+1* and only older stores can still be committed. How long it takes
+depends on the L2 latency and on snoops to the lines of those stores.
 
 Reset during an apply
 ~~~~~~~~~~~~~~~~~~~~~

@@ -459,7 +459,10 @@ On ``M`` or ``E`` it is owned and keeps the way. Otherwise it sends
 ``MISS_OWN`` (``have_shared`` and ``way`` set for a line in S) and checks again
 after the MSHR's ``fill_done``. A ``line_lost`` event clears the owned bit of
 every entry of that line. A lost entry asks again at the drain point, which is
-the oldest live entry under TSO and the oldest epoch under RVWMO. The next
+the oldest live entry and the slots up to three behind the head under TSO,
+and the oldest epoch under RVWMO. Asking only at the oldest entry cost one L2
+round trip per entry under TSO once snoops took lines from waiting entries,
+and a mode switch then waited thousands of cycles for the drain. The next
 ownership check and the next ``MISS_OWN`` are picked, oldest first, one cycle
 before they are presented, and the pick leaves out the request being
 presented, so checks still go back to back. A ``MISS_OWN`` whose entry leaves

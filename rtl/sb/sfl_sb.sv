@@ -41,6 +41,7 @@ module sfl_sb
   localparam int unsigned CountW = SB_IDX_W + 1;
   localparam int unsigned CheckSlots = 3;
   localparam int unsigned HighWater = 12;
+  localparam int unsigned AskWindow = 4;
   localparam int unsigned StarveLimit = 4;
   localparam int unsigned StarveW = $clog2(StarveLimit + 1);
   localparam logic [CountW-1:0] FullCount = CountW'(SB_DEPTH);
@@ -467,6 +468,21 @@ module sfl_sb
     .index_o (oldest_idx)
   );
 
+  // Find the entries that ask again for a lost line. Under TSO these are the
+  // four oldest slots, not only the oldest entry, so that their ownership
+  // requests overlap the writes ahead of them. Otherwise every entry that a
+  // snoop robbed while it waited costs a whole L2 round trip at the head.
+  entry_vec_t drain_point;
+
+  always_comb begin
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      sb_idx_t distance;
+      distance = sb_idx_t'(i) - head_idx;
+      drain_point[i] = tso ? (oldest_live[i] || (distance < sb_idx_t'(AskWindow)))
+                           : in_oldest_epoch[i];
+    end
+  end
+
   // Update entries
   entry_vec_t valid_d;
   entry_vec_t drop;
@@ -480,7 +496,7 @@ module sfl_sb
       logic        target;
       entry          = ctrl_q[i];
       target         = write_fire && write_store && (target_idx == sb_idx_t'(i));
-      at_drain_point = tso ? oldest_live[i] : in_oldest_epoch[i];
+      at_drain_point = drain_point[i];
       drop[i]        = 1'b0;
       way_write[i]   = 1'b0;
 
