@@ -32,8 +32,8 @@ lands. The status column is updated whenever the test suite runs.
        store buffer and a snoop meets a filling MSHR)
      - ``dr01_mode_switch_mp`` passes on the behavioral four-LSU bench
        (``tb_ideal_dr01_mode_switch_mp``) and was not run on the RTL;
-       ``cfg_mode_switch_busy_sc`` passes; ``sb_epoch_mode_change`` fails
-       (known issue)
+       ``cfg_mode_switch_busy_sc`` passes; ``sb_epoch_mode_change`` passes
+       on seeds 1 to 5 (``make test``)
    * - DR-02
      - A load issued 0 to 2 cycles after an overlapping store searched the SQ
        before the store's address was written, and the store's CAM saw only

@@ -271,9 +271,8 @@ A snoop, an eviction or a way flush can take the line from an entry that has
 not yet written it. The entry then asks for ownership again once it reaches
 the drain point, which is the four oldest entries under TSO and the oldest
 epoch under RVWMO. Under TSO the three entries behind the oldest one
-therefore have their requests in flight while it writes, so the buffer does
-not spend a whole L2 round trip on each entry when snoops keep taking lines
-from waiting entries.
+therefore ask again while it writes, so the buffer does not spend a whole L2
+round trip on each entry when snoops keep taking lines from waiting entries.
 
 A store is visible to the hart's own loads from the cycle after it enters the
 buffer (they forward from the entry or wait for it). It becomes visible to

@@ -1248,12 +1248,11 @@ behavioral LSU the memory image is observed every cycle instead.
    * - ``sb_epoch_mode_change``
      - The same groups with no fence, and a model switch applied at random
        points while the stores flow.
-     - fails: a switch to RVWMO requested in cycle 4184 is not acknowledged
-       before the 3,000-cycle watchdog fires. The store buffer is still
-       draining then, because snoops take back lines that its entries owned,
-       and the interface specification gives no bound on that drain. With the
-       watchdog raised in a run that was not kept, the switch was acknowledged
-       6,947 cycles after the request and every visibility check passed.
+     - passes on seeds 1 to 5 (``sb_epoch_mode_change`` and
+       ``sb_epoch_mode_change_seed2`` to ``_seed5``, ``make test``). Between
+       23 and 33 switches are acknowledged per seed, the longest 1,737 cycles
+       after its request (seed 4), and 1,216 to 1,344 visibility checks are
+       decided per seed.
    * - ``sb_epoch_amo``, ``sb_epoch_lr``, ``sb_epoch_sc``,
        ``sb_epoch_release``
      - Four rounds alternating RVWMO and TSO, each of 24 groups of the same
