@@ -1065,6 +1065,11 @@ cycles. The reservation is valid from the cycle in which the LR's result is on
 succeeds only if the reservation is valid and its line is the SC's line when
 the SC performs. Any size of SC in the line matches.
 
+Nothing holds a snoop before the window opens. A snoop that the L1 accepted
+on the snoop channel before the LR's result can take the line after the LR
+has read it, and the reservation then ends in the cycle in which it is set,
+so the SC fails.
+
 During the window the reservation resists the loss of its line. A snoop to
 the reserved line is held for at most 8 cycles, counted from the first cycle
 in which a snoop to that line is refused. If the SC performs within that

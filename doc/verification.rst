@@ -729,6 +729,18 @@ and SC result must equal the trace, and every load of the trace must retire.
 The reference model checks the same loads against its own program-order
 view.
 
+The trace records one pass through each LR/SC retry loop, so the replay
+cannot run a failed SC again, and every SC must succeed where the trace has
+it succeed. A snoop to the reserved line may end the reservation under the
+interface specification (Reservation): a snoop accepted before the LR's
+result, a snoop still refused when its 8-cycle hold runs out, and any snoop
+after the 64-cycle window. The injector therefore never snoops the line of
+an LR from the cycle in which the core model fetches the LR until the
+reservation ends with an SC or the next LR, and the core model fetches an LR
+only after every snoop to its line has been answered. Every other line is
+snooped as before. The test reports how many snoop draws lost a line in this
+way. ``replay_atomic_lrsc`` runs on seeds 1 to 5.
+
 L2 errors
 ---------
 
@@ -1569,9 +1581,10 @@ the tree merged from the integration branch before the store buffer drain
 was split into ``sfl_sb_drain``, with 101 of the 106 tests merged (the five
 left out are listed under Tests).
 
-On the tree with ``sfl_sb_drain``, ``replay_atomic_lrsc`` fails on the
-coverage bench and in ``make test`` alike, and it is now in the known-failing
-list, so its data is left out of the merge.
+On the tree with ``sfl_sb_drain``, ``replay_atomic_lrsc`` failed on the
+coverage bench and in ``make test`` alike, so its data is left out of the
+merge. It passes since the replay keeps its snoops off reserved lines
+(Program replay), and the coverage run has not been repeated since.
 
 .. list-table:: Coverage of ``rtl/`` after exclusions (``make coverage``)
    :header-rows: 1

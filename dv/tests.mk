@@ -230,6 +230,9 @@ $(foreach t,mh_random $(addprefix mh_random_seed,$(EXTRA_SEEDS)),$(eval TIMEOUT_
 # dr03_snoop_sb_nonhead already keeps seeds 2 and 5, which failed once
 $(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))
 
+# replay_atomic_lrsc lost an SC to snoop noise on seed 1, so it runs on all five seeds
+$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,replay_atomic_lrsc,$(s))))
+
 # The four-LSU bench shares its LSU library with the one-LSU bench, so its
 # tests run in make test. Those listed in FOUR_LSU_LONG run too long for CI
 # and join the run only with SLOW=1. The four-LSU tests go first, because

@@ -136,8 +136,14 @@ class sfl_tb_l2_port;
   endfunction
 endclass
 
+// Lines that the snoop injector leaves alone
+virtual class sfl_tb_snoop_filter;
+  pure virtual function bit quiet(int hart, logic [41:0] line);
+endclass
+
 class sfl_tb_l2;
   sfl_tb_l2_knobs knobs;
+  sfl_tb_snoop_filter filter;
   sfl_tb_memory memory;
   sfl_tb_refmodel refmodel;
   sfl_tb_core cores[];
@@ -156,6 +162,7 @@ class sfl_tb_l2;
   int unsigned snoops_sent;
   int unsigned snoops_injected;
   int unsigned snoop_categories[string];
+  int unsigned quiet_draws;
   int unsigned errors_sent;
   int unsigned errors_by_op[l2_req_op_e];
   int unsigned bus_errors_seen;
@@ -412,9 +419,28 @@ class sfl_tb_l2;
         if (entry.owner != hart && !entry.sharers[hart]) candidates.push_back(line_pool[i]);
       end
     end
+
+    // Drop the lines that the filter keeps quiet, and draw from the rest
+    if (filter != null) begin
+      logic [41:0] kept[$];
+      foreach (candidates[i]) if (!line_quiet(hart, candidates[i])) kept.push_back(candidates[i]);
+      if (kept.size() != candidates.size()) quiet_draws++;
+      candidates = kept;
+    end
     if (candidates.size() == 0) return;
     line = candidates[$urandom_range(candidates.size() - 1)];
     void'(inject(hart, line, sfl_tb_random::chance(50) ? SNP_TO_INVALID : SNP_TO_SHARED, category));
+  endfunction
+
+  function bit line_quiet(int hart, logic [41:0] line);
+    return filter != null && filter.quiet(hart, line);
+  endfunction
+
+  // Report a snoop to the line that is queued or not yet answered
+  function bit snoop_outstanding(int hart, logic [41:0] line);
+    foreach (ports[hart].snoop_queue[i]) if (ports[hart].snoop_queue[i].snoop.addr == line) return 1;
+    foreach (ports[hart].snoop_open[id]) if (ports[hart].snoop_open[id].snoop.addr == line) return 1;
+    return 0;
   endfunction
 
   // Send a snoop ahead of any waiting request for the line
@@ -422,6 +448,10 @@ class sfl_tb_l2;
     sfl_tb_dir_line entry = dir(line);
     sfl_tb_l2_txn txn;
     if (entry.busy) return 0;
+    if (line_quiet(hart, line)) begin
+      quiet_draws++;
+      return 0;
+    end
     txn = new();
     txn.injected = 1;
     txn.snoop_op = op;
