@@ -998,6 +998,16 @@ cycle and operation where each first went wrong.
        Reference model section.
      - DR-12
      - passes (21 SCs succeed, 27 fail)
+   * - ``amo_snoop_lock``
+     - 64 rounds on four lines owned in M. Each round runs an AMO (every
+       operation, .D and .W) or an LR/SC pair on one word and injects
+       SnpToInvalid or SnpToShared of the line 0 to 15 cycles after the op's
+       commit, so that the snoops sweep the line lock. The reference model
+       checks every result and the final memory, and at least one snoop must
+       be presented before the op's result and answered after it.
+     -
+     - passes (40 of 64 snoops presented before the result and answered
+       after it, seed 1)
    * - ``amo_cbo``
      - CBO.CLEAN, CBO.FLUSH, CBO.INVAL (after a CLEAN) and CBO.ZERO on dirty
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and

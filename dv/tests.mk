@@ -42,6 +42,7 @@ LSU_MIN_TESTS := lsu_min_random
 LSU_TESTS += xl_sv39_pages xl_sv48_pages xl_permissions xl_split_fault xl_pmp_pma xl_walks xl_sfence_asid \
              dr10_remap sr5_sfence_split_superpage sr6_speculative_dirty \
              amo_ops amo_lrsc amo_cbo amo_prefetch amo_random dr12_lrsc_way_disable
+LSU_TESTS += amo_snoop_lock
 TESTS += $(LSU_TESTS) $(LSU4_TESTS) $(LSU_MIN_TESTS)
 $(foreach t,$(LSU_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(LSU4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))

@@ -117,6 +117,7 @@ class sfl_tb_tests;
       "amo_ops": amo_ops();
       "amo_lrsc": amo_lrsc();
       "amo_cbo": amo_cbo();
+      "amo_snoop_lock": amo_snoop_lock();
       "amo_prefetch": amo_prefetch();
       "amo_random": amo_random();
       "dr12_lrsc_way_disable": dr12_lrsc_way_disable();

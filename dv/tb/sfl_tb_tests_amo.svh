@@ -207,6 +207,65 @@
     finish_run();
   endtask
 
+  // A snoop to the line of an AMO or SC in each cycle from its commit to its result
+  task amo_snoop_lock();
+    logic [41:0] lines[$];
+    int unsigned crossed = 0;
+    int unsigned snooped = 0;
+    new_env();
+    quiet_core(0);
+    region(42'h277_0000, 4, 1, lines);
+    start();
+    for (int round = 0; round < 64; round++) begin
+      sfl_tb_list_stimulus list = new();
+      logic [41:0] line = lines[round % 4];
+      logic [63:0] va = {16'h0, line, 3'(round / 4), 3'b000};
+      int unsigned offset = round % 16;
+      bit conditional = round % 4 == 3;
+      l2_snp_op_e snoop_op = round % 2 == 0 ? SNP_TO_INVALID : SNP_TO_SHARED;
+      int unsigned answers_before;
+      longint unsigned presented;
+      longint unsigned began;
+      sfl_tb_op op;
+
+      // Own the line in M, then run the op on one of its words
+      warm_line(0, line);
+      if (conditional) begin
+        void'(add_lr(list, va, SIZE_D));
+        op = add_sc(list, va, SIZE_D, sfl_tb_random::word());
+      end else begin
+        op = add_amo(list, amo_op_e'(round % 9), va, round % 8 < 4 ? SIZE_D : SIZE_W, sfl_tb_random::word());
+      end
+      start_list(0, list);
+
+      // Inject the snoop a set number of cycles after the op's commit
+      began = sfl_tb_log::cycle;
+      while (!op.sq_committed && sfl_tb_log::cycle - began < 2000) env.step();
+      if (!op.sq_committed) begin
+        sfl_tb_log::error($sformatf("amo lock: round %0d, %s was not committed", round, op.describe()));
+        break;
+      end
+      repeat (offset) env.step();
+      answers_before = env.l2.answers.size();
+      while (!env.l2.inject(0, line, snoop_op, "atomic line")) env.step();
+      presented = sfl_tb_log::cycle;
+      env.run_until_idle();
+      while (env.l2.answers.size() == answers_before && sfl_tb_log::cycle - presented < 200) env.step();
+
+      // Count the snoops that arrived before the result and were answered after it
+      if (env.l2.answers.size() == answers_before) begin
+        sfl_tb_log::error($sformatf("amo lock: round %0d, snoop to line %h not answered", round, line));
+        continue;
+      end
+      snooped++;
+      if (op.done && presented < op.done_cycle && env.l2.answers[$].cycle > op.done_cycle) crossed++;
+    end
+    sfl_tb_log::info($sformatf("amo lock: %0d snoops, %0d presented before the op's result and answered after it",
+                               snooped, crossed));
+    if (crossed == 0) sfl_tb_log::error("amo lock: no snoop met an AMO or SC while it held its line");
+    finish_run();
+  endtask
+
   // CBO.CLEAN, CBO.FLUSH, CBO.INVAL and CBO.ZERO, checked at the L2 port and by later loads
   task amo_cbo();
     logic [41:0] lines[$];
