@@ -2104,9 +2104,9 @@ missing result is reported as such and fails the run, as does a survivor
 that is not waived. To try the rows of units that are not enabled, you set
 ``MUTANT_UNITS`` (for example ``make mutants MUTANT_UNITS="sfl_sq sfl_cfg"``).
 
-The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq`` and
-``sfl_cfg`` are enabled. The rows of ``sfl_lq``, ``sfl_dcache``, ``sfl_mshr``
-and ``sfl_amo`` are drawn but were not run.
+The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq``,
+``sfl_cfg`` and ``sfl_amo`` are enabled. The rows of ``sfl_lq``,
+``sfl_dcache`` and ``sfl_mshr`` are drawn but were not run.
 
 .. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
    :header-rows: 1
@@ -2147,6 +2147,12 @@ and ``sfl_amo`` are drawn but were not run.
      - ``sfl_sq``
      - ``lsu_random``
      - killed, store addresses are never recorded and 5,544 load values are wrong
+   * - M031
+     - ``sfl_amo``
+     - ``amo_snoop_lock``
+     - killed in cycle 3,005 by the assertion ``a_locked_line_kept``, a snoop
+       took the line of an AMO between its read and its write (it survived
+       ``amo_ops``, which sends no snoops)
 
 The lines of rows M012, M013 and M015 of ``sfl_sb`` are gone since the drain
 was split into ``sfl_sb_drain``, so those rows left the table and M032 to
