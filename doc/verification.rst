@@ -729,6 +729,18 @@ and SC result must equal the trace, and every load of the trace must retire.
 The reference model checks the same loads against its own program-order
 view.
 
+The trace records one pass through each LR/SC retry loop, so the replay
+cannot run a failed SC again, and every SC must succeed where the trace has
+it succeed. A snoop to the reserved line may end the reservation under the
+interface specification (Reservation): a snoop accepted before the LR's
+result, a snoop still refused when its 8-cycle hold runs out, and any snoop
+after the 64-cycle window. The injector therefore never snoops the line of
+an LR from the cycle in which the core model fetches the LR until the
+reservation ends with an SC or the next LR, and the core model fetches an LR
+only after every snoop to its line has been answered. Every other line is
+snooped as before. The test reports how many snoop draws lost a line in this
+way. ``replay_atomic_lrsc`` runs on seeds 1 to 5.
+
 L2 errors
 ---------
 
@@ -986,6 +998,16 @@ cycle and operation where each first went wrong.
        Reference model section.
      - DR-12
      - passes (21 SCs succeed, 27 fail)
+   * - ``amo_snoop_lock``
+     - 64 rounds on four lines owned in M. Each round runs an AMO (every
+       operation, .D and .W) or an LR/SC pair on one word and injects
+       SnpToInvalid or SnpToShared of the line 0 to 15 cycles after the op's
+       commit, so that the snoops sweep the line lock. The reference model
+       checks every result and the final memory, and at least one snoop must
+       be presented before the op's result and answered after it.
+     -
+     - passes (40 of 64 snoops presented before the result and answered
+       after it, seed 1)
    * - ``amo_cbo``
      - CBO.CLEAN, CBO.FLUSH, CBO.INVAL (after a CLEAN) and CBO.ZERO on dirty
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
@@ -1568,9 +1590,10 @@ the tree merged from the integration branch before the store buffer drain
 was split into ``sfl_sb_drain``, with 101 of the 106 tests merged (the five
 left out are listed under Tests).
 
-On the tree with ``sfl_sb_drain``, ``replay_atomic_lrsc`` fails on the
-coverage bench and in ``make test`` alike, and it is now in the known-failing
-list, so its data is left out of the merge.
+On the tree with ``sfl_sb_drain``, ``replay_atomic_lrsc`` failed on the
+coverage bench and in ``make test`` alike, so its data is left out of the
+merge. It passes since the replay keeps its snoops off reserved lines
+(Program replay), and the coverage run has not been repeated since.
 
 .. list-table:: Coverage of ``rtl/`` after exclusions (``make coverage``)
    :header-rows: 1
@@ -2093,9 +2116,9 @@ missing eqy or proof file, a failed proof or a time-out
 (``MUTANT_PROOF_TIMEOUT``, 1,800 s by default) fails the run.
 
 The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq``,
-``sfl_cfg``, ``sfl_lq`` and ``sfl_mshr`` are enabled. The rows of ``sfl_dcache`` were run
-but are not enabled, because three of them survive without a test or a proof.
-The row of ``sfl_amo`` is drawn but was not run.
+``sfl_cfg``, ``sfl_lq``, ``sfl_mshr`` and ``sfl_amo`` are enabled. The rows
+of ``sfl_dcache`` were run but are not enabled, because three of them survive
+without a test or a proof.
 
 .. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
    :header-rows: 1
@@ -2198,6 +2221,12 @@ The row of ``sfl_amo`` is drawn but was not run.
      - ``lsu_random``
      - killed by the cycle watchdog in cycle 33,461, a WriteBack tracker entry
        is never freed
+   * - M031
+     - ``sfl_amo``
+     - ``amo_snoop_lock``
+     - killed in cycle 3,005 by the assertion ``a_locked_line_kept``, a snoop
+       took the line of an AMO between its read and its write (it survived
+       ``amo_ops``, which sends no snoops)
 
 The lines of rows M012, M013 and M015 of ``sfl_sb`` are gone since the drain
 was split into ``sfl_sb_drain``, so those rows left the table and M032 to

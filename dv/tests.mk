@@ -42,6 +42,7 @@ LSU_MIN_TESTS := lsu_min_random
 LSU_TESTS += xl_sv39_pages xl_sv48_pages xl_permissions xl_split_fault xl_pmp_pma xl_walks xl_sfence_asid \
              dr10_remap sr5_sfence_split_superpage sr6_speculative_dirty \
              amo_ops amo_lrsc amo_cbo amo_prefetch amo_random dr12_lrsc_way_disable
+LSU_TESTS += amo_snoop_lock
 TESTS += $(LSU_TESTS) $(LSU4_TESTS) $(LSU_MIN_TESTS)
 $(foreach t,$(LSU_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(LSU4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
@@ -237,6 +238,8 @@ $(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))
 
 # A mode switch under store traffic and snoops, on seeds 2 to 5 as well
 $(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,sb_epoch_mode_change,$(s))))
+# replay_atomic_lrsc lost an SC to snoop noise on seed 1, so it runs on all five seeds
+$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,replay_atomic_lrsc,$(s))))
 
 # The four-LSU bench shares its LSU library with the one-LSU bench, so its
 # tests run in make test. Those listed in FOUR_LSU_LONG run too long for CI
