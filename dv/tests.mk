@@ -230,6 +230,13 @@ $(foreach t,mh_random $(addprefix mh_random_seed,$(EXTRA_SEEDS)),$(eval TIMEOUT_
 # dr03_snoop_sb_nonhead already keeps seeds 2 and 5, which failed once
 $(foreach s,3 4,$(eval $(call seeded_test,dr03_snoop_sb_nonhead,$(s))))
 
+# Snoop answer bound with the holds stacked on one line, and the apply point of the
+# translation, PMP and PMA inputs under random traffic, each on five seeds
+BOUND_TESTS := snoop_bound_stack xl_apply_point
+TESTS += $(BOUND_TESTS)
+$(foreach t,$(BOUND_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(BOUND_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
+
 # The four-LSU bench shares its LSU library with the one-LSU bench, so its
 # tests run in make test. Those listed in FOUR_LSU_LONG run too long for CI
 # and join the run only with SLOW=1. The four-LSU tests go first, because

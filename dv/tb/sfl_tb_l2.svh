@@ -97,6 +97,14 @@ typedef struct {
   longint unsigned cycle;
 } sfl_tb_snoop_answer_t;
 
+typedef struct {
+  int              hart;
+  logic [41:0]     line;
+  l2_snp_op_e      op;
+  longint unsigned presented;
+  int unsigned     wait_cycles;
+} sfl_tb_snoop_wait_t;
+
 class sfl_tb_l2_port;
   int hart;
   virtual sfl_lsu_if vif;
@@ -148,6 +156,7 @@ class sfl_tb_l2;
   bit error_line[int][logic [41:0]];
   logic [511:0] write_after_snoop[logic [41:0]];
   sfl_tb_snoop_answer_t answers[$];
+  sfl_tb_snoop_wait_t waits[$];
   int unsigned reads_of_line[logic [41:0]];
   longint unsigned fill_done_cycle[logic [41:0]];
 
@@ -707,6 +716,7 @@ class sfl_tb_l2;
       int unsigned wait_cycles = int'(sfl_tb_log::cycle - snoop.presented);
       snoop.answered = 1;
       if (wait_cycles > max_snoop_response) max_snoop_response = wait_cycles;
+      waits.push_back('{hart, snoop.snoop.addr, snoop.snoop.op, snoop.presented, wait_cycles});
       if (wait_cycles > snoop_budget)
         sfl_tb_log::error($sformatf("l2 %0d: snoop to line %h answered after %0d cycles, budget %0d", hart,
                                     snoop.snoop.addr, wait_cycles, snoop_budget));

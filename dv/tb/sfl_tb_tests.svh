@@ -4,6 +4,7 @@ typedef class sfl_tb_cfg_tests;
 typedef class sfl_tb_sb_tests;
 typedef class sfl_tb_mdp_tests;
 typedef class sfl_tb_order_tests;
+typedef class sfl_tb_bound_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -101,6 +102,11 @@ class sfl_tb_tests;
         sfl_tb_mdp_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_mdp();
+      end
+      "snoop_bound_stack", "xl_apply_point": begin
+        sfl_tb_bound_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_bounds();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1112,3 +1118,4 @@ endclass
 `include "sfl_tb_tests_sb.svh"
 `include "sfl_tb_tests_order.svh"
 `include "sfl_tb_tests_mdp.svh"
+`include "sfl_tb_tests_bounds.svh"
