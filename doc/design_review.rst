@@ -69,8 +69,11 @@ lands. The status column is updated whenever the test suite runs.
      - high
      - A just-filled line holds snoops until its merged loads have replayed
        once, at most 16 cycles. Merged loads replay first.
-     - ``dr05_reader_writer`` with the cycle watchdog
-     - passes on the four-LSU bench (``make test SLOW=1``)
+     - ``dr05_reader_writer`` with the cycle watchdog; ``snoop_bound_stack``
+       (the hold stacked with the other snoop holds, answer time against 40
+       cycles)
+     - passes on the four-LSU bench (``make test SLOW=1``);
+       ``snoop_bound_stack`` passes on seeds 1 to 5 (worst answer 36 cycles)
    * - DR-05S
      - The store-side form of DR-05. A store buffer head missed on a line that
        another hart writes steadily. After every fill a snoop took the line
@@ -84,10 +87,12 @@ lands. The status column is updated whenever the test suite runs.
        12 cycles after the fill, and an error fill opens none.
      - ``dr05_sb_head_writer`` with the cycle watchdog;
        ``dr05_sb_head_snoop`` (one LSU, a snoop 1 to 8 cycles after every
-       fill, the head store must be in the next answer)
+       fill, the head store must be in the next answer);
+       ``snoop_bound_stack`` (store buffer entries waiting on a fill, stacked
+       with the other snoop holds)
      - ``dr05_sb_head_snoop`` passes (``make test``), and
        ``dr05_sb_head_writer`` passes on the four-LSU bench
-       (``make test SLOW=1``)
+       (``make test SLOW=1``); ``snoop_bound_stack`` passes on seeds 1 to 5
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -123,8 +128,10 @@ lands. The status column is updated whenever the test suite runs.
      - ``make synth`` timing report; ``dtlb`` unit test (superpage split by
        a TOR bound, PMP change clearing the DTLB); ``xl_pmp_pma`` (PMP
        boundary in a superpage, PMP changes followed by SFENCE.VMA),
-       ``sr5_sfence_split_superpage``
-     - ``dtlb``, ``xl_pmp_pma`` and ``sr5_sfence_split_superpage`` pass;
+       ``sr5_sfence_split_superpage``; ``xl_apply_point`` (PMP and PMA
+       changes at random points of random traffic, without SFENCE.VMA)
+     - ``dtlb``, ``xl_pmp_pma``, ``sr5_sfence_split_superpage`` and
+       ``xl_apply_point`` (seeds 1 to 5) pass;
        synthesis timing not run
    * - DR-09
      - SB data and the SSIT need more read ports than any macro has.
@@ -283,5 +290,6 @@ lands. The status column is updated whenever the test suite runs.
      - Snoops are served oldest first, and the wait behind other snoops comes
        out of the remaining 16 cycles.
      - ``make model`` (pipeline model); ``lsu_snoop`` measures the largest
-       response time
-     - model passes
+       response time; ``snoop_bound_stack`` sends 0 to 3 snoops to other
+       lines ahead of the one whose holds are stacked
+     - model passes; ``snoop_bound_stack`` passes on seeds 1 to 5

@@ -509,6 +509,26 @@ and of the self-checks on the behavioral LSU.
        sweeps the snoop or the second request across a window of cycles.
      - PM
      - pass
+   * - ``snoop_bound_stack``, ``snoop_bound_stack_seed2`` to ``_seed5``
+     - Every hold that may delay a snoop, stacked on one new line per round:
+       merged load misses, store buffer entries that wait for the fill, an
+       LR shortly before, an SC or AMO on the line, an LR whose SC waits
+       behind a store to another line, and a line first held in S that
+       needs an Upgrade. Twelve combinations, in RVWMO and TSO by turns,
+       with the L2 at its default latencies. The snoop of the line is sent
+       at an offset from the line's first request (every fourth cycle up to
+       8 cycles before the fill, then every second cycle up to about 60
+       cycles after it), behind 0 to 3 snoops to other held lines. Odd and
+       even seeds take alternate offsets and the snoop kind changes with
+       the seed, so the five seeds send both SnpToShared and SnpToInvalid at
+       every offset from 22 cycles on. Each answer must come within 40
+       cycles and follow the snoop outcome table for the state the L2
+       recorded (data from an M or E owner on SnpToInvalid, S for a held
+       copy on SnpToShared). The reference model checks the snoop data, the
+       loads and the final memory, and the core model checks every SC result
+       against the reservation. Reports the worst answer with its case.
+     - DR-05, PM-4
+     - pass on seeds 1 to 5; worst answer 36 cycles (seed 3)
 
 Litmus tests
 ------------
@@ -949,6 +969,23 @@ cycle and operation where each first went wrong.
        by address. A full fence removes the global entry.
      -
      - passes
+   * - ``xl_apply_point``, ``xl_apply_point_seed2`` to ``_seed5``
+     - 4,000 random loads and stores over eight pages that two ASIDs map to
+       other frames with other permissions. At 70 to 90 random points the
+       core model holds dispatch until every older op has retired, then
+       changes one of the ASID, the satp mode (Bare or Sv39), the privilege
+       (M, S or U), SUM, MXR, PMP entry 0 (a read-only or a closed 32 KiB
+       NAPOT region over one group of frames) or one attribute of a PMA
+       region, and dispatches the younger ops at once. Each op is expected
+       to run under the settings in force at its dispatch, so its fault,
+       ``tval`` and physical address (through the load values and the final
+       memory) must follow the apply point. Every kind of change must occur
+       at least three times. The change is made only after the older ops
+       have retired, the timing that the interface specification names for
+       a core, because the E2 cycle of an access is not seen at the ports.
+     -
+     - pass on seeds 1 to 5 (72 to 86 changes, 1,110 to 1,674 trapped ops
+       per run)
    * - ``dr10_remap``
      - Coherent page tables. The hart stores a new PTE through a mapping of
        the page table, runs SFENCE.VMA (by address, by ASID or all), and
@@ -1481,6 +1518,10 @@ tests on the default build (the runs behind ``make test``).
      - every test with snoops
      - 40 cycles
      - 25 cycles
+   * - largest snoop answer with every hold stacked on one line
+     - ``snoop_bound_stack`` (seeds 1 to 5)
+     - 40 cycles
+     - 36 cycles
    * - one fully dirty way disabled, L2 at 30 cycles, request to acknowledge
      - ``cfg_smoke``
      - 600 cycles

@@ -103,7 +103,7 @@ class sfl_tb_tests;
         extension.ideal = ideal;
         extension.run_mdp();
       end
-      "snoop_bound_stack", "xl_apply_point": begin
+      "snoop_bound_stack", "snoop_bound_stack_mh", "xl_apply_point": begin
         sfl_tb_bound_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_bounds();

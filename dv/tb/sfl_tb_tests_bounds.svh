@@ -21,7 +21,7 @@ class sfl_tb_apply_stimulus extends sfl_tb_random_stimulus;
   endfunction
 endclass
 
-// One main snoop of a stacked round and what it gave
+// One round snoop and what it gave
 typedef struct {
   int              combo;
   int              offset;
@@ -58,9 +58,6 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
   sfl_tb_bound_case_t worst_of_combo[COMBOS];
   int unsigned rounds_of_combo[COMBOS];
   int unsigned answers_by_kind[string];
-  int unsigned outcome_errors;
-  int unsigned sc_success_before;
-  int unsigned sc_failure_before;
 
   function new(sfl_tb_ports port_list, int unsigned lq_size, int unsigned sq_size, string test_name,
                int unsigned test_seed);
@@ -70,6 +67,7 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
   task run_bounds();
     case (name)
       "snoop_bound_stack": snoop_bound_stack();
+      "snoop_bound_stack_mh": snoop_bound_stack_mh();
       "xl_apply_point": apply_point();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
@@ -95,6 +93,11 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     endcase
   endfunction
 
+  static function string describe(sfl_tb_bound_case_t item);
+    return $sformatf("%s after %s, offset %0d after the request and %0d after the fill, %0d snoops ahead",
+                     item.op.name(), combo_name(item.combo), item.offset, item.after_fill, item.ahead);
+  endfunction
+
   // -------------------------------------------------------------------------
   // Port observer for the stacked rounds
   // -------------------------------------------------------------------------
@@ -106,6 +109,7 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
 
   function void observe_round();
     virtual sfl_lsu_if vif = harts[0];
+    int txn;
     if (vif.rst_n !== 1'b1) return;
 
     // Note the read requests, the first one of the round line and its releases
@@ -119,13 +123,11 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     end
 
     // Note the state each read granted, and the fill of the round line
-    if (vif.l2_rsp_valid === 1'b1 && vif.l2_rsp_ready === 1'b1 && vif.l2_rsp.last &&
-        vif.l2_rsp.op != L2_RSP_WB_ACK && !vif.l2_rsp.error && request_line.exists(
-            int'(vif.l2_rsp.txn)
-        )) begin
-      logic [41:0] line = request_line[int'(vif.l2_rsp.txn)];
-      grant_of[line] = vif.l2_rsp.grant;
-      if (line == round_line && fill_cycle == 0) fill_cycle = sfl_tb_log::cycle;
+    txn = int'(vif.l2_rsp.txn);
+    if (vif.l2_rsp_valid === 1'b1 && vif.l2_rsp_ready === 1'b1 && vif.l2_rsp.last && !vif.l2_rsp.error &&
+        vif.l2_rsp.op != L2_RSP_WB_ACK && request_line.exists(txn)) begin
+      grant_of[request_line[txn]] = vif.l2_rsp.grant;
+      if (request_line[txn] == round_line && fill_cycle == 0) fill_cycle = sfl_tb_log::cycle;
     end
   endfunction
 
@@ -219,6 +221,14 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     return list;
   endfunction
 
+  // Widen every op to an aligned doubleword, as the multi-hart reference model needs
+  static function void whole_words(sfl_tb_list_stimulus list);
+    foreach (list.ops[i]) begin
+      list.ops[i].size = SIZE_D;
+      list.ops[i].va = {list.ops[i].va[63:3], 3'b000};
+    end
+  endfunction
+
   // Bring the round line in as S: a load takes it in E, and SnpToShared leaves the copy shared
   task make_shared(logic [41:0] line);
     sfl_tb_list_stimulus list = new();
@@ -230,8 +240,7 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     while (!env.l2.inject(0, line, SNP_TO_SHARED, "bound setup")) tick();
     while (!env.l2.quiet() && sfl_tb_log::cycle - begin_cycle < 2000) tick();
     entry = env.l2.dir(line);
-    if (!entry.sharers[0])
-      sfl_tb_log::error($sformatf("bound: setup of line %h did not leave a shared copy", line));
+    if (!entry.sharers[0]) sfl_tb_log::error($sformatf("bound: setup of line %h left no shared copy", line));
   endtask
 
   // Send up to three snoops to other held lines, then the snoop of the round line behind them
@@ -246,10 +255,10 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
       if (other.owner == 0 || other.sharers[0]) others.push_back(line);
     end
     others.shuffle();
-    for (int i = 0; i < int'(ahead) && i < others.size(); i++)
-    void'(env.l2.inject(
-        0, others[i], sfl_tb_random::chance(50) ? SNP_TO_INVALID : SNP_TO_SHARED, "bound ahead"
-    ));
+    for (int i = 0; i < int'(ahead) && i < others.size(); i++) begin
+      l2_snp_op_e other_op = sfl_tb_random::chance(50) ? SNP_TO_INVALID : SNP_TO_SHARED;
+      void'(env.l2.inject(0, others[i], other_op, "bound ahead"));
+    end
     state.owner = entry.owner == 0;
     state.sharer = entry.sharers[0];
     state.releasing = env.l2.ports[0].releasing(round_line);
@@ -259,55 +268,31 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
   endfunction
 
   // Check the answer against the snoop outcome table for the state the directory recorded
-  function void check_outcome(sfl_tb_bound_case_t item, sfl_tb_bound_state_t state,
-                              sfl_tb_snoop_answer_t answer);
-    string where = $sformatf(
-        "%s, offset %0d, %s", combo_name(item.combo), item.offset, item.op.name()
-    );
+  function void check_outcome(sfl_tb_bound_case_t item, sfl_tb_bound_state_t state, sfl_tb_snoop_answer_t answer);
+    string seen = $sformatf("%s%s", answer.state.name(), answer.has_data ? " with data" : "");
+    string held = $sformatf("owner %0d, sharer %0d, grant %s", state.owner, state.sharer, state.grant.name());
     bit gone = state.releasing || released_since_inject;
     mesi_e expected_state = MESI_I;
     int expected_data = 0;
-    // An E copy that the hart has written since is M, and a committed store may write it at any time
+    answers_by_kind[$sformatf("%s %s", item.op.name(), seen)]++;
+
+    // An owner granted E may have written the line since, so only an M grant fixes the SnpToShared data
     if (!gone && state.owner) begin
       expected_state = item.op == SNP_TO_SHARED ? MESI_S : MESI_I;
-      expected_data  = item.op == SNP_TO_INVALID || state.grant == MESI_M ? 1 : -1;
+      expected_data = item.op == SNP_TO_INVALID || state.grant == MESI_M ? 1 : -1;
     end else if (!gone && state.sharer) begin
       expected_state = item.op == SNP_TO_SHARED ? MESI_S : MESI_I;
     end else if (gone) begin
       expected_data = -1;
     end
-    answers_by_kind[$sformatf(
-        "%s %s%s", item.op.name(), answer.state.name(), answer.has_data?" with data" : ""
-    )]++;
 
     // A release in flight may answer I, so only the data flag is held to the table then
-    if (answer.state != expected_state && !(gone && answer.state == MESI_I)) begin
-      outcome_errors++;
-      sfl_tb_log::error($sformatf(
-                        "bound: %s to line %h answered %s in cycle %0d, expected %s (owner %0d, sharer %0d, grant %s)",
-                        where,
-                        round_line,
-                        answer.state.name(),
-                        answer.cycle,
-                        expected_state.name(),
-                        state.owner,
-                        state.sharer,
-                        state.grant.name()
-                        ));
-    end
-    if (expected_data >= 0 && int'(answer.has_data) != expected_data) begin
-      outcome_errors++;
-      sfl_tb_log::error($sformatf(
-                        "bound: %s to line %h answered with data %0d in cycle %0d, expected %0d (owner %0d, grant %s)",
-                        where,
-                        round_line,
-                        answer.has_data,
-                        answer.cycle,
-                        expected_data,
-                        state.owner,
-                        state.grant.name()
-                        ));
-    end
+    if (answer.state != expected_state && !(gone && answer.state == MESI_I))
+      sfl_tb_log::error($sformatf("bound: %s: line %h answered %s in cycle %0d, expected %s (%s)", describe(item),
+                                  round_line, seen, answer.cycle, expected_state.name(), held));
+    if (expected_data >= 0 && int'(answer.has_data) != expected_data)
+      sfl_tb_log::error($sformatf("bound: %s: line %h answered %s in cycle %0d, expected data %0d (%s)",
+                                  describe(item), round_line, seen, answer.cycle, expected_data, held));
   endfunction
 
   // Run one combination with its snoop sent a given number of cycles after the line's first request
@@ -329,18 +314,8 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     list = combo_list(combo, {16'h0, round_line, 6'h0});
     start_list(0, list);
     begin_cycle = sfl_tb_log::cycle;
-    item = '{
-        combo: combo,
-        offset: offset,
-        after_fill: 0,
-        op: op,
-        ahead: ahead,
-        wait_cycles: 0,
-        presented: 0
-    };
-    while (!answered || hart_busy(
-        0
-    )) begin
+    item = '{combo: combo, offset: offset, after_fill: 0, op: op, ahead: ahead, wait_cycles: 0, presented: 0};
+    while (!answered || hart_busy(0)) begin
       tick();
 
       // Send the stack once the offset after the first request has passed
@@ -353,8 +328,7 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
       // Take the answer time of the round snoop
       while (sent && !timed && waits_seen < env.l2.waits.size()) begin
         sfl_tb_snoop_wait_t wait_item = env.l2.waits[waits_seen++];
-        if (wait_item.hart != 0 || wait_item.line != round_line || wait_item.presented < inject_cycle)
-          continue;
+        if (wait_item.hart != 0 || wait_item.line != round_line || wait_item.presented < inject_cycle) continue;
         item.wait_cycles = wait_item.wait_cycles;
         item.presented = wait_item.presented;
         timed = 1;
@@ -363,45 +337,25 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
       // Check the outcome once the last beat of the answer was taken
       while (sent && timed && !answered && answers_seen < env.l2.answers.size()) begin
         sfl_tb_snoop_answer_t answer = env.l2.answers[answers_seen++];
-        if (answer.hart != 0 || answer.line != round_line || answer.cycle < item.presented)
-          continue;
+        if (answer.hart != 0 || answer.line != round_line || answer.cycle < item.presented) continue;
         answered = 1;
+        item.after_fill = fill_cycle == 0 ? -1 : int'(item.presented) - int'(fill_cycle);
         check_outcome(item, state, answer);
       end
 
       if (sfl_tb_log::cycle - begin_cycle > 3000) begin
-        sfl_tb_log::error($sformatf(
-                          "bound: %s, offset %0d: no answer to %s of line %h within 3000 cycles (sent %0d)",
-                          combo_name(
-                              combo
-                          ),
-                          offset,
-                          op.name(),
-                          round_line,
-                          sent
-                          ));
-        env.watchdog("stacked snoop round did not finish");
+        sfl_tb_log::error($sformatf("bound: %s, offset %0d: %s of line %h not answered within 3000 cycles (sent %0d)",
+                                    combo_name(combo), offset, op.name(), round_line, sent));
+        env.watchdog("a stacked snoop round did not finish");
         return;
       end
     end
 
     // Keep the worst answer with the case that gave it
-    item.after_fill = fill_cycle == 0 ? -1 : int'(item.presented) - int'(fill_cycle);
     rounds_of_combo[combo]++;
     if (item.wait_cycles > BUDGET)
-      sfl_tb_log::error($sformatf(
-                        "bound: %s to line %h (%s, offset %0d after the request, %0d after the fill, %0d snoops ahead) answered after %0d cycles, bound %0d",
-                        op.name(),
-                        round_line,
-                        combo_name(
-                            combo
-                        ),
-                        offset,
-                        item.after_fill,
-                        ahead,
-                        item.wait_cycles,
-                        BUDGET
-                        ));
+      sfl_tb_log::error($sformatf("bound: %s: line %h answered after %0d cycles, bound %0d", describe(item),
+                                  round_line, item.wait_cycles, BUDGET));
     if (item.wait_cycles > worst.wait_cycles) worst = item;
     if (item.wait_cycles > worst_of_combo[combo].wait_cycles) worst_of_combo[combo] = item;
   endtask
@@ -415,15 +369,7 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     env.cores[0].knobs.dispatch_idle_pct = 0;
     env.cores[0].knobs.commit_idle_pct = 0;
     latency = env.l2.knobs.latency;
-    worst = '{
-        combo: 0,
-        offset: 0,
-        after_fill: 0,
-        op: SNP_TO_SHARED,
-        ahead: 0,
-        wait_cycles: 0,
-        presented: 0
-    };
+    worst = '{combo: 0, offset: 0, after_fill: 0, op: SNP_TO_SHARED, ahead: 0, wait_cycles: 0, presented: 0};
     foreach (worst_of_combo[c]) worst_of_combo[c] = worst;
     start();
     cfg_init();
@@ -434,16 +380,12 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
 
     // Sweep the snoop across the round: every fourth cycle while the read is outstanding, then every
     // second cycle. Odd and even seeds take the other half of the cycles, and the snoop kind alternates
-    // with the seed, so seeds 1 to 5 together place both kinds at every offset.
+    // with the seed, so seeds 1 to 5 together place both kinds at every offset of the dense part.
     for (int combo = 0; combo < COMBOS; combo++) begin
       mem_model_e model = (combo + seed) % 2 == 0 ? MODEL_RVWMO : MODEL_TSO;
       apply_model(0, model);
       sfl_tb_log::info($sformatf("bound: %s in %s", combo_name(combo), model.name()));
-      for (
-          int offset = int'(seed) % 4;
-          offset < int'(latency) + 60;
-          offset += offset < int'(latency) - 8 ? 4 : 2
-      ) begin
+      for (int offset = int'(seed) % 4; offset < int'(latency) + 60; offset += offset < int'(latency) - 8 ? 4 : 2) begin
         l2_snp_op_e op = (offset / 2 + combo + int'(seed) / 2) % 2 == 0 ? SNP_TO_INVALID : SNP_TO_SHARED;
         int unsigned ahead = (offset / 2 + combo + int'(seed)) % 4;
         round_line = 42'h3c0_0000 + 42'(rounds);
@@ -451,34 +393,97 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
         bound_round(combo, offset, op, ahead);
         if (env.stopped) return;
       end
-      sfl_tb_log::info($sformatf(
-                       "bound: %s worst answer %0d cycles (%s, offset %0d, %0d after the fill, %0d ahead)",
-                       combo_name(
-                           combo
-                       ),
-                       worst_of_combo[combo].wait_cycles,
-                       worst_of_combo[combo].op.name(),
-                       worst_of_combo[combo].offset,
-                       worst_of_combo[combo].after_fill,
-                       worst_of_combo[combo].ahead
-                       ));
+      sfl_tb_log::info($sformatf("bound: %s, %0d rounds, worst answer %0d cycles (%s)", combo_name(combo),
+                                 rounds_of_combo[combo], worst_of_combo[combo].wait_cycles,
+                                 describe(worst_of_combo[combo])));
     end
 
     // Report the worst case and the answers seen
-    foreach (answers_by_kind[k])
-      sfl_tb_log::info($sformatf("bound: %0d answers %s", answers_by_kind[k], k));
-    sfl_tb_log::info($sformatf(
-                     "bound: SC results %0d success, %0d failure",
-                     env.cores[0].sc_results[0],
-                     env.cores[0].sc_results[1]
-                     ));
-    $display(
-        "MEASURE snoop answer with stacked holds: worst %0d cycles (bound %0d) over %0d rounds, %s after %s, offset %0d after the first request and %0d after the fill, %0d snoops ahead",
-        worst.wait_cycles, BUDGET, rounds, worst.op.name(), combo_name(worst.combo), worst.offset,
-        worst.after_fill, worst.ahead);
+    foreach (answers_by_kind[k]) sfl_tb_log::info($sformatf("bound: %0d answers %s", answers_by_kind[k], k));
+    sfl_tb_log::info($sformatf("bound: SC results %0d success, %0d failure", env.cores[0].sc_results[0],
+                               env.cores[0].sc_results[1]));
+    $display("MEASURE snoop answer with stacked holds: worst %0d cycles (bound %0d) over %0d rounds, %s",
+             worst.wait_cycles, BUDGET, rounds, describe(worst));
     if (env.cores[0].sc_results[0] == 0 || env.cores[0].sc_results[1] == 0)
-      sfl_tb_log::error(
-          "bound: the SCs did not both succeed and fail, so the reservation cases were not reached");
+      sfl_tb_log::error("bound: the SCs did not both succeed and fail, so the reservation cases were not reached");
+    finish_run();
+  endtask
+
+  // The same combinations on hart 0 of the four-LSU bench, with the snoop sent by the L2 for a load
+  // (SnpToShared) or a store (SnpToInvalid) of hart 1 to the round line
+  task snoop_bound_stack_mh();
+    int unsigned rounds = 0;
+    int unsigned snoops_seen = 0;
+    sfl_tb_snoop_wait_t worst_wait;
+    string worst_case = "none";
+    new_env(1);
+    if (env.num_harts < 2) begin
+      $display("TEST FAILED: snoop_bound_stack_mh needs the four-hart build");
+      $finish;
+    end
+    env.refmodel.shared_words = 1;
+    for (int h = 2; h < env.num_harts; h++) env.active[h] = 0;
+    for (int h = 0; h < 2; h++) begin
+      env.cores[h].knobs.issue_delay_max = 2;
+      env.cores[h].knobs.dispatch_idle_pct = 0;
+      env.cores[h].knobs.commit_idle_pct = 0;
+    end
+    worst_wait = '{hart: 0, line: '0, op: SNP_TO_SHARED, presented: 0, wait_cycles: 0};
+    start();
+    cfg_init();
+
+    // Start hart 1's access every third cycle from the round's start, so its snoop lands before,
+    // across and after hart 0's fill and the holds that follow
+    for (int combo = 0; combo < COMBOS - 1; combo++) begin
+      mem_model_e model = (combo + seed) % 2 == 0 ? MODEL_RVWMO : MODEL_TSO;
+      apply_model(0, model);
+      apply_model(1, model);
+      sfl_tb_log::info($sformatf("bound mh: %s in %s", combo_name(combo), model.name()));
+      for (int delta = int'(seed) % 3; delta < 100; delta += 3) begin
+        sfl_tb_list_stimulus list = combo_list(combo, {16'h0, 42'h3e0_0000 + 42'(rounds), 6'h0});
+        sfl_tb_list_stimulus other = new();
+        sfl_tb_op op;
+        logic [63:0] word = {16'h0, 42'h3e0_0000 + 42'(rounds), 3'($urandom()), 3'b000};
+        bit store = (delta / 3 + combo + int'(seed)) % 2 == 0;
+        int unsigned waits_seen = env.l2.waits.size();
+        longint unsigned begin_cycle = sfl_tb_log::cycle;
+        round_line = word[47:6];
+        rounds++;
+        whole_words(list);
+        if (store) op = other.add(MOP_STORE, word, SIZE_D, {8'h2, 24'(rounds), 32'(delta)}, 0, 0);
+        else op = other.load(word, SIZE_D, 0);
+        op.dispatch_at = begin_cycle + longint'(delta) + 1;
+        start_list(0, list);
+        start_list(1, other);
+        while (hart_busy(0) || hart_busy(1) || !env.l2.quiet()) begin
+          tick();
+          if (sfl_tb_log::cycle - begin_cycle > 3000) begin
+            env.watchdog($sformatf("bound mh: %s, delta %0d did not finish within 3000 cycles", combo_name(combo),
+                                   delta));
+            return;
+          end
+        end
+
+        // Take every snoop of the round line, to either hart
+        for (int i = waits_seen; i < env.l2.waits.size(); i++) begin
+          sfl_tb_snoop_wait_t item = env.l2.waits[i];
+          if (item.line != round_line) continue;
+          snoops_seen++;
+          if (item.wait_cycles > worst_wait.wait_cycles) begin
+            worst_wait = item;
+            worst_case = $sformatf("%s to hart %0d after %s, hart 1 %s %0d cycles after the round start",
+                                   item.op.name(), item.hart, combo_name(combo), store ? "store" : "load", delta);
+          end
+        end
+      end
+    end
+
+    // Report the worst answer; the L2 model fails any answer above the bound
+    sfl_tb_log::info($sformatf("bound mh: SC results %0d success, %0d failure", env.cores[0].sc_results[0],
+                               env.cores[0].sc_results[1]));
+    $display("MEASURE snoop answer with stacked holds, four-LSU bench: worst %0d cycles (bound %0d) over %0d snoops in %0d rounds, %s",
+             worst_wait.wait_cycles, BUDGET, snoops_seen, rounds, worst_case);
+    if (snoops_seen < rounds / 2) sfl_tb_log::error($sformatf("bound mh: only %0d snoops in %0d rounds", snoops_seen, rounds));
     finish_run();
   endtask
 
@@ -486,9 +491,9 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
   // Apply point of the translation, PMP and PMA settings
   // -------------------------------------------------------------------------
 
-  // Change one setting as the walker presents it; the next dispatched op is the first younger one
-  function string change_setting(sfl_tb_walker walker, int kind, ref int unsigned pmp_step,
-                                 ref int unsigned pma_step);
+  // Change one setting in the walker, which presents it from the next cycle and gives the next op its expectation
+  function string change_setting(sfl_tb_walker walker, int kind, ref int unsigned pmp_step, ref int unsigned pma_step);
+    pmp_cfg_t napot_read = '{lock: 1'b0, reserved: 2'b00, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b0, r: 1'b1};
     case (kind)
       0: begin
         walker.cfg.asid = walker.cfg.asid == 16'h0001 ? 16'h0002 : 16'h0001;
@@ -512,51 +517,29 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
         walker.cfg.mxr = !walker.cfg.mxr;
         return $sformatf("MXR %0d", walker.cfg.mxr);
       end
+
+      // Step PMP entry 0 through a read-only and a closed 32 KiB region over each group of frames
       5: begin
         pmp_step = (pmp_step + 1) % 4;
+        walker.pmp_cfg[0] = pmp_step == 0 ? pmp_cfg_t'('0) : napot_read;
         case (pmp_step)
-          0: walker.pmp_cfg[0] = '0;
-          1: begin
-            walker.pmp_cfg[0] = '{
-                lock: 1'b0,
-                reserved: 2'b00,
-                match_mode: PMP_NAPOT,
-                x: 1'b0,
-                w: 1'b0,
-                r: 1'b1
-            };
-            walker.pmp_addr[0] = pmp_addr_t'(48'h8100_0000 >> 2) | pmp_addr_t'(46'hfff);
-          end
+          1: walker.pmp_addr[0] = pmp_addr_t'(48'h8100_0000 >> 2) | pmp_addr_t'(46'hfff);
           2: begin
-            walker.pmp_cfg[0] = '{
-                lock: 1'b0,
-                reserved: 2'b00,
-                match_mode: PMP_NAPOT,
-                x: 1'b0,
-                w: 1'b0,
-                r: 1'b0
-            };
+            walker.pmp_cfg[0].r = 1'b0;
             walker.pmp_addr[0] = pmp_addr_t'(48'h8200_0000 >> 2) | pmp_addr_t'(46'hfff);
           end
-          default: begin
-            walker.pmp_cfg[0] = '{
-                lock: 1'b0,
-                reserved: 2'b00,
-                match_mode: PMP_NAPOT,
-                x: 1'b0,
-                w: 1'b0,
-                r: 1'b1
-            };
-            walker.pmp_addr[0] = pmp_addr_t'(48'h10_0000_0000 >> 2) | pmp_addr_t'(46'hfff);
-          end
+          3: walker.pmp_addr[0] = pmp_addr_t'(48'h10_0000_0000 >> 2) | pmp_addr_t'(46'hfff);
+          default: ;
         endcase
         return $sformatf("PMP entry 0 step %0d", pmp_step);
       end
+
+      // Take one attribute away from one PMA region at a time
       default: begin
         pma_step = (pma_step + 1) % 4;
         for (int i = 0; i < 3; i++) begin
-          walker.pma[i].readable  = 1'b1;
-          walker.pma[i].writable  = 1'b1;
+          walker.pma[i].readable = 1'b1;
+          walker.pma[i].writable = 1'b1;
           walker.pma[i].cacheable = 1'b1;
         end
         case (pma_step)
@@ -578,6 +561,7 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     logic [41:0] lines[$];
     pte_flags_t first_flags[8];
     pte_flags_t second_flags[8];
+    pma_region_t region_all;
     int unsigned changes[KINDS];
     int unsigned pmp_step = 0;
     int unsigned pma_step = 0;
@@ -589,64 +573,28 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     walker.latency_spread = 20;
 
     // Map the same eight pages to other frames and permissions under two ASIDs
-    first_flags = '{
-        pte_flags(1, 1),
-        pte_flags(1, 1),
-        pte_flags(1, 0),
-        pte_flags(0, 0, 1),
-        pte_flags(1, 1, 0, 1),
-        pte_flags(1, 0, 0, 1),
-        pte_flags(1, 1),
-        pte_flags(1, 1, 1)
-    };
-    second_flags = '{
-        pte_flags(1, 1, 0, 1),
-        pte_flags(1, 1),
-        pte_flags(1, 1),
-        pte_flags(1, 0),
-        pte_flags(0, 0, 1),
-        pte_flags(1, 1),
-        pte_flags(1, 1, 0, 1),
-        pte_flags(1, 0)
-    };
+    first_flags = '{pte_flags(1, 1), pte_flags(1, 1), pte_flags(1, 0), pte_flags(0, 0, 1), pte_flags(1, 1, 0, 1),
+                    pte_flags(1, 0, 0, 1), pte_flags(1, 1), pte_flags(1, 1, 1)};
+    second_flags = '{pte_flags(1, 1, 0, 1), pte_flags(1, 1), pte_flags(1, 1), pte_flags(1, 0), pte_flags(0, 0, 1),
+                     pte_flags(1, 1), pte_flags(1, 1, 0, 1), pte_flags(1, 0)};
     walker.new_root(16'h0001);
     walker.new_root(16'h0002);
     for (int k = 0; k < 8; k++) begin
-      walker.map(BASE + 64'(k) * 64'h1000, 44'h8_1000 + 44'(k), 0, first_flags[k], SATP_SV39,
-                 16'h0001);
-      walker.map(BASE + 64'(k) * 64'h1000, 44'h8_2000 + 44'(7 - k), 0, second_flags[k], SATP_SV39,
-                 16'h0002);
+      walker.map(BASE + 64'(k) * 64'h1000, 44'h8_1000 + 44'(k), 0, first_flags[k], SATP_SV39, 16'h0001);
+      walker.map(BASE + 64'(k) * 64'h1000, 44'h8_2000 + 44'(7 - k), 0, second_flags[k], SATP_SV39, 16'h0002);
       page_lines(BASE + 64'(k) * 64'h1000, 6, lines);
     end
 
-    // Give each group of frames a PMA region of its own, because the order among overlapping regions is not specified
-    walker.pma[0] = '{
-        valid: 1'b1,
-        base: 36'h8_1000,
-        mask: ~36'h7,
-        readable: 1'b1,
-        writable: 1'b1,
-        cacheable: 1'b1,
-        atomic: 1'b1
-    };
-    walker.pma[1] = '{
-        valid: 1'b1,
-        base: 36'h8_2000,
-        mask: ~36'h7,
-        readable: 1'b1,
-        writable: 1'b1,
-        cacheable: 1'b1,
-        atomic: 1'b1
-    };
-    walker.pma[2] = '{
-        valid: 1'b1,
-        base: 36'h100_0000,
-        mask: ~36'h7,
-        readable: 1'b1,
-        writable: 1'b1,
-        cacheable: 1'b1,
-        atomic: 1'b1
-    };
+    // Give each group of frames a PMA region of its own. The specification gives no order among
+    // overlapping regions, so no region overlaps another.
+    region_all = '{valid: 1'b1, base: '0, mask: ~36'h7, readable: 1'b1, writable: 1'b1, cacheable: 1'b1,
+                   atomic: 1'b1};
+    walker.pma[0] = region_all;
+    walker.pma[0].base = 36'h8_1000;
+    walker.pma[1] = region_all;
+    walker.pma[1].base = 36'h8_2000;
+    walker.pma[2] = region_all;
+    walker.pma[2].base = BASE[47:12];
 
     stimulus.use_lines(lines);
     stimulus.ops_total = 4000;
@@ -659,7 +607,7 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
       env.step();
       if (env.stopped) return;
 
-      // Change a setting once every older op has retired, a random few cycles later
+      // Change a setting once every older op has retired, one to three cycles later
       if (stimulus.hold && env.cores[0].stream.size() == 0) begin
         if (settle == 0) settle = $urandom_range(1, 3);
         else if (--settle == 0) begin
@@ -667,47 +615,32 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
           string what = change_setting(walker, kind, pmp_step, pma_step);
           changes[kind]++;
           applied++;
-          sfl_tb_log::debug($sformatf(
-                            "apply point %0d in cycle %0d after op %0d: %s",
-                            applied,
-                            sfl_tb_log::cycle,
-                            stimulus.generated - 1,
-                            what
-                            ));
+          sfl_tb_log::debug($sformatf("apply point %0d in cycle %0d after op %0d: %s", applied, sfl_tb_log::cycle,
+                                      stimulus.generated - 1, what));
           stimulus.hold = 0;
         end
       end
+
       if (sfl_tb_log::cycle / 5000 != last_report) begin
         last_report = sfl_tb_log::cycle / 5000;
         env.progress();
       end
       if (sfl_tb_log::cycle > 300000) begin
-        env.watchdog("apply point traffic did not finish within 300000 cycles");
+        env.watchdog("the apply point traffic did not finish within 300000 cycles");
         return;
       end
     end
 
-    // Require every kind of change and both outcomes
-    sfl_tb_log::info($sformatf(
-                     "apply point: %0d changes (ASID %0d, mode %0d, privilege %0d, SUM %0d, MXR %0d, PMP %0d, PMA %0d), %0d ops trapped, %0d walks",
-                     applied,
-                     changes[0],
-                     changes[1],
-                     changes[2],
-                     changes[3],
-                     changes[4],
-                     changes[5],
-                     changes[6],
-                     env.cores[0].trapped_ops.size(),
-                     walker.walks
-                     ));
+    // Require every kind of change, and faults as well as clean accesses
+    sfl_tb_log::info($sformatf("apply point: %0d changes (ASID %0d, mode %0d, privilege %0d, SUM %0d, MXR %0d, PMP %0d, PMA %0d)",
+                               applied, changes[0], changes[1], changes[2], changes[3], changes[4], changes[5],
+                               changes[6]));
+    sfl_tb_log::info($sformatf("apply point: %0d ops trapped, %0d loads retired, %0d walks",
+                               env.cores[0].trapped_ops.size(), env.cores[0].retired_loads, walker.walks));
     foreach (changes[k])
-      if (changes[k] < 3)
-        sfl_tb_log::error($sformatf(
-                          "apply point: change kind %0d made only %0d times", k, changes[k]));
+      if (changes[k] < 3) sfl_tb_log::error($sformatf("apply point: change kind %0d made only %0d times", k, changes[k]));
     if (env.cores[0].trapped_ops.size() == 0) sfl_tb_log::error("apply point: no op faulted");
-    if (env.cores[0].retired_loads < 500)
-      sfl_tb_log::error("apply point: fewer than 500 loads retired");
+    if (env.cores[0].retired_loads < 500) sfl_tb_log::error("apply point: fewer than 500 loads retired");
     finish_run();
   endtask
 endclass
