@@ -528,7 +528,21 @@ and of the self-checks on the behavioral LSU.
        loads and the final memory, and the core model checks every SC result
        against the reservation. Reports the worst answer with its case.
      - DR-05, PM-4
-     - pass on seeds 1 to 5; worst answer 36 cycles (seed 3)
+     - pass on seeds 1 to 5; worst answer 36 cycles (seeds 3 and 5)
+   * - ``snoop_bound_stack_mh``, ``snoop_bound_stack_mh_seed2`` to
+       ``_seed5``
+     - Four-LSU bench. Hart 0 runs eleven of the same combinations in
+       aligned doublewords (the S-copy case is left out), and hart 1 loads
+       or stores a word of the line 0 to 99 cycles after the round starts,
+       every fourth cycle with seeds 1 to 4 taking the four phases. The L2
+       then sends SnpToShared or SnpToInvalid to the owner itself, before,
+       across and after hart 0's fill. Every snoop of the line, to either
+       hart, must be answered within 40 cycles. The L2 model checks the
+       answers, and the reference model checks the values and the
+       coherence order. The stricter outcome check of
+       ``snoop_bound_stack`` is not made here.
+     - DR-05
+     - pass on seeds 1 to 5; worst answer 29 cycles (seed 4)
 
 Litmus tests
 ------------
@@ -1522,6 +1536,11 @@ tests on the default build (the runs behind ``make test``).
      - ``snoop_bound_stack`` (seeds 1 to 5)
      - 40 cycles
      - 36 cycles
+   * - largest snoop answer with the holds stacked on one line, snoops
+       sent for another hart's load or store
+     - ``snoop_bound_stack_mh`` (seeds 1 to 5)
+     - 40 cycles
+     - 29 cycles
    * - one fully dirty way disabled, L2 at 30 cycles, request to acknowledge
      - ``cfg_smoke``
      - 600 cycles

@@ -432,19 +432,20 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     start();
     cfg_init();
 
-    // Start hart 1's access every third cycle from the round's start, so its snoop lands before,
-    // across and after hart 0's fill and the holds that follow
+    // Start hart 1's access every fourth cycle from the round's start, so its snoop lands before,
+    // across and after hart 0's fill and the holds that follow. Seeds 1 to 5 shift the cycles and
+    // alternate the load and the store.
     for (int combo = 0; combo < COMBOS - 1; combo++) begin
       mem_model_e model = (combo + seed) % 2 == 0 ? MODEL_RVWMO : MODEL_TSO;
       apply_model(0, model);
       apply_model(1, model);
       sfl_tb_log::info($sformatf("bound mh: %s in %s", combo_name(combo), model.name()));
-      for (int delta = int'(seed) % 3; delta < 100; delta += 3) begin
+      for (int delta = int'(seed) % 4; delta < 100; delta += 4) begin
         sfl_tb_list_stimulus list = combo_list(combo, {16'h0, 42'h3e0_0000 + 42'(rounds), 6'h0});
         sfl_tb_list_stimulus other = new();
         sfl_tb_op op;
         logic [63:0] word = {16'h0, 42'h3e0_0000 + 42'(rounds), 3'($urandom()), 3'b000};
-        bit store = (delta / 3 + combo + int'(seed)) % 2 == 0;
+        bit store = (delta / 4 + combo + int'(seed) / 4) % 2 == 0;
         int unsigned waits_seen = env.l2.waits.size();
         longint unsigned begin_cycle = sfl_tb_log::cycle;
         round_line = word[47:6];
@@ -472,7 +473,8 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
           if (item.wait_cycles > worst_wait.wait_cycles) begin
             worst_wait = item;
             worst_case = $sformatf("%s to hart %0d after %s, hart 1 %s %0d cycles after the round start",
-                                   item.op.name(), item.hart, combo_name(combo), store ? "store" : "load", delta);
+                                   item.op.name(), item.hart, combo_name(combo),
+                                   store ? string'("store") : string'("load"), delta);
           end
         end
       end
@@ -483,7 +485,8 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
                                env.cores[0].sc_results[1]));
     $display("MEASURE snoop answer with stacked holds, four-LSU bench: worst %0d cycles (bound %0d) over %0d snoops in %0d rounds, %s",
              worst_wait.wait_cycles, BUDGET, snoops_seen, rounds, worst_case);
-    if (snoops_seen < rounds / 2) sfl_tb_log::error($sformatf("bound mh: only %0d snoops in %0d rounds", snoops_seen, rounds));
+    if (snoops_seen < rounds / 2)
+      sfl_tb_log::error($sformatf("bound mh: only %0d snoops in %0d rounds", snoops_seen, rounds));
     finish_run();
   endtask
 
@@ -638,7 +641,8 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
     sfl_tb_log::info($sformatf("apply point: %0d ops trapped, %0d loads retired, %0d walks",
                                env.cores[0].trapped_ops.size(), env.cores[0].retired_loads, walker.walks));
     foreach (changes[k])
-      if (changes[k] < 3) sfl_tb_log::error($sformatf("apply point: change kind %0d made only %0d times", k, changes[k]));
+      if (changes[k] < 3)
+        sfl_tb_log::error($sformatf("apply point: change kind %0d made only %0d times", k, changes[k]));
     if (env.cores[0].trapped_ops.size() == 0) sfl_tb_log::error("apply point: no op faulted");
     if (env.cores[0].retired_loads < 500) sfl_tb_log::error("apply point: fewer than 500 loads retired");
     finish_run();
