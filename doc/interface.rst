@@ -703,7 +703,9 @@ has one PMP result. The checks follow the privileged specification:
   ignored.
 
 An access must also fall in a valid PMA region that allows it, as the checks
-table says, and that is cacheable. Untranslated accesses are checked on their
+table says, and that is cacheable. Regions may overlap. No region has
+priority: the access is allowed when any one valid, cacheable region that
+holds its page allows everything the access needs. Untranslated accesses are checked on their
 address in E2 with the registered values. Translated accesses use the result
 kept in their entry, computed from the registered values of the cycle in which
 the fill is written. In the first cycle that uses changed PMP or PMA values

@@ -241,10 +241,11 @@ class sfl_tb_walker;
 
   // First valid PMA region that holds the page
   function bit pma_allows(logic [47:0] pa, bit need_read, bit need_write, bit need_atomic);
+    // Allow when any matching region allows it; regions have no priority
     foreach (pma[i]) begin
       if (!pma[i].valid || (pa[47:12] & pma[i].mask) != pma[i].base) continue;
-      return pma[i].cacheable && (!need_read || pma[i].readable) && (!need_write || pma[i].writable) &&
-             (!need_atomic || pma[i].atomic);
+      if (pma[i].cacheable && (!need_read || pma[i].readable) && (!need_write || pma[i].writable) &&
+          (!need_atomic || pma[i].atomic)) return 1;
     end
     return 0;
   endfunction
