@@ -239,9 +239,8 @@ class sfl_tb_walker;
     return cfg.priv == PRIV_M;
   endfunction
 
-  // First valid PMA region that holds the page
+  // Allow when any valid region holding the page allows the access, because regions have no priority
   function bit pma_allows(logic [47:0] pa, bit need_read, bit need_write, bit need_atomic);
-    // Allow when any matching region allows it; regions have no priority
     foreach (pma[i]) begin
       if (!pma[i].valid || (pa[47:12] & pma[i].mask) != pma[i].base) continue;
       if (pma[i].cacheable && (!need_read || pma[i].readable) && (!need_write || pma[i].writable) &&
