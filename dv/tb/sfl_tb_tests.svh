@@ -108,6 +108,7 @@ class sfl_tb_tests;
         sfl_tb_mutant_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_mutant();
+      end
       "snoop_bound_stack", "snoop_bound_stack_mh", "xl_apply_point": begin
         sfl_tb_bound_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
