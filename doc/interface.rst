@@ -267,8 +267,13 @@ ownership of its line (E or M) as soon as it is allocated, whatever its
 position, and it writes into the L1 only while it owns the line. A fence and a
 mode change take no entry.
 
-A store is visible to the hart's own loads from the cycle after it enters the
-buffer (they forward from the entry or wait for it). It becomes visible to
+The buffer takes a store into a staging register in the cycle after it leaves
+the SQ, and into its entry in the cycle after that, where it combines or takes
+a new entry by the rules below. While staged, the store counts as in the
+buffer for every rule in this section: the buffer is not empty, and the store
+joins the current epoch in program order. A store is visible to the hart's own
+loads from the cycle after it leaves the SQ, first in the staging register and
+then in its entry (they forward from it or wait for its entry). It becomes visible to
 other harts when its word is written into the L1. A snoop to a line whose
 entry has written some of its words and not all, or whose entry is the first
 one offered for writing, is held until that entry's last word is written, so

@@ -437,6 +437,17 @@ that overlaps it gets ``FWD_WAIT_DRAIN``. So does any overlap when the load's
 are left out of the search, because a younger load of their line may read it
 before or after them.
 
+The hand-off and ``amo_head`` are presented from flops. The SQ keeps copies
+of the head entry and of the entry after it, holding the fields that
+``sb_write`` and ``amo_head`` carry. Each copy takes every write to its slot in
+the cycle of the write (allocation, store and load pipe addresses, store
+data), and the entry two slots past the head is read a cycle ahead, so the
+head can move on in every cycle. ``sb_write_valid`` therefore comes from flops,
+and the pop depends only on it, on ``sb_write_ready`` and on
+``amo_head_done``. CBO.CLEAN, CBO.FLUSH and CBO.INVAL are marked in their
+entry at allocation, and the mark leaves them out of the search and closes the
+epoch at the hand-off.
+
 ``sq_order_block`` names the oldest FENCE, FENCE.TSO, LR, AMO with aq (every
 AMO in TSO) or SC with aq that has not completed. A fence completes when it has
 committed, reached the head and every older store has drained from the SB.
@@ -453,6 +464,32 @@ its line. The head moves in each cycle to the entry that was the oldest live
 one in the cycle before, so it can rest for one cycle on a slot that has just
 finished. A slot freed out of order is reused once the head has passed it, and
 the occupancy that backpressures the SQ counts those slots.
+
+A write from the SQ is taken into a staging register and enters the entries
+in the next cycle, where it combines or allocates as described above.
+``sb_write_ready`` is a register. It is set when the slots in use, the staged
+write and the write accepted in the current cycle leave at least one slot
+free, so a staged write always finds room and stays exactly one cycle. The
+combining match, and the MSHR answer that can drop an entry in the same
+cycle, therefore come in the cycle after the hand-off and never reach the SQ.
+A staged store is part of the buffer for every other rule:
+
+.. list-table:: Store in the staging register
+   :header-rows: 1
+
+   * - user
+     - what it sees
+   * - load in E2 in the hand-off cycle
+     - a match on the incoming write, kept for E3
+   * - load in E3 while the store is staged
+     - the staged bytes over the entry they join, or alone when they take a
+       new entry; ``sb_idx`` is that entry, so a partial overlap waits for it
+   * - ``sb_empty`` (fences, AMO, LR, SC, mode change)
+     - low
+   * - epochs
+     - a staged fence or line operation closes the epoch as it enters
+   * - ownership, drain, snoops, ``busy_line``
+     - nothing until the store is in its entry, one cycle after the hand-off
 
 An entry asks for ownership with ``COH_OWN_CHECK`` as soon as it is allocated.
 On ``M`` or ``E`` it is owned and keeps the way. Otherwise it sends
@@ -522,7 +559,7 @@ rests on it, is held, and is freed in the cycle of ``cbo_done``.
    * - ``busy_line``
      - partly written entry, or the offer register
    * - ``sb_write_ready``
-     - combining match of the incoming store
+     - register, from the slots in use a cycle ahead
 
 Data cache and coherence port
 -----------------------------

@@ -236,7 +236,11 @@ per bank: under TSO a rank only behind ranks accepted whole that finish their
 entries, under RVWMO a later rank whole or not at all.
 
 The model builds the expected entries from the writes in program order, with
-an epoch count that FENCE and CBO writes advance. A write combines into the
+an epoch count that FENCE and CBO writes advance. It enters a write in the
+cycle after the write was accepted, as the store buffer's staging register
+does, and decides there whether it combines. ``write_ready_o`` must be high
+when the slots in use, the staged write and the accepted write of the cycle
+before left a slot free. A write combines into the
 youngest entry of its line when that entry is in the current epoch, has no
 accepted word, was not offered in that cycle and is (under TSO) the youngest
 entry ever allocated, and otherwise opens a new entry. Each offered word must
@@ -295,7 +299,7 @@ when it covers only some. The SB index of an entry is learned from the first
      - passes (seed 1)
    * - backpressure when full
      - Eighteen writes to new lines with ownership held back:
-       ``write_ready_o`` drops at sixteen entries and returns as entries
+       ``write_ready_o`` drops as the sixteen slots fill and returns as entries
        drain.
      -
      - passes (seed 1)

@@ -202,7 +202,38 @@ module sfl_sb
   assign cbo_o.op    = head_ctrl.cbo_op;
   assign cbo_o.line  = line_q[head_idx];
 
-  // Decode the incoming write
+  // Take the write from the SQ into the stage register. Its combining match
+  // and entry write happen in the next cycle, so the SQ's hand-off never
+  // waits on them. Ready is registered. It leaves a slot for the staged write
+  // and for the one accepted in this cycle, so a staged write always finds
+  // room and stays exactly one cycle.
+  logic                   space_q;
+  logic                   space_d;
+  logic                   stage_valid_q;
+  sb_write_t              stage_q;
+  logic                   write_take;
+  logic      [CountW-1:0] room_needed;
+
+  assign write_ready_o = ready_q && space_q;
+  assign write_take    = write_valid_i && write_ready_o;
+  assign room_needed   = count_q + CountW'(stage_valid_q) + CountW'(write_take);
+  assign space_d       = (room_needed < FullCount);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      space_q       <= 1'b0;
+      stage_valid_q <= 1'b0;
+      stage_q       <= '0;
+    end else begin
+      space_q       <= space_d;
+      stage_valid_q <= write_take;
+      if (write_take) begin
+        stage_q <= write_i;
+      end
+    end
+  end
+
+  // Decode the staged write
   line_addr_t write_line;
   word_idx_t  write_word;
   logic       write_zero;
@@ -222,13 +253,13 @@ module sfl_sb
   logic       combine;
   sb_idx_t    combine_idx;
 
-  assign write_line = write_i.pa[PA_W-1:LINE_OFF_W];
-  assign write_word = write_i.pa[LINE_OFF_W-1:WORD_OFF_W];
-  assign write_zero = (write_i.mtype == MOP_CBO) && (write_i.cbo_op == CBO_ZERO);
-  assign write_store = (write_i.mtype == MOP_STORE) || write_zero;
-  assign write_line_op = (write_i.mtype == MOP_CBO) && (write_i.cbo_op != CBO_ZERO);
-  assign write_mask = write_zero ? '1 : (line_mask_t'(write_i.mask) << (write_word * WORD_BYTES));
-  assign write_data = write_zero ? '0 : {LINE_WORDS{write_i.data}};
+  assign write_line = stage_q.pa[PA_W-1:LINE_OFF_W];
+  assign write_word = stage_q.pa[LINE_OFF_W-1:WORD_OFF_W];
+  assign write_zero = (stage_q.mtype == MOP_CBO) && (stage_q.cbo_op == CBO_ZERO);
+  assign write_store = (stage_q.mtype == MOP_STORE) || write_zero;
+  assign write_line_op = (stage_q.mtype == MOP_CBO) && (stage_q.cbo_op != CBO_ZERO);
+  assign write_mask = write_zero ? '1 : (line_mask_t'(stage_q.mask) << (write_word * WORD_BYTES));
+  assign write_data = write_zero ? '0 : {LINE_WORDS{stage_q.data}};
   assign youngest_idx = tail_idx - sb_idx_t'(1);
   assign full = (count_q == FullCount);
 
@@ -273,13 +304,12 @@ module sfl_sb
     .index_o (combine_idx)
   );
 
-  assign needs_entry   = (write_store && !combine_ok) || write_line_op;
-  assign write_ready_o = ready_q && (!needs_entry || !full);
-  assign write_fire    = write_valid_i && write_ready_o;
-  assign alloc         = write_fire && needs_entry;
-  assign combine       = write_fire && write_store && combine_ok;
-  assign target_idx    = combine ? combine_idx : tail_idx;
-  assign write_joins   = write_fire && write_store;
+  assign needs_entry = (write_store && !combine_ok) || write_line_op;
+  assign write_fire  = stage_valid_q;
+  assign alloc       = write_fire && needs_entry;
+  assign combine     = write_fire && write_store && combine_ok;
+  assign target_idx  = combine ? combine_idx : tail_idx;
+  assign write_joins = write_fire && write_store;
 
   // Request ownership checks, oldest first. The next request is picked a
   // cycle ahead without the presented one, so checks can go back to back.
@@ -575,7 +605,7 @@ module sfl_sb
         entry        = '0;
         entry.valid  = 1'b1;
         entry.is_cbo = write_line_op;
-        entry.cbo_op = write_i.cbo_op;
+        entry.cbo_op = stage_q.cbo_op;
         entry.own    = write_line_op ? OWN_OWNED : OWN_CHECK;
         entry.epoch  = epoch_q;
         sent_d[i]    = '0;
@@ -617,7 +647,7 @@ module sfl_sb
       head_d         = {head_q[SB_IDX_W] ^ (oldest_idx < head_idx), oldest_idx};
       oldest_epoch_d = ctrl_q[oldest_idx].epoch;
     end
-    if (write_fire && write_i.epoch_close) begin
+    if (write_fire && stage_q.epoch_close) begin
       epoch_d = epoch_q + epoch_t'(1);
     end
     count_d = CountW'(tail_d - head_d);
@@ -720,9 +750,22 @@ module sfl_sb
   end
 
   assign release_evt_o = release_evt_q;
-  assign empty_o       = (count_q == '0);
+  assign empty_o       = (count_q == '0) && !stage_valid_q;
 
-  // Search for forwarding, one per load pipe
+  // Search for forwarding, one per load pipe. The write accepted in this
+  // cycle is matched in E2 for the load that searches while it is staged.
+  logic       write_in_store;
+  line_mask_t write_in_mask;
+
+  always_comb begin
+    write_in_store = (write_i.mtype == MOP_STORE) ||
+        ((write_i.mtype == MOP_CBO) && (write_i.cbo_op == CBO_ZERO));
+    write_in_mask = line_mask_t'(write_i.mask) << (write_i.pa[LINE_OFF_W-1:WORD_OFF_W] * WORD_BYTES);
+    if (write_i.mtype == MOP_CBO) begin
+      write_in_mask = '1;
+    end
+  end
+
   for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_fwd
     sfl_sb_fwd u_fwd (
       .clk_i        (clk_i),
@@ -734,10 +777,15 @@ module sfl_sb
       .entry_mask_i (mask_q),
       .entry_data_i (data_q),
       .tail_idx_i   (tail_idx),
+      .in_valid_i   (write_take && write_in_store),
+      .in_line_i    (write_i.pa[PA_W-1:LINE_OFF_W]),
+      .in_mask_i    (write_in_mask),
       .wr_valid_i   (write_fire && write_store),
       .wr_idx_i     (target_idx),
+      .wr_combine_i (combine_ok),
       .wr_line_i    (write_line),
       .wr_mask_i    (write_mask),
+      .wr_data_i    (write_data),
       .fwd_o        (fwd_o[p])
     );
   end
@@ -745,6 +793,7 @@ module sfl_sb
   // Sink unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{active_cfg_i, e2_i[STORE_PIPE], e3_i[STORE_PIPE], write_i.pa[WORD_OFF_W-1:0],
+                           stage_q.pa[WORD_OFF_W-1:0],
                            coh_rsp_i.hit, coh_rsp_i.dirty, coh_rsp_i.released, coh_rsp_i.line,
                            coh_rsp_i.data, check_count, head_ctrl.have_shared,
                            head_ctrl.lost_in_check, head_ctrl.own, head_ctrl.epoch};
@@ -788,7 +837,9 @@ module sfl_sb
   `SFL_ASSERT(a_alloc_at_free_tail, alloc |-> alloc_slot_free)
   `SFL_ASSERT(a_live_in_window, live_in_window)
   `SFL_ASSERT(a_live_masks, masks_nonzero)
-  `SFL_ASSERT(a_write_only_when_ready, write_valid_i && !write_ready_o |-> !write_fire)
+  `SFL_ASSERT(a_take_only_when_ready, write_valid_i && !write_ready_o |-> !write_take)
+  `SFL_ASSERT(a_stage_has_room, alloc |-> !full)
+  `SFL_ASSERT(a_write_stable, write_valid_i && !write_ready_o |=> write_valid_i && $stable(write_i))
   `SFL_ASSERT(
       a_write_types,
       write_valid_i |-> (write_i.mtype inside {MOP_STORE, MOP_CBO, MOP_FENCE, MOP_FENCE_TSO}))

@@ -11,10 +11,15 @@ module sfl_sb_fwd
   input  line_mask_t  [SB_DEPTH-1:0] entry_mask_i,
   input  line_data_t  [SB_DEPTH-1:0] entry_data_i,
   input  sb_idx_t                    tail_idx_i,
+  input  logic                       in_valid_i,
+  input  line_addr_t                 in_line_i,
+  input  line_mask_t                 in_mask_i,
   input  logic                       wr_valid_i,
   input  sb_idx_t                    wr_idx_i,
+  input  logic                       wr_combine_i,
   input  line_addr_t                 wr_line_i,
   input  line_mask_t                 wr_mask_i,
+  input  line_data_t                 wr_data_i,
   output fwd_result_t                fwd_o
 );
 
@@ -45,7 +50,15 @@ module sfl_sb_fwd
   assign load_word_e2  = e2_i.va[LINE_OFF_W-1:WORD_OFF_W];
 
   // The SB write of this cycle is matched too, because its bytes are in the
-  // entry by the time this load searches in E3
+  // entry by the time this load searches in E3. The write taken from the SQ
+  // now is matched on its own, because it is still staged then.
+  logic stage_near_d;
+  logic stage_near_q;
+
+  assign stage_near_d = in_valid_i && (in_line_i[LineOffW-1:0] == load_line_off) && ((word_mask(
+      in_mask_i, load_word_e2
+  ) & e2_i.mask) != '0);
+
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
       near_d[i] = entry_valid_i[i] && (entry_line_i[i][LineOffW-1:0] == load_line_off) &&
@@ -64,9 +77,11 @@ module sfl_sb_fwd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      near_q <= '0;
+      near_q       <= '0;
+      stage_near_q <= 1'b0;
     end else begin
-      near_q <= near_d;
+      near_q       <= near_d;
+      stage_near_q <= stage_near_d;
     end
   end
 
@@ -87,6 +102,12 @@ module sfl_sb_fwd
           (entry_line_i[i][LINE_ADDR_W-1:LineOffW] == e3_i.pa[PA_W-1:PAGE_OFF_W]);
     end
   end
+
+  // Match the staged write, which is younger than every entry
+  logic stage_hit;
+
+  assign stage_hit = stage_near_q && wr_valid_i &&
+      (wr_line_i[LINE_ADDR_W-1:LineOffW] == e3_i.pa[PA_W-1:PAGE_OFF_W]);
 
   // Pick the youngest: entries below the tail are younger than those at or above it
   entry_vec_t select_below;
@@ -122,9 +143,18 @@ module sfl_sb_fwd
     .index_o (select_idx)
   );
 
-  // Read the selected word
+  // Read the selected word, or the staged write over the entry it joins
   xdata_t     select_data;
   byte_mask_t select_mask;
+  xdata_t     joined_data;
+  byte_mask_t joined_mask;
+  byte_mask_t stage_mask;
+  xdata_t     stage_data;
+
+  assign joined_data = wr_combine_i ? word_data(entry_data_i[wr_idx_i], load_word) : '0;
+  assign joined_mask = wr_combine_i ? word_mask(entry_mask_i[wr_idx_i], load_word) : '0;
+  assign stage_mask  = word_mask(wr_mask_i, load_word);
+  assign stage_data  = word_data(wr_data_i, load_word);
 
   always_comb begin
     select_data = '0;
@@ -133,6 +163,12 @@ module sfl_sb_fwd
       if (select[i]) begin
         select_data = select_data | word_data(entry_data_i[i], load_word);
         select_mask = select_mask | word_mask(entry_mask_i[i], load_word);
+      end
+    end
+    if (stage_hit) begin
+      select_mask = joined_mask | stage_mask;
+      for (int b = 0; b < WORD_BYTES; b++) begin
+        select_data[b*8+:8] = stage_mask[b] ? stage_data[b*8+:8] : joined_data[b*8+:8];
       end
     end
   end
@@ -144,8 +180,8 @@ module sfl_sb_fwd
   always_comb begin
     fwd_d        = '0;
     fwd_d.status = FWD_NONE;
-    fwd_d.sb_idx = select_idx;
-    if (load_valid && (hit != '0)) begin
+    fwd_d.sb_idx = stage_hit ? wr_idx_i : select_idx;
+    if (load_valid && ((hit != '0) || stage_hit)) begin
       if (e3_i.req.fwd_disable || ((e3_i.req.mask & ~select_mask) != '0)) begin
         fwd_d.status = FWD_WAIT_DRAIN;
       end else begin
@@ -176,7 +212,7 @@ module sfl_sb_fwd
                             e3_i.req.rob, e3_i.req.size, e3_i.req.is_unsigned, e3_i.req.amo_op,
                             e3_i.req.lq_ptr, e3_i.req.sq_ptr, e3_i.req.split, e3_i.req.half,
                             e3_i.req.va, e3_i.req.order_wait, e3_i.req.fault,
-                            wr_line_i[LINE_ADDR_W-1:LineOffW]};
+                            in_line_i[LINE_ADDR_W-1:LineOffW]};
 
   // Checks
   `SFL_ASSERT_ONEHOT0(a_select_onehot, select)

@@ -73,6 +73,7 @@ module sfl_sq
     logic             done;        // st_done reported
     logic             faulted;
     logic             addr_evt;    // address event still to present
+    logic             no_data;     // CBO.CLEAN, CBO.FLUSH or CBO.INVAL
   } entry_ctrl_t;
 
   // Per-entry payload written at dispatch, guarded by valid
@@ -86,6 +87,28 @@ module sfl_sq
     lq_ptr_t   lq_ptr;
     vaddr_t    pc;
   } entry_info_t;
+
+  // Fields of an entry that the hand-off and the atomics unit read
+  typedef struct packed {
+    entry_ctrl_t ctrl;
+    rob_idx_t    rob;
+    mem_size_e   size;
+    amo_op_e     amo_op;
+    cbo_op_e     cbo_op;
+    exc_cause_e  cause;
+    vaddr_t      va;
+    paddr_t      pa0;
+    paddr_t      pa1;
+    byte_mask_t  mask0;
+    byte_mask_t  mask1;
+    xdata_t      data;
+  } view_t;
+
+  // Slots kept in flops: the head, the one after it and the one after that
+  localparam int unsigned Views = 3;
+  localparam int unsigned ViewHead = 0;
+  localparam int unsigned ViewNext = 1;
+  localparam int unsigned ViewAfter = 2;
 
   // Step a pointer, wrapping at the depth
   function automatic sq_ptr_t ptr_add(sq_ptr_t ptr, step_t step);
@@ -288,7 +311,7 @@ module sfl_sq
   // because a younger load of their line is free to read it before or after
   always_comb begin
     wr_fwd_valid = wr_valid;
-    if ((ctrl_q[st_idx].mtype == MOP_CBO) && (info_q[st_idx].cbo_op != CBO_ZERO)) begin
+    if (ctrl_q[st_idx].no_data) begin
       wr_fwd_valid[STORE_PIPE] = 1'b0;
     end
   end
@@ -363,27 +386,24 @@ module sfl_sq
 
   assign addr_evt_pick = st_write ? '0 : addr_evt_first;
 
-  // Move committed entries to the SB
+  // Move committed entries to the SB. The head entry is read from its copy.
+  entry_vec_t  [Views-1:0] view_sel_q;
+  sq_idx_t     [Views-1:0] view_idx_q;
+  view_t                   head_view_q;
+  entry_ctrl_t             head_ctrl;
+  logic                    head_committed;
+  logic                    head_split;
+  logic                    head_last;
+  logic                    head_fence;
+  xdata_t                  head_lanes;
+  logic                    head_ready;
+  logic                    move_fire;
+  logic                    move_last;
+  logic                    head_atomic;
+  logic                    atomic_free;
+  logic                    head_leave;
 
-  // Only some fields of the head entry are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_ctrl_t head_ctrl;
-  entry_info_t head_info;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        head_committed;
-  logic        head_split;
-  logic        head_last;
-  logic        head_fence;
-  xdata_t      head_lanes;
-  logic        head_ready;
-  logic        move_fire;
-  logic        move_last;
-  logic        head_atomic;
-  logic        atomic_free;
-  logic        head_leave;
-
-  assign head_ctrl      = ctrl_q[head_q.idx];
-  assign head_info      = info_q[head_q.idx];
+  assign head_ctrl      = head_view_q.ctrl;
   assign head_committed = (commit_q != head_q);
   assign head_split     = (head_ctrl.mtype == MOP_STORE) && head_ctrl.split;
   assign head_last      = !head_split || head_ctrl.moved;
@@ -417,16 +437,16 @@ module sfl_sq
   always_comb begin
     amo_head_o             = '0;
     amo_head_o.mtype       = head_ctrl.mtype;
-    amo_head_o.amo_op      = head_info.amo_op;
-    amo_head_o.size        = head_info.size;
+    amo_head_o.amo_op      = head_view_q.amo_op;
+    amo_head_o.size        = head_view_q.size;
     amo_head_o.committed   = head_committed;
     amo_head_o.fault.valid = head_ctrl.faulted;
-    amo_head_o.fault.cause = cause_q[head_q.idx];
-    amo_head_o.rob         = head_info.rob;
+    amo_head_o.fault.cause = head_view_q.cause;
+    amo_head_o.rob         = head_view_q.rob;
     amo_head_o.sq_ptr      = head_q;
-    amo_head_o.pa          = pa0_q[head_q.idx];
-    amo_head_o.va          = va_q[head_q.idx];
-    amo_head_o.data        = data_q[head_q.idx];
+    amo_head_o.pa          = head_view_q.pa0;
+    amo_head_o.va          = head_view_q.va;
+    amo_head_o.data        = head_view_q.data;
   end
 
   // Move the store data to its byte lanes in the word
@@ -434,24 +454,23 @@ module sfl_sq
     .LANES (WORD_BYTES),
     .LANE_W(8)
   ) u_head_lanes (
-    .data_i (data_q[head_q.idx]),
-    .shift_i(pa0_q[head_q.idx][WORD_OFF_W-1:0]),
+    .data_i (head_view_q.data),
+    .shift_i(head_view_q.pa0[WORD_OFF_W-1:0]),
     .data_o (head_lanes)
   );
 
   always_comb begin
-    sb_write_o = '0;
-    sb_write_o.mtype = head_ctrl.mtype;
-    sb_write_o.cbo_op = head_info.cbo_op;
-    sb_write_o.epoch_close = head_fence ||
-        ((head_ctrl.mtype == MOP_CBO) && (head_info.cbo_op != CBO_ZERO));
-    sb_write_o.data = head_lanes;
+    sb_write_o             = '0;
+    sb_write_o.mtype       = head_ctrl.mtype;
+    sb_write_o.cbo_op      = head_view_q.cbo_op;
+    sb_write_o.epoch_close = head_fence || head_ctrl.no_data;
+    sb_write_o.data        = head_lanes;
     if (head_split && head_ctrl.moved) begin
-      sb_write_o.pa   = {pa1_q[head_q.idx][PA_W-1:WORD_OFF_W], WORD_OFF_W'(0)};
-      sb_write_o.mask = mask1_q[head_q.idx];
+      sb_write_o.pa   = {head_view_q.pa1[PA_W-1:WORD_OFF_W], WORD_OFF_W'(0)};
+      sb_write_o.mask = head_view_q.mask1;
     end else if (!head_fence) begin
-      sb_write_o.pa   = {pa0_q[head_q.idx][PA_W-1:WORD_OFF_W], WORD_OFF_W'(0)};
-      sb_write_o.mask = mask0_q[head_q.idx];
+      sb_write_o.pa   = {head_view_q.pa0[PA_W-1:WORD_OFF_W], WORD_OFF_W'(0)};
+      sb_write_o.mask = head_view_q.mask0;
     end
   end
 
@@ -514,12 +533,12 @@ module sfl_sq
       end
 
       // Free an atomic that has finished
-      if (atomic_free && (head_q.idx == sq_idx_t'(i))) begin
+      if (atomic_free && view_sel_q[ViewHead][i]) begin
         entry = '0;
       end
 
       // Free the entry or mark part 0 moved
-      if (move_fire && (head_q.idx == sq_idx_t'(i))) begin
+      if (move_fire && view_sel_q[ViewHead][i]) begin
         if (head_last) begin
           entry = '0;
         end else begin
@@ -530,11 +549,12 @@ module sfl_sq
       // Allocate
       for (int s = 0; s < DISPATCH_W; s++) begin
         if (alloc_valid[s] && (disp_uop_i[s].sq_ptr.idx == sq_idx_t'(i))) begin
-          entry       = '0;
-          entry.valid = 1'b1;
-          entry.wrap  = disp_uop_i[s].sq_ptr.wrap;
-          entry.mtype = disp_uop_i[s].mtype;
-          entry.aq    = disp_uop_i[s].aq;
+          entry         = '0;
+          entry.valid   = 1'b1;
+          entry.wrap    = disp_uop_i[s].sq_ptr.wrap;
+          entry.mtype   = disp_uop_i[s].mtype;
+          entry.aq      = disp_uop_i[s].aq;
+          entry.no_data = (disp_uop_i[s].mtype == MOP_CBO) && (disp_uop_i[s].cbo_op != CBO_ZERO);
         end
       end
 
@@ -619,6 +639,115 @@ module sfl_sq
       end
       if (std_fire && (std_i.sq_idx == sq_idx_t'(i))) begin
         data_q[i] <= std_i.data;
+      end
+    end
+  end
+
+  // Keep the head entry and the one after it in flops, so that the hand-off
+  // and the atomics unit never read through the entry select. Each copy takes
+  // the writes to its slot, and the slot after the next one is read a cycle
+  // ahead, so the head can move on in every cycle.
+  view_t             next_view_q;
+  view_t [Views-1:0] view_base;
+  view_t [Views-1:0] view_new;
+  view_t             head_view_d;
+  view_t             next_view_d;
+
+  // Read the slot after the next one from the entries
+  always_comb begin
+    view_base[ViewHead]  = head_view_q;
+    view_base[ViewNext]  = next_view_q;
+    view_base[ViewAfter] = '0;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (view_sel_q[ViewAfter][i]) begin
+        view_base[ViewAfter].rob    = view_base[ViewAfter].rob | info_q[i].rob;
+        view_base[ViewAfter].size   = mem_size_e'(view_base[ViewAfter].size | info_q[i].size);
+        view_base[ViewAfter].amo_op = amo_op_e'(view_base[ViewAfter].amo_op | info_q[i].amo_op);
+        view_base[ViewAfter].cbo_op = cbo_op_e'(view_base[ViewAfter].cbo_op | info_q[i].cbo_op);
+        view_base[ViewAfter].cause  = exc_cause_e'(view_base[ViewAfter].cause | cause_q[i]);
+        view_base[ViewAfter].va     = view_base[ViewAfter].va | va_q[i];
+        view_base[ViewAfter].pa0    = view_base[ViewAfter].pa0 | pa0_q[i];
+        view_base[ViewAfter].pa1    = view_base[ViewAfter].pa1 | pa1_q[i];
+        view_base[ViewAfter].mask0  = view_base[ViewAfter].mask0 | mask0_q[i];
+        view_base[ViewAfter].mask1  = view_base[ViewAfter].mask1 | mask1_q[i];
+        view_base[ViewAfter].data   = view_base[ViewAfter].data | data_q[i];
+      end
+    end
+  end
+
+  // Apply this cycle's writes to each copy, in the order of the entry writes
+  always_comb begin
+    for (int v = 0; v < Views; v++) begin
+      view_new[v] = view_base[v];
+
+      view_new[v].ctrl = '0;
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        if (view_sel_q[v][i]) begin
+          view_new[v].ctrl = view_new[v].ctrl | ctrl_d[i];
+        end
+      end
+
+      for (int s = 0; s < DISPATCH_W; s++) begin
+        if (alloc_valid[s] && (disp_uop_i[s].sq_ptr.idx == view_idx_q[v])) begin
+          view_new[v].rob    = disp_uop_i[s].rob;
+          view_new[v].size   = disp_uop_i[s].size;
+          view_new[v].amo_op = disp_uop_i[s].amo_op;
+          view_new[v].cbo_op = disp_uop_i[s].cbo_op;
+        end
+      end
+      if (st_live && !st_half && (st_idx == view_idx_q[v])) begin
+        view_new[v].va = st_e3.req.va;
+      end
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (atomic_live[p] && (e3_i[p].req.sq_ptr.idx == view_idx_q[v])) begin
+          view_new[v].va    = e3_i[p].req.va;
+          view_new[v].cause = atomic_cause[p].cause;
+        end
+      end
+      for (int w = 0; w < ADDR_PIPES; w++) begin
+        if (wr_valid[w] && (wr_idx[w] == view_idx_q[v])) begin
+          if (wr_half[w]) begin
+            view_new[v].pa1   = wr_pa[w];
+            view_new[v].mask1 = wr_mask[w];
+          end else begin
+            view_new[v].pa0   = wr_pa[w];
+            view_new[v].mask0 = wr_mask[w];
+          end
+        end
+      end
+      if (std_fire && (std_i.sq_idx == view_idx_q[v])) begin
+        view_new[v].data = std_i.data;
+      end
+    end
+  end
+
+  // Step the copies with the head
+  assign head_view_d = head_leave ? view_new[ViewNext] : view_new[ViewHead];
+  assign next_view_d = head_leave ? view_new[ViewAfter] : view_new[ViewNext];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_view_q           <= '0;
+      next_view_q           <= '0;
+      view_sel_q[ViewHead]  <= entry_vec_t'(1);
+      view_sel_q[ViewNext]  <= entry_vec_t'(1) << (1 % SQ_DEPTH);
+      view_sel_q[ViewAfter] <= entry_vec_t'(1) << (2 % SQ_DEPTH);
+      view_idx_q[ViewHead]  <= '0;
+      view_idx_q[ViewNext]  <= sq_idx_t'(1 % SQ_DEPTH);
+      view_idx_q[ViewAfter] <= sq_idx_t'(2 % SQ_DEPTH);
+    end else begin
+      head_view_q <= head_view_d;
+      next_view_q <= next_view_d;
+      if (head_leave) begin
+        view_sel_q[ViewHead] <= view_sel_q[ViewNext];
+        view_sel_q[ViewNext] <= view_sel_q[ViewAfter];
+        view_sel_q[ViewAfter] <= {
+          view_sel_q[ViewAfter][SQ_DEPTH-2:0], view_sel_q[ViewAfter][SQ_DEPTH-1]
+        };
+        view_idx_q[ViewHead] <= view_idx_q[ViewNext];
+        view_idx_q[ViewNext] <= view_idx_q[ViewAfter];
+        view_idx_q[ViewAfter] <= (view_idx_q[ViewAfter] == LastIdx) ? '0
+                                                                     : view_idx_q[ViewAfter] + 1'b1;
       end
     end
   end
@@ -755,9 +884,8 @@ module sfl_sq
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       logic source;
-      source = ctrl_q[i].valid &&
-               ((ctrl_q[i].mtype inside {MOP_STORE, MOP_AMO, MOP_SC}) ||
-                ((ctrl_q[i].mtype == MOP_CBO) && (info_q[i].cbo_op == CBO_ZERO)));
+      source = ctrl_q[i].valid && !ctrl_q[i].no_data &&
+          (ctrl_q[i].mtype inside {MOP_STORE, MOP_AMO, MOP_SC, MOP_CBO});
       entry_wrap[i] = ctrl_q[i].wrap;
       entry_forwardable[i] = (ctrl_q[i].mtype == MOP_STORE) && !ctrl_q[i].split;
       entry_line_op[i] = (ctrl_q[i].mtype == MOP_CBO);
@@ -818,6 +946,32 @@ module sfl_sq
   end
 
   assign uncommitted_ok = (SQ_LIMIT_W'(commit_count_i) <= ptr_distance(commit_q, tail_q));
+
+  // Compare the head copy with the entry, field by field where written
+  logic head_info_match;
+  logic head_addr_match;
+  logic head_data_match;
+
+  always_comb begin
+    head_info_match = (head_view_q.rob == info_q[head_q.idx].rob) &&
+        (head_view_q.size == info_q[head_q.idx].size) &&
+        (head_view_q.amo_op == info_q[head_q.idx].amo_op) &&
+        (head_view_q.cbo_op == info_q[head_q.idx].cbo_op);
+    head_addr_match = 1'b1;
+    if (head_ctrl.addr_valid[0] && ((head_view_q.pa0 != pa0_q[head_q.idx]) ||
+                                    (head_view_q.mask0 != mask0_q[head_q.idx]))) begin
+      head_addr_match = 1'b0;
+    end
+    if (head_ctrl.addr_valid[1] && ((head_view_q.pa1 != pa1_q[head_q.idx]) ||
+                                    (head_view_q.mask1 != mask1_q[head_q.idx]))) begin
+      head_addr_match = 1'b0;
+    end
+    if ((head_ctrl.addr_valid[0] || head_ctrl.faulted) &&
+        (head_view_q.va != va_q[head_q.idx])) begin
+      head_addr_match = 1'b0;
+    end
+    head_data_match = (head_view_q.data == data_q[head_q.idx]);
+  end
 `endif
 
   `SFL_ASSERT_INIT(a_depth_range, (SQ_DEPTH >= 2) && (SQ_DEPTH <= SQ_DEPTH_MAX))
@@ -834,6 +988,13 @@ module sfl_sq
   `SFL_ASSERT(a_count_matches_pointers, count_q == ptr_distance(head_q, tail_q))
   `SFL_ASSERT(a_commit_behind_tail, ptr_distance(head_q, commit_q) <= count_q)
   `SFL_ASSERT(a_head_valid, (count_q != '0) |-> head_ctrl.valid)
+  `SFL_ASSERT(a_head_slot, view_idx_q[ViewHead] == head_q.idx)
+  `SFL_ASSERT(a_head_slot_onehot, view_sel_q[ViewHead] == (entry_vec_t'(1) << head_q.idx))
+  `SFL_ASSERT(a_head_copy_ctrl, head_ctrl == ctrl_q[head_q.idx])
+  `SFL_ASSERT(a_next_copy_ctrl, next_view_q.ctrl == ctrl_q[view_idx_q[ViewNext]])
+  `SFL_ASSERT(a_head_copy_info, head_ctrl.valid |-> head_info_match)
+  `SFL_ASSERT(a_head_copy_addr, head_ctrl.valid |-> head_addr_match)
+  `SFL_ASSERT(a_head_copy_data, (head_ctrl.valid && head_ctrl.data_valid) |-> head_data_match)
   `SFL_ASSERT(a_committed_head_no_fault,
               (head_committed && head_ctrl.valid && !head_atomic) |-> !head_ctrl.faulted)
   `SFL_ASSERT(a_atomic_free_at_head, amo_head_done_i |-> amo_head_valid_o)

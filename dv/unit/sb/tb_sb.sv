@@ -117,6 +117,9 @@ module tb_sb
   // Pending write from the SQ side
   bit          write_pending;
   sb_write_t   write_next;
+  bit          staged_valid;
+  sb_write_t   staged_write;
+  int unsigned ready_room_prev;
   sb_write_t   write_queue[$];
 
   // Loads in E2 and E3
@@ -497,22 +500,17 @@ module tb_sb
     #1;
     if (cycle == reset_end_cycle)
       model.expect_true(!write_ready, "write_ready_o in the first cycle after reset", "low", "high");
-    if (write_valid && !write_ready && cycle > reset_end_cycle &&
-        model.slot_span() + 1 < SB_DEPTH)
-      model.error("write_ready_o", $sformatf("high with %0d of %0d slots in use", model.slot_span(),
-                                             SB_DEPTH), "low");
+    // Ready comes from the last cycle's slots, its staged write and its accepted write
+    if (write_valid && !write_ready && cycle > reset_end_cycle && ready_room_prev < SB_DEPTH)
+      model.error("write_ready_o", $sformatf("high with %0d of %0d slots needed a cycle earlier",
+                                             ready_room_prev, SB_DEPTH), "low");
     if (write_valid && !write_ready && model.live_count() >= SB_DEPTH) model.stat_full_cycles++;
     accepted_write = write_valid && write_ready;
     accepted_data = write_data;
-    if (accepted_write) begin
+    ready_room_prev = model.slot_span() + 1 + 32'(staged_valid) + 32'(accepted_write);
+    if (accepted_write)
       model.expect_true(cycle > reset_end_cycle, "write in the first cycle after reset",
                         "not accepted", "accepted");
-      model.expect_true(accepted_data.mtype != MOP_STORE ||
-                        !model.needs_new_entry(accepted_data.pa[PA_W-1:LINE_OFF_W]) ||
-                        model.occupied_count() < SB_DEPTH, "write into a full buffer",
-                        "write_ready_o low", $sformatf("accepted with %0d entries holding data",
-                                                       model.occupied_count()));
-    end
     own_req_fire = own_req_valid && own_req_ready;
     own_req_seen = own_req;
     if (own_req_valid) model.check_own_request(own_req);
@@ -549,7 +547,8 @@ module tb_sb
     // Empty flag against the live entries
     if (model.live_count() != 0 && model.entries[0].alloc_cycle < cycle)
       model.expect_true(!empty, "empty_o", "low while an entry is live", "high");
-    if (model.live_count() == 0 && !accepted_write && model.last_done_cycle < cycle - 1 &&
+    if (model.live_count() == 0 && !accepted_write && !staged_valid &&
+        model.last_done_cycle < cycle - 1 &&
         model.last_alloc_cycle < cycle - 1)
       model.expect_true(empty, "empty_o", "high with no live entry", "low");
 
@@ -564,11 +563,18 @@ module tb_sb
         searches.push_back(s);
       end
 
-    // Update: write, coherence request
-    if (accepted_write) begin
-      model.write(accepted_data);
-      write_pending = 0;
+    // Update: the staged write enters the entries, the accepted one is staged
+    if (staged_valid) begin
+      model.expect_true(staged_write.mtype != MOP_STORE ||
+                        !model.needs_new_entry(staged_write.pa[PA_W-1:LINE_OFF_W]) ||
+                        model.occupied_count() < SB_DEPTH, "staged write into a full buffer",
+                        "a free slot", $sformatf("%0d entries holding data",
+                                                 model.occupied_count()));
+      model.write(staged_write);
     end
+    staged_valid = accepted_write;
+    staged_write = accepted_data;
+    if (accepted_write) write_pending = 0;
     if (rsp_this_cycle) coh_busy = 0;
     if (own_req_fire) begin
       line_seen_t l;
@@ -619,7 +625,8 @@ module tb_sb
   // Step until every entry has left the buffer
   task automatic drain_all(string what, int unsigned limit = DrainLimit);
     int unsigned guard = 0;
-    while ((model.live_count() != 0 || write_pending || write_queue.size() != 0) && guard++ < limit)
+    while ((model.live_count() != 0 || write_pending || staged_valid || write_queue.size() != 0) &&
+           guard++ < limit)
       step();
     model.expect_true(model.live_count() == 0 && !write_pending, what, "every entry drained",
                       $sformatf("%0d entries live", model.live_count()));
@@ -686,6 +693,8 @@ module tb_sb
     coh_busy = 0;
     foreach (mshr_live[m]) mshr_live[m] = 0;
     write_pending = 0;
+    staged_valid = 0;
+    ready_room_prev = 0;
     write_queue.delete();
     searches.delete();
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -930,7 +939,7 @@ module tb_sb
                       "presented and not accepted", $sformatf("valid %0d ready %0d", write_valid,
                                                               write_ready));
     step();
-    model.expect_true(model.live_count() == 1, "write in the second cycle after reset", "accepted",
+    model.expect_true(staged_valid, "write in the second cycle after reset", "accepted",
                       "not accepted");
     drain_all("drain after reset", 200);
     report("reset under traffic", e0, c0);
@@ -1081,7 +1090,8 @@ module tb_sb
       queue_write(x, 0, 8'hff, 64'h0808_0808_0808_0808);
       queue_cbo(x, mode ? CBO_FLUSH : CBO_CLEAN);
       queue_write(y, 1, 8'hff, 64'h0909_0909_0909_0909);
-      for (int i = 0; i < 200 && (model.live_count() != 0 || write_queue.size() != 0 || write_pending); i++) begin
+      for (int i = 0; i < 200 && (model.live_count() != 0 || write_queue.size() != 0 || write_pending ||
+                                  staged_valid); i++) begin
         step();
         if (cbo_valid && cbo_at < 0) cbo_at = cycle;
       end
