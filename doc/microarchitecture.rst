@@ -437,12 +437,13 @@ that overlaps it gets ``FWD_WAIT_DRAIN``. So does any overlap when the load's
 are left out of the search, because a younger load of their line may read it
 before or after them.
 
-The hand-off and ``amo_head`` are presented from flops. The SQ keeps copies
-of the head entry and of the entry after it, holding the fields that
-``sb_write`` and ``amo_head`` carry. Each copy takes every write to its slot in
-the cycle of the write (allocation, store and load pipe addresses, store
-data), and the entry two slots past the head is read a cycle ahead, so the
-head can move on in every cycle. ``sb_write_valid`` therefore comes from flops,
+The hand-off and ``amo_head`` are presented from flops. The SQ keeps a copy
+of the head entry with the fields that ``sb_write`` and ``amo_head`` carry.
+The copy takes every write to the head slot in the cycle of the write
+(allocation, store and load pipe addresses, store data). The entry after the
+head is read in every cycle through a registered one-hot select, with the
+writes of that cycle applied, and it becomes the copy when the head moves, so
+the head can move on in every cycle. ``sb_write_valid`` therefore comes from flops,
 and the pop depends only on it, on ``sb_write_ready`` and on
 ``amo_head_done``. CBO.CLEAN, CBO.FLUSH and CBO.INVAL are marked in their
 entry at allocation, and the mark leaves them out of the search and closes the
