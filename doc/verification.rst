@@ -1952,8 +1952,10 @@ reachable, and fails when a cover statement is not reached. ``abc pdr``
 proves a property for every reachable state, so its proofs have no depth. A
 proof that ends in a counterexample is FAIL and is listed, with its reason,
 in ``dv/formal/known_failing.txt``, which is empty today. An error, an
-unknown status or the 480-second limit (``FORMAL_TIMEOUT``) fails ``make
-formal`` whether or not the proof is listed.
+unknown status or the wall-clock limit fails ``make formal`` whether or not
+the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), and 960
+seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
+also carries the SQ's copy of its head entry.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
@@ -2021,7 +2023,7 @@ formal`` whether or not the proof is listed.
        once per live store, after its address.
      - ``abc pdr``
      - unbounded
-     - proved, 285 s
+     - proved, 453 s with the head copy, on a loaded machine
    * - ``bit_pick_bits12``, ``bit_pick_bits16``
      - ``sfl_bit_pick`` (lowest and highest), ``sfl_bit_pick_from`` and
        ``sfl_onehot_encode``, 12 and 16 bits

@@ -3,6 +3,11 @@
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SRC := dv/formal
 FORMAL_TIMEOUT ?= 480
+
+# The SQ hand-off proof carries the head entry copy beside the entries, and
+# abc pdr needed about six minutes of processor time for it on a loaded
+# machine, so it gets a longer wall-clock limit than the other proofs
+FORMAL_TIMEOUT_sq_drain_prove ?= 960
 FORMAL_KNOWN_FAILING := $(FORMAL_SRC)/known_failing.txt
 
 # Each proof is <folder>/<task>, or <folder> for a proof without tasks. The
@@ -25,7 +30,7 @@ define formal_proof
 $(FORMAL_DIR)/$(call formal_name,$(1)).result: FORCE
 	@scripts/run_proof.sh $(call formal_name,$(1)) \
 	  $(FORMAL_SRC)/$(call formal_folder,$(1))/$(call formal_folder,$(1)).sby \
-	  $(call formal_task,$(1)) $(FORMAL_TIMEOUT) $$@
+	  $(call formal_task,$(1)) $(or $(FORMAL_TIMEOUT_$(call formal_name,$(1))),$(FORMAL_TIMEOUT)) $$@
 endef
 $(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(p))))
 
