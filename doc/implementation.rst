@@ -301,6 +301,55 @@ committed stores into the store buffer and on into the cache, the atomics
 unit, the LQ and the MSHRs. That hand-off must be registered next. The
 negative slack stands as a known issue after the second attempt.
 
+Registered store hand-off
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SQ now presents the store buffer write and the atomics head from a copy
+of its head entry, and the store buffer takes each write into a staging
+register behind a registered ready (see the store queue and store buffer
+sections of the microarchitecture). The SQ pop therefore no longer passes
+through the head entry select, the combining match or the MSHR lookup of the
+atomics line.
+
+.. list-table:: Hand-off paths before and after the change
+   :header-rows: 1
+
+   * - run
+     - path
+     - before
+     - after
+   * - ``make synth SYNTH_TOP=sfl_sq``
+     - SQ head pointer to the ``amo_head_o`` and ``sb_write_o`` ports
+     - +558 ps against the 781 ps output budget, so 1,246 ps of logic
+       behind the head pointer
+     - not run
+   * - ``make synth SYNTH_TOP=sfl_sq``
+     - worst path between flops, WC
+     - +1,756 ps (168,798 cells)
+     - not run
+   * - ``make synth SYNTH_BUILD=min``
+     - worst setup slack, WC
+     - not run
+     - -817 ps, 10,850 of 50,463 endpoints violate (498,222 cells and 34
+       macros); +561 ps at BC
+
+The reduced build (``rtl/builds/min.f``) sets ``LQ_DEPTH=16``, ``SQ_DEPTH=12``,
+``MSHR_COUNT=4`` and ``NUM_WAYS=4``. The reduced-size run was made on the
+first form of this change, which also kept a copy of the entry after the
+head. The final form reads that entry through a registered one-hot select
+instead and was not synthesized, nor were the unit run of ``sfl_sq`` after
+the change and a reduced-size run before it. In the reduced-size run no failing path starts in the SQ: ``u_sq`` has
++694 ps, the worst path from an SQ flop has +1,176 ps, and the head copy
+reaches the atomics unit with +1,417 ps. The failing paths are now in the
+store buffer. The worst starts at ``kill_i``, goes through the load pipe's
+miss request and the MSHR allocation answer into the store buffer's combining
+match of the staged write, and ends in the store buffer forwarding register
+(-817 ps). The others start at the drain's ``all_taken_q`` register and end
+in the drain urgency register (-502 ps), the data cache's drain tracking
+register (-117 ps) and the AMO result (-28 ps). Keeping a store out of every entry
+whose miss is presented in a cycle with a fill error would take the MSHR
+answer off the first of them, and has not been tried.
+
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives
 the whole design as one netlist and did not finish within an hour.
