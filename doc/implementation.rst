@@ -327,6 +327,12 @@ atomics line.
      - worst path between flops, WC
      - +1,756 ps (168,798 cells)
      - not run
+   * - ``make synth SYNTH_TOP=sfl_sb``
+     - worst setup slack, WC, and worst path between flops
+     - +114 ps and +386 ps (the unit run above, on an earlier tree)
+     - +282 ps and +454 ps (159,459 cells); ``write_ready_o`` leaves a flop
+       with +1,648 ps, and the worst path runs from ``fill_done_i`` through
+       the combining match to the forwarding register
    * - ``make synth SYNTH_BUILD=min``
      - worst setup slack, WC
      - not run
