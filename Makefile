@@ -78,7 +78,7 @@ list-tests:
 
 # Tool check
 tools:
-	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) timeout shuf; do \
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) jq timeout shuf; do \
 	  if ! command -v $$tool >/dev/null; then \
 	    echo "tools: $$tool is not installed, so the checks cannot run" >&2; exit 1; \
 	  fi; \
@@ -149,7 +149,22 @@ LINT_JOBS += $(LINT_DIR)/common-$(1).verilator
 LINT_JOBS += $(LINT_DIR)/common-$(1).slang
 endef
 
-LINT_JOBS :=
+# The bench shell of the LSU library repeats the port list of the top, so
+# slang prints the ports and parameters of both and they must match
+SHELL_TOP := dv/tests/model/sfl_lsu.sv
+PORT_QUERY := .body.members[] | select(.kind == "Port" or (.kind == "Parameter" and .isPort)) \
+  | [.kind, .name, (.direction // "-"), ((.type // "-") | sub("^[0-9]+ "; "")), (.value // "-")] | @tsv
+port_list = $(SLANG) -q --ignore-unknown-modules -I rtl/common $(PKG) $(1) --top $(TOP) \
+  --ast-json - --ast-json-scope $(TOP) | jq -r '$(PORT_QUERY)'
+
+$(LINT_DIR)/ports-$(TOP).compare: FORCE | tools
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: ports of $(SHELL_TOP) against rtl/top/$(TOP).sv"
+	@if $(call port_list,rtl/top/$(TOP).sv) > $@.top 2> $@.log && \
+	    $(call port_list,$(SHELL_TOP)) > $@.shell 2>> $@.log && [ -s $@.top ] && \
+	    diff $@.top $@.shell >> $@.log 2>&1; then echo PASS > $@; else echo FAIL > $@; fi
+
+LINT_JOBS := $(LINT_DIR)/ports-$(TOP).compare
 $(foreach list,$(BUILD_LISTS),$(eval $(call lint_build,$(list))))
 $(foreach list,$(UNIT_LISTS),$(eval $(call lint_unit,$(list))))
 $(foreach top,$(COMMON_TOPS),$(eval $(call lint_common,$(top))))
@@ -167,7 +182,7 @@ lint: $(LINT_JOBS)
 	  echo "lint: $$result $$(basename $$job)"; \
 	  if [ "$$result" != PASS ]; then \
 	    failed=$$((failed + 1)); \
-	    awk '/%(Warning|Error)|error:|warning:/ && shown++ < 20 { print "  " $$0 }' $$job.log; \
+	    awk '/%(Warning|Error)|error:|warning:|^[<>] / && shown++ < 20 { print "  " $$0 }' $$job.log; \
 	    echo "  full log: $$job.log"; \
 	  fi; \
 	done; \
@@ -187,6 +202,23 @@ test_top = $(or $(TOP_$(1)),tb_$(notdir $(call test_bench,$(1))))
 test_binary_key = $(if $(VFLAGS_$(1)),$(1),$(notdir $(call test_bench,$(1))))
 test_seed = $(or $(SEED_$(1)),1)
 test_timeout = $(or $(TIMEOUT_$(1)),600)
+
+# Coverage bench and the tests it measures
+ifneq ($(wildcard mk/coverage.mk),)
+include mk/coverage.mk
+else
+COV_TESTS :=
+coverage:
+	@echo "coverage: FAILED, mk/coverage.mk is missing, so coverage cannot be measured" >&2
+	@exit 1
+endif
+
+# make test runs the tests that coverage measures on the coverage bench and
+# keeps their data, so that make coverage does not run them a second time.
+# With TEST_COVERAGE=no they run on their own bench, as the mutant runs do.
+TEST_COVERAGE ?= yes
+COV_RUN_TESTS := $(if $(filter yes,$(TEST_COVERAGE)),$(filter $(COV_TESTS),$(RUN_TESTS)))
+SIM_TESTS := $(filter-out $(COV_RUN_TESTS),$(RUN_TESTS))
 
 # Benches that take the LSU as a library verilated on its own, once per
 # parameter set. Four LSUs then cost one design compile, and a design change
@@ -254,8 +286,8 @@ $(TEST_DIR)/$(1).result: $(SIM_DIR)/$(call test_binary_key,$(1))/build.status FO
 	  $(call test_timeout,$(1)) $(ARGS_$(1))
 endef
 
-BINARY_KEYS := $(sort $(foreach t,$(RUN_TESTS),$(call test_binary_key,$(t))))
-$(foreach t,$(RUN_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
+BINARY_KEYS := $(sort $(foreach t,$(SIM_TESTS),$(call test_binary_key,$(t))))
+$(foreach t,$(SIM_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
 $(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call test_bench,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))))))
 MODEL_KEYS := $(sort $(foreach k,$(BINARY_KEYS),$(MODEL_OF_$(k))))
 $(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_$(k)) := $(k))))
@@ -264,13 +296,21 @@ $(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_
 # first, then to the benches, then to the tests. Otherwise every small build
 # holds one slot and the library compile, which every top-level test waits
 # for, gets little more than one.
-MODEL_STATUS := $(foreach m,$(MODEL_KEYS),$(SIM_DIR)/$(m)/build.status)
+MODEL_STATUS := $(foreach m,$(MODEL_KEYS),$(SIM_DIR)/$(m)/build.status) \
+                $(if $(COV_RUN_TESTS),$(COV_DIR)/bench/build.status)
 BINARY_STATUS := $(foreach k,$(BINARY_KEYS),$(SIM_DIR)/$(k)/build.status)
 $(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(call test_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m)))),$(VFLAGS_$(BINARY_OF_$(MODEL_SOURCE_$(m))))))))
 $(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call test_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))),$(MODEL_OF_$(k)))))
-$(foreach t,$(RUN_TESTS),$(eval $(call sim_test,$(t))))
+$(foreach t,$(SIM_TESTS),$(eval $(call sim_test,$(t))))
+$(foreach t,$(COV_RUN_TESTS),$(eval $(call cov_test,$(t))))
+$(foreach t,$(COV_TESTS),$(eval $(call cov_reuse,$(t))))
 
-test: $(foreach t,$(RUN_TESTS),$(TEST_DIR)/$(t).result)
+# Start the four-LSU tests first, because each runs several times longer
+# than a one-LSU test and would otherwise finish alone at the end
+LONG_TESTS := $(foreach t,$(RUN_TESTS),$(if $(filter dv/tests/lsu4,$(BENCH_$(t))),$(t)))
+TEST_QUEUE := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(RUN_TESTS))
+
+test: $(foreach t,$(TEST_QUEUE),$(TEST_DIR)/$(t).result)
 	@if [ -z "$(strip $(RUN_TESTS))" ]; then echo "test: FAILED, no tests listed" >&2; exit 1; fi
 	@echo "test: summary"
 	@ALL_TESTS="$(TESTS) $(SLOW_TESTS)" scripts/test_summary.sh $(KNOWN_FAILING) $(TEST_DIR) $(RUN_TESTS)
@@ -340,18 +380,6 @@ include mk/programs.mk
 else
 programs:
 	@echo "programs: FAILED, mk/programs.mk is missing, so no program can be built" >&2
-	@exit 1
-endif
-
-# ---------------------------------------------------------------------------
-# Coverage
-# ---------------------------------------------------------------------------
-
-ifneq ($(wildcard mk/coverage.mk),)
-include mk/coverage.mk
-else
-coverage:
-	@echo "coverage: FAILED, mk/coverage.mk is missing, so coverage cannot be measured" >&2
 	@exit 1
 endif
 

@@ -9,7 +9,14 @@ out="$build/mutants"
 table=dv/mutants/mutants.tsv
 enabled_file=dv/mutants/enabled_units.txt
 waived_file=dv/mutants/waived.txt
-jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+# Run one row per core. The Verilator run of a row takes one core, and the
+# C++ compile after it shares the job slots of make -j. Each row in flight
+# can take 2 GiB, so the count is capped by the free memory.
+memory_jobs=$(awk '/^MemAvailable:/ { print int($2 / 2097152) }' /proc/meminfo)
+jobs=${MUTANT_JOBS:-$(nproc)}
+if [ -z "${MUTANT_JOBS:-}" ] && [ "${memory_jobs:-0}" -ge 1 ] && [ "$memory_jobs" -lt "$jobs" ]; then
+  jobs=$memory_jobs
+fi
 export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 max_waived=2
 
@@ -70,27 +77,38 @@ copy_tree() {
     | tar -C "$1" -xf -
 }
 
-# Run one test in a tree copy with its build folder inside. Every copy then
+# Run tests in a tree copy with its build folder inside. Every copy then
 # gives the compiler the same paths, so ccache serves what a row left alone.
+# The tests run on their own benches, without coverage.
 run_in_tree() {
-  local tree=$1 test_name=$2 log=$3 result
-  make -C "$tree" test ONLY="$test_name" BUILD=build SIM_JOBS=2 > "$log" 2>&1
-  read -r result _ < "$tree/build/tests/$test_name.result" 2>/dev/null || result=MISSING
+  local tree=$1 tests=$2 log=$3
+  make -C "$tree" test ONLY="$tests" BUILD=build SIM_JOBS=2 TEST_COVERAGE=no > "$log" 2>&1
+}
+
+test_result() {
+  local result
+  read -r result _ < "$1/build/tests/$2.result" 2>/dev/null || result=MISSING
   echo "$result"
 }
 
-# Every catching test must pass on the unmutated tree first
+# Every catching test must pass on the unmutated tree first. They share one
+# tree, so that a bench used by several of them is built once.
 mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u)
+echo "mutants: baseline run of ${tests[*]}"
+rm -rf "$out/baseline"
+copy_tree "$out/baseline/tree"
+run_in_tree "$out/baseline/tree" "${tests[*]}" "$out/baseline.log"
+baseline_failed=0
 for test_name in "${tests[@]}"; do
-  echo "mutants: baseline run of $test_name"
-  rm -rf "$out/baseline"
-  copy_tree "$out/baseline/tree"
-  result=$(run_in_tree "$out/baseline/tree" "$test_name" "$out/baseline-$test_name.log")
+  result=$(test_result "$out/baseline/tree" "$test_name")
+  echo "mutants: baseline $test_name $result"
   if [ "$result" != PASS ]; then
-    echo "mutants: FAILED, $test_name does not pass without a mutant ($result), see $out/baseline-$test_name.log" >&2
-    exit 1
+    cp "$out/baseline/tree/build/tests/$test_name.log" "$out/baseline-$test_name.log" 2>/dev/null || true
+    echo "mutants: FAILED, $test_name does not pass without a mutant ($result), see $out/baseline.log" >&2
+    baseline_failed=1
   fi
 done
+[ "$baseline_failed" -eq 0 ] || exit 1
 rm -rf "$out/baseline"
 
 # Apply one row to its own copy and run its test
@@ -107,7 +125,8 @@ run_one() {
     indent=${current%%[![:space:]]*}
     awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' \
       "$dir/tree/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/tree/$file"
-    result=$(run_in_tree "$dir/tree" "$test_name" "$dir/run.log")
+    run_in_tree "$dir/tree" "$test_name" "$dir/run.log"
+    result=$(test_result "$dir/tree" "$test_name")
     cp "$dir/tree/build/tests/$test_name.log" "$dir/test.log" 2>/dev/null || true
     case "$result" in
       PASS) echo "survived" > "$dir/outcome" ;;
