@@ -793,7 +793,9 @@ Verilator first builds ``sfl_lsu`` alone as a library (``--lib-create``) from
 ``dv/tests/model/model.f``, once for each set of LSU parameters that the
 bench's ``-G`` lines and the test's ``VFLAGS`` give. The bench then
 instantiates the library's wrapper through ``dv/tests/model/sfl_lsu.sv``,
-which has the ports and parameters of ``sfl_lsu``. The one-LSU and four-LSU
+which has the ports and parameters of ``sfl_lsu``. ``make lint`` has slang
+print the ports and parameters of both files (name, direction, type and
+default) and fails when they differ, so the copy cannot drift from the top. The one-LSU and four-LSU
 benches share one library, so the four LSU instances cost one design compile.
 The LSU has no timing constructs, so only the testbench is built with
 ``--timing``. A hierarchical build (``hier_block``) is not used, because
@@ -823,7 +825,10 @@ took 50 s on one thread, and the 193 C++ files took 1,560 s of compile time
 in all (design 835 s, testbench classes 581 s, Verilator's runtime 39 s).
 The design alone generates about 62 MB of C++. Compiling one design file
 at ``-O0`` instead of ``-O1`` saved a quarter of its time and one testbench
-file half. ``-O0`` was not taken up, because the tests would run slower.
+file half. ``-O0`` was not taken up, because the tests would run slower. On
+the behavioral bench, a testbench class file compiled in 12 s at ``-O0``
+against 27 s at ``-O1``, but ``tb_ideal_random`` then took 4.7 s of processor
+time instead of 0.5 s, and ``tb_ideal_lsu_throughput`` 84 s instead of 9 s.
 
 The figures below were measured with ``make test BUILD=<folder>
 ONLY=<tests>`` while other jobs kept the eight-core machine at a load of 13
@@ -870,19 +875,112 @@ for the default build (loaded machine). A loop added to a copy of
 ``sfl_lsu`` was found by the new check. ``make -j2 elab`` runs both builds
 at once.
 
-The time of ``.ci/run`` could not be measured in full. Two runs from fresh
-clones, one with all eight cores and one pinned to two (``taskset -c 0,1``),
-ran at the same time while other jobs and a synthesis run held the load
-between 17 and 27. Lint took 590 s in both, which shows that the load, not
-the core count, set the pace. In the eight-core run both LSU libraries were
-built 8 minutes into the test stage, and 33 minutes in, the five top-level
-benches had compiled about a third of their files, so neither run finished
-its test stage before it had to be stopped. An earlier eight-core run, in
-which every build started at once, had compiled 14 of the 88 library files
-after 15 minutes of its test stage. A Verilator lint of one build takes 44 s of processor
-time, and ``make lint`` runs it on ten builds besides the unit lints, so lint
-needs at least 440 s of processor time: about a minute on eight idle cores
-and four minutes on two.
+Continuous integration
+----------------------
+
+``.ci/run`` runs ``make lint test elab coverage formal mutants`` one target
+at a time, each with ``make -j N`` and ``SIM_JOBS=N``, where N is the core
+count from ``nproc``. It runs with an empty home folder, installs a missing
+tool where the package manager can, and prints the wall-clock and processor
+time of every stage. A stage that fails does not stop the later ones, and the
+run fails at the end if any stage failed. CI on the submitting machine must
+finish within 120 minutes, so the run is sized for two cores and 24 GiB.
+
+The stages share work where a check would otherwise run twice:
+
+* ``make test`` runs the 106 tests that coverage measures (``COV_TESTS``) on
+  the coverage bench, with their usual seeds and plusargs, and keeps their
+  data files. ``make coverage`` then takes each run whose result is newer than
+  the coverage bench and ``dv/tests.mk``, and runs the others itself. With
+  ``TEST_COVERAGE=no``, ``make test`` runs them on the one-LSU library bench
+  instead, as the mutant runs do.
+* The four-LSU tests start first in the ``make -j`` queue, because each runs
+  several times longer than a one-LSU test.
+* The baseline runs of ``make mutants`` share one tree, so a bench that
+  several catching tests use is built once. The rows then run one per core
+  (``MUTANT_JOBS``), capped at one row per 2 GiB of free memory. The
+  Verilator run of a row takes one core, and its C++ compile shares the job
+  slots of ``make -j``. A row of an LSU unit changes 5 of the 89 generated
+  files of the LSU library (measured on M029), so ``ccache`` serves the rest.
+
+Note that four of the ten build lists (``lq64``, ``sq48``, ``mshr12`` and
+``ways8``) give the default parameters, so their lints repeat the lint of
+``default``. They are kept, because lint runs on every shipped build.
+
+Lint is mostly Verilator. A ``-Wall`` lint of a full-size build takes 46 s
+of processor time, because Verilator runs nearly all of its passes even with
+``--lint-only``, while slang takes about a second. The lint jobs already run
+in parallel under ``make -j``.
+
+.. list-table:: CI stage times
+   :header-rows: 1
+
+   * - stage (target)
+     - before, 8 cores, load 7
+     - after, 8 cores, load 20
+     - processor time, after
+     - 2 cores, load 20
+   * - lint (``make lint``)
+     - 233 s
+     - 575 s
+     - 519 s
+     - 669 s
+   * - test (``make test``)
+     - 813 s
+     - 2,947 s
+     - 5,517 s
+     - not measured
+   * - elab (``make elab``)
+     - 59 s
+     - 61 s
+     - 89 s
+     - 123 s
+   * - coverage (``make coverage``)
+     - 288 s
+     - 11 s
+     - 11 s
+     - not measured
+   * - formal (``make formal``)
+     - 171 s
+     - not finished
+     - not finished
+     - 191 s
+   * - mutants (``make mutants``, 14 rows)
+     - 447 s
+     - not finished
+     - not finished
+     - not measured
+   * - all (``.ci/run``)
+     - 2,011 s
+     - not finished
+     - not finished
+     - not measured
+
+The before column is one run of ``.ci/run`` on the eight-core machine, which
+used 8,520 s of processor time in all. The after column is one run of
+``.ci/run`` from a fresh clone with an empty ``ccache`` folder. The two-core
+column was measured stage by stage with ``taskset -c 0,1 make -j2 <stage>``
+on the tree before these changes, whose lint, elaboration and proofs are the
+same apart from the port comparison, which takes about a second. Other jobs
+kept the machine at a load of 18 to 22 during every measurement after the
+before column, so those wall-clock times are upper bounds, and the processor
+time is the better guide. On two idle cores a stage takes at least half its
+processor time.
+
+The test stage now builds two LSU libraries, the coverage bench, five
+top-level benches and seven unit benches, and runs 241 tests. Of its 5,517 s
+of processor time, the tests themselves report about 1,670 s, so the C++
+builds take the larger part. Before, ``make coverage`` built its bench and ran
+its 106 tests again, which took 588 s of processor time for the runs alone,
+and ``make test`` ran the same tests on the library bench for another 374 s.
+
+The two-core target of 60 minutes for the whole run is not met. The
+processor time after the changes, without the mutants, is about 6,300 s,
+which alone needs at least 52 minutes on two cores, and the 16 mutant rows
+of ``sfl_lq``, ``sfl_dcache``, ``sfl_mshr`` and ``sfl_amo`` come on top. The
+largest remaining item is the testbench compile, which is repeated for each
+of the five top-level benches because ``NUM_HARTS`` and ``IDEAL`` are
+parameters of the testbench top.
 
 Translation and atomics tests
 -----------------------------
@@ -1921,8 +2019,9 @@ place, and the 106 tests took 482 s with two jobs. The same target with a
 cold cache, on the tree before the last merge, took 1,419 s (655 s to build,
 764 s to run). The time on an idle machine was not measured. The bench is
 rebuilt only when a file under ``rtl``, ``dv/tb``, ``dv/coverage``,
-``dv/tests/model`` or the bench folder changes.
-The target is not in ``.ci/run``.
+``dv/tests/model`` or the bench folder changes. In CI the bench is built and
+the tests are run by ``make test``, and ``make coverage`` only merges and
+reports their data (see Continuous integration).
 
 Formal proofs
 -------------
