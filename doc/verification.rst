@@ -917,9 +917,9 @@ in parallel under ``make -j``.
 
    * - stage (target)
      - before, 8 cores, load 7
-     - after, 8 cores, load 20
+     - after, 8 cores, load 10 to 22
      - processor time, after
-     - 2 cores, load 20
+     - 2 cores, load 18 to 22
    * - lint (``make lint``)
      - 233 s
      - 575 s
@@ -942,18 +942,18 @@ in parallel under ``make -j``.
      - not measured
    * - formal (``make formal``)
      - 171 s
-     - not finished
-     - not finished
+     - 171 s
+     - 211 s
      - 191 s
    * - mutants (``make mutants``, 14 rows)
      - 447 s
-     - not finished
-     - not finished
+     - 456 s
+     - 1,274 s
      - not measured
    * - all (``.ci/run``)
      - 2,011 s
-     - not finished
-     - not finished
+     - 4,221 s
+     - 7,621 s
      - not measured
 
 The before column is one run of ``.ci/run`` on the eight-core machine, which
@@ -962,25 +962,25 @@ used 8,520 s of processor time in all. The after column is one run of
 column was measured stage by stage with ``taskset -c 0,1 make -j2 <stage>``
 on the tree before these changes, whose lint, elaboration and proofs are the
 same apart from the port comparison, which takes about a second. Other jobs
-kept the machine at a load of 18 to 22 during every measurement after the
+kept the machine at a load of 10 to 22 during every measurement after the
 before column, so those wall-clock times are upper bounds, and the processor
 time is the better guide. On two idle cores a stage takes at least half its
 processor time.
 
 The test stage now builds two LSU libraries, the coverage bench, five
-top-level benches and seven unit benches, and runs 241 tests. Of its 5,517 s
-of processor time, the tests themselves report about 1,670 s, so the C++
-builds take the larger part. Before, ``make coverage`` built its bench and ran
-its 106 tests again, which took 588 s of processor time for the runs alone,
-and ``make test`` ran the same tests on the library bench for another 374 s.
+top-level benches and eight unit benches, and runs 241 tests. Of its 5,517 s
+of processor time, the tests themselves report 1,442 s, so the C++ builds
+take the larger part. Before, ``make coverage`` built its bench and ran its
+106 tests again, which took 588 s of processor time for the runs alone, and
+``make test`` ran the same tests on the library bench for another 374 s.
 
-The two-core target of 60 minutes for the whole run is not met. The
-processor time after the changes, without the mutants, is about 6,300 s,
-which alone needs at least 52 minutes on two cores, and the 16 mutant rows
-of ``sfl_lq``, ``sfl_dcache``, ``sfl_mshr`` and ``sfl_amo`` come on top. The
-largest remaining item is the testbench compile, which is repeated for each
-of the five top-level benches because ``NUM_HARTS`` and ``IDEAL`` are
-parameters of the testbench top.
+The two-core target of 60 minutes is not met. The run after the changes
+took 7,621 s of processor time against 8,520 s before, so it needs at least
+64 minutes on two cores with the 14 mutant rows of today, and the 16 rows of
+``sfl_lq``, ``sfl_dcache``, ``sfl_mshr`` and ``sfl_amo`` come on top (the
+14 rows took 1,274 s). The largest remaining item is the testbench compile,
+which is repeated for each of the five top-level benches because
+``NUM_HARTS`` and ``IDEAL`` are parameters of the testbench top.
 
 Translation and atomics tests
 -----------------------------
