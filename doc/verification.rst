@@ -900,7 +900,7 @@ The stages share work where a check would otherwise run twice:
   several catching tests use is built once. The rows then run one per core
   (``MUTANT_JOBS``), capped at one row per 2 GiB of free memory. The
   Verilator run of a row takes one core, and its C++ compile shares the job
-  slots of ``make -j``. A row of an LSU unit changes 5 of the 89 generated
+  slots of ``make -j``. A row of an LSU unit changes 5 of the 90 generated
   files of the LSU library (measured on M029), so ``ccache`` serves the rest.
 
 Note that four of the ten build lists (``lq64``, ``sq48``, ``mshr12`` and
