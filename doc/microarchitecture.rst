@@ -263,8 +263,9 @@ E3: tags, arbitration and forwarding
 ------------------------------------
 
 ``sfl_dcache`` compares the tags of both candidate sets, chosen by PA[12], with
-the MESI state flops and finds the hit way. A way whose state is I never hits,
-so the tag that an MSHR writes at allocation is never matched before the
+the MESI state flops and finds the hit way. The cache keeps no dirty bits,
+because a line is dirty when it is in M. A way whose state is I never hits, so
+the tag that an MSHR writes at allocation is never matched before the
 install. It then arbitrates the data macros (one macro per bank, PA[4:3], and
 way).
 
@@ -562,9 +563,9 @@ other client stay in order.
    * - ``COH_ATOMIC``
      - state and way; the line is read and returned when it is E or M
 
-``coh_rsp`` reports the state and dirty bit as found before the operation,
-and ``released`` when a ``COH_EVICT`` from any client dropped a valid line, so
-that the MSHRs send its WriteBack or Evict.
+``coh_rsp`` reports the state as found before the operation, with the dirty
+bit set when that state is M, and ``released`` when a ``COH_EVICT`` from any
+client dropped a valid line, so that the MSHRs send its WriteBack or Evict.
 Data is returned when that state is M and the operation is a snoop,
 ``COH_EVICT`` or ``COH_CLEAN``, and when it is E and the operation is
 ``COH_SNOOP_INVALID``. A snoop, ``COH_EVICT`` or ``COH_CLEAN`` on a

@@ -92,7 +92,6 @@ module sfl_dcache
   logic                                       coh_lookup_active;
   set_idx_t                                   coh_lookup_set;
   mesi_e       [  NUM_WAYS-1:0]               coh_state;
-  logic        [  NUM_WAYS-1:0]               coh_dirty;
   logic                                       coh_update_valid;
   set_idx_t                                   coh_update_set;
   way_t                                       coh_update_way;
@@ -247,7 +246,6 @@ module sfl_dcache
     .load_valid_o      (lookup_valid),
     .coh_set_i         (coh_lookup_set),
     .coh_state_o       (coh_state),
-    .coh_dirty_o       (coh_dirty),
     .coh_update_i      (coh_update_valid),
     .coh_update_set_i  (coh_update_set),
     .coh_update_way_i  (coh_update_way),
@@ -291,7 +289,6 @@ module sfl_dcache
     .lookup_active_o  (coh_lookup_active),
     .lookup_set_o     (coh_lookup_set),
     .state_i          (coh_state),
-    .dirty_i          (coh_dirty),
     .update_valid_o   (coh_update_valid),
     .update_set_o     (coh_update_set),
     .update_way_o     (coh_update_way),

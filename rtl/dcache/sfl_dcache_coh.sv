@@ -25,7 +25,6 @@ module sfl_dcache_coh
   output logic                                        lookup_active_o,
   output set_idx_t                                    lookup_set_o,
   input  mesi_e       [   NUM_WAYS-1:0]               state_i,
-  input  logic        [   NUM_WAYS-1:0]               dirty_i,
   output logic                                        update_valid_o,
   output set_idx_t                                    update_set_o,
   output way_t                                        update_way_o,
@@ -44,8 +43,6 @@ module sfl_dcache_coh
 
   `include "sfl_assert.svh"
 
-  localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
-
   typedef struct packed {
     coh_client_e client;
     logic        hit;
@@ -53,7 +50,6 @@ module sfl_dcache_coh
     logic        released;
     way_t        way;
     mesi_e       state;
-    logic        dirty;
     line_addr_t  line;
   } response_t;
 
@@ -85,7 +81,6 @@ module sfl_dcache_coh
   way_t                                        found_way;
   logic                                        found;
   mesi_e                                       found_state;
-  logic                                        found_dirty;
   line_addr_t                                  found_line;
   logic                                        busy;
   logic                                        sb_line_busy;
@@ -205,7 +200,6 @@ module sfl_dcache_coh
       found_line = req_q.line;
     end
     found_state = found ? state_i[found_way] : MESI_I;
-    found_dirty = found && dirty_i[found_way[WayIdxW-1:0]];
   end
 
   // Retry a state change on a line that a drain or an AMO is writing. A snoop
@@ -276,7 +270,7 @@ module sfl_dcache_coh
     endcase
   end
 
-  assign update_valid_o = act && changes_state && ((next_state != found_state) || found_dirty);
+  assign update_valid_o = act && changes_state && (next_state != found_state);
   assign update_set_o = set_q;
   assign update_way_o = found_way;
   assign update_state_o = next_state;
@@ -370,7 +364,6 @@ module sfl_dcache_coh
     // Report a dropped line so that the MSHRs send its WriteBack or Evict
     lookup_rsp.released = found && !retry && (req_q.op == COH_EVICT);
     lookup_rsp.state    = found_state;
-    lookup_rsp.dirty    = found_dirty;
     lookup_rsp.line     = (found || !req_q.by_way) ? found_line : line_addr_t'(set_q);
   end
 
@@ -449,7 +442,7 @@ module sfl_dcache_coh
     rsp_o.released = answer.released;
     rsp_o.way      = answer.way;
     rsp_o.state    = answer.state;
-    rsp_o.dirty    = answer.dirty;
+    rsp_o.dirty    = answer.state == MESI_M;
     rsp_o.line     = answer.line;
     rsp_o.data     = data_q;
   end

@@ -12,7 +12,6 @@ module sfl_dcache_state
   output logic          [LOAD_PIPES-1:0][NUM_WAYS-1:0] load_valid_o,
   input  set_idx_t                                     coh_set_i,
   output mesi_e         [  NUM_WAYS-1:0]               coh_state_o,
-  output logic          [  NUM_WAYS-1:0]               coh_dirty_o,
   input  logic                                         coh_update_i,
   input  set_idx_t                                     coh_update_set_i,
   input  way_t                                         coh_update_way_i,
@@ -37,12 +36,9 @@ module sfl_dcache_state
 
   localparam int unsigned Levels = $clog2(TreeWays);
   localparam int unsigned Touches = LOAD_PIPES + 1;
-  localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
 
   mesi_e    [   SETS-1:0][NUM_WAYS-1:0] state_q;
   mesi_e    [   SETS-1:0][NUM_WAYS-1:0] state_d;
-  logic     [   SETS-1:0][NUM_WAYS-1:0] dirty_q;
-  logic     [   SETS-1:0][NUM_WAYS-1:0] dirty_d;
   logic     [   SETS-1:0][ LruBits-1:0] lru_q;
   logic     [   SETS-1:0][ LruBits-1:0] lru_d;
 
@@ -82,7 +78,6 @@ module sfl_dcache_state
 
   // Look up the coherence port set
   assign coh_state_o = state_q[coh_set_i];
-  assign coh_dirty_o = dirty_q[coh_set_i];
 
   // Look up the drain target
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain
@@ -99,20 +94,16 @@ module sfl_dcache_state
   // Apply drain, install and coherence updates, which never share a line
   always_comb begin
     state_d = state_q;
-    dirty_d = dirty_q;
     for (int bank = 0; bank < BANKS; bank++) begin
       if (drain_write_i[bank]) begin
         state_d[drain_set_i[bank]][drain_way_i[bank]] = MESI_M;
-        dirty_d[drain_set_i[bank]][drain_way_i[bank][WayIdxW-1:0]] = 1'b1;
       end
     end
     if (install_valid_i) begin
       state_d[install_i.set][install_i.way] = install_i.state;
-      dirty_d[install_i.set][install_i.way[WayIdxW-1:0]] = install_i.dirty;
     end
     if (coh_update_i) begin
       state_d[coh_update_set_i][coh_update_way_i] = coh_update_state_i;
-      dirty_d[coh_update_set_i][coh_update_way_i[WayIdxW-1:0]] = 1'b0;
     end
   end
 
@@ -140,18 +131,18 @@ module sfl_dcache_state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= {(SETS * NUM_WAYS) {MESI_I}};
-      dirty_q <= '0;
       lru_q   <= '0;
     end else begin
       state_q <= state_d;
-      dirty_q <= dirty_d;
       lru_q   <= lru_d;
     end
   end
 
-  // The tag goes to the tag copies at allocation, and fills are only checked
+  // The tag goes to the tag copies at allocation, and fills are only checked.
+  // A line is dirty when it is in M, so the dirty bit of an install is only
+  // checked against its state.
   logic unused_inputs;
-  assign unused_inputs = ^{install_i.tag, fill_valid_i, fill_i};
+  assign unused_inputs = ^{install_i.tag, install_i.dirty, fill_valid_i, fill_i};
 
   // Checks
   logic install_meets_coh;
@@ -178,16 +169,6 @@ module sfl_dcache_state
   `SFL_ASSERT(a_drain_not_coherence_line, coh_update_i |-> (drain_meets_coh == '0))
   `SFL_ASSERT(a_drain_not_install_line, install_valid_i |-> (drain_meets_install == '0))
 
-  // Check the state encoding: a dirty line is always modified
-  logic [SETS-1:0][NUM_WAYS-1:0] modified;
-
-  for (genvar set = 0; set < SETS; set++) begin : g_modified_set
-    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_modified_way
-      assign modified[set][way] = state_q[set][way] == MESI_M;
-    end
-  end
-
-  `SFL_ASSERT(a_dirty_is_modified, (dirty_q & ~modified) == '0)
   `SFL_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule
