@@ -337,6 +337,16 @@ module sfl_dcache_data
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_0, load_way_i[0])
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_1, load_way_i[1])
   `SFL_ASSERT_ONEHOT0(a_one_merge_take, merge_take & drain_accept_o)
+
+  // Check the merge stage. The SB offers only words with a byte to write, and
+  // a full word never takes the stage.
+  `SFL_ASSERT(a_merge_take_partial,
+              merge_take_any |-> (drain_i.word[merge_bank].mask != '0)
+                                 && (drain_i.word[merge_bank].mask != '1))
+  `SFL_ASSERT(a_merge_mask_partial, merge_valid_q |-> (merge_mask_q != '0) && (merge_mask_q != '1))
+  `SFL_ASSERT(a_merge_loaded_by_take, $rose(merge_valid_q) |-> $past(merge_take_any))
+  `SFL_ASSERT(a_merge_take_loads, merge_take_any |=> merge_valid_q && merge_first_q)
+  `SFL_ASSERT(a_merge_first_valid, merge_first_q |-> merge_valid_q)
   `SFL_ASSERT_KNOWN(a_drain_accept_known, drain_accept_o)
 
 endmodule
