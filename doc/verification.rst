@@ -2090,8 +2090,8 @@ missing eqy or proof file, a failed proof or a time-out
 
 The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq``,
 ``sfl_cfg`` and ``sfl_mshr`` are enabled. The rows of ``sfl_dcache`` were run
-but are not enabled, because three of them survive without a test or a proof.
-The rows of ``sfl_lq`` and ``sfl_amo`` are drawn but were not run.
+but are not enabled, because M035 survives without a test or a proof. The
+rows of ``sfl_lq`` and ``sfl_amo`` are drawn but were not run.
 
 .. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
    :header-rows: 1
@@ -2142,15 +2142,18 @@ The rows of ``sfl_lq`` and ``sfl_amo`` are drawn but were not run.
    * - M020
      - ``sfl_dcache``
      - ``lsu_random``
-     - survived, not resolved
+     - survived, also against ``lsu_hit_miss`` and ``lsu_macro_conflict``,
+       waived without a proof of equivalence (``dv/mutants/waived.txt``)
    * - M021
      - ``sfl_dcache``
-     - ``lsu_random``
-     - survived, not resolved
-   * - M022
+     - ``lsu_hit_miss``
+     - killed by ``a_merge_mask_partial`` in cycle 9, the first cycle after
+       reset
+   * - M035
      - ``sfl_dcache``
-     - ``lsu_random``
-     - survived, not resolved
+     - ``lsu_hit_miss``
+     - survived, also against ``amo_ops``, ``amo_random``, ``amo_lrsc`` and
+       ``amo_cbo`` (seed 1), not resolved
    * - M023
      - ``sfl_mshr``
      - ``mshr_flush_victim_room``
@@ -2174,6 +2177,9 @@ The rows of ``sfl_lq`` and ``sfl_amo`` are drawn but were not run.
 The lines of rows M012, M013 and M015 of ``sfl_sb`` are gone since the drain
 was split into ``sfl_sb_drain``, so those rows left the table and M032 to
 M034 were drawn in their place.
+Row M022 of ``sfl_dcache`` left the table when the dirty bits of the data
+cache were removed, because a line is dirty when it is in M. Its line, the
+drain setting the dirty bit, is gone, and M035 was drawn in its place.
 
 With the LSU built as a library and compiles through ``ccache``, the rows of
 ``sfl_sb``, ``sfl_mdp`` and ``sfl_dtlb`` took 5 minutes and those of
@@ -2185,6 +2191,10 @@ to the baseline runs of their three tests. A simulated row took between
 123 s and 206 s, and the proofs took 309 s (M024) and 101 s (M027), with
 ``MUTANT_UNITS`` naming the two units on the same machine at a load of
 about 20.
+
+After the dirty bits were removed, the four rows of ``sfl_dcache`` took
+10 minutes with ``MUTANT_UNITS=sfl_dcache`` on the same machine, and a row
+took between 84 s (M019) and 301 s (M020).
 
 The proofs of M024 and M027 hold for the default build. M024 adds a pass to
 the loop that encodes the snoop send slot, and that pass ORs in
@@ -2213,26 +2223,22 @@ instead of waiting for a replay. The interface specification leaves the
 value of such a load open, and the reference model marks the line unknown at
 the bus error, so no check can see the row, and the waiver stays.
 
-The surviving rows of ``sfl_dcache`` are these:
+M020 runs the loop that selects the hit word once past the last bank, so it
+reads ``rdata_i`` and ``e4_bank_q`` out of range. Verilator reads those bits
+as zero, so no simulated test can see the row, and it survived ``lsu_random``
+with seeds 1 to 5, ``lsu_hit_miss`` and ``lsu_macro_conflict``. eqy does not
+prove it equivalent, because Yosys takes the out-of-range bits as undefined
+and ``cache_word`` then differs. A four-state simulation would show the read
+as X, but the top-level benches run only in Verilator, so the row is waived.
 
-* M020 runs the loop that selects the hit word once past the last bank, so
-  it reads ``rdata_i`` and ``e4_bank_q`` out of range. Verilator reads those
-  bits as zero, so no test can see the row, and it survived ``lsu_random``
-  with seeds 1 to 5, ``lsu_hit_miss`` and ``lsu_macro_conflict``. eqy does
-  not prove it equivalent, because Yosys takes the out-of-range bits as
-  undefined and ``cache_word`` then differs.
-* M021 resets ``merge_valid_q`` to one. The data array then writes
-  ``merge_held_q`` into word 0 of set 0 in way 0 during reset and in the
-  first cycle after it, and marks that line busy for one cycle. The line is
-  invalid after reset and a fill writes every word of it, so none of this is
-  seen at the ports. It was not proved, because the written macro and the
-  line state lie in different modules.
-* M022 stops a store drain from setting the dirty bit. The dirty bits reach
-  only the ``dirty`` field of the coherence answer, which no client reads,
-  and the update enable of ``sfl_dcache_coh``, where a dirty line is always
-  in M and every change it can take from M already changes the state. The
-  row was not proved, because that needs the invariant that a dirty line is
-  in M, which holds across ``sfl_dcache_state`` and ``sfl_dcache_coh``.
+M021 resets ``merge_valid_q`` to one. The merge stage then holds an empty
+byte mask after reset, which ``a_merge_mask_partial`` rejects, because the SB
+offers only words with a byte to write and a full word never takes the stage.
+
+M035 offers the word write of the AMO unit without the urgent flag, so a
+load on the same macro can make it wait. Only the timing changes, and the
+wait ends when the loads leave the macro. No test holds loads on that macro
+while an AMO writes, and no check bounds the wait.
 
 Note that M029 is caught by a single load in ``lsu_random``. A change of that
 test's stimulus can therefore let it survive, and the row must then get a
