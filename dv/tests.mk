@@ -251,6 +251,12 @@ TESTS += $(BOUND4_TESTS)
 $(foreach t,$(BOUND4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 $(foreach t,$(BOUND4_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
 
+# Loads with a younger store at their own SQ position, on five seeds
+FWD_TESTS := lsu_forward_younger
+TESTS += $(FWD_TESTS)
+$(foreach t,$(FWD_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(FWD_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
+
 # The four-LSU bench shares its LSU library with the one-LSU bench, so its
 # tests run in make test. Those listed in FOUR_LSU_LONG run too long for CI
 # and join the run only with SLOW=1. The four-LSU tests go first, because
