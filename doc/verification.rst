@@ -328,6 +328,17 @@ and of the self-checks on the behavioral LSU.
        forward against 5 cycles.
      -
      - passes
+   * - ``lsu_forward_younger``, ``lsu_forward_younger_seed2`` to ``_seed5``
+     - 160 groups in RVWMO, then 160 in TSO. Each group is a load with an
+       optional older store (same bytes, covering word, one byte, or late
+       data), then a younger store to some or all of its bytes at the SQ
+       position that the load's pointer names. The younger store's address
+       and data issue in its dispatch cycle and the load 0 to 10 cycles
+       later. Filler stores place the younger store at the last SQ entry and
+       at entry 0 every few groups, and a cold miss ahead keeps most groups in
+       the SQ. The load must return the older store's or the memory's value.
+     -
+     - passes on seeds 1 to 5
    * - ``lsu_split``
      - Misaligned loads and stores across words, lines and 4 KiB pages, with
        forwarding.
