@@ -2228,8 +2228,12 @@ without a test or a proof.
      - killed, the register port refuses every access
    * - M029
      - ``sfl_sq``
-     - ``lsu_random``
-     - killed by one load of seed 1 that took the data of a younger store
+     - ``lsu_forward_younger``
+     - killed in cycle 379 by a byte load that returned 0x92 where the
+       reference model gives 0xe3, and the cycle watchdog fired in cycle
+       3,505 with a word load that never completed (``lsu_random`` seed 1
+       stopped killing the row once the hand-off to the store buffer was
+       registered)
    * - M030
      - ``sfl_sq``
      - ``lsu_random``
@@ -2339,6 +2343,12 @@ then sends loads and stores to 112 fresh lines and disables ways 0 to 3
 while their misses evict. The L2 takes 150 cycles to acknowledge each
 WriteBack, so the release entries stay nearly full. Every line of ways 0 to 3
 must leave the L1 exactly once, with a WriteBack.
+
+M029 widens the forwarding search of the SQ to the entry at the load's own
+pointer, which holds the first store younger than the load. Random traffic
+seldom issues that store before the load, so ``lsu_forward_younger`` was
+written for it. Every load of that test has a younger store to its bytes at
+exactly that entry, with the store's address and data issued first.
 
 M014 stops the store buffer from clearing the byte mask of an entry whose
 ownership request ended in an error. The entry stays valid for one more
