@@ -1157,6 +1157,22 @@ cycle and operation where each first went wrong.
      -
      - passes (40 of 64 snoops presented before the result and answered
        after it, seed 1)
+   * - ``amo_load_pressure``, ``amo_load_pressure_seed2`` to ``_seed5``
+     - 22 rounds in RVWMO on four lines owned in M: every AMO operation in
+       .D and .W, then four LR/SC pairs. Each round places 16 loads ahead of
+       the op and 56 behind it, all to the doubleword four words away from
+       the op's word, which sits in the same data macro (PA[4:3] and way) and
+       another row. The loads behind the op reach the load pipes one or two
+       a cycle from 0 to 9 cycles after dispatch, and SnpToInvalid or
+       SnpToShared of the line is sent 0 to 13 cycles after the op's commit.
+       The reference model checks every result and load value, each snoop
+       answer must stay within 40 cycles, and a round that gives no result
+       within 3,000 cycles stops the run with the cycle watchdog.
+     -
+     - fails on seeds 1 to 5, listed in ``dv/known_failing.txt``: the LSU
+       names a retired load on ``replay_rob_o`` (seed 1, cycle 1,793, rob
+       0.175). Seed 1 ran to its end with every AMO result within 11 cycles
+       of commit and a worst snoop answer of 16 cycles.
    * - ``amo_cbo``
      - CBO.CLEAN, CBO.FLUSH, CBO.INVAL (after a CLEAN) and CBO.ZERO on dirty
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and

@@ -250,6 +250,12 @@ BOUND4_TESTS := snoop_bound_stack_mh
 TESTS += $(BOUND4_TESTS)
 $(foreach t,$(BOUND4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 $(foreach t,$(BOUND4_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
+# AMOs, LR and SC under a load stream on their own data macro, with a snoop of
+# the atomic line, on five seeds
+PRESSURE_TESTS := amo_load_pressure
+TESTS += $(PRESSURE_TESTS)
+$(foreach t,$(PRESSURE_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(PRESSURE_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
 
 # The four-LSU bench shares its LSU library with the one-LSU bench, so its
 # tests run in make test. Those listed in FOUR_LSU_LONG run too long for CI

@@ -6,6 +6,7 @@ typedef class sfl_tb_mdp_tests;
 typedef class sfl_tb_order_tests;
 typedef class sfl_tb_mutant_tests;
 typedef class sfl_tb_bound_tests;
+typedef class sfl_tb_pressure_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -113,6 +114,11 @@ class sfl_tb_tests;
         sfl_tb_bound_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_bounds();
+      end
+      "amo_load_pressure": begin
+        sfl_tb_pressure_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_pressure();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1127,3 +1133,4 @@ endclass
 `include "sfl_tb_tests_mdp.svh"
 `include "sfl_tb_tests_mutants.svh"
 `include "sfl_tb_tests_bounds.svh"
+`include "sfl_tb_tests_pressure.svh"
