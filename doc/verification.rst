@@ -2294,8 +2294,9 @@ missing eqy or proof file, a failed proof or a time-out
 
 The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq``,
 ``sfl_cfg``, ``sfl_lq``, ``sfl_mshr`` and ``sfl_amo`` are enabled. The rows
-of ``sfl_dcache`` were run but are not enabled, because M035 survives without
-a test or a proof.
+of ``sfl_dcache`` are not enabled. Their test for M035,
+``amo_load_pressure``, fails without a mutant (see Known issues and limits), so
+``make mutants`` stops at its baseline run for that unit.
 
 .. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
    :header-rows: 1
@@ -2379,9 +2380,13 @@ a test or a proof.
        reset
    * - M035
      - ``sfl_dcache``
-     - ``lsu_hit_miss``
-     - survived, also against ``amo_ops``, ``amo_random``, ``amo_lrsc`` and
-       ``amo_cbo`` (seed 1), not resolved
+     - ``amo_load_pressure``
+     - killed on seeds 1 to 5 by the assertion ``a_lock_bound`` of
+       ``sfl_amo`` (seed 1 in cycle 752, ``AMO_ADD.W``) in a ``make test``
+       run on a copy of the tree with the row applied. ``make mutants`` does
+       not count it, because the test fails its baseline run. The row
+       survived ``lsu_hit_miss``, ``amo_ops``, ``amo_random``, ``amo_lrsc``
+       and ``amo_cbo`` (seed 1).
    * - M023
      - ``sfl_mshr``
      - ``mshr_flush_victim_room``
@@ -2475,8 +2480,9 @@ offers only words with a byte to write and a full word never takes the stage.
 
 M035 offers the word write of the AMO unit without the urgent flag, so a
 load on the same macro can make it wait. Only the timing changes, and the
-wait ends when the loads leave the macro. No test holds loads on that macro
-while an AMO writes, and no check bounds the wait.
+wait ends when the loads leave the macro. ``amo_load_pressure`` keeps loads
+on that macro across the op's perform, so the write waits past the 12-cycle
+line lock and ``a_lock_bound`` fires.
 
 Note that M029 is caught by a single load in ``lsu_random``. A change of that
 test's stimulus can therefore let it survive, and the row must then get a
@@ -2516,6 +2522,11 @@ The testbench has these limits:
 * Way placement is not visible at the ports. It is checked through capacity
   (``cfg_way_capacity``) and through lines that were placed while only one
   way was enabled.
+* ``amo_load_pressure`` loads only the atomic op's own line to keep its data
+  macro busy, because the way of another line in the same set cannot be
+  chosen from the ports. Its loads of the same doubleword as the op would
+  wait for the op to leave the store queue, so they read the other row of
+  the macro.
 * A committed store is checked to reach memory through the final value of each
   byte and through the order of the versions the L2 sees. A store written
   twice with the same bytes at its own place in that order cannot be told
