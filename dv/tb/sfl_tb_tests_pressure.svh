@@ -24,10 +24,8 @@ class sfl_tb_pressure_tests extends sfl_tb_tests;
   // Queue the loads of one round to a word in the atomic word's macro. Loads after the atomic
   // op get growing address delays, so the stream reaches the load pipes across the op's perform.
   function void add_stream(sfl_tb_list_stimulus list, logic [63:0] word, int unsigned count, bit paired,
-                           int unsigned lead, ref sfl_tb_op loads[$]);
-    for (int i = 0; i < int'(count); i++) begin
-      loads.push_back(list.load(word, SIZE_D, int'(lead) + (paired ? i / 2 : i)));
-    end
+                           int unsigned lead);
+    for (int i = 0; i < int'(count); i++) void'(list.load(word, SIZE_D, int'(lead) + (paired ? i / 2 : i)));
   endfunction
 
   task amo_load_pressure();
@@ -54,9 +52,7 @@ class sfl_tb_pressure_tests extends sfl_tb_tests;
     // Each AMO in both sizes, then LR and SC pairs of both sizes
     for (int kind = 0; kind < 22; kind++) begin
       sfl_tb_list_stimulus list = new();
-      sfl_tb_op loads[$];
       sfl_tb_op atomic;
-      sfl_tb_op reserve;
       logic [41:0] line = lines[kind % 4];
       logic [2:0] word_index = 3'($urandom());
       logic [63:0] base = {16'h0, line, 6'h0};
@@ -80,16 +76,16 @@ class sfl_tb_pressure_tests extends sfl_tb_tests;
       if (size == SIZE_W && $urandom_range(1)) target += 4;
 
       // Lead loads, the atomic op, then the stream that it must write through
-      add_stream(list, neighbour, LEAD_LOADS, 1, 0, loads);
+      add_stream(list, neighbour, LEAD_LOADS, 1, 0);
       if (conditional) begin
-        reserve = add_lr(list, target, size, 0, 0, 0);
+        void'(add_lr(list, target, size, 0, 0, 0));
         atomic = add_sc(list, target, size, sfl_tb_random::word(), 0, 0, 0);
         what = $sformatf("LR/SC.%s", size == SIZE_D ? "D" : "W");
       end else begin
         atomic = add_amo(list, amo_op_e'(kind / 2), target, size, sfl_tb_random::word(), 0, 0, 0);
         what = $sformatf("%s.%s", amo_op_e'(kind / 2), size == SIZE_D ? "D" : "W");
       end
-      add_stream(list, neighbour, STREAM_LOADS, paired, lead, loads);
+      add_stream(list, neighbour, STREAM_LOADS, paired, lead);
       sfl_tb_log::info($sformatf("pressure: %s at %h, loads of %h %s from %0d cycles after dispatch, snoop %s %0d cycles after commit",
                                  what, target, neighbour, paired ? "two a cycle" : "one a cycle", lead,
                                  snoop_op.name(), offset));
