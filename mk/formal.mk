@@ -4,10 +4,11 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_SRC := dv/formal
 FORMAL_TIMEOUT ?= 480
 
-# The SQ hand-off proof carries the head entry copy beside the entries, and
-# abc pdr needed about six minutes of processor time for it on a loaded
-# machine, so it gets a longer wall-clock limit than the other proofs
-FORMAL_TIMEOUT_sq_drain_prove ?= 960
+# The SQ hand-off proof carries the head entry copy beside the entries. abc
+# pdr needed about seven minutes for it alone, and did not finish within 16
+# minutes beside a synthesis run, so it gets a longer wall-clock limit than
+# the other proofs
+FORMAL_TIMEOUT_sq_drain_prove ?= 1800
 FORMAL_KNOWN_FAILING := $(FORMAL_SRC)/known_failing.txt
 
 # Each proof is <folder>/<task>, or <folder> for a proof without tasks. The

@@ -7,6 +7,7 @@ typedef class sfl_tb_order_tests;
 typedef class sfl_tb_mutant_tests;
 typedef class sfl_tb_bound_tests;
 typedef class sfl_tb_fwd_tests;
+typedef class sfl_tb_pressure_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -119,6 +120,11 @@ class sfl_tb_tests;
         sfl_tb_fwd_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_fwd();
+      end
+      "amo_load_pressure": begin
+        sfl_tb_pressure_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_pressure();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1134,3 +1140,4 @@ endclass
 `include "sfl_tb_tests_mutants.svh"
 `include "sfl_tb_tests_bounds.svh"
 `include "sfl_tb_tests_fwd.svh"
+`include "sfl_tb_tests_pressure.svh"
