@@ -298,8 +298,8 @@ setup slack -1,049 ps at WC (26,514 endpoints) and +606 ps at BC.
 The DTLB now meets timing. The store buffer's own drain selection no longer
 fails, and the worst paths now start at the SQ head, through the hand-off of
 committed stores into the store buffer and on into the cache, the atomics
-unit, the LQ and the MSHRs. That hand-off must be registered next. The
-negative slack stands as a known issue after the second attempt.
+unit, the LQ and the MSHRs. The negative slack stands as a known issue after
+the second attempt, and the hand-off is registered in the change below.
 
 Registered store hand-off
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -333,6 +333,12 @@ atomics line.
      - +282 ps and +454 ps (159,459 cells); ``write_ready_o`` leaves a flop
        with +1,648 ps, and the worst path runs from ``fill_done_i`` through
        the combining match to the forwarding register
+   * - ``make synth``
+     - worst setup slack, WC, default build at full size
+     - -995 ps, 20,784 of 88,045 endpoints violate (876,214 cells and 62
+       macros, synthesis 126 minutes); +602 ps at BC; every failing unit's
+       worst path starts at the SQ head
+     - not run
    * - ``make synth SYNTH_BUILD=min``
      - worst setup slack, WC
      - not run
