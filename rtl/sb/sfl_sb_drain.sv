@@ -186,9 +186,22 @@ module sfl_sb_drain
     end
   end
 
+  // List the entries with a word on the banks. A ranked entry that got no
+  // bank can still take a store, which it then offers from its mask.
+  entry_vec_t presented_entries;
+
+  always_comb begin
+    presented_entries = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (live[bank]) begin
+        presented_entries = presented_entries | slot[bank].entry;
+      end
+    end
+  end
+
   assign drain_o.urgent   = urgent_q || drain_wait_i;
   assign drain_o.in_order = tso_i;
-  assign offered_o        = entry_live;
+  assign offered_o        = presented_entries;
   assign offer_any_o      = live != '0;
 
   // Name the line of the lowest presented rank
