@@ -340,7 +340,7 @@ package tb_sb_pkg;
       foreach (entries[i]) begin
         if (entries[i].dropped || entries[i].mshr != mshr) continue;
         entries[i].mshr = -1;
-        if (fill_error && !entries[i].complete && entries[i].first_drain_cycle < 0) begin
+        if (fill_error && !entries[i].complete) begin
           entries[i].dropped = 1;
           entries[i].drop_cycle = cycle;
           release_due.push_back(cycle);
