@@ -79,6 +79,8 @@ package tb_sb_pkg;
     // Line ownership as the SB has learned it from its own coherence responses
     bit          line_owned[line_addr_t];
     mesi_e       last_state[line_addr_t];
+    mesi_e       state_before_loss[line_addr_t];
+    longint      loss_cycle[line_addr_t];
     way_t        last_way[line_addr_t];
 
     // Memory built from accepted drain words, and the completed writes in program order
@@ -299,6 +301,8 @@ package tb_sb_pkg;
     endfunction
 
     function void lost(line_addr_t line);
+      state_before_loss[line] = last_state.exists(line) ? last_state[line] : MESI_I;
+      loss_cycle[line] = cycle;
       line_owned[line] = 0;
       last_state[line] = MESI_I;
     endfunction
@@ -312,16 +316,26 @@ package tb_sb_pkg;
 
     function void check_miss_request(miss_req_t req);
       bit found = 0;
+      bit known;
+      mesi_e state;
       foreach (entries[i]) if (!entries[i].dropped && entries[i].line == req.line) found = 1;
       expect_true(req.kind == MISS_OWN, "own_miss_req_o.kind", "MISS_OWN", req.kind.name());
       expect_true(found, "own_miss_req_o.line", "the line of a live entry", $sformatf("%h", req.line));
-      expect_true(last_state.exists(req.line) && last_state[req.line] inside {MESI_I, MESI_S},
+
+      // Judge a request held from the previous cycle by the state before a
+      // loss in this cycle, because the miss path takes have_shared as a hint
+      known = last_state.exists(req.line);
+      if (known) state = last_state[req.line];
+      if (loss_cycle.exists(req.line) && loss_cycle[req.line] == cycle) begin
+        known = 1;
+        state = state_before_loss[req.line];
+      end
+      expect_true(known && state inside {MESI_I, MESI_S},
                   "own_miss_req_o", "a line whose last ownership check gave S or I",
-                  $sformatf("line %h last state %s", req.line,
-                            last_state.exists(req.line) ? last_state[req.line].name() : "none"));
-      if (last_state.exists(req.line)) begin
-        expect_true(req.have_shared == (last_state[req.line] == MESI_S), "own_miss_req_o.have_shared",
-                    $sformatf("%0d", last_state[req.line] == MESI_S), $sformatf("%0d", req.have_shared));
+                  $sformatf("line %h last state %s", req.line, known ? state.name() : "none"));
+      if (known) begin
+        expect_true(req.have_shared == (state == MESI_S), "own_miss_req_o.have_shared",
+                    $sformatf("%0d", state == MESI_S), $sformatf("%0d", req.have_shared));
         if (req.have_shared)
           expect_true(req.way == last_way[req.line], "own_miss_req_o.way",
                       $sformatf("%0d", last_way[req.line]), $sformatf("%0d", req.way));
