@@ -579,11 +579,14 @@ package tb_sb_pkg;
             ok = 0;
             expected = {expected, $sformatf(" sb_idx %0d", entries[v.entry_pos].idx)};
           end
+          // Learn the slot only when the write of the search cycle does not
+          // change the hit entry, because equal bytes can match either view
           if (ok && entries[v.entry_pos].idx < 0) begin
+            view_result_t other = search_view(s, !view[0], view[1]);
             if (idx_taken(got.sb_idx, v.entry_pos)) begin
               ok = 0;
               expected = {expected, " an sb_idx no other entry uses"};
-            end else entries[v.entry_pos].idx = got.sb_idx;
+            end else if (other.entry_pos == v.entry_pos) entries[v.entry_pos].idx = got.sb_idx;
           end
         end
         if (ok && v.status == FWD_WAIT_DRAIN) begin
