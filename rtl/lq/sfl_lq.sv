@@ -361,8 +361,8 @@ module sfl_lq
 
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      info_o[p]       = '0;
-      split_data_o[p] = '0;
+      info_o[p]           = '0;
+      split_data_o[p]     = '0;
       prefetch_write_o[p] = 1'b0;
       for (int i = 0; i < N; i++) begin
         if (info_idx_i[p] == lq_idx_t'(i)) begin
@@ -616,6 +616,7 @@ module sfl_lq
   logic [LOAD_PIPES-1:0] replay_entry_valid;
   logic [LQ_LIMIT_W-1:0] alloc_count;
   logic results_same_entry;
+  logic violation_live;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -640,6 +641,12 @@ module sfl_lq
             (ld_result_i[p].lq_idx == ld_result_i[q].lq_idx)) begin
           results_same_entry = 1'b1;
         end
+      end
+    end
+    violation_live = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (entry_valid[i] && !freed[i] && (view[i].rob == violation_rob_o)) begin
+        violation_live = 1'b1;
       end
     end
     alloc_count = '0;
@@ -673,6 +680,7 @@ module sfl_lq
   `SFL_ASSERT_KNOWN(a_count_known, count_q)
   `SFL_ASSERT_KNOWN(a_replay_valid_known, replay_valid_o)
   `SFL_ASSERT_KNOWN(a_violation_known, violation_valid_o)
+  `SFL_ASSERT(a_violation_live, violation_valid_o |-> violation_live)
 `endif
 
 endmodule

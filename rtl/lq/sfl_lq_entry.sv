@@ -85,6 +85,7 @@ module sfl_lq_entry
   xdata_t                    split_data_q;
 
   logic                      amo_class;
+  logic                      amo_left;
   logic                      is_load;
   logic                      block_older;
   logic                      dep_resolved;
@@ -106,6 +107,11 @@ module sfl_lq_entry
         (wake_i.sq_drain.valid && (wake_i.sq_drain.sq_ptr == store)) ||
         sq_ptr_older(store, wake_i.sq_head);
   endfunction
+
+  // An atomic has performed once it has left the store queue
+  assign amo_left = (wake_i.sq_drain.valid && (wake_i.sq_drain.sq_ptr == sq_ptr_q)) || sq_ptr_older(
+      sq_ptr_q, wake_i.sq_head
+  );
 
   // Order hold from the SQ fence marker and the predicted store
   assign block_older = order_block_i.valid && sq_ptr_older(order_block_i.sq_ptr, sq_ptr_q);
@@ -282,29 +288,29 @@ module sfl_lq_entry
   // Dispatch fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wrap_q        <= 1'b0;
-      rob_q         <= '0;
-      mtype_q       <= MOP_LOAD;
-      size_q        <= SIZE_B;
-      is_unsigned_q <= 1'b0;
-      aq_q          <= 1'b0;
-      rl_q          <= 1'b0;
-      amo_op_q      <= AMO_SWAP;
+      wrap_q           <= 1'b0;
+      rob_q            <= '0;
+      mtype_q          <= MOP_LOAD;
+      size_q           <= SIZE_B;
+      is_unsigned_q    <= 1'b0;
+      aq_q             <= 1'b0;
+      rl_q             <= 1'b0;
+      amo_op_q         <= AMO_SWAP;
       prefetch_write_q <= 1'b0;
-      sq_ptr_q      <= '0;
-      fwd_disable_q <= 1'b0;
+      sq_ptr_q         <= '0;
+      fwd_disable_q    <= 1'b0;
     end else if (alloc_i) begin
-      wrap_q        <= alloc_wrap_i;
-      rob_q         <= alloc_uop_i.rob;
-      mtype_q       <= alloc_uop_i.mtype;
-      size_q        <= alloc_uop_i.size;
-      is_unsigned_q <= alloc_uop_i.is_unsigned;
-      aq_q          <= alloc_uop_i.aq;
-      rl_q          <= alloc_uop_i.rl;
-      amo_op_q      <= alloc_uop_i.amo_op;
+      wrap_q           <= alloc_wrap_i;
+      rob_q            <= alloc_uop_i.rob;
+      mtype_q          <= alloc_uop_i.mtype;
+      size_q           <= alloc_uop_i.size;
+      is_unsigned_q    <= alloc_uop_i.is_unsigned;
+      aq_q             <= alloc_uop_i.aq;
+      rl_q             <= alloc_uop_i.rl;
+      amo_op_q         <= alloc_uop_i.amo_op;
       prefetch_write_q <= alloc_uop_i.prefetch_write;
-      sq_ptr_q      <= alloc_uop_i.sq_ptr;
-      fwd_disable_q <= alloc_fwd_disable_i;
+      sq_ptr_q         <= alloc_uop_i.sq_ptr;
+      fwd_disable_q    <= alloc_fwd_disable_i;
     end
   end
 
@@ -338,7 +344,7 @@ module sfl_lq_entry
     view_o.done        = valid_q && done_q;
     view_o.ready       = valid_q && ready_q;
     view_o.waiting     = valid_q && waiting_q;
-    view_o.unperformed = valid_q && !(done_q && !amo_class);
+    view_o.unperformed = valid_q && !(done_q && (!amo_class || amo_left));
     view_o.split       = split_q;
     view_o.half        = half_q;
     view_o.bus_error   = bus_error_q;
