@@ -49,15 +49,21 @@ written in SystemVerilog for the ASAP7 PDK.
   cycle oldest first, the store-address CAM and the lost-line CAM (both also
   checking loads in flight), load ordering per mode, and the replay output.
 - Store queue of 48 entries with byte-masked youngest-older forwarding, two
-  commits a cycle, fence markers and the head hand-off of atomics.
-- Store buffer of sixteen 64-byte entries. Under TSO it drains in order and
-  combines only into the youngest entry. Under RVWMO it coalesces into any
+  commits a cycle, fence markers and the head hand-off of atomics. The store
+  buffer write and the atomics head are presented from a registered copy of
+  the head entry.
+- Store buffer of sixteen 64-byte entries. It takes each committed store
+  into a staging register behind a registered ready, where loads already
+  forward from it, and places it in the next cycle. Under TSO it drains in
+  order, combines only into the youngest entry, and lets the four oldest
+  entries ask again for lines that snoops took, so that their ownership
+  requests overlap. Under RVWMO it coalesces into any
   entry of the current epoch and drains the oldest epoch out of order, owned
   entries first. It drains up to four words a cycle into data macros that no
   load reads in that cycle, from an offer chosen a cycle ahead and presented
   from registers.
 - 64 KiB 8-way L1 data cache: four data banks of one-port macros per way,
-  three tag copies in register files, MESI, dirty and pseudo-LRU state in
+  three tag copies in register files, MESI and pseudo-LRU state in
   flops, and a coherence port with a separate read stage for snoops,
   ownership checks, evictions, way flushes and atomics.
 - 12 MSHRs with merging, victim selection, a four-entry writeback buffer, a
