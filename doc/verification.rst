@@ -539,7 +539,12 @@ and of the self-checks on the behavioral LSU.
        loads and the final memory, and the core model checks every SC result
        against the reservation. Reports the worst answer with its case.
      - DR-05, PM-4
-     - pass on seeds 1 to 5; worst answer 36 cycles (seeds 3 and 5)
+     - seeds 1, 2, 3 and 5 pass, worst answer 36 cycles (seed 2). Seed 4
+       fails on the tree with the registered SQ hand-off and the store
+       buffer's drain-point and offer changes, listed in
+       ``dv/known_failing.txt``: in the AMO + load + SB round under RVWMO a
+       SnpToInvalid sent 44 cycles after the line's first request is never
+       answered (cycle 17,984). All five seeds passed before those changes.
    * - ``snoop_bound_stack_mh``, ``snoop_bound_stack_mh_seed2`` to
        ``_seed5``
      - Four-LSU bench. Hart 0 runs eleven of the same combinations in
@@ -1180,10 +1185,11 @@ cycle and operation where each first went wrong.
        answer must stay within 40 cycles, and a round that gives no result
        within 3,000 cycles stops the run with the cycle watchdog.
      -
-     - fails on seeds 1 to 5, listed in ``dv/known_failing.txt``: the LSU
-       names a retired load on ``replay_rob_o`` (seed 1, cycle 1,793, rob
-       0.175). Seed 1 ran to its end with every AMO result within 11 cycles
-       of commit and a worst snoop answer of 16 cycles.
+     - passes on seeds 1 to 5 since the LQ counts an atomic as performed
+       once it has left the SQ. It first failed on every seed, because the
+       LSU named a retired load on ``replay_rob_o`` (seed 1, cycle 1,793,
+       rob 0.175). Every AMO result came within 11 cycles of commit and the
+       worst snoop answer was 16 cycles.
    * - ``amo_cbo``
      - CBO.CLEAN, CBO.FLUSH, CBO.INVAL (after a CLEAN) and CBO.ZERO on dirty
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
@@ -1679,7 +1685,7 @@ tests on the default build (the runs behind ``make test``).
      - 40 cycles
      - 25 cycles
    * - largest snoop answer with every hold stacked on one line
-     - ``snoop_bound_stack`` (seeds 1 to 5)
+     - ``snoop_bound_stack`` (seeds 1, 2, 3 and 5)
      - 40 cycles
      - 36 cycles
    * - largest snoop answer with the holds stacked on one line, snoops
@@ -2505,9 +2511,6 @@ wait ends when the loads leave the macro. ``amo_load_pressure`` keeps loads
 on that macro across the op's perform, so the write waits past the 12-cycle
 line lock and ``a_lock_bound`` fires.
 
-Note that M029 is caught by a single load in ``lsu_random``. A change of that
-test's stimulus can therefore let it survive, and the row must then get a
-directed test.
 
 Known issues and limits
 -----------------------

@@ -137,15 +137,16 @@ converter reads (doc/programs.rst).
 | load-to-use, forwarded from the SQ | 5 cycles | 4 cycles | `make test` (lsu_forward) |
 | 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 95.1% / 95.4% | `make test` (lsu_throughput) |
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
-| throughput with every line in way 0, sequential / random (stress case) | 90% of peak | 88.2% / 81.0% (random reported only), missed | `make test` (lsu_throughput_way0) |
-| largest snoop response time | 40 cycles | 37 cycles (mh_random, four harts) | `make test` |
+| throughput with every line in way 0, sequential / random (stress case) | 90% of peak | 88.6% / 81.6% (random reported only), missed | `make test` (lsu_throughput_way0) |
+| largest snoop response time in a passing test | 40 cycles | 36 cycles (mh_atomics, four harts, and snoop_bound_stack seed 2) | `make test` |
+| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 36 / 29 cycles (seed 4 of the one-LSU form leaves one snoop unanswered, see known issues) | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
 | largest snoop response during a way flush | 40 cycles | 17 cycles | `make test` (cfg_flush_snoop_all) |
-| mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 13 / 17 cycles | `make test` (cfg_mode_switch_time) |
+| mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
-| replays of one random program, predictor on / off | none set | 146 / 210 | `make test` (mdp_replay_count) |
+| replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/ | 90% / 90% | 99.0% / 98.8% after exclusions | `make coverage` |
 | formal proofs | all proved | 15 unbounded proofs and 5 cover checks pass | `make formal` |
-| setup slack at 384 MHz, slow corner | no negative slack | -1,049 ps after the timing fixes (SQ head through the store buffer write), -1,934 ps before them | `make synth` |
+| setup slack at 384 MHz, slow corner | no negative slack | -995 ps at full size before the registered SQ hand-off (every failing path starts at the SQ head); -817 ps on the reduced build after it; -1,934 ps before the earlier fixes | `make synth`, `make synth SYNTH_BUILD=min` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
@@ -155,47 +156,53 @@ need the same macro.
 ## Known issues
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
-- A switch from TSO to RVWMO under store traffic and heavy snoops is not
-  acknowledged before the cycle watchdog (sb_epoch_mode_change). The store
-  buffer keeps asking for lines that snoops take back, and the cause of the
-  missing progress was not found. The specification bounds only the time
-  after the drain, not the drain itself.
-- In the program replay of atomic_lrsc an SC fails where the reference log
-  has it succeed (replay_atomic_lrsc, seed 1, cycle 345). Whether the
-  reservation was lost as the specification allows under the replay's snoop
-  injection, or wrongly, was not found. The replay cannot rerun the
-  program's retry loop.
-- The way-0 stress case reaches 88.2% sequential against the 90% target
+- On seed 4 of snoop_bound_stack, in the round that stacks an AMO, a load
+  miss and a store buffer entry on one line under RVWMO, a SnpToInvalid sent
+  44 cycles after the line's first request is never answered. Seeds 1, 2, 3
+  and 5 and the four-LSU form pass. The test passed on all five seeds before
+  the registered SQ hand-off and the store buffer's drain-point and offer
+  changes were merged, and which change exposes the hang was not found.
+- The way-0 stress case reaches 88.6% sequential against the 90% target
   (lsu_throughput_way0), because the pipelined drain presents only the
   refused words after a refusal and leaves a cycle empty after a second
   one. A drain that refilled free banks during a repeat reached 90.1% but
   lost a committed store in lsu_random seed 3, so it was taken out.
 Not built or not run:
-- Timing misses at the slow corner after the second attempt: worst setup
-  slack -1,049 ps (it was -1,934 ps before this release's fixes), on paths
-  from the SQ head through the hand-off of committed stores into the store
-  buffer and on into the cache, the atomics unit, the LQ and the MSHRs
-  (doc/implementation.rst). The DTLB and the store buffer's drain selection
-  now meet timing. The run was made before the last MSHR, atomics and SQ
-  changes of this release and took 109 minutes.
-- A snoop's after-fill hold, the 8-cycle reservation hold and the SC line
-  lock are each bounded, not their sum, and the 40-cycle answer relies on
-  the atomics unit's lookup following the fill within a few cycles. The
-  largest answer seen is 37 cycles.
+- Timing misses at the slow corner. The full-size run of the tree before the
+  registered SQ hand-off gave -995 ps, with every failing unit's worst path
+  starting at the SQ head. After the hand-off was registered, the reduced
+  build (LQ 16, SQ 12, MSHR 4, 4 ways) gives -817 ps and no failing path
+  starts in the SQ. The worst paths now run from `kill_i` through the MSHR
+  allocation answer into the store buffer's combining match, and from the
+  drain's `all_taken_q` register to its urgency register
+  (doc/implementation.rst). The full-size design was not synthesized after
+  the hand-off change.
+- The holds that may delay a snoop (store-side after-fill hold, store
+  buffer write, reservation hold, SC line lock) can add up to 44 cycles by
+  the specification's own figures, against the 40-cycle answer. With all of
+  them stacked on one line the largest answer seen is 36 cycles.
 - `make pnr` and the gate-level check are not run.
-- Mutants: the rows of sfl_sb, sfl_mdp, sfl_dtlb, sfl_agu, sfl_sq and
-  sfl_cfg run in CI and are killed, except M014 (sfl_sb), which is waived
-  without a proof of equivalence. The rows of sfl_lq, sfl_dcache, sfl_mshr
-  and sfl_amo are drawn but not run.
+- Mutants: the rows of sfl_sb, sfl_mdp, sfl_dtlb, sfl_agu, sfl_sq, sfl_cfg,
+  sfl_lq, sfl_mshr and sfl_amo run in CI. M024 and M027 (sfl_mshr) are
+  proved equivalent with eqy, and M014 (sfl_sb) is waived without a proof:
+  a load in the one cycle after a store drop can forward the dropped bytes,
+  which the specification allows. The rows of sfl_dcache do not run in CI:
+  M020 is waived because two-state simulation reads the out-of-range bits
+  it selects as zero and there is no four-state run of the RTL, and M035 was
+  killed by amo_load_pressure only in a copy run outside `make mutants`.
 - Coverage counts Verilator's line blocks and branches only, with no
   expression or toggle coverage, over the one-LSU bench. The cover points
   that need internal state (the DR-02 and SR-2 windows, a snoop in each
   stage, four walks outstanding) are not built.
 - The SQ to store buffer proof runs at 4 entries with aligned doubleword
-  stores only, and the configuration proof keeps every way enabled.
-- `.ci/run` took 2,011 s on an eight-core machine (lint 233 s, test 813 s,
-  elab 59 s, coverage 288 s, formal 171 s, mutants 447 s), over the
-  half-hour aim. Its time on a two-core machine has not been measured.
+  stores only and takes about seven minutes, and the configuration proof
+  keeps every way enabled.
+- CI_TIME_LINE
+- The program replay never snoops the line of a live LR or reservation,
+  because a replayed trace cannot retry a failed SC, so the LR/SC line of
+  atomic_lrsc sees almost no snoops (2 to 4 per seed).
+- The translation apply point is tested at the top level only at drained
+  points, where every older op has retired (xl_apply_point).
 Weaknesses found by reasoning or by reading the code, not covered by a test:
 - CBO.CLEAN invalidates a dirty line after writing it back, because the L2
   port has no write-back-and-keep request, and CBO.INVAL writes dirty data
@@ -223,5 +230,12 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   presentation to the first beat, so the two can differ by a cycle.
 - Multi-hart runs without byte values check `.W` AMOs and SCs only through
   the final values of mh_atomics.
-- M029 is killed by a single load of lsu_random, so a change of that test's
-  stimulus can let it survive.
+- Between an LR's read of its line and the cycle its reservation becomes
+  valid (about two cycles), a snoop can take the line, so an LR/SC loop on
+  a line that other harts write often loses its SC.
+- Under TSO, when snoops keep taking lines from waiting entries, the store
+  buffer drains about four entries per L2 round trip. The specification
+  does not bound that drain.
+- A snoop in the same cycle as an older same-line load's result can flag a
+  younger performed load that the core then retires, and the LSU would keep
+  naming the retired load. No test reaches that cycle.
