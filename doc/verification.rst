@@ -1681,9 +1681,9 @@ tests on the default build (the runs behind ``make test``).
      - not measured on the merged RTL (the run stops on a load that is never
        written back); 221 and 206 on the earlier RTL, which has no predictor
    * - largest snoop response time
-     - every test with snoops
+     - every passing test with snoops
      - 40 cycles
-     - 25 cycles
+     - 36 cycles (``mh_atomics``, ``snoop_bound_stack_seed2``)
    * - largest snoop answer with every hold stacked on one line
      - ``snoop_bound_stack`` (seeds 1, 2, 3 and 5)
      - 40 cycles
