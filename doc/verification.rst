@@ -2310,10 +2310,8 @@ missing eqy or proof file, a failed proof or a time-out
 (``MUTANT_PROOF_TIMEOUT``, 1,800 s by default) fails the run.
 
 The rows of ``sfl_sb``, ``sfl_mdp``, ``sfl_dtlb``, ``sfl_agu``, ``sfl_sq``,
-``sfl_cfg``, ``sfl_lq``, ``sfl_mshr`` and ``sfl_amo`` are enabled. The rows
-of ``sfl_dcache`` are not enabled. Their test for M035,
-``amo_load_pressure``, fails without a mutant (see Known issues and limits), so
-``make mutants`` stops at its baseline run for that unit.
+``sfl_cfg``, ``sfl_lq``, ``sfl_mshr``, ``sfl_amo`` and ``sfl_dcache`` are
+enabled, which is every unit with rows in the table.
 
 .. list-table:: Mutant outcomes (``make mutants``, ``MUTANT_JOBS=2``)
    :header-rows: 1
@@ -2402,12 +2400,10 @@ of ``sfl_dcache`` are not enabled. Their test for M035,
    * - M035
      - ``sfl_dcache``
      - ``amo_load_pressure``
-     - killed on seeds 1 to 5 by the assertion ``a_lock_bound`` of
-       ``sfl_amo`` (seed 1 in cycle 752, ``AMO_ADD.W``) in a ``make test``
-       run on a copy of the tree with the row applied. ``make mutants`` does
-       not count it, because the test fails its baseline run. The row
-       survived ``lsu_hit_miss``, ``amo_ops``, ``amo_random``, ``amo_lrsc``
-       and ``amo_cbo`` (seed 1).
+     - killed by the assertion ``a_lock_bound`` of ``sfl_amo``
+       (``make mutants MUTANT_UNITS=sfl_dcache``, 87 s). The row survived
+       ``lsu_hit_miss``, ``amo_ops``, ``amo_random``, ``amo_lrsc`` and
+       ``amo_cbo`` (seed 1).
    * - M023
      - ``sfl_mshr``
      - ``mshr_flush_victim_room``

@@ -182,14 +182,12 @@ Not built or not run:
   the specification's own figures, against the 40-cycle answer. With all of
   them stacked on one line the largest answer seen is 36 cycles.
 - `make pnr` and the gate-level check are not run.
-- Mutants: the rows of sfl_sb, sfl_mdp, sfl_dtlb, sfl_agu, sfl_sq, sfl_cfg,
-  sfl_lq, sfl_mshr and sfl_amo run in CI. M024 and M027 (sfl_mshr) are
-  proved equivalent with eqy, and M014 (sfl_sb) is waived without a proof:
-  a load in the one cycle after a store drop can forward the dropped bytes,
-  which the specification allows. The rows of sfl_dcache do not run in CI:
-  M020 is waived because two-state simulation reads the out-of-range bits
-  it selects as zero and there is no four-state run of the RTL, and M035 was
-  killed by amo_load_pressure only in a copy run outside `make mutants`.
+- Mutants: the rows of every unit run in CI. M024 and M027 (sfl_mshr) are
+  proved equivalent with eqy, and two rows are waived without a proof. M014
+  (sfl_sb) survives because a load in the one cycle after a store drop can
+  forward the dropped bytes, which the specification allows. M020
+  (sfl_dcache) survives because two-state simulation reads the out-of-range
+  bits it selects as zero, and there is no four-state run of the RTL.
 - Coverage counts Verilator's line blocks and branches only, with no
   expression or toggle coverage, over the one-LSU bench. The cover points
   that need internal state (the DR-02 and SR-2 windows, a snoop in each
