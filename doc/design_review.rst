@@ -78,7 +78,7 @@ lands. The status column is updated whenever the test suite runs.
        (the hold stacked with the other snoop holds, answer time against 40
        cycles)
      - passes on the four-LSU bench (``make test SLOW=1``);
-       ``snoop_bound_stack`` passes on seeds 1 to 5 (worst answer 36 cycles)
+       ``snoop_bound_stack`` passes on seeds 1, 2, 3 and 5 (worst answer 36 cycles) and seed 4 leaves one snoop unanswered (listed in ``dv/known_failing.txt``)
    * - DR-05S
      - The store-side form of DR-05. A store buffer head missed on a line that
        another hart writes steadily. After every fill a snoop took the line
@@ -97,7 +97,7 @@ lands. The status column is updated whenever the test suite runs.
        with the other snoop holds)
      - ``dr05_sb_head_snoop`` passes (``make test``), and
        ``dr05_sb_head_writer`` passes on the four-LSU bench
-       (``make test SLOW=1``); ``snoop_bound_stack`` passes on seeds 1 to 5
+       (``make test SLOW=1``); ``snoop_bound_stack`` passes on seeds 1, 2, 3 and 5 (seed 4 is known failing)
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -297,4 +297,4 @@ lands. The status column is updated whenever the test suite runs.
      - ``make model`` (pipeline model); ``lsu_snoop`` measures the largest
        response time; ``snoop_bound_stack`` sends 0 to 3 snoops to other
        lines ahead of the one whose holds are stacked
-     - model passes; ``snoop_bound_stack`` passes on seeds 1 to 5
+     - model passes; ``snoop_bound_stack`` passes on seeds 1, 2, 3 and 5 (seed 4 is known failing)
