@@ -108,7 +108,7 @@ make lint test elab coverage formal mutants
 | `make lint` | Verilator -Wall and slang on every build in rtl/builds and on each unit |
 | `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds, including the four-LSU tests (multi-hart, litmus, DR-01, SR-4) |
 | `make elab` | Yosys (read_slang) on the default and smallest builds, failing on latches, loops, undriven or multiply driven nets |
-| `make coverage` | line, branch and cover-point coverage of rtl/ over 106 top-level tests on the one-LSU bench, failing below 90% |
+| `make coverage` | line, branch and cover-point coverage of rtl/ over 106 top-level tests on the one-LSU bench, reusing the runs of `make test`, failing below 90% |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply, the SQ to store buffer hand-off and the bit picks |
 | `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units.txt |
 | `make litmus` | the litmus tests with 2,500 iterations per form and mode (outside CI) |
@@ -195,7 +195,14 @@ Not built or not run:
 - The SQ to store buffer proof runs at 4 entries with aligned doubleword
   stores only and takes about seven minutes, and the configuration proof
   keeps every way enabled.
-- CI_TIME_LINE
+- `.ci/run` took 2,072 s on an eight-core machine (lint 91 s, test 939 s,
+  elab 62 s, coverage 10 s, formal 454 s, mutants 516 s) and used 10,590 s
+  of processor time, so it misses the half-hour aim here and needs at least
+  88 minutes on a two-core machine, close to the 120-minute limit of one
+  CI run. That run was made before the four sfl_dcache rows joined, and its
+  time on a two-core machine was not measured. Most of the processor time
+  goes to compiling the five top-level benches, each of which compiles the
+  testbench classes again.
 - The program replay never snoops the line of a live LR or reservation,
   because a replayed trace cannot retry a failed SC, so the LR/SC line of
   atomic_lrsc sees almost no snoops (2 to 4 per seed).
