@@ -540,11 +540,11 @@ and of the self-checks on the behavioral LSU.
        against the reservation. Reports the worst answer with its case.
      - DR-05, PM-4
      - seeds 1, 2, 3 and 5 pass, worst answer 36 cycles (seed 2). Seed 4
-       fails on the tree with the registered SQ hand-off and the store
-       buffer's drain-point and offer changes, listed in
-       ``dv/known_failing.txt``: in the AMO + load + SB round under RVWMO a
-       SnpToInvalid sent 44 cycles after the line's first request is never
-       answered (cycle 17,984). All five seeds passed before those changes.
+       fails since the SQ to store buffer hand-off was registered, listed
+       in ``dv/known_failing.txt``: in the AMO + load + SB round under RVWMO
+       a SnpToInvalid sent 44 cycles after the line's first request is
+       never answered (cycle 17,984). The seed passes on the tree just
+       before that change.
    * - ``snoop_bound_stack_mh``, ``snoop_bound_stack_mh_seed2`` to
        ``_seed5``
      - Four-LSU bench. Hart 0 runs eleven of the same combinations in

@@ -159,9 +159,9 @@ Failing tests and missed figures (each listed in dv/known_failing.txt):
 - On seed 4 of snoop_bound_stack, in the round that stacks an AMO, a load
   miss and a store buffer entry on one line under RVWMO, a SnpToInvalid sent
   44 cycles after the line's first request is never answered. Seeds 1, 2, 3
-  and 5 and the four-LSU form pass. The test passed on all five seeds before
-  the registered SQ hand-off and the store buffer's drain-point and offer
-  changes were merged, and which change exposes the hang was not found.
+  and 5 and the four-LSU form pass. The seed passes on the tree just before
+  the registered SQ to store buffer hand-off and fails from that change on.
+  The cause inside the hand-off was not found.
 - The way-0 stress case reaches 88.6% sequential against the 90% target
   (lsu_throughput_way0), because the pipelined drain presents only the
   refused words after a refusal and leaves a cycle empty after a second
