@@ -101,17 +101,19 @@ module sfl_lq_entry
   assign amo_class = mtype_q inside {MOP_AMO, MOP_LR, MOP_SC};
   assign is_load   = (mtype_q == MOP_LOAD);
 
-  // A predicted store stops holding once its address is written or it has left the SQ
-  function automatic logic store_resolved(sq_ptr_t store);
-    return (sq_addr_evt_i.valid && (sq_addr_evt_i.sq_ptr == store)) ||
-        (wake_i.sq_drain.valid && (wake_i.sq_drain.sq_ptr == store)) ||
+  // An SQ entry has left once it drains now or the head has passed it
+  function automatic logic store_left(sq_ptr_t store);
+    return (wake_i.sq_drain.valid && (wake_i.sq_drain.sq_ptr == store)) ||
         sq_ptr_older(store, wake_i.sq_head);
   endfunction
 
+  // A predicted store stops holding once its address is written or it has left the SQ
+  function automatic logic store_resolved(sq_ptr_t store);
+    return (sq_addr_evt_i.valid && (sq_addr_evt_i.sq_ptr == store)) || store_left(store);
+  endfunction
+
   // An atomic has performed once it has left the store queue
-  assign amo_left = (wake_i.sq_drain.valid && (wake_i.sq_drain.sq_ptr == sq_ptr_q)) || sq_ptr_older(
-      sq_ptr_q, wake_i.sq_head
-  );
+  assign amo_left = store_left(sq_ptr_q);
 
   // Order hold from the SQ fence marker and the predicted store
   assign block_older = order_block_i.valid && sq_ptr_older(order_block_i.sq_ptr, sq_ptr_q);

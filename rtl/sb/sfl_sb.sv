@@ -83,6 +83,20 @@ module sfl_sb
     return words;
   endfunction
 
+  // Tell a write that carries bytes: a store or CBO.ZERO
+  function automatic logic write_has_bytes(mop_type_e mtype, cbo_op_e cbo_op);
+    return (mtype == MOP_STORE) || ((mtype == MOP_CBO) && (cbo_op == CBO_ZERO));
+  endfunction
+
+  // Place a write's bytes in its line. CBO.ZERO covers the whole line.
+  function automatic line_mask_t write_line_mask(mop_type_e mtype, cbo_op_e cbo_op,
+                                                 byte_mask_t mask, word_idx_t word);
+    if ((mtype == MOP_CBO) && (cbo_op == CBO_ZERO)) begin
+      return '1;
+    end
+    return line_mask_t'(mask) << (word * WORD_BYTES);
+  endfunction
+
   // Hold entry and pointer state
   entry_ctrl_t [SB_DEPTH-1:0] ctrl_q;
   entry_ctrl_t [SB_DEPTH-1:0] ctrl_d;
@@ -236,7 +250,6 @@ module sfl_sb
 
   // Decode the staged write
   line_addr_t write_line;
-  word_idx_t  write_word;
   logic       write_zero;
   logic       write_store;
   logic       write_line_op;
@@ -255,11 +268,12 @@ module sfl_sb
   sb_idx_t    combine_idx;
 
   assign write_line = stage_q.pa[PA_W-1:LINE_OFF_W];
-  assign write_word = stage_q.pa[LINE_OFF_W-1:WORD_OFF_W];
   assign write_zero = (stage_q.mtype == MOP_CBO) && (stage_q.cbo_op == CBO_ZERO);
-  assign write_store = (stage_q.mtype == MOP_STORE) || write_zero;
+  assign write_store = write_has_bytes(stage_q.mtype, stage_q.cbo_op);
   assign write_line_op = (stage_q.mtype == MOP_CBO) && (stage_q.cbo_op != CBO_ZERO);
-  assign write_mask = write_zero ? '1 : (line_mask_t'(stage_q.mask) << (write_word * WORD_BYTES));
+  assign write_mask = write_line_mask(
+      stage_q.mtype, stage_q.cbo_op, stage_q.mask, stage_q.pa[LINE_OFF_W-1:WORD_OFF_W]
+  );
   assign write_data = write_zero ? '0 : {LINE_WORDS{stage_q.data}};
   assign youngest_idx = tail_idx - sb_idx_t'(1);
   assign full = (count_q == FullCount);
@@ -773,14 +787,10 @@ module sfl_sb
   logic       write_in_store;
   line_mask_t write_in_mask;
 
-  always_comb begin
-    write_in_store = (write_i.mtype == MOP_STORE) ||
-        ((write_i.mtype == MOP_CBO) && (write_i.cbo_op == CBO_ZERO));
-    write_in_mask = line_mask_t'(write_i.mask) << (write_i.pa[LINE_OFF_W-1:WORD_OFF_W] * WORD_BYTES);
-    if (write_i.mtype == MOP_CBO) begin
-      write_in_mask = '1;
-    end
-  end
+  assign write_in_store = write_has_bytes(write_i.mtype, write_i.cbo_op);
+  assign write_in_mask = write_line_mask(
+      write_i.mtype, write_i.cbo_op, write_i.mask, write_i.pa[LINE_OFF_W-1:WORD_OFF_W]
+  );
 
   for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_fwd
     sfl_sb_fwd u_fwd (

@@ -68,6 +68,18 @@ module sfl_sb_drain
     return words;
   endfunction
 
+  // List the entries of the given banks
+  function automatic entry_vec_t entries_of(offer_t offer, logic [BANKS-1:0] banks);
+    entry_vec_t entries;
+    entries = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (banks[bank]) begin
+        entries = entries | offer[bank].entry;
+      end
+    end
+    return entries;
+  endfunction
+
   // Find the bank of the lowest rank among the given banks, the highest bank
   // on a tie
   function automatic bank_idx_t first_bank(offer_t offer, logic [BANKS-1:0] banks);
@@ -186,22 +198,11 @@ module sfl_sb_drain
     end
   end
 
-  // List the entries with a word on the banks. A ranked entry that got no
-  // bank can still take a store, which it then offers from its mask.
-  entry_vec_t presented_entries;
-
-  always_comb begin
-    presented_entries = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (live[bank]) begin
-        presented_entries = presented_entries | slot[bank].entry;
-      end
-    end
-  end
-
+  // Offer only the entries with a word on the banks. A ranked entry that got
+  // no bank can still take a store, which it then offers from its mask.
   assign drain_o.urgent   = urgent_q || drain_wait_i;
   assign drain_o.in_order = tso_i;
-  assign offered_o        = presented_entries;
+  assign offered_o        = entries_of(slot, live);
   assign offer_any_o      = live != '0;
 
   // Name the line of the lowest presented rank
@@ -214,26 +215,21 @@ module sfl_sb_drain
   // Keep the refused words for the next cycle. A later RVWMO rank that is not
   // whole is dropped, because the arrays never take it; it lost its last mark
   // to a joining store and is chosen again from the entry.
-  always_comb begin
-    retry_d         = slot;
-    retry_entries_d = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      retry_d[bank].valid = live[bank] && !accept_i[bank] &&
-          (tso_i || (slot[bank].rank == '0) || ((slot[bank].entry & entry_whole) != '0));
-      if (retry_d[bank].valid) begin
-        retry_entries_d = retry_entries_d | slot[bank].entry;
-      end
-    end
-    retry_whole_d = entry_whole & retry_entries_d;
-  end
-
   logic      [BANKS-1:0] retry_banks;
   bank_idx_t             retry_bank;
 
   always_comb begin
+    retry_d = slot;
     for (int bank = 0; bank < BANKS; bank++) begin
-      retry_banks[bank] = retry_d[bank].valid;
+      retry_banks[bank] = live[bank] && !accept_i[bank] &&
+          (tso_i || (slot[bank].rank == '0) || ((slot[bank].entry & entry_whole) != '0));
+      retry_d[bank].valid = retry_banks[bank];
     end
+    retry_entries_d = entries_of(slot, retry_banks);
+    retry_whole_d   = entry_whole & retry_entries_d;
+  end
+
+  always_comb begin
     retry_bank    = first_bank(slot, retry_banks);
     retry_first_d = (retry_banks != '0) ? slot[retry_bank].entry : '0;
     retry_rank_d  = (retry_banks != '0) ? slot[retry_bank].rank : '0;
