@@ -149,23 +149,25 @@ LINT_JOBS += $(LINT_DIR)/common-$(1).verilator
 LINT_JOBS += $(LINT_DIR)/common-$(1).slang
 endef
 
-# The bench shell of the LSU library repeats the port list of the top, so
-# slang prints the ports and parameters of both and they must match
-SHELL_TOP := dv/tests/model/sfl_lsu.sv
-PORT_QUERY := .body.members[] | select(.kind == "Port" or (.kind == "Parameter" and .isPort)) \
-  | [.kind, .name, (.direction // "-"), ((.type // "-") | sub("^[0-9]+ "; "")), (.value // "-")] | @tsv
-port_list = $(SLANG) -q --ignore-unknown-modules -I rtl/common $(PKG) $(1) --top $(TOP) \
-  --ast-json - --ast-json-scope $(TOP) | jq -r '$(PORT_QUERY)'
+# A build list that sets only parameters at their defaults elaborates exactly
+# like an earlier list, so it is linted once under that list's name
+TOP_DEFAULTS := $(shell sed -nE 's/^[[:space:]]*parameter[[:space:]]+int[[:space:]]+unsigned[[:space:]]+([A-Z_]+)[[:space:]]*=[[:space:]]*([0-9]+).*/-G\1=\2/p' rtl/top/$(TOP).sv)
+build_key = $(shell grep -vxF $(addprefix -e ,$(TOP_DEFAULTS)) $(1) | sort | tr -d ' \n')
+LINT_KEYS :=
+define lint_pick
+ifneq ($(filter $(call build_key,$(1)),$(LINT_KEYS)),)
+LINT_SAME += $(1)
+SAME_AS_$(1) := $(LIST_OF_$(call build_key,$(1)))
+else
+LINT_KEYS += $(call build_key,$(1))
+LIST_OF_$(call build_key,$(1)) := $(1)
+LINT_BUILD_LISTS += $(1)
+endif
+endef
+$(foreach list,$(BUILD_LISTS),$(eval $(call lint_pick,$(list))))
 
-$(LINT_DIR)/ports-$(TOP).compare: FORCE | tools
-	@mkdir -p $(LINT_DIR)
-	@echo "lint: ports of $(SHELL_TOP) against rtl/top/$(TOP).sv"
-	@if $(call port_list,rtl/top/$(TOP).sv) > $@.top 2> $@.log && \
-	    $(call port_list,$(SHELL_TOP)) > $@.shell 2>> $@.log && [ -s $@.top ] && \
-	    diff $@.top $@.shell >> $@.log 2>&1; then echo PASS > $@; else echo FAIL > $@; fi
-
-LINT_JOBS := $(LINT_DIR)/ports-$(TOP).compare
-$(foreach list,$(BUILD_LISTS),$(eval $(call lint_build,$(list))))
+LINT_JOBS :=
+$(foreach list,$(LINT_BUILD_LISTS),$(eval $(call lint_build,$(list))))
 $(foreach list,$(UNIT_LISTS),$(eval $(call lint_unit,$(list))))
 $(foreach top,$(COMMON_TOPS),$(eval $(call lint_common,$(top))))
 
@@ -176,6 +178,7 @@ lint: $(LINT_JOBS)
 	@if [ -z "$(BUILD_LISTS)" ]; then \
 	  echo "lint: FAILED, no build lists in rtl/builds" >&2; exit 1; \
 	fi
+	@$(foreach list,$(LINT_SAME),echo "lint: $(list) sets only default parameters, so it is linted as $(SAME_AS_$(list))";) true
 	@failed=0; \
 	for job in $(LINT_JOBS); do \
 	  result=$$(cat $$job); \
@@ -203,22 +206,16 @@ test_binary_key = $(if $(VFLAGS_$(1)),$(1),$(notdir $(call test_bench,$(1))))
 test_seed = $(or $(SEED_$(1)),1)
 test_timeout = $(or $(TIMEOUT_$(1)),600)
 
-# Coverage bench and the tests it measures
+# Coverage settings and the coverage target
 ifneq ($(wildcard mk/coverage.mk),)
 include mk/coverage.mk
 else
 COV_TESTS :=
+COV_MODEL_BENCHES :=
 coverage:
 	@echo "coverage: FAILED, mk/coverage.mk is missing, so coverage cannot be measured" >&2
 	@exit 1
 endif
-
-# make test runs the tests that coverage measures on the coverage bench and
-# keeps their data, so that make coverage does not run them a second time.
-# With TEST_COVERAGE=no they run on their own bench, as the mutant runs do.
-TEST_COVERAGE ?= yes
-COV_RUN_TESTS := $(if $(filter yes,$(TEST_COVERAGE)),$(filter $(COV_TESTS),$(RUN_TESTS)))
-SIM_TESTS := $(filter-out $(COV_RUN_TESTS),$(RUN_TESTS))
 
 # Benches that take the LSU as a library verilated on its own, once per
 # parameter set. Four LSUs then cost one design compile, and a design change
@@ -228,26 +225,37 @@ MODEL_LIST := dv/tests/model/model.f
 MODEL_PARAMS := LQ_DEPTH SQ_DEPTH MSHR_COUNT NUM_WAYS
 MODEL_FLAGS := --cc --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
                --output-split-cfuncs 2000 -CFLAGS -DVL_TIME_CONTEXT --lib-create sfl_lsu_model $(WAIVERS)
+MODEL_FILES := sfl_lsu_model.o V$(TOP)__ALL.a
 empty :=
 space := $(empty) $(empty)
 model_flags = $(sort $(shell grep -hoE '^-G($(subst $(space),|,$(MODEL_PARAMS)))=[0-9]+' $(1)/tb.f 2>/dev/null) \
                 $(filter $(foreach p,$(MODEL_PARAMS),-G$(p)=%),$(2)))
-model_key = lsu_model$(subst $(space),,$(subst =,,$(subst -G,_,$(call model_flags,$(1),$(2)))))
+model_coverage = $(if $(filter $(1),$(COV_MODEL_BENCHES)),_cov)
+model_key = lsu_model$(subst $(space),,$(subst =,,$(subst -G,_,$(call model_flags,$(1),$(2)))))$(call model_coverage,$(1))
 bench_model = $(if $(filter $(1),$(MODEL_BENCHES)),$(call model_key,$(1),$(2)))
 
-# One LSU library per parameter set, taken from the -G lines of the bench and the test
+# The benches reach the library through a shell with the port list of the top
+LIB_SHELL := $(SIM_DIR)/shell/$(TOP).sv
+$(LIB_SHELL): rtl/top/$(TOP).sv dv/tests/model/shell.awk
+	@mkdir -p $(@D)
+	@echo "build: library shell from rtl/top/$(TOP).sv"
+	@awk -f dv/tests/model/shell.awk rtl/top/$(TOP).sv > $@.tmp
+	@mv $@.tmp $@
+
+# One LSU library per parameter set, taken from the -G lines of the bench and
+# the test. A library with coverage also carries the bound cover points.
 define sim_model
 $(SIM_DIR)/$(1)/build.status: FORCE | tools
 	@mkdir -p $(SIM_DIR)/$(1)
-	@echo "build: LSU model $(1) $(2)"
+	@echo "build: LSU library $(1) $(2)"
 	@rm -f $$@
 	@if [ ! -f $(MODEL_LIST) ]; then \
 	  echo "build: $(1) FAILED, $(MODEL_LIST) is missing" | tee $(SIM_DIR)/$(1)/build.log; \
 	  echo failed > $$@; \
-	elif $(VERILATOR) $(MODEL_FLAGS) $(2) -Mdir $(SIM_DIR)/$(1) --top $(TOP) -F $(MODEL_LIST) \
-	    > $(SIM_DIR)/$(1)/build.log 2>&1 && \
+	elif $(VERILATOR) $(MODEL_FLAGS) $(if $(3),$(COV_LIB_FLAGS)) $(2) -Mdir $(SIM_DIR)/$(1) --top $(TOP) \
+	    -F $(MODEL_LIST) $(if $(3),$(COV_LIB_FILES)) > $(SIM_DIR)/$(1)/build.log 2>&1 && \
 	  $(MAKE) --no-print-directory $$(sim_jobs) -C $(SIM_DIR)/$(1) -f V$(TOP).mk $(SIM_MAKE_FLAGS) \
-	    V$(TOP)__ALL.a sfl_lsu_model.o >> $(SIM_DIR)/$(1)/build.log 2>&1; then \
+	    $(MODEL_FILES) >> $(SIM_DIR)/$(1)/build.log 2>&1; then \
 	  echo ok > $$@; echo "build: $(1) done"; \
 	else \
 	  echo failed > $$@; echo "build: $(1) FAILED, see $(SIM_DIR)/$(1)/build.log"; \
@@ -255,39 +263,62 @@ $(SIM_DIR)/$(1)/build.status: FORCE | tools
 	fi
 endef
 
-# One binary per bench, or per test when the test has its own build flags
+# Verilate a bench, or with BENCH_OBJECTS set take the verilated and compiled
+# bench from that build folder, which lets a mutant run relink its own library
+bench_verilate = $(VERILATOR) $(SIM_FLAGS) $(4) $(if $(call model_coverage,$(2)),$(COV_BENCH_FLAGS)) \
+  -Mdir $(SIM_DIR)/$(1) -o V$(3) --top $(3) -F $(2)/tb.f \
+  $(if $(5),$(LIB_SHELL) $(SIM_DIR)/$(5)/sfl_lsu_model.sv)
+bench_copy = rm -rf $(SIM_DIR)/$(1).copy && cp -a $(BENCH_OBJECTS)/sim/$(1) $(SIM_DIR)/$(1).copy && \
+  rm -rf $(SIM_DIR)/$(1) && mv $(SIM_DIR)/$(1).copy $(SIM_DIR)/$(1) && rm -f $(SIM_DIR)/$(1)/V$(3)
+bench_source = $(if $(and $(5),$(BENCH_OBJECTS)),$(bench_copy),$(bench_verilate))
+
+# One binary per bench, or per test when the test has its own build flags.
+# The binary is relinked when its library is newer.
 define sim_binary
-$(SIM_DIR)/$(1)/build.status: $(if $(5),$(SIM_DIR)/$(5)/build.status) FORCE | tools $(MODEL_STATUS)
+$(SIM_DIR)/$(1)/build.status: $(if $(5),$(SIM_DIR)/$(5)/build.status $(LIB_SHELL)) FORCE | tools $(MODEL_STATUS)
 	@mkdir -p $(SIM_DIR)/$(1)
-	@echo "build: $(1) from $(2)/tb.f, top $(3)"
-	@rm -f $$@ $(SIM_DIR)/$(1)/V$(3)
+	@echo "build: $(1) from $(2)/tb.f, top $(3)$(if $(and $(5),$(BENCH_OBJECTS)), with its objects taken from $(BENCH_OBJECTS))"
+	@rm -f $$@
 	@if [ ! -f $(2)/tb.f ]; then \
 	  echo "build: $(1) FAILED, $(2)/tb.f is missing" | tee $(SIM_DIR)/$(1)/build.log; \
 	  echo failed > $$@; \
 	elif [ -n "$(5)" ] && [ "$$$$(cat $(SIM_DIR)/$(5)/build.status 2>/dev/null)" != ok ]; then \
-	  echo "build: $(1) FAILED, the LSU model in $(SIM_DIR)/$(5) did not build" | tee $(SIM_DIR)/$(1)/build.log; \
+	  echo "build: $(1) FAILED, the LSU library in $(SIM_DIR)/$(5) did not build" | tee $(SIM_DIR)/$(1)/build.log; \
 	  echo failed > $$@; \
-	elif $(VERILATOR) $(SIM_FLAGS) $(4) -Mdir $(SIM_DIR)/$(1) -o V$(3) --top $(3) -F $(2)/tb.f \
-	    $(if $(5),$(SIM_DIR)/$(5)/sfl_lsu_model.sv $(addprefix $(abspath $(SIM_DIR)/$(5))/,sfl_lsu_model.o V$(TOP)__ALL.a)) \
-	    > $(SIM_DIR)/$(1)/build.log 2>&1 && \
+	elif $(call bench_source,$(1),$(2),$(3),$(4),$(5)) > $(SIM_DIR)/$(1).log 2>&1 && \
+	  mv $(SIM_DIR)/$(1).log $(SIM_DIR)/$(1)/build.log && \
+	  for file in $(if $(5),$(addprefix $(SIM_DIR)/$(5)/,$(MODEL_FILES))); do \
+	    [ $$$$file -ot $(SIM_DIR)/$(1)/V$(3) ] || rm -f $(SIM_DIR)/$(1)/V$(3); \
+	  done && \
 	  $(MAKE) --no-print-directory $$(sim_jobs) -C $(SIM_DIR)/$(1) -f V$(3).mk $(SIM_MAKE_FLAGS) \
+	    $(if $(5),USER_LDLIBS="$(addprefix $(abspath $(SIM_DIR)/$(5))/,$(MODEL_FILES))") \
 	    >> $(SIM_DIR)/$(1)/build.log 2>&1; then \
 	  echo ok > $$@; echo "build: $(1) done"; \
 	else \
+	  [ ! -f $(SIM_DIR)/$(1).log ] || mv $(SIM_DIR)/$(1).log $(SIM_DIR)/$(1)/build.log; \
 	  echo failed > $$@; echo "build: $(1) FAILED, see $(SIM_DIR)/$(1)/build.log"; \
 	  awk '/%Error|error:/ && shown++ < 10 { print "  " $$$$0 }' $(SIM_DIR)/$(1)/build.log; \
 	fi
 endef
 
+# Run one test. A test on a bench whose library has coverage writes its own
+# data file for make coverage.
+test_binary = $(SIM_DIR)/$(call test_binary_key,$(1))/V$(call test_top,$(1))
+test_coverage = $(call model_coverage,$(call test_bench,$(1)))
+run_one_test = $(if $(call test_coverage,$(1)),mkdir -p $(COV_DIR)/data && rm -f $(call cov_data,$(1)) && ) \
+  scripts/run_test.sh $(1) $(call test_binary,$(1)) $(SIM_DIR)/$(call test_binary_key,$(1))/build.status \
+    $(TEST_DIR)/$(1).result $(call test_seed,$(1)) $(call test_timeout,$(1)) $(ARGS_$(1)) \
+    $(if $(call test_coverage,$(1)),+verilator+coverage+file+$(call cov_data,$(1)))
+
 define sim_test
 $(TEST_DIR)/$(1).result: $(SIM_DIR)/$(call test_binary_key,$(1))/build.status FORCE | $(BINARY_STATUS)
-	@scripts/run_test.sh $(1) $(SIM_DIR)/$(call test_binary_key,$(1))/V$(call test_top,$(1)) \
-	  $(SIM_DIR)/$(call test_binary_key,$(1))/build.status $$@ $(call test_seed,$(1)) \
-	  $(call test_timeout,$(1)) $(ARGS_$(1))
+	@$(call run_one_test,$(1))
 endef
 
-BINARY_KEYS := $(sort $(foreach t,$(SIM_TESTS),$(call test_binary_key,$(t))))
-$(foreach t,$(SIM_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
+# Rules for every test that make test or make coverage can run
+RULE_TESTS := $(sort $(RUN_TESTS) $(COV_TESTS))
+BINARY_KEYS := $(sort $(foreach t,$(RULE_TESTS),$(call test_binary_key,$(t))))
+$(foreach t,$(RULE_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
 $(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call test_bench,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))))))
 MODEL_KEYS := $(sort $(foreach k,$(BINARY_KEYS),$(MODEL_OF_$(k))))
 $(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_$(k)) := $(k))))
@@ -296,13 +327,12 @@ $(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_
 # first, then to the benches, then to the tests. Otherwise every small build
 # holds one slot and the library compile, which every top-level test waits
 # for, gets little more than one.
-MODEL_STATUS := $(foreach m,$(MODEL_KEYS),$(SIM_DIR)/$(m)/build.status) \
-                $(if $(COV_RUN_TESTS),$(COV_DIR)/bench/build.status)
-BINARY_STATUS := $(foreach k,$(BINARY_KEYS),$(SIM_DIR)/$(k)/build.status)
-$(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(call test_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m)))),$(VFLAGS_$(BINARY_OF_$(MODEL_SOURCE_$(m))))))))
+RUN_KEYS := $(sort $(foreach t,$(RUN_TESTS),$(call test_binary_key,$(t))))
+MODEL_STATUS := $(foreach m,$(sort $(foreach k,$(RUN_KEYS),$(MODEL_OF_$(k)))),$(SIM_DIR)/$(m)/build.status)
+BINARY_STATUS := $(foreach k,$(RUN_KEYS),$(SIM_DIR)/$(k)/build.status)
+$(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(call test_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m)))),$(VFLAGS_$(BINARY_OF_$(MODEL_SOURCE_$(m))))),$(call model_coverage,$(call test_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m))))))))
 $(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call test_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))),$(MODEL_OF_$(k)))))
-$(foreach t,$(SIM_TESTS),$(eval $(call sim_test,$(t))))
-$(foreach t,$(COV_RUN_TESTS),$(eval $(call cov_test,$(t))))
+$(foreach t,$(RULE_TESTS),$(eval $(call sim_test,$(t))))
 $(foreach t,$(COV_TESTS),$(eval $(call cov_reuse,$(t))))
 
 # Start the four-LSU tests first, because each runs several times longer

@@ -79,10 +79,11 @@ copy_tree() {
 
 # Run tests in a tree copy with its build folder inside. Every copy then
 # gives the compiler the same paths, so ccache serves what a row left alone.
-# The tests run on their own benches, without coverage.
+# A top-level bench is taken compiled from the main build and relinked with
+# the row's own LSU library, so only the library is verilated again.
 run_in_tree() {
   local tree=$1 tests=$2 log=$3
-  make -C "$tree" test ONLY="$tests" BUILD=build SIM_JOBS=2 TEST_COVERAGE=no > "$log" 2>&1
+  make -C "$tree" test ONLY="$tests" BUILD=build BENCH_OBJECTS="$build" SIM_JOBS=2 > "$log" 2>&1
 }
 
 test_result() {
@@ -116,25 +117,21 @@ prove_equivalent() {
   fi
 }
 
-# Every catching test must pass on the unmutated tree first. They share one
-# tree, so that a bench used by several of them is built once.
+# Every catching test must pass on the unmutated tree first. They run in the
+# main build, which also gives the bench objects that the rows relink.
 mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | grep -vx eqy | sort -u)
 echo "mutants: baseline run of ${tests[*]}"
-rm -rf "$out/baseline"
-copy_tree "$out/baseline/tree"
-run_in_tree "$out/baseline/tree" "${tests[*]}" "$out/baseline.log"
+make -C "$root" test ONLY="${tests[*]}" BUILD="$build" > "$out/baseline.log" 2>&1
 baseline_failed=0
 for test_name in "${tests[@]}"; do
-  result=$(test_result "$out/baseline/tree" "$test_name")
+  read -r result _ < "$build/tests/$test_name.result" 2>/dev/null || result=MISSING
   echo "mutants: baseline $test_name $result"
   if [ "$result" != PASS ]; then
-    cp "$out/baseline/tree/build/tests/$test_name.log" "$out/baseline-$test_name.log" 2>/dev/null || true
     echo "mutants: FAILED, $test_name does not pass without a mutant ($result), see $out/baseline.log" >&2
     baseline_failed=1
   fi
 done
 [ "$baseline_failed" -eq 0 ] || exit 1
-rm -rf "$out/baseline"
 
 # Apply one row to its own copy and run its test
 run_one() {

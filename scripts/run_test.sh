@@ -16,9 +16,10 @@ shift 6
 log="${result%.result}.log"
 mkdir -p "$(dirname "$result")"
 
+start=$SECONDS
 record() {
   echo "$1 $2" > "$result"
-  echo "test: $name $1 ($2)"
+  echo "test: $name $1 in $((SECONDS - start)) s ($2)"
 }
 
 # Refuse to run without a fresh binary

@@ -5,4 +5,3 @@
 ../../tb/sfl_tb_ideal_lsu.sv
 ../../tb/sfl_tb_top.sv
 -GNUM_HARTS=4
-../model/sfl_lsu.sv

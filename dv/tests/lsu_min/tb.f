@@ -8,4 +8,3 @@
 -GSQ_DEPTH=12
 -GMSHR_COUNT=4
 -GNUM_WAYS=4
-../model/sfl_lsu.sv
