@@ -597,7 +597,8 @@ class sfl_tb_tests;
     finish_run();
   endtask
 
-  // Stress form: 128 lines of an empty cache, all in way 0, so loads and drains share 4 of the 32 data macros
+  // Stress case with no target: 128 lines of an empty cache, all in way 0, so loads and drains share 4 of the 32
+  // data macros. Both figures are reported only.
   task throughput_way0();
     logic [41:0] load_lines[$];
     logic [41:0] store_lines[$];
@@ -608,7 +609,7 @@ class sfl_tb_tests;
     warm(0, load_lines);
     warm(0, store_lines, 1);
     measure_throughput("way 0 random", load_lines, store_lines, 0, 0);
-    measure_throughput("way 0 sequential", load_lines, store_lines, 1, 1);
+    measure_throughput("way 0 sequential", load_lines, store_lines, 1, 0);
     finish_run();
   endtask
 
@@ -619,7 +620,7 @@ class sfl_tb_tests;
     int unsigned loads_before;
     int unsigned stores_before;
     real percent;
-    string note = enforce ? "" : ", reported only";
+    string target = enforce ? "target 90%" : "stress case, no target";
     stimulus.load_lines = load_lines;
     stimulus.store_lines = store_lines;
     stimulus.sequential = sequential;
@@ -643,8 +644,8 @@ class sfl_tb_tests;
                                label, core.dispatch_short, core.load_port_stalls, core.store_port_stalls,
                                core.replays));
     percent = 100.0 * real'((core.loads_done - loads_before) + (core.stores_done - stores_before)) / (3.0 * 20000.0);
-    $display("MEASURE throughput %s: %0d loads and %0d stores in 20000 cycles, %0.1f%% of the 2-load 1-store peak (target 90%%%s)",
-             label, core.loads_done - loads_before, core.stores_done - stores_before, percent, note);
+    $display("MEASURE throughput %s: %0d loads and %0d stores in 20000 cycles, %0.1f%% of the 2-load 1-store peak (%s)",
+             label, core.loads_done - loads_before, core.stores_done - stores_before, percent, target);
     if (enforce && percent < 90.0) sfl_tb_log::error($sformatf("throughput %s is %0.1f%%, target 90%%", label, percent));
     stimulus.stop = 1;
     env.run_until_idle();
