@@ -284,7 +284,8 @@ then in its entry (they forward from it or wait for its entry). It becomes visib
 other harts when its word is written into the L1. A snoop to a line whose
 entry has written some of its words and not all, or whose entry is the first
 one offered for writing, is held until that entry's last word is written, so
-another hart sees an entry all at once.
+another hart sees an entry all at once. Once the snoop's hold budget is spent
+(see Snoop answer time), only an entry that has begun to write holds it.
 
 .. list-table:: Store buffer order by memory model
    :header-rows: 1
@@ -887,10 +888,10 @@ The L1 obeys these:
 
 * A miss or ownership request to a line whose WriteBack or Evict has not been
   acknowledged is held until the acknowledge.
-* A snoop is answered within 40 cycles of being presented. The response gives
-  the state after the snoop (S or I). It carries two beats of data when the
-  line was M, or E for SnpToInvalid, and otherwise is one transfer with
-  ``last`` set. Clean E data is returned so that an answer of I without data
+* A snoop is answered within 40 cycles, counted as given under Snoop answer
+  time. The response gives the state after the snoop (S or I). It carries
+  two beats of data when the line was M, or E for SnpToInvalid, and otherwise
+  is one transfer with ``last`` set. Clean E data is returned so that an answer of I without data
   always means that a WriteBack or Evict of the line is in flight.
 * A WriteBack or Evict of a line is sent only after the L2 has accepted the
   L1's snoop response for that line, and the L2 applies a snoop response
@@ -916,6 +917,130 @@ The L1 obeys these:
    * - I, or WriteBack or Evict outstanding
      - I
      - I
+
+Snoop answer time
+~~~~~~~~~~~~~~~~~
+
+You count the answer time of a snoop in cycles of the LSU clock. Cycle 0 is
+the first cycle in which the snoop is presented (``l2_snp_valid_i`` high with
+the snoop on ``l2_snp_i``). The answer time is the number of the cycle in
+which the L2 accepts the last transfer of the snoop's response
+(``l2_snp_rsp_valid_o``, ``l2_snp_rsp_ready_i`` and ``last`` high), less
+every cycle in between in which ``l2_snp_rsp_valid_o`` is high and
+``l2_snp_rsp_ready_i`` is low, whichever snoop that response belongs to. The
+answer time is at most 40. For example, a snoop presented in cycle 100 whose
+one-transfer response is accepted in cycle 112, while the L2 held off the
+response channel in cycles 108 and 109, has an answer time of 10.
+
+The L1 accepts every snoop in the cycle in which it is presented, because it
+has four snoop slots and a slot is free again from the cycle after its
+response's last transfer. A snoop is looked up at the coherence port in cycle
+3 of its answer time and answered from the state it finds. Without data its
+response is presented in cycle 6, and with data its two beats are presented in
+cycles 9 and 10.
+
+Four holds can send the lookup back, so that the hart finishes using the line
+before the snoop takes it:
+
+.. list-table:: Holds
+   :header-rows: 1
+
+   * - hold
+     - sends a snoop of the line back while
+   * - after-fill hold
+     - requesters that waited on the line's fill have not used it (see
+       After-fill hold)
+   * - store buffer busy line
+     - an entry of the line has written some of its words and not all, or is
+       the first entry offered for writing
+   * - reservation
+     - the reservation resists snoops (see Reservation)
+   * - line lock
+     - an AMO or SC holds the line between its read and its write, or an LR
+       between its read and its reservation (see Line lock)
+
+Each snoop has one hold budget of 24 cycles, counted from cycle 0 of its
+answer time and shared by all four holds. A hold may send back only a lookup
+that the coherence port performs within the budget. Because every hold draws
+on the same budget, a hold that the snoop has already waited out is never
+charged again, and holds that meet on one line never add up. The budget is
+shortened by 4 cycles for every other snoop that the L1 holds (accepted and
+not yet answered), because each of them can take up to 4 cycles of the
+coherence port, or 2 of the response channel, ahead of this one. The L1
+counts these snoops in every cycle, and a budget once spent stays spent. So a
+snoop that meets three other snoops has a budget of 12 cycles.
+
+Once the budget is spent, the snoop is looked up with a force flag. Every hold
+obeys the flag: the after-fill hold and the reservation let the snoop take
+the line, and the store buffer busy line no longer holds it for an entry that
+has not yet written a word. A forced snoop that takes the reserved line ends
+the reservation, and an SC that performs after that fails. Only a word write
+that is already under way can still send a forced lookup back:
+
+.. list-table:: Word writes that delay a forced lookup
+   :header-rows: 1
+
+   * - write under way
+     - how it ends
+   * - a store buffer entry of the line that has written some of its words
+     - the buffer takes priority over loads from the refused lookup on and
+       writes the entry's last word within 3 cycles. Later entries of the
+       line write only after the snoop has been served, so the wait is never
+       restarted.
+   * - an AMO or SC whose read of the line has been answered
+     - its word is written at most 3 cycles after the read's answer
+   * - an LR whose read of the line has been answered
+     - its reservation is set 2 cycles after the read's answer, and the
+       forced snoop then takes the line
+
+An AMO or SC starts only when the store buffer is empty, so at most one of
+these writes meets a forced lookup, and a forced lookup is sent back at most
+once.
+
+Two snoops can be held at once on two lines that store buffer entries are
+writing. The coherence port follows the entry of each such line separately,
+for up to two lines, so each snoop waits for the one entry of its own line
+only.
+
+The worst case puts every part at its limit. The last lookup that a hold may
+send back is performed in cycle 23, the forced lookup follows after the
+refusal has returned, and the write under way sends it back once.
+
+.. list-table:: Worst-case answer time
+   :header-rows: 1
+
+   * - part
+     - cycles
+     - cycles of the answer time
+   * - input wait (the snoop is accepted when presented)
+     - 0
+     -
+   * - hold budget, including the snoops served ahead of this one
+     - 24
+     - 0 to 23
+   * - return of the last refusal and the forced lookup
+     - 4
+     - 24 to 27
+   * - one repeat behind a word write under way
+     - 4
+     - 28 to 31
+   * - line read, answer and response register
+     - 5
+     - 32 to 36
+   * - both data beats
+     - 2
+     - 37 and 38
+   * - total
+     - 39
+     - answer time 38
+
+Only the cycles in which the L2 holds off the snoop response channel are left
+out of this count. A snoop that finds the line with a WriteBack or Evict
+outstanding is answered I without data and meets no hold. A snoop to a line
+whose fill is being written waits for the fill before its lookup, and this
+wait is not a hold. The L2 presents a snoop only after the last beat of an
+earlier fill of its line, so this wait ends within the first 4 cycles of the
+budget.
 
 After-fill hold
 ~~~~~~~~~~~~~~~
@@ -946,11 +1071,10 @@ open. The hold is tied to the requesters that waited on the MSHR:
      - at once
 
 The hold closes when every requester is released, and never later than
-12 cycles after the fill. A snoop held by it therefore waits at most 12 cycles
-before the lookup, and with the at most 12 cycles of a store buffer write that
-follows, its answer stays within the 40-cycle bound. Because the hold of an
-atomic op ends when the line lock or the reservation begins, it is never added
-to their waits. A fill that ends in an error opens no hold.
+12 cycles after the fill. A snoop waits for it at most 12 cycles of its own,
+and only while its hold budget lasts. Because the hold of an atomic op ends
+when the line lock or the reservation begins, it is never added to their
+waits. A fill that ends in an error opens no hold.
 
 Atomics and cache-block operations
 ----------------------------------
@@ -1064,10 +1188,14 @@ Line lock
 ~~~~~~~~~
 
 From the read of its line until its word is written, an AMO or a successful
-SC holds the line, at most 12 cycles. A snoop, eviction or way flush of the
-held line is retried at the coherence port and served after the write. No
-request from another client changes the line in between, so the read and
-the write are atomic.
+SC holds the line, at most 12 cycles. An LR holds its line in the same way
+from its read until its reservation is set. The read is the coherence port's
+lookup of the op's line, and the lock starts in that cycle. A snoop, eviction
+or way flush of the held line is retried at the coherence port and served
+after the write. No request from another client changes the line in between,
+so the read and the write are atomic. A snoop can meet the lock only after
+the read has been answered, when the write is already under way, so the lock
+delays a forced snoop by one repeat at most (see Snoop answer time).
 
 Reservation
 ~~~~~~~~~~~
@@ -1079,17 +1207,19 @@ cycles. The reservation is valid from the cycle in which the LR's result is on
 succeeds only if the reservation is valid and its line is the SC's line when
 the SC performs. Any size of SC in the line matches.
 
-Nothing holds a snoop before the window opens. A snoop that the L1 accepted
-on the snoop channel before the LR's result can take the line after the LR
-has read it, and the reservation then ends in the cycle in which it is set,
-so the SC fails.
+The line is held from the LR's read on. The LR's line lock covers the cycles
+from its read until the reservation is set, and the reservation's resistance
+follows without a gap. A snoop that the coherence port looks up after the
+LR's read therefore finds the line held, and a snoop looked up before it takes
+the line, so the LR misses and reads the line again after its fill.
 
 During the window the reservation resists the loss of its line. A snoop to
 the reserved line is held for at most 8 cycles, counted from the first cycle
-in which a snoop to that line is refused. If the SC performs within that
-time the snoop is served after it, otherwise the snoop is then served and the
-reservation is cleared. An LR that sets the reservation again on the same
-line keeps the count, so a refused snoop is never held twice. An SC that
+in which a snoop to that line is refused, and never past the snoop's hold
+budget. If the SC performs within that time the snoop is served after it,
+otherwise the snoop is then served and the reservation is cleared. An LR
+that sets the reservation again on the same line keeps the count, so a
+refused snoop is never held twice. An SC that
 starts after the reservation has let a held snoop go fails. Victim selection
 skips the reserved line, and a way flush of it waits, until the window closes
 or a held snoop has been served. After the window no request waits for the
@@ -1631,12 +1761,22 @@ Where requests meet
        40-cycle bound; the buffer takes priority over loads while the snoop
        waits, and later entries of the same line write only after the snoop
        has been answered
+   * - two snoops held at once on two lines that store buffer entries are
+       writing
+     - each waits for the entry of its own line only and is answered within
+       the 40-cycle bound
    * - a snoop to a line that an AMO or SC holds between its read and write
      - retried and served after the write, at most 12 cycles later
+   * - a snoop to the line of an LR between the LR's read and its result
+     - retried, then held by the reservation as below
    * - a snoop to the reserved line while the window is open
-     - held until the SC performs, at most 8 cycles from its first refusal;
-       an SC that performs first can succeed, otherwise the snoop takes the
-       line and the SC fails
+     - held until the SC performs, at most 8 cycles from its first refusal
+       and within the snoop's hold budget; an SC that performs first can
+       succeed, otherwise the snoop takes the line and the SC fails
+   * - several holds on the line of one snoop (after-fill hold, store buffer
+       busy line, reservation, line lock)
+     - they share the snoop's one hold budget of 24 cycles, after which only
+       a word write under way can delay the snoop
    * - a snoop to the reserved line after the window
      - served at once; the reservation ends when the coherence port accepts
        the snoop, and an SC whose result follows the snoop's response fails
