@@ -78,7 +78,7 @@ lands. The status column is updated whenever the test suite runs.
        (the hold stacked with the other snoop holds, answer time against 40
        cycles)
      - passes on the four-LSU bench (``make test SLOW=1``);
-       ``snoop_bound_stack`` passes on seeds 1, 2, 3 and 5 (worst answer 36 cycles) and seed 4 leaves one snoop unanswered (listed in ``dv/known_failing.txt``)
+       ``snoop_bound_stack`` passes on seeds 1 to 5 (worst answer 38 cycles, seed 4)
    * - DR-05S
      - The store-side form of DR-05. A store buffer head missed on a line that
        another hart writes steadily. After every fill a snoop took the line
@@ -97,7 +97,7 @@ lands. The status column is updated whenever the test suite runs.
        with the other snoop holds)
      - ``dr05_sb_head_snoop`` passes (``make test``), and
        ``dr05_sb_head_writer`` passes on the four-LSU bench
-       (``make test SLOW=1``); ``snoop_bound_stack`` passes on seeds 1, 2, 3 and 5 (seed 4 is known failing)
+       (``make test SLOW=1``); ``snoop_bound_stack`` passes on seeds 1 to 5
    * - DR-06
      - A replay re-entering at E2 used the tag row read for another load in
        E1 and hit a wrong way, and the two collided in E2.
@@ -297,4 +297,19 @@ lands. The status column is updated whenever the test suite runs.
      - ``make model`` (pipeline model); ``lsu_snoop`` measures the largest
        response time; ``snoop_bound_stack`` sends 0 to 3 snoops to other
        lines ahead of the one whose holds are stacked
-     - model passes; ``snoop_bound_stack`` passes on seeds 1, 2, 3 and 5 (seed 4 is known failing)
+     - model passes; ``snoop_bound_stack`` passes on seeds 1 to 5
+   * - DR-13
+     - ``snoop_bound_stack`` seed 4, AMO, load and store on one line under
+       RVWMO. The AMO's ownership miss merged into the load's MSHR in the
+       cycle in which that MSHR presented ``fill_done`` and was freed. The
+       AMO then waited for a ``fill_done`` that had already gone by, so its
+       hart never finished and the round hung. The registered SQ to store
+       buffer hand-off had moved the AMO's start by a cycle onto that cycle.
+     - high
+     - A miss request for the line of an MSHR that presents ``fill_done`` in
+       that cycle is refused and comes back in the next cycle, when it
+       allocates a new MSHR or finds the line installed. The assertions
+       ``a_no_merge_into_done`` (``sfl_mshr``) and ``a_fill_after_accept``
+       (``sfl_amo``) check it.
+     - ``snoop_bound_stack`` seed 4
+     - passes on seeds 1 to 5 (worst answer 38 cycles)

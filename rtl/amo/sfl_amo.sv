@@ -477,6 +477,8 @@ module sfl_amo
   `SFL_ASSERT(a_coh_request_stable,
               coh_req_valid_o && !coh_req_ready_i |=> coh_req_valid_o && $stable(coh_req_o))
   `SFL_ASSERT(a_write_owned_word, word_wr_o.valid |-> lock_q)
+  `SFL_ASSERT(a_fill_after_accept, (state_q == AMO_MISS) && miss_rsp_i.accepted
+              |-> !(fill_done_i.valid && (fill_done_i.mshr_id == miss_rsp_i.mshr_id)))
   `SFL_ASSERT(
       a_cbo_held,
       (state_q inside {CBO_LOOKUP, CBO_LOOKUP_RSP, CBO_EVICT, CBO_EVICT_RSP}) |-> cbo_valid_i)

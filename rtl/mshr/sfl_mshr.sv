@@ -142,7 +142,18 @@ module sfl_mshr
     end
   end
 
-  // Gather the miss requesters
+  // Gather the miss requesters. A request for the line of an MSHR that
+  // presents fill_done in this cycle is refused and comes back in the next,
+  // because the entry is freed at the end of the cycle and a merge into it
+  // would be dropped with it, leaving the requester waiting for a fill_done
+  // that has already gone by.
+  logic                  done_line_valid;
+  line_addr_t            done_line;
+  logic [REQUESTERS-1:0] req_on_done;
+
+  assign done_line_valid = done_valid && entries[done_id].valid;
+  assign done_line       = entries[done_id].line;
+
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
       req_valid[p] = miss_valid_i[p];
@@ -152,6 +163,12 @@ module sfl_mshr
     req[REQ_OWN]       = own_miss_req_i;
     req_valid[REQ_AMO] = amo_miss_valid_i;
     req[REQ_AMO]       = amo_miss_req_i;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      req_on_done[r] = done_line_valid && (req[r].line == done_line);
+      if (req_on_done[r]) begin
+        req_valid[r] = 1'b0;
+      end
+    end
   end
 
   always_comb begin
@@ -409,6 +426,9 @@ module sfl_mshr
   `SFL_ASSERT_INIT(a_mshr_count_range, (MSHR_COUNT >= 4) && (MSHR_COUNT <= MSHR_COUNT_MAX))
   `SFL_ASSERT_INIT(a_ways_range, (NUM_WAYS >= 4) && (NUM_WAYS <= WAYS_MAX))
   `SFL_ASSERT(a_rsp_ready_after_reset, l2_rsp_ready_o == alive_q)
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_request_checks
+    `SFL_ASSERT(a_no_merge_into_done, rsp[r].accepted |-> !req_on_done[r])
+  end
   `SFL_ASSERT(a_snoop_closed_in_reset, !alive_q |-> !l2_snp_ready_o)
   `SFL_ASSERT(a_one_release_source, !(victim_release_valid && other_release_valid))
   `SFL_ASSERT(a_snp_input_stable, l2_snp_valid_i && !l2_snp_ready_o |=> l2_snp_valid_i && $stable

@@ -139,7 +139,7 @@ converter reads (doc/programs.rst).
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
 | throughput with every line in way 0, sequential / random (stress case) | 90% of peak | 88.6% / 81.6% (random reported only), missed | `make test` (lsu_throughput_way0) |
 | largest snoop response time in a passing test | 40 cycles | 36 cycles (mh_atomics, four harts, and snoop_bound_stack seed 2) | `make test` |
-| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 36 / 29 cycles (seed 4 of the one-LSU form leaves one snoop unanswered, see known issues) | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
+| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 38 / 29 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
 | largest snoop response during a way flush | 40 cycles | 17 cycles | `make test` (cfg_flush_snoop_all) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
@@ -156,12 +156,6 @@ need the same macro.
 ## Known issues
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
-- On seed 4 of snoop_bound_stack, in the round that stacks an AMO, a load
-  miss and a store buffer entry on one line under RVWMO, a SnpToInvalid sent
-  44 cycles after the line's first request is never answered. Seeds 1, 2, 3
-  and 5 and the four-LSU form pass. The seed passes on the tree just before
-  the registered SQ to store buffer hand-off and fails from that change on.
-  The cause inside the hand-off was not found.
 - The way-0 stress case reaches 88.6% sequential against the 90% target
   (lsu_throughput_way0), because the pipelined drain presents only the
   refused words after a refusal and leaves a cycle empty after a second
