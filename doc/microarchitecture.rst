@@ -600,8 +600,6 @@ other client stay in order.
      - the line (by address, or by set and way) is read if M, invalidated and
        reported on ``line_lost``; with ``new_tag_valid`` the new tag is written
        to all three tag copies in the cycle after the lookup
-   * - ``COH_CLEAN``
-     - M becomes E with data returned
    * - ``COH_LOOKUP``
      - state and way only
    * - ``COH_ATOMIC``
@@ -610,9 +608,9 @@ other client stay in order.
 ``coh_rsp`` reports the state as found before the operation, with the dirty
 bit set when that state is M, and ``released`` when a ``COH_EVICT`` from any
 client dropped a valid line, so that the MSHRs send its WriteBack or Evict.
-Data is returned when that state is M and the operation is a snoop,
-``COH_EVICT`` or ``COH_CLEAN``, and when it is E and the operation is
-``COH_SNOOP_INVALID``. A snoop, ``COH_EVICT`` or ``COH_CLEAN`` on a
+Data is returned when that state is M and the operation is a snoop or
+``COH_EVICT``, and when it is E and the operation is
+``COH_SNOOP_INVALID``. A snoop or ``COH_EVICT`` on a
 present line gets ``retry`` when the line is the SB's busy line, the AMO
 unit's busy line (except for the AMO client itself), or a partial drain word
 still waiting for its merge write. A ``COH_EVICT`` by way from the flush

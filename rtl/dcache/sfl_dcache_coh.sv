@@ -213,8 +213,7 @@ module sfl_dcache_coh
                 || (amo_busy_line_i.valid && (amo_busy_line_i.line == found_line)
                     && (client_q != COH_CLIENT_AMO))
                 || (merge_line_i.valid && (merge_line_i.line == found_line));
-  assign changes_state = req_q.op inside {COH_SNOOP_SHARED, COH_SNOOP_INVALID, COH_EVICT,
-                                          COH_CLEAN};
+  assign changes_state = req_q.op inside {COH_SNOOP_SHARED, COH_SNOOP_INVALID, COH_EVICT};
   // Hold a flush of a way that a live MSHR will fill or upgrade, because the
   // fill would otherwise land in the way after the flush has passed it
   assign flush_blocked = (client_q == COH_CLIENT_FLUSH) && req_q.by_way &&
@@ -253,12 +252,6 @@ module sfl_dcache_coh
         next_state = MESI_I;
         needs_data = found_state == MESI_M;
         loses_line = 1'b1;
-      end
-      COH_CLEAN: begin
-        if (found_state == MESI_M) begin
-          next_state = MESI_E;
-        end
-        needs_data = found_state == MESI_M;
       end
       // Read an owned line for an AMO, LR or SC without changing its state
       COH_ATOMIC: begin

@@ -205,8 +205,7 @@ Not built or not run:
 Weaknesses found by reasoning or by reading the code, not covered by a test:
 - CBO.CLEAN invalidates a dirty line after writing it back, because the L2
   port has no write-back-and-keep request, and CBO.INVAL writes dirty data
-  back. No unit issues the coherence port's clean request, so its handling
-  in the cache never runs.
+  back.
 - The walk request carries no privilege, SUM or MXR, so the walker sets A
   even when the access then takes a page fault on the leaf's permissions. A
   D update that has been presented completes even if an interrupt then kills
