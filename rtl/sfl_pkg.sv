@@ -712,7 +712,6 @@ package sfl_pkg;
     COH_SNOOP_INVALID = 3'd1,
     COH_OWN_CHECK     = 3'd2,
     COH_EVICT         = 3'd3,
-    COH_CLEAN         = 3'd4,
     COH_LOOKUP        = 3'd5,
     COH_ATOMIC        = 3'd6
   } coh_op_e;
