@@ -43,6 +43,8 @@ package sfl_pkg;
   localparam int unsigned RELEASE_CREDIT_W = $clog2(WB_TRACK_DEPTH + 1);
   localparam int unsigned WALK_ID_W = $clog2(WALK_SLOTS);
   localparam int unsigned SNOOP_ID_W = $clog2(SNOOP_MAX);
+  // Lines whose store buffer entry the coherence port follows for held snoops
+  localparam int unsigned SB_SNOOP_WAITS = 2;
   localparam int unsigned SSID_W = $clog2(LFST_ENTRIES);
 
   // Cache geometry
@@ -718,6 +720,7 @@ package sfl_pkg;
 
   typedef struct packed {
     coh_op_e    op;
+    logic       forced;
     line_addr_t line;
     logic       by_way;
     set_idx_t   set;
