@@ -313,3 +313,44 @@ lands. The status column is updated whenever the test suite runs.
        (``sfl_amo``) check it.
      - ``snoop_bound_stack`` seed 4
      - passes on seeds 1 to 5 (worst answer 38 cycles)
+   * - DR-14
+     - The holds that may send a snoop back (store-side after-fill hold,
+       store buffer write, reservation hold, SC line lock) were each bounded
+       on their own, and by the specification's own figures they added up to
+       44 cycles against the 40-cycle answer.
+     - high
+     - Each snoop has one hold budget of 24 cycles from presentation, less 4
+       cycles for every other snoop held, shared by all holds. After it the
+       lookup carries ``forced``, which every hold obeys, and only a word
+       write under way can send it back once. The answer time is counted
+       from presentation to the accepted last transfer, without the cycles
+       in which the L2 holds off the response channel, and
+       ``a_snoop_bound`` counts the same way.
+     - ``snoop_bound_stack`` (seeds 1 to 5), ``snoop_bound_stack_mh``
+       (seeds 1 to 5), ``a_snoop_bound`` in every test
+     - ``snoop_bound_stack`` passes on seeds 1 to 5 (worst answer 34 cycles) and
+       ``snoop_bound_stack_mh`` on seeds 1 to 5 (worst 34 cycles), with
+       ``a_snoop_bound`` on (``make test``)
+   * - DR-15
+     - Two snoops held at once on two lines that store buffer entries were
+       writing. The coherence port followed the entry of one line only, so
+       the second snoop could be sent back by each new entry of its line.
+     - medium
+     - The port follows up to two lines in two wait registers, and each
+       snoop waits for the one entry of its own line.
+     - directed test of two snoops held on two store buffer lines (*not yet
+       run*); ``snoop_bound_stack``
+     - ``snoop_bound_stack`` passes on seeds 1 to 5; the directed test is not
+       yet run
+   * - DR-16
+     - An LR read its line, and in the two cycles before its reservation was
+       set a snoop took the line, so an LR/SC loop on a line that other harts
+       write often lost its SC.
+     - medium
+     - The LR's line lock runs from the port's lookup of its read to its
+       execute cycle, and the reservation takes over in the next cycle, so
+       the resistance starts with the read.
+     - ``amo_lrsc``, ``replay_atomic_lrsc`` (seeds 1 to 5); four-LSU LR/SC
+       increment loops on one line (*not yet run*)
+     - ``amo_lrsc`` passes, ``replay_atomic_lrsc`` passes on seeds 1 to 5; the
+       loop test is not yet run

@@ -613,8 +613,11 @@ Data is returned when that state is M and the operation is a snoop or
 ``COH_SNOOP_INVALID``. A snoop or ``COH_EVICT`` on a
 present line gets ``retry`` when the line is the SB's busy line, the AMO
 unit's busy line (except for the AMO client itself), or a partial drain word
-still waiting for its merge write. A ``COH_EVICT`` by way from the flush
-client also gets ``retry`` while a live MSHR targets that set and way. The
+still waiting for its merge write. A snoop with ``forced`` set gets
+``retry`` only for a word write under way: the SB busy line while the data
+cache sees the entry's offer open (``sb_open``), the AMO busy line while
+``amo_lock`` is high, and the merge write. A ``COH_EVICT`` by way from the
+flush client also gets ``retry`` while a live MSHR targets that set and way. The
 client presents the request again. A SnpToShared that downgrades E or M is
 reported on ``line_lost``, so every SB entry of the line gives up ownership.
 A drain word is refused while its line is not in E or M. ``victim_way`` picks, for ``victim_set``, an invalid enabled
@@ -622,12 +625,14 @@ way first, then the pseudo-LRU way, among enabled ways that are not in
 ``victim_exclude`` and do not hold a busy line.
 
 A snoop waits for one SB entry of its line only. When the SB busy line sends a
-snoop back, the port notes the line, and the data cache follows the partly
-written entry from the words it accepts. Once the entry that held the snoop
-has written its last word (and its merge write), drain words of that set and
-way are refused until a snoop lookup of the line is served or the line
-leaves the cache, and the busy line no longer sends that snoop back. Without
-this, a line that the hart writes a few bytes at a time keeps a new entry on
+snoop back, the port notes the line in one of two wait registers, and the
+data cache follows the partly written entry from the words it accepts. Once
+the entry that held the snoop has written its last word (and its merge
+write), drain words of that set and way are refused until a snoop lookup of
+the line is served or the line leaves the cache, and the busy line no longer
+sends that snoop back. With two registers, two snoops held on two lines at
+once each wait for their own entry. A third line waits under the busy line
+alone. Without this, a line that the hart writes a few bytes at a time keeps a new entry on
 the busy line at every lookup, and the snoop misses its 40-cycle bound
 (``replay_list_walk``).
 
@@ -685,8 +690,11 @@ fault. ``amo_head_done`` frees the entry in that cycle, and the SQ presents
      - ``amo_done`` for one cycle and ``amo_head_done``
 
 ``busy_line`` names the locked line, or else the reserved line while the
-reservation resists snoops. The coherence port retries a snoop, eviction or
-flush of that line, and the data cache keeps its way out of victim selection.
+reservation resists snoops, and ``amo_lock`` tells the coherence port that it
+is a lock. The lock of an LR runs from the port's acceptance of its
+``COH_ATOMIC`` to its execute cycle, and the reservation follows in the next
+cycle, so a snoop finds the line held from the LR's lookup on. The coherence
+port retries a snoop, eviction or flush of that line, and the data cache keeps its way out of victim selection.
 The reservation counts down its 64-cycle window, and it starts an 8-cycle
 count when the port answers a snoop of the reserved line with ``retry``.
 When either runs out the reserved line leaves ``busy_line``.
@@ -744,10 +752,18 @@ take the last entry in the same cycle. A WriteBack or Evict acknowledge
 with the error flag frees its tracker entry like any other and queues the
 line for ``bus_err``, behind a fill error of the same cycle.
 
+Each snoop slot counts its age from the snoop's presentation, pausing while
+the L2 holds off the snoop response channel, and marks its hold budget spent
+once the age plus 4 cycles for every other slot in use reaches 22. The mark
+stays until the slot is freed. The request register carries the mark of its
+slot as ``forced`` in the cycle the coherence port takes it, so a lookup
+taken in cycle 23 of the answer time or later, less the share of the other
+snoops, is forced.
+
 A fill without error that had waiting requesters opens an after-fill hold in
 the snoop unit, one per MSHR, and snoops to its line wait while it is open,
-each for at most 12 cycles of its own wait. The hold records whether loads
-and whether an ownership requester (an SB entry or the atomics unit) waited.
+each for at most 12 cycles of its own wait and not past its hold budget. The
+hold records whether loads and whether an ownership requester (an SB entry or the atomics unit) waited.
 The data cache reports the line of every word written into the arrays on
 ``line_write``, one cycle after the write, and the first such word for the
 held line releases the ownership requester. From then on the line is the

@@ -30,7 +30,8 @@ module sfl_amo
   input  logic                          cbo_valid_i,
   input  cbo_req_t                      cbo_i,
   output logic                          cbo_done_o,
-  output line_event_t                   busy_line_o
+  output line_event_t                   busy_line_o,
+  output logic                          lock_o
 );
 
   `include "sfl_assert.svh"
@@ -324,10 +325,12 @@ module sfl_amo
         mshr_q <= miss_rsp_i.mshr_id;
       end
 
-      // Lock the line from the read of an AMO or SC until its write
-      if ((state_q == AMO_LOOKUP) && coh_req_ready_i && (head_i.mtype != MOP_LR)) begin
+      // Lock the line from the read of an AMO or SC until its write, and
+      // from the read of an LR until its reservation takes over
+      if ((state_q == AMO_LOOKUP) && coh_req_ready_i) begin
         lock_q <= 1'b1;
-      end else if (word_fire || ((state_q == AMO_READ) && coh_rsp_mine && !read_ok)) begin
+      end else if (word_fire || ((state_q == AMO_READ) && coh_rsp_mine && !read_ok)
+                   || ((state_q == AMO_EXEC) && (head_i.mtype == MOP_LR))) begin
         lock_q <= 1'b0;
       end
       lock_age_q <= lock_q ? lock_age_q + LockW'(1) : '0;
@@ -450,7 +453,10 @@ module sfl_amo
     end
   end
 
-  // Name the locked line, else the reserved line while it resists
+  // Name the locked line, else the reserved line while it resists. Only the
+  // lock holds a snoop whose hold budget is spent.
+  assign lock_o = lock_q;
+
   always_comb begin
     busy_line_o = '0;
     if (lock_q) begin
@@ -479,6 +485,8 @@ module sfl_amo
   `SFL_ASSERT(a_write_owned_word, word_wr_o.valid |-> lock_q)
   `SFL_ASSERT(a_fill_after_accept, (state_q == AMO_MISS) && miss_rsp_i.accepted
               |-> !(fill_done_i.valid && (fill_done_i.mshr_id == miss_rsp_i.mshr_id)))
+  `SFL_ASSERT(a_lr_lock_until_reserved,
+              (state_q == AMO_EXEC) && (head_i.mtype == MOP_LR) |-> lock_q)
   `SFL_ASSERT(
       a_cbo_held,
       (state_q inside {CBO_LOOKUP, CBO_LOOKUP_RSP, CBO_EVICT, CBO_EVICT_RSP}) |-> cbo_valid_i)

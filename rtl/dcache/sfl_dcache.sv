@@ -36,6 +36,7 @@ module sfl_dcache
   output logic                                           victim_found_o,
   input  line_event_t                                    sb_busy_line_i,
   input  line_event_t                                    amo_busy_line_i,
+  input  logic                                           amo_lock_i,
   input  logic          [COH_CLIENTS-1:0]                coh_req_valid_i,
   output logic          [COH_CLIENTS-1:0]                coh_req_ready_o,
   input  coh_req_t      [COH_CLIENTS-1:0]                coh_req_i,
@@ -120,9 +121,10 @@ module sfl_dcache
   // SB entry that has written some of its words and not all
   line_event_t                                sb_open_q;
   line_event_t                                sb_open_d;
-  logic                                       drain_stop_valid;
-  set_idx_t                                   drain_stop_set;
-  way_t                                       drain_stop_way;
+  logic        [SB_SNOOP_WAITS-1:0]           drain_stop_valid;
+  set_idx_t    [SB_SNOOP_WAITS-1:0]           drain_stop_set;
+  way_t        [SB_SNOOP_WAITS-1:0]           drain_stop_way;
+  logic        [         BANKS-1:0]           drain_stopped;
 
   // Open the ready outputs one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,12 +192,21 @@ module sfl_dcache
 
   // Hold drains off a set while the coherence port decides on it
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain
-    assign drain_set[bank]     = array_wr.word[bank].line[SET_W-1:0];
-    assign drain_way[bank]     = array_wr.word[bank].way;
+    assign drain_set[bank] = array_wr.word[bank].line[SET_W-1:0];
+    assign drain_way[bank] = array_wr.word[bank].way;
+
+    always_comb begin
+      drain_stopped[bank] = 1'b0;
+      for (int w = 0; w < SB_SNOOP_WAITS; w++) begin
+        if (drain_stop_valid[w] && (drain_set[bank] == drain_stop_set[w])
+            && (drain_way[bank] == drain_stop_way[w])) begin
+          drain_stopped[bank] = 1'b1;
+        end
+      end
+    end
+
     assign drain_blocked[bank] = (coh_lookup_active && (drain_set[bank] == coh_lookup_set))
-                                 || (drain_stop_valid && !amo_wr_i.valid
-                                     && (drain_set[bank] == drain_stop_set)
-                                     && (drain_way[bank] == drain_stop_way));
+                                 || (drain_stopped[bank] && !amo_wr_i.valid);
   end
 
   // Give the drain priority over loads once a coherence request has found
@@ -279,6 +290,7 @@ module sfl_dcache
     .rsp_o            (coh_rsp_o),
     .sb_busy_line_i   (sb_busy_line_i),
     .amo_busy_line_i  (amo_busy_line_i),
+    .amo_lock_i       (amo_lock_i),
     .merge_line_i     (merge_line),
     .sb_open_i        (sb_open_q),
     .line_write_i     (line_write_q),

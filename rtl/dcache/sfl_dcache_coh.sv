@@ -15,12 +15,13 @@ module sfl_dcache_coh
   output coh_rsp_t                                    rsp_o,
   input  line_event_t                                 sb_busy_line_i,
   input  line_event_t                                 amo_busy_line_i,
+  input  logic                                        amo_lock_i,
   input  line_event_t                                 merge_line_i,
   input  line_event_t                                 sb_open_i,
   input  line_event_t [      BANKS-1:0]               line_write_i,
-  output logic                                        drain_stop_valid_o,
-  output set_idx_t                                    drain_stop_set_o,
-  output way_t                                        drain_stop_way_o,
+  output logic        [SB_SNOOP_WAITS-1:0]            drain_stop_valid_o,
+  output set_idx_t    [SB_SNOOP_WAITS-1:0]            drain_stop_set_o,
+  output way_t        [SB_SNOOP_WAITS-1:0]            drain_stop_way_o,
   input  way_mask_t                                   mshr_busy_ways_i,
   output logic                                        lookup_active_o,
   output set_idx_t                                    lookup_set_o,
@@ -83,7 +84,11 @@ module sfl_dcache_coh
   mesi_e                                       found_state;
   line_addr_t                                  found_line;
   logic                                        busy;
+  logic                                        forced;
   logic                                        sb_line_busy;
+  logic                                        sb_started;
+  logic                                        sb_holds;
+  logic                                        amo_holds;
   logic                                        sb_passed;
   logic                                        sb_retry;
   logic                                        changes_state;
@@ -101,17 +106,19 @@ module sfl_dcache_coh
   way_t                                        tag_write_way_q;
   tag_t                                        tag_write_tag_q;
 
-  // Snoop waiting for one SB entry of its line
-  logic                                        wait_valid_q;
-  logic                                        wait_started_q;
-  logic                                        wait_block_q;
-  line_addr_t                                  wait_line_q;
-  set_idx_t                                    wait_set_q;
-  way_t                                        wait_way_q;
-  logic                                        wait_written;
-  logic                                        wait_open;
-  logic                                        wait_block;
-  logic                                        wait_clear;
+  // Snoops waiting for one SB entry of their line, one line each
+  logic        [SB_SNOOP_WAITS-1:0]            wait_valid_q;
+  logic        [SB_SNOOP_WAITS-1:0]            wait_started_q;
+  logic        [SB_SNOOP_WAITS-1:0]            wait_block_q;
+  line_addr_t  [SB_SNOOP_WAITS-1:0]            wait_line_q;
+  set_idx_t    [SB_SNOOP_WAITS-1:0]            wait_set_q;
+  way_t        [SB_SNOOP_WAITS-1:0]            wait_way_q;
+  logic        [SB_SNOOP_WAITS-1:0]            wait_written;
+  logic        [SB_SNOOP_WAITS-1:0]            wait_open;
+  logic        [SB_SNOOP_WAITS-1:0]            wait_block;
+  logic        [SB_SNOOP_WAITS-1:0]            wait_clear;
+  logic        [SB_SNOOP_WAITS-1:0]            wait_match;
+  logic        [SB_SNOOP_WAITS-1:0]            wait_take;
 
   // Line read and response
   set_idx_t                                    read_set_q;
@@ -205,14 +212,17 @@ module sfl_dcache_coh
   // Retry a state change on a line that a drain or an AMO is writing. A snoop
   // that has already waited for one SB entry of its line is not retried for
   // the next one, because the entries of a line written byte by byte would
-  // otherwise hold it past its answer bound.
+  // otherwise hold it past its answer bound. A snoop whose hold budget is
+  // spent is held only by a word write under way: an SB entry that has begun
+  // to write, a partial word waiting for its merge, or the AMO line lock.
+  assign forced = req_q.forced && (client_q == COH_CLIENT_SNOOP);
   assign sb_line_busy = sb_busy_line_i.valid && (sb_busy_line_i.line == found_line);
-  assign sb_passed = wait_valid_q && wait_block && (client_q == COH_CLIENT_SNOOP)
-                     && (found_line == wait_line_q);
-  assign busy = (sb_line_busy && !sb_passed)
-                || (amo_busy_line_i.valid && (amo_busy_line_i.line == found_line)
-                    && (client_q != COH_CLIENT_AMO))
-                || (merge_line_i.valid && (merge_line_i.line == found_line));
+  assign sb_started = sb_open_i.valid && (sb_open_i.line == found_line);
+  assign sb_passed = (client_q == COH_CLIENT_SNOOP) && ((wait_match & wait_block) != '0);
+  assign sb_holds = sb_line_busy && !sb_passed && (!forced || sb_started);
+  assign amo_holds = amo_busy_line_i.valid && (amo_busy_line_i.line == found_line)
+                     && (client_q != COH_CLIENT_AMO) && (!forced || amo_lock_i);
+  assign busy = sb_holds || amo_holds || (merge_line_i.valid && (merge_line_i.line == found_line));
   assign changes_state = req_q.op inside {COH_SNOOP_SHARED, COH_SNOOP_INVALID, COH_EVICT};
   // Hold a flush of a way that a live MSHR will fill or upgrade, because the
   // fill would otherwise land in the way after the flush has passed it
@@ -268,53 +278,75 @@ module sfl_dcache_coh
   assign update_way_o = found_way;
   assign update_state_o = next_state;
 
-  // Follow a snoop that the SB busy line has sent back. The entry that held
-  // it may finish, and once it has, later entries of the line are kept from
-  // the arrays until a snoop lookup of the line is served or the line leaves.
+  // Follow a snoop that the SB busy line has sent back, one line per wait
+  // register. The entry that held it may finish, and once it has, later
+  // entries of the line are kept from the arrays until a snoop lookup of the
+  // line is served or the line leaves. A line that finds both registers in
+  // use waits under the busy line alone.
   assign sb_retry = lookup_q && (client_q == COH_CLIENT_SNOOP) && found && changes_state
-                    && sb_line_busy && !sb_passed;
+                    && sb_holds;
 
   always_comb begin
-    wait_written = 1'b0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (line_write_i[bank].valid && (line_write_i[bank].line == wait_line_q)) begin
-        wait_written = 1'b1;
+    for (int w = 0; w < SB_SNOOP_WAITS; w++) begin
+      wait_written[w] = 1'b0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (line_write_i[bank].valid && (line_write_i[bank].line == wait_line_q[w])) begin
+          wait_written[w] = 1'b1;
+        end
+      end
+      wait_match[w] = wait_valid_q[w] && (wait_line_q[w] == found_line);
+      wait_open[w] = (sb_open_i.valid && (sb_open_i.line == wait_line_q[w]))
+                     || (merge_line_i.valid && (merge_line_i.line == wait_line_q[w]));
+      wait_block[w] = wait_block_q[w] || ((wait_started_q[w] || wait_written[w]) && !wait_open[w]);
+      wait_clear[w] = (lookup_q && (client_q == COH_CLIENT_SNOOP) && !retry && wait_match[w])
+                      || (act && loses_line && wait_match[w]);
+    end
+  end
+
+  // Take the lowest free register for a line that no register follows yet
+  always_comb begin
+    wait_take = '0;
+    if (sb_retry && (wait_match == '0)) begin
+      for (int w = SB_SNOOP_WAITS - 1; w >= 0; w--) begin
+        if (!wait_valid_q[w]) begin
+          wait_take    = '0;
+          wait_take[w] = 1'b1;
+        end
       end
     end
   end
 
-  assign wait_open = (sb_open_i.valid && (sb_open_i.line == wait_line_q))
-                     || (merge_line_i.valid && (merge_line_i.line == wait_line_q));
-  assign wait_block = wait_block_q || ((wait_started_q || wait_written) && !wait_open);
-  assign wait_clear = (lookup_q && (client_q == COH_CLIENT_SNOOP) && !retry
-                       && (found_line == wait_line_q))
-                      || (act && loses_line && (found_line == wait_line_q));
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_valid_q   <= 1'b0;
-      wait_started_q <= 1'b0;
-      wait_block_q   <= 1'b0;
+      wait_valid_q   <= '0;
+      wait_started_q <= '0;
+      wait_block_q   <= '0;
       wait_line_q    <= '0;
       wait_set_q     <= '0;
       wait_way_q     <= '0;
-    end else if (wait_valid_q) begin
-      wait_valid_q   <= !wait_clear;
-      wait_started_q <= wait_started_q || wait_written;
-      wait_block_q   <= wait_block;
-    end else if (sb_retry) begin
-      wait_valid_q   <= 1'b1;
-      wait_started_q <= sb_open_i.valid && (sb_open_i.line == found_line);
-      wait_block_q   <= 1'b0;
-      wait_line_q    <= found_line;
-      wait_set_q     <= set_q;
-      wait_way_q     <= found_way;
+    end else begin
+      for (int w = 0; w < SB_SNOOP_WAITS; w++) begin
+        if (wait_valid_q[w]) begin
+          wait_valid_q[w]   <= !wait_clear[w];
+          wait_started_q[w] <= wait_started_q[w] || wait_written[w];
+          wait_block_q[w]   <= wait_block[w];
+        end else if (wait_take[w]) begin
+          wait_valid_q[w]   <= 1'b1;
+          wait_started_q[w] <= sb_started;
+          wait_block_q[w]   <= 1'b0;
+          wait_line_q[w]    <= found_line;
+          wait_set_q[w]     <= set_q;
+          wait_way_q[w]     <= found_way;
+        end
+      end
     end
   end
 
-  assign drain_stop_valid_o = wait_valid_q && wait_block;
-  assign drain_stop_set_o   = wait_set_q;
-  assign drain_stop_way_o   = wait_way_q;
+  for (genvar w = 0; w < SB_SNOOP_WAITS; w++) begin : g_drain_stop
+    assign drain_stop_valid_o[w] = wait_valid_q[w] && wait_block[w];
+    assign drain_stop_set_o[w]   = wait_set_q[w];
+    assign drain_stop_way_o[w]   = wait_way_q[w];
+  end
 
   // Write the new tag when an eviction makes room for a fill. The write is
   // registered and lands one cycle after the lookup, because the retry
@@ -463,8 +495,18 @@ module sfl_dcache_coh
               lookup_q && (req_q.op == COH_EVICT) && req_q.new_tag_valid |-> req_q.by_way)
   `SFL_ASSERT(a_way_in_range, lookup_q && req_q.by_way |-> (32'(req_q.way) < NUM_WAYS))
   `SFL_ASSERT_ONEHOT0(a_one_match, match & {NUM_WAYS{lookup_q}})
-  `SFL_ASSERT(a_stop_after_entry,
-              drain_stop_valid_o |-> !(sb_open_i.valid && (sb_open_i.line == wait_line_q)))
+  for (genvar w = 0; w < SB_SNOOP_WAITS; w++) begin : g_wait_checks
+    `SFL_ASSERT(a_stop_after_entry,
+                drain_stop_valid_o[w] |-> !(sb_open_i.valid && (sb_open_i.line == wait_line_q[w])))
+    for (genvar v = w + 1; v < SB_SNOOP_WAITS; v++) begin : g_pairs
+      `SFL_ASSERT(a_wait_lines_differ,
+                  wait_valid_q[w] && wait_valid_q[v] |-> (wait_line_q[w] != wait_line_q[v]))
+    end
+  end
+  `SFL_ASSERT(a_forced_snoop_only, lookup_q && req_q.forced |-> (client_q == COH_CLIENT_SNOOP))
+  `SFL_ASSERT(a_forced_held_by_write,
+              lookup_q && forced && retry |-> (sb_started && sb_line_busy) || (amo_holds && amo_lock_i)
+              || (merge_line_i.valid && (merge_line_i.line == found_line)))
   `SFL_ASSERT(a_stopped_line_not_offered_busy, lookup_q && sb_passed |-> !(sb_open_i.valid
               && (sb_open_i.line == found_line)))
   `SFL_ASSERT_KNOWN(a_stages_known, {lookup_q, read_valid_q})

@@ -11,6 +11,12 @@ package sfl_mshr_pkg;
   // Snoop budgets in cycles
   localparam int unsigned SNOOP_BOUND = 40;
   localparam int unsigned SNOOP_HOLD_MAX = 24;
+  // Each other snoop held in the L1 can take this many cycles of the
+  // coherence port ahead of a snoop, so its hold budget shrinks by as much
+  localparam int unsigned SNOOP_PORT_SHARE = 4;
+  // A lookup is performed two cycles after its slot is picked, and the
+  // request register can hold it one cycle more while the port finishes
+  localparam int unsigned SNOOP_LOOKUP_LEAD = 2;
   // A snoop to a just-filled line waits until 12 cycles after fill_done.
   // Merged loads replay first, two a cycle, so up to 16 of them reach E4 in
   // that time, and half of the 24-cycle hold budget stays free for a store

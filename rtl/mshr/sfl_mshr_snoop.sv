@@ -33,6 +33,7 @@ module sfl_mshr_snoop
 
   localparam int unsigned SlotW = $clog2(SNOOP_MAX);
   localparam logic [SNOOP_AGE_W-1:0] AgeMax = '1;
+  localparam int unsigned BudgetLast = SNOOP_HOLD_MAX - SNOOP_LOOKUP_LEAD;
   localparam logic [HOLD_W-1:0] HoldMax = '1;
   localparam logic [HOLD_W-1:0] WindowHold = HOLD_W'(FILL_HOLD_WINDOW);
   localparam logic [WINDOW_W-1:0] WindowStart = WINDOW_W'(FILL_HOLD_WINDOW);
@@ -52,6 +53,7 @@ module sfl_mshr_snoop
   snoop_id_t    [  SNOOP_MAX-1:0]                  id_q;
   logic         [  SNOOP_MAX-1:0][SNOOP_AGE_W-1:0] age_q;
   logic         [  SNOOP_MAX-1:0][     HOLD_W-1:0] held_q;
+  logic         [  SNOOP_MAX-1:0]                  spent_q;
   mesi_e        [  SNOOP_MAX-1:0]                  after_q;
   logic         [  SNOOP_MAX-1:0]                  has_data_q;
   line_data_t                                      data_q             [SNOOP_MAX];
@@ -73,6 +75,9 @@ module sfl_mshr_snoop
   logic         [  SNOOP_MAX-1:0]                  fill_match;
   logic         [  SNOOP_MAX-1:0]                  recent_match;
   logic         [  SNOOP_MAX-1:0]                  eligible;
+  logic         [  SNOOP_MAX-1:0]                  spent;
+  logic         [  SNOOP_MAX-1:0][      SlotW:0] others;
+  slot_t                                           req_slot_q;
   logic         [  SNOOP_MAX-1:0]                  lookup_grant;
   logic                                            lookup_grant_valid;
   slot_t                                           lookup_slot;
@@ -113,6 +118,22 @@ module sfl_mshr_snoop
   assign l2_snp_ready_o = alive_i && (free != '0);
   assign accept         = l2_snp_valid_i && l2_snp_ready_o;
 
+  // Spend the hold budget. It runs from presentation, less a port share for
+  // every other snoop held, and stays spent. A lookup that the port takes
+  // after this point carries the force flag, which every hold obeys.
+  always_comb begin
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      others[s] = '0;
+      for (int t = 0; t < SNOOP_MAX; t++) begin
+        if ((t != s) && (phase_q[t] != SNP_FREE)) begin
+          others[s] = others[s] + 1'b1;
+        end
+      end
+      spent[s] = spent_q[s]
+                 || ((32'(age_q[s]) + SNOOP_PORT_SHARE * 32'(others[s])) >= BudgetLast);
+    end
+  end
+
   // Check each waiting snoop against the tracker, fills and recent fills
   always_comb begin
     for (int s = 0; s < SNOOP_MAX; s++) begin
@@ -135,7 +156,7 @@ module sfl_mshr_snoop
         end
       end
       eligible[s] = (phase_q[s] == SNP_CHECK) && !track_match[s] && !fill_match[s]
-                    && !(recent_match[s] && (held_q[s] < WindowHold));
+                    && !(recent_match[s] && (held_q[s] < WindowHold) && !spent[s]);
     end
   end
 
@@ -179,6 +200,7 @@ module sfl_mshr_snoop
       flight_count_q <= '0;
       flight_slot_q  <= '0;
       req_valid_q    <= 1'b0;
+      req_slot_q     <= '0;
       req_q          <= '0;
     end else begin
       if (lookup_done && lookup_pick) begin
@@ -193,6 +215,7 @@ module sfl_mshr_snoop
       end
       if (lookup_pick) begin
         req_valid_q <= 1'b1;
+        req_slot_q  <= lookup_slot;
         req_q       <= '0;
         req_q.op    <= (op_q[lookup_slot] == SNP_TO_SHARED) ? COH_SNOOP_SHARED : COH_SNOOP_INVALID;
         req_q.line  <= line_q[lookup_slot];
@@ -203,8 +226,13 @@ module sfl_mshr_snoop
     end
   end
 
+  // Decide the force flag in the cycle the port takes the request
+  always_comb begin
+    snoop_req_o        = req_q;
+    snoop_req_o.forced = spent[req_slot_q];
+  end
+
   assign snoop_req_valid_o = req_valid_q;
-  assign snoop_req_o       = req_q;
 
   // State after the snoop. Data comes from M, and from clean E on SnpToInvalid
   // so that an answer of I without data always means a release is in flight.
@@ -307,6 +335,7 @@ module sfl_mshr_snoop
       id_q         <= '0;
       age_q        <= '0;
       held_q       <= '0;
+      spent_q      <= '0;
       after_q      <= '{default: MESI_I};
       has_data_q   <= '0;
       input_wait_q <= '0;
@@ -316,7 +345,7 @@ module sfl_mshr_snoop
       // Count the cycles a presented snoop waits at the input
       if (accept || !l2_snp_valid_i) begin
         input_wait_q <= '0;
-      end else if (input_wait_q != AgeMax) begin
+      end else if (!out_stall && (input_wait_q != AgeMax)) begin
         input_wait_q <= input_wait_q + 1'b1;
       end
 
@@ -326,6 +355,9 @@ module sfl_mshr_snoop
         end
         if ((phase_q[s] == SNP_CHECK) && (held_q[s] != HoldMax)) begin
           held_q[s] <= held_q[s] + 1'b1;
+        end
+        if (phase_q[s] != SNP_FREE) begin
+          spent_q[s] <= spent[s];
         end
         if ((phase_q[s] == SNP_CHECK) && track_match[s]) begin
           after_q[s]    <= MESI_I;
@@ -344,6 +376,7 @@ module sfl_mshr_snoop
         id_q[free_slot]   <= l2_snp_i.id;
         age_q[free_slot]  <= input_wait_q;
         held_q[free_slot] <= '0;
+        spent_q[free_slot] <= 1'b0;
       end
     end
   end
@@ -432,7 +465,9 @@ module sfl_mshr_snoop
               l2_snp_rsp_valid_o && !l2_snp_rsp_ready_i |=> l2_snp_rsp_valid_o && $stable
               (l2_snp_rsp_o))
   `SFL_ASSERT(a_request_stable,
-              snoop_req_valid_o && !snoop_req_ready_i |=> snoop_req_valid_o && $stable(snoop_req_o))
+              snoop_req_valid_o && !snoop_req_ready_i |=> snoop_req_valid_o && $stable(req_q)
+              && (snoop_req_o.forced || !$past(snoop_req_o.forced)))
+  `SFL_ASSERT(a_request_slot, snoop_req_valid_o |-> (phase_q[req_slot_q] == SNP_LOOKUP))
   `SFL_ASSERT(a_lookup_response_expected,
               lookup_done |-> (flight_count_q > (req_valid_q ? FlightOne : '0)))
   `SFL_ASSERT(a_lookup_slot_waiting,

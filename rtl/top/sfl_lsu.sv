@@ -146,6 +146,7 @@ module sfl_lsu
   logic                                drain_wait;
   line_event_t                         sb_busy_line;
   line_event_t                         amo_busy_line;
+  logic                                amo_lock;
   logic                                own_miss_valid;
   miss_req_t                           own_miss_req;
   miss_rsp_t                           own_miss_rsp;
@@ -448,6 +449,7 @@ module sfl_lsu
     .victim_found_o  (victim_found),
     .sb_busy_line_i  (sb_busy_line),
     .amo_busy_line_i (amo_busy_line),
+    .amo_lock_i      (amo_lock),
     .coh_req_valid_i (coh_req_valid),
     .coh_req_ready_o (coh_req_ready),
     .coh_req_i       (coh_req),
@@ -550,7 +552,8 @@ module sfl_lsu
     .cbo_valid_i     (sb_cbo_valid),
     .cbo_i           (sb_cbo),
     .cbo_done_o      (amo_cbo_done),
-    .busy_line_o     (amo_busy_line)
+    .busy_line_o     (amo_busy_line),
+    .lock_o          (amo_lock)
   );
 
   sfl_mdp u_mdp (

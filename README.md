@@ -139,7 +139,7 @@ converter reads (doc/programs.rst).
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
 | throughput with every line in way 0, sequential / random (stress case) | 90% of peak | 88.6% / 81.6% (random reported only), missed | `make test` (lsu_throughput_way0) |
 | largest snoop response time in a passing test | 40 cycles | 36 cycles (mh_atomics, four harts, and snoop_bound_stack seed 2) | `make test` |
-| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 38 / 29 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
+| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 34 / 34 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
 | largest snoop response during a way flush | 40 cycles | 17 cycles | `make test` (cfg_flush_snoop_all) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
@@ -171,10 +171,9 @@ Not built or not run:
   drain's `all_taken_q` register to its urgency register
   (doc/implementation.rst). The full-size design was not synthesized after
   the hand-off change.
-- The holds that may delay a snoop (store-side after-fill hold, store
-  buffer write, reservation hold, SC line lock) can add up to 44 cycles by
-  the specification's own figures, against the 40-cycle answer. With all of
-  them stacked on one line the largest answer seen is 36 cycles.
+- The worst-case snoop answer of the specification (cycle 38) is worked out
+  by hand and checked by a_snoop_bound in simulation only. There is no
+  formal proof of the bound.
 - `make pnr` and the gate-level check are not run.
 - Mutants: the rows of every unit run in CI. M024 and M027 (sfl_mshr) are
   proved equivalent with eqy, and two rows are waived without a proof. M014
@@ -221,16 +220,20 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   and a slot freed out of order is reused only when the head passes it.
   Under TSO a repeated drain offer fills free banks only with the rest of its
   first entry.
-- The snoop wait for a store buffer entry tracks one line. A second snoop
-  held on another store buffer line meanwhile waits under the older rule.
-- The MSHR assertion a_snoop_bound counts to the last beat accepted and
-  pauses while the L2 stalls the response, while the L2 model counts from
-  presentation to the first beat, so the two can differ by a cycle.
+- The coherence port follows the store buffer entries of two held snoop
+  lines. A forced snoop on a third such line can be sent back by each entry
+  of its line that begins to write before its repeated lookup.
+- The hold budget charges 4 cycles for each other snoop held, which covers
+  one pass of each through the coherence port. An older forced snoop that
+  is sent back by a word write under way takes a second pass that the
+  charge does not cover.
+- A fill of a snoop's line that the L2 sends after the snoop delays the
+  snoop's lookup until the fill is installed, outside the hold budget.
+- The L2 model's answer check counts from presentation to the first beat
+  presented, not to the accepted last transfer as the specification counts,
+  so the two figures can differ by a cycle for an answer with data.
 - Multi-hart runs without byte values check `.W` AMOs and SCs only through
   the final values of mh_atomics.
-- Between an LR's read of its line and the cycle its reservation becomes
-  valid (about two cycles), a snoop can take the line, so an LR/SC loop on
-  a line that other harts write often loses its SC.
 - Under TSO, when snoops keep taking lines from waiting entries, the store
   buffer drains about four entries per L2 round trip. The specification
   does not bound that drain.
