@@ -43,6 +43,8 @@ package sfl_pkg;
   localparam int unsigned RELEASE_CREDIT_W = $clog2(WB_TRACK_DEPTH + 1);
   localparam int unsigned WALK_ID_W = $clog2(WALK_SLOTS);
   localparam int unsigned SNOOP_ID_W = $clog2(SNOOP_MAX);
+  // Lines whose store buffer entry the coherence port follows for held snoops
+  localparam int unsigned SB_SNOOP_WAITS = 2;
   localparam int unsigned SSID_W = $clog2(LFST_ENTRIES);
 
   // Cache geometry
@@ -712,13 +714,13 @@ package sfl_pkg;
     COH_SNOOP_INVALID = 3'd1,
     COH_OWN_CHECK     = 3'd2,
     COH_EVICT         = 3'd3,
-    COH_CLEAN         = 3'd4,
     COH_LOOKUP        = 3'd5,
     COH_ATOMIC        = 3'd6
   } coh_op_e;
 
   typedef struct packed {
     coh_op_e    op;
+    logic       forced;
     line_addr_t line;
     logic       by_way;
     set_idx_t   set;
