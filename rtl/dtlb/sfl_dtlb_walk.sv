@@ -78,6 +78,7 @@ module sfl_dtlb_walk
   // Request register
   logic                   req_valid_q;
   walk_req_t              req_q;
+  walk_req_t              req_d;
   logic                   req_fire;
   logic                   req_load;
   slot_vec_t              req_candidate;
@@ -443,6 +444,18 @@ module sfl_dtlb_walk
   assign req_load = live_q && req_found && (!req_valid_q || req_fire) &&
       !fence_pending_i;
 
+  // Build the request from the picked slot
+  always_comb begin
+    req_d              = '0;
+    req_d.id           = req_pick;
+    req_d.vpn          = vpn_q[req_pick];
+    req_d.asid         = asid_q[req_pick];
+    req_d.mode         = mode_q[req_pick];
+    req_d.is_store     = store_q[req_pick] || dirty_q[req_pick];
+    req_d.set_accessed = 1'b1;
+    req_d.set_dirty    = dirty_q[req_pick];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
@@ -450,15 +463,7 @@ module sfl_dtlb_walk
     end else begin
       if (req_load) begin
         req_valid_q <= 1'b1;
-        req_q <= '{
-            id: req_pick,
-            vpn: vpn_q[req_pick],
-            asid: asid_q[req_pick],
-            mode: mode_q[req_pick],
-            is_store: store_q[req_pick] || dirty_q[req_pick],
-            set_accessed: 1'b1,
-            set_dirty: dirty_q[req_pick]
-        };
+        req_q       <= req_d;
       end else if (req_fire) begin
         req_valid_q <= 1'b0;
       end
