@@ -298,3 +298,21 @@ lands. The status column is updated whenever the test suite runs.
        response time; ``snoop_bound_stack`` sends 0 to 3 snoops to other
        lines ahead of the one whose holds are stacked
      - model passes; ``snoop_bound_stack`` passes on seeds 1, 2, 3 and 5 (seed 4 is known failing)
+   * - XL-1
+     - A store to a read-only page whose leaf had A clear missed in the
+       DTLB. The walk request carried no privilege, SUM, MXR or access type,
+       so the walker set A, and the store then took a page fault on the
+       leaf's permissions. A stayed set in a leaf that no permitted access
+       had used.
+     - medium
+     - The walk request carries ``priv``, ``sum``, ``mxr``, ``is_store`` and
+       ``is_manage`` of the part that took the walk ID. The walker checks the
+       leaf against them and sets A (and D) only when the leaf permits the
+       access. Otherwise it returns the leaf unchanged and the part faults on
+       its own E2 check. A part that merged into a refused walk and is
+       permitted finds A clear and walks again with its own settings.
+     - ``dtlb`` unit test (refused store, then a permitted load on the same
+       page; SUM, MXR, U mode and CBO.CLEAN cases; a load merged into a
+       refused store walk walks again; a load and a store in one cycle);
+       the top-level walker model does not check the leaf yet
+     - ``dtlb`` passes (``make test``)

@@ -459,12 +459,19 @@ Walker port
      - VA[47:12] of the access (in Sv39, VA[47:39] equal VA[38])
    * - ``asid``, ``mode``
      - ASID and satp mode of the access
+   * - ``priv``
+     - effective privilege of the access (``PRIV_S`` or ``PRIV_U``)
+   * - ``sum``, ``mxr``
+     - SUM and MXR of the access
    * - ``is_store``
      - the access is a store, AMO, SC or CBO
+   * - ``is_manage``
+     - the access is CBO.CLEAN, CBO.FLUSH or CBO.INVAL (``is_store`` is 1)
    * - ``set_accessed``
-     - set A in the leaf; 1 in every request
+     - set A in the leaf if the leaf permits the access; 1 in every request
    * - ``set_dirty``
-     - set D (and A) in the leaf; only in a D update
+     - set D (and A) in the leaf if the leaf permits the access; only in a D
+       update
 
 .. list-table:: ``walk_fill_t``
    :header-rows: 1
@@ -486,16 +493,43 @@ Walker port
      - a PTE read failed its PMP or PMA check or returned an error
 
 The walker walks the page table of ``mode`` from the root that satp names, as
-the privileged specification describes. When it finds a valid leaf it sets A,
-and D when ``set_dirty`` is 1, atomically in memory, and returns the leaf as
-written. The DTLB sends ``set_dirty`` only for a leaf that it holds with W set.
+the privileged specification describes. When it reaches a valid leaf, it
+checks the leaf against the access that the request describes before it
+writes anything. The leaf permits the access when both rows below that apply
+to the request hold.
 
-A request carries no privilege, SUM or MXR, so the walker cannot check the
-leaf permissions before it sets A. A is set in every valid leaf that a walk
-reaches, even when the access then takes a page fault on the permissions of
-that leaf. The virtual-memory algorithm of the privileged specification checks
-the permissions first and leaves A clear in that case, so this is a known
-deviation.
+.. list-table:: Leaf check of a walk request
+   :header-rows: 1
+
+   * - request
+     - the leaf must have
+   * - ``priv`` is ``PRIV_U``
+     - U set
+   * - ``priv`` is ``PRIV_S``
+     - U clear, or ``sum`` 1
+   * - ``is_manage`` 1
+     - R or W set, or X set with ``mxr`` 1
+   * - ``is_store`` 1 and ``is_manage`` 0
+     - W set
+   * - ``is_store`` 0
+     - R set, or X set with ``mxr`` 1
+
+When the leaf permits the access, the walker sets A, and D when ``set_dirty``
+is 1, atomically in memory, and returns the leaf as written. When it does not,
+the walker writes nothing and returns the leaf as it read it, with
+``page_fault`` and ``access_fault`` clear. The DTLB writes that leaf as a
+normal entry, and the part that started the walk takes its page fault when it
+executes again, from the permission check of its own hit. A failed check is
+not returned as a fault entry, because parts of other access types can wait
+on the same walk, and the leaf may permit them. The DTLB sends ``set_dirty``
+only for a leaf that it holds with W set.
+
+A request carries the settings of the part that took its walk ID: the
+``priv``, ``sum`` and ``mxr`` of ``xlate_cfg_i`` that the DTLB used for that
+part in E2 (the values presented in the cycle before its E2 cycle), and the
+part's access type. A prefetch is sent with ``is_store`` 0. A D update
+carries the settings of the op it is held for, taken in that op's own E2
+cycle, with ``is_store`` 1 and ``is_manage`` 0.
 
 A walk ID is busy from the cycle its request is accepted to the cycle its fill
 is accepted, and each ID has at most one walk outstanding. Fills may come in
@@ -520,6 +554,14 @@ pipe order (load pipe 0, load pipe 1, store pipe) within a cycle:
 #. Otherwise a free walk ID is taken and a request is sent for it.
 #. If all four IDs are busy, the part waits on a busy ID and misses again
    when that walk ends. No request is sent and nothing is lost.
+
+A part that waits on a walk started by another part is not compared with the
+settings of that walk. When it executes again it is checked against the new
+entry with its own settings, as every hit is. If the leaf permits it but the
+entry has A clear, because the walk's own check failed, the part starts a walk
+of its own with ``set_accessed`` and its own settings. If the leaf does not
+permit it, it takes a page fault, even when the walk set A for the part that
+started it.
 
 Requests are sent one at a time, and the order between pending requests is
 free. While an SFENCE.VMA is presented and not yet accepted, no new request is
@@ -634,10 +676,11 @@ prefetch never faults. It is dropped instead.
 A and D updates
 ^^^^^^^^^^^^^^^
 
-Every walk request sets A, so A may be set speculatively, even for a part that
-is later killed. A part that hits an entry with A clear and passes its checks
-starts a walk with ``set_accessed`` (merging as a miss does) and executes again
-after it.
+A walk sets A only for an access that the leaf permits, so an access that
+takes a page fault on the leaf's permissions never sets A. A may still be set
+speculatively, for a part that is later killed. A part that hits an entry with
+A clear and passes its checks starts a walk with ``set_accessed`` (merging as
+a miss does) and executes again after it.
 
 A store, AMO, SC or CBO.ZERO that hits an entry with W set and D clear, and
 passes its checks, needs a D update. It waits on a walk ID that is reserved

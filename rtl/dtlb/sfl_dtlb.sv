@@ -140,6 +140,7 @@ module sfl_dtlb
   logic     [ADDR_PIPES-1:0] need_dirty;
   logic     [ADDR_PIPES-1:0] may_wait;
   logic     [ADDR_PIPES-1:0] is_store;
+  logic     [ADDR_PIPES-1:0] is_manage;
   rob_idx_t [ADDR_PIPES-1:0] part_rob;
   walk_id_t [ADDR_PIPES-1:0] walk_id;
   pipe_e3_t [ADDR_PIPES-1:0] e3_d;
@@ -242,6 +243,7 @@ module sfl_dtlb
     assign unused_entry = ^{entry.vpn, entry.asid, entry.is_global, entry.leaf_size};
     assign may_wait[pipe] = !is_prefetch;
     assign is_store[pipe] = writes;
+    assign is_manage[pipe] = manage;
     assign part_rob[pipe] = req.rob;
 
     // Keep E1 faults ahead of page faults, and page faults ahead of access faults
@@ -299,11 +301,15 @@ module sfl_dtlb
     .rst_ni           (rst_ni),
     .asid_i           (xlate_q.asid),
     .mode_i           (xlate_q.mode),
+    .priv_i           (xlate_q.priv),
+    .sum_i            (xlate_q.sum),
+    .mxr_i            (xlate_q.mxr),
     .need_walk_i      (need_walk),
     .need_dirty_i     (need_dirty),
     .may_wait_i       (may_wait),
     .vpn_i            (lookup_vpn),
     .is_store_i       (is_store),
+    .is_manage_i      (is_manage),
     .rob_i            (part_rob),
     .walk_id_o        (walk_id),
     .rob_head_i       (rob_head_i),

@@ -8,11 +8,15 @@ module sfl_dtlb_walk
   input  logic                     rst_ni,
   input  asid_t                    asid_i,
   input  satp_mode_e               mode_i,
+  input  priv_e                    priv_i,
+  input  logic                     sum_i,
+  input  logic                     mxr_i,
   input  logic       [PORTS-1:0]   need_walk_i,
   input  logic       [PORTS-1:0]   need_dirty_i,
   input  logic       [PORTS-1:0]   may_wait_i,
   input  vpn_t       [PORTS-1:0]   vpn_i,
   input  logic       [PORTS-1:0]   is_store_i,
+  input  logic       [PORTS-1:0]   is_manage_i,
   input  rob_idx_t   [PORTS-1:0]   rob_i,
   output walk_id_t   [PORTS-1:0]   walk_id_o,
   input  rob_idx_t                 rob_head_i,
@@ -72,6 +76,14 @@ module sfl_dtlb_walk
   satp_mode_e [SLOTS-1:0] mode_d;
   slot_vec_t              store_q;
   slot_vec_t              store_d;
+  slot_vec_t              manage_q;
+  slot_vec_t              manage_d;
+  priv_e     [SLOTS-1:0]  priv_q;
+  priv_e     [SLOTS-1:0]  priv_d;
+  slot_vec_t              sum_q;
+  slot_vec_t              sum_d;
+  slot_vec_t              mxr_q;
+  slot_vec_t              mxr_d;
   rob_idx_t  [SLOTS-1:0]  owner_q;
   rob_idx_t  [SLOTS-1:0]  owner_d;
 
@@ -120,6 +132,7 @@ module sfl_dtlb_walk
   slot_vec_t [PORTS-1:0]              key_hit;
   slot_vec_t [PORTS-1:0]              owner_younger;
   slot_vec_t [PORTS-1:0]              allocated;
+  slot_vec_t [PORTS-1:0]              claimed;
 
   // Drop unsent D updates whose owner is killed
   always_comb begin
@@ -276,6 +289,7 @@ module sfl_dtlb_walk
     );
 
     assign allocated[port] = taken;
+    assign claimed[port]   = owned;
 
     // Pass the slots on to the next port
     assign busy_out    = busy_in | taken;
@@ -304,17 +318,36 @@ module sfl_dtlb_walk
 
   // Write the keys of new slots
   always_comb begin
-    vpn_d   = vpn_q;
-    asid_d  = asid_q;
-    mode_d  = mode_q;
-    store_d = store_q;
+    vpn_d    = vpn_q;
+    asid_d   = asid_q;
+    mode_d   = mode_q;
+    store_d  = store_q;
+    manage_d = manage_q;
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int port = 0; port < PORTS; port++) begin
         if (allocated[port][slot]) begin
-          vpn_d[slot]   = vpn_i[port];
-          asid_d[slot]  = asid_i;
-          mode_d[slot]  = mode_i;
-          store_d[slot] = is_store_i[port];
+          vpn_d[slot]    = vpn_i[port];
+          asid_d[slot]   = asid_i;
+          mode_d[slot]   = mode_i;
+          store_d[slot]  = is_store_i[port];
+          manage_d[slot] = is_manage_i[port];
+        end
+      end
+    end
+  end
+
+  // Take the privilege, SUM and MXR of the part that owns the slot. An older
+  // part that takes over a D update brings the settings of its own E2 cycle.
+  always_comb begin
+    priv_d = priv_q;
+    sum_d  = sum_q;
+    mxr_d  = mxr_q;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (claimed[port][slot]) begin
+          priv_d[slot] = priv_i;
+          sum_d[slot]  = sum_i;
+          mxr_d[slot]  = mxr_i;
         end
       end
     end
@@ -397,6 +430,7 @@ module sfl_dtlb_walk
       close_q     <= '0;
       done_pend_q <= '0;
       store_q     <= '0;
+      manage_q    <= '0;
       owner_q     <= '0;
     end else begin
       busy_q      <= busy_d & ~close;
@@ -407,6 +441,7 @@ module sfl_dtlb_walk
       close_q     <= close;
       done_pend_q <= done_pend_d;
       store_q     <= store_d;
+      manage_q    <= manage_d;
       owner_q     <= owner_d;
     end
   end
@@ -416,6 +451,9 @@ module sfl_dtlb_walk
     vpn_q  <= vpn_d;
     asid_q <= asid_d;
     mode_q <= mode_d;
+    priv_q <= priv_d;
+    sum_q  <= sum_d;
+    mxr_q  <= mxr_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -451,7 +489,11 @@ module sfl_dtlb_walk
     req_d.vpn          = vpn_q[req_pick];
     req_d.asid         = asid_q[req_pick];
     req_d.mode         = mode_q[req_pick];
+    req_d.priv         = priv_q[req_pick];
+    req_d.sum          = sum_q[req_pick];
+    req_d.mxr          = mxr_q[req_pick];
     req_d.is_store     = store_q[req_pick] || dirty_q[req_pick];
+    req_d.is_manage    = manage_q[req_pick] && !dirty_q[req_pick];
     req_d.set_accessed = 1'b1;
     req_d.set_dirty    = dirty_q[req_pick];
   end

@@ -88,6 +88,7 @@ module tb_dtlb
   bit walker_hold;
   int unsigned requests;
   int unsigned dirty_requests;
+  int unsigned refused_requests;
   walk_req_t last_req;
   longint done_cycle[WALK_SLOTS];
   int unsigned done_count[WALK_SLOTS];
@@ -97,14 +98,27 @@ module tb_dtlb
     return ((leaf.vpn ^ vpn) & mask) == 0;
   endfunction
 
+  // Check a leaf against the privilege, SUM, MXR and access type of a request
+  function automatic bit leaf_permits(pte_flags_t flags, walk_req_t req);
+    bit user_ok = (req.priv == PRIV_U) ? flags.u : (!flags.u || req.sum);
+    bit type_ok = req.is_manage ? (flags.r || flags.w || (req.mxr && flags.x)) :
+                  req.is_store ? flags.w : (flags.r || (req.mxr && flags.x));
+    return user_ok && type_ok;
+  endfunction
+
+  // Set A and D only in a leaf that permits the request, and return the leaf as it stands
   function automatic walk_fill_t walk(walk_req_t req);
     walk_fill_t fill = '0;
     fill.id = req.id;
     fill.page_fault = 1'b1;
     foreach (leaves[i]) begin
       if (covers(leaves[i], req.vpn)) begin
-        if (req.set_accessed) leaves[i].flags.a = 1'b1;
-        if (req.set_dirty) leaves[i].flags.d = 1'b1;
+        if (leaf_permits(leaves[i].flags, req)) begin
+          if (req.set_accessed) leaves[i].flags.a = 1'b1;
+          if (req.set_dirty) leaves[i].flags.d = 1'b1;
+        end else begin
+          refused_requests++;
+        end
         fill.page_fault = 1'b0;
         fill.ppn = leaves[i].ppn;
         fill.flags = leaves[i].flags;
@@ -250,6 +264,11 @@ module tb_dtlb
     leaf.ppn = ppn;
     leaf.flags = '{d: d, a: a, g: g, u: u, x: x, w: w, r: r, v: 1'b1};
     leaves.push_back(leaf);
+  endfunction
+
+  function automatic bit leaf_accessed(logic [63:0] va);
+    foreach (leaves[i]) if (covers(leaves[i], va[47:12])) return leaves[i].flags.a;
+    return 1'b0;
   endfunction
 
   function automatic void unmap_all();
@@ -697,6 +716,86 @@ module tb_dtlb
     end
   endtask
 
+  // A walk sets A only for an access that the leaf permits. A part that
+  // merged into a refused walk finds A clear and walks again on its own.
+  task automatic test_accessed_on_fault();
+    pipe_e2_t parts[Pipes];
+    pipe_e3_t results[Pipes];
+    pipe_e3_t r;
+    int unsigned start_requests;
+    $display("dtlb: A set only for permitted accesses");
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    map(64'h6100_0000, LEVEL_4K, 44'h6_1000, 0, 1, 0, 0, 0, 0, 0);  // read-only
+    map(64'h6100_1000, LEVEL_4K, 44'h6_1001, 1, 1, 1, 0, 0, 0, 0);  // user page
+    map(64'h6100_2000, LEVEL_4K, 44'h6_1002, 0, 0, 0, 1, 0, 0, 0);  // execute-only
+    map(64'h6100_3000, LEVEL_4K, 44'h6_1003, 0, 1, 1, 0, 0, 0, 0);  // supervisor page
+    map(64'h6100_4000, LEVEL_4K, 44'h6_1004, 0, 1, 0, 0, 0, 0, 0);  // read-only
+    map(64'h6100_5000, LEVEL_4K, 44'h6_1005, 0, 1, 0, 0, 0, 0, 0);  // read-only
+
+    // Store to a read-only page, then a load
+    walk_in(StorePipe, MOP_STORE, 64'h6100_0010, "store to a read-only page");
+    check(last_req.is_store && !last_req.is_manage && last_req.priv == PRIV_S && !last_req.sum &&
+          !last_req.mxr, "store request carries its settings");
+    check(!leaf_accessed(64'h6100_0000), "refused store leaves A clear");
+    expect_fault(StorePipe, MOP_STORE, 64'h6100_0010, EXC_STORE_PAGE, "store after the refused walk");
+    walk_in(0, MOP_LOAD, 64'h6100_0018, "load to the read-only page");
+    check(!last_req.is_store && leaf_accessed(64'h6100_0000), "permitted load sets A");
+    expect_hit(0, MOP_LOAD, 64'h6100_0018, 48'h6_1000_018, "load hit after A");
+
+    // S mode on a user page, without and with SUM
+    walk_in(0, MOP_LOAD, 64'h6100_1000, "S mode on a user page");
+    check(!leaf_accessed(64'h6100_1000), "S mode without SUM leaves A clear");
+    expect_fault(1, MOP_LOAD, 64'h6100_1008, EXC_LOAD_PAGE, "S mode without SUM faults");
+    xlate_cfg.sum = 1'b1;
+    walk_in(1, MOP_LOAD, 64'h6100_1008, "S mode with SUM");
+    check(last_req.sum && leaf_accessed(64'h6100_1000), "S mode with SUM sets A");
+    xlate_cfg.sum = 1'b0;
+
+    // Execute-only page: a load and a CBO.CLEAN without MXR, then CBO.CLEAN with MXR
+    walk_in(0, MOP_LOAD, 64'h6100_2000, "load from execute-only");
+    check(!leaf_accessed(64'h6100_2000), "load without MXR leaves A clear");
+    expect_cbo(CBO_CLEAN, 64'h6100_2040, 1'b1, EXC_STORE_PAGE, "execute-only without MXR");
+    xlate_cfg.mxr = 1'b1;
+    begin
+      cbo_access(CBO_CLEAN, 64'h6100_2040, r);
+      check(r.tlb_miss, "CBO.CLEAN with MXR walks for A");
+      if (r.tlb_miss) wait_done(r.walk_id, cycle - 1);
+    end
+    check(last_req.is_manage && last_req.is_store && last_req.mxr && leaf_accessed(64'h6100_2000),
+          "CBO.CLEAN with MXR sets A");
+    xlate_cfg.mxr = 1'b0;
+
+    // U mode on a supervisor page
+    xlate_cfg.priv = PRIV_U;
+    walk_in(0, MOP_LOAD, 64'h6100_3000, "U mode on a supervisor page");
+    check(last_req.priv == PRIV_U && !leaf_accessed(64'h6100_3000), "U mode leaves A clear");
+    xlate_cfg.priv = PRIV_S;
+
+    // A load joins a store's refused walk and walks again
+    start_requests = requests;
+    access(StorePipe, MOP_STORE, 64'h6100_4000, 1, results[StorePipe]);
+    access(0, MOP_LOAD, 64'h6100_4008, 2, r);
+    check(results[StorePipe].tlb_miss && r.tlb_miss && r.walk_id == results[StorePipe].walk_id,
+          "load joins the store's walk");
+    wait_done(r.walk_id, cycle - 1);
+    check(requests == start_requests + 1 && !leaf_accessed(64'h6100_4000), "joined walk refused");
+    walk_in(0, MOP_LOAD, 64'h6100_4008, "joined load walks again");
+    check(requests == start_requests + 2 && leaf_accessed(64'h6100_4000), "second walk sets A");
+    expect_fault(StorePipe, MOP_STORE, 64'h6100_4000, EXC_STORE_PAGE, "store after the second walk");
+
+    // A load and a store in one cycle: the load takes the walk
+    start_requests = requests;
+    foreach (parts[p]) parts[p] = '0;
+    parts[0] = part(MOP_LOAD, 64'h6100_5000, 1);
+    parts[StorePipe] = part(MOP_STORE, 64'h6100_5008, 2);
+    present(parts, results);
+    check(results[0].tlb_miss && results[StorePipe].tlb_miss, "both miss");
+    wait_done(results[0].walk_id, cycle - 1);
+    check(requests == start_requests + 1 && !last_req.is_store && leaf_accessed(64'h6100_5000),
+          "load request sets A");
+    expect_fault(StorePipe, MOP_STORE, 64'h6100_5008, EXC_STORE_PAGE, "store faults on the filled leaf");
+  endtask
+
   // Random parts on all pipes against the walker's leaves, with kills, fences,
   // walker stalls and changing privilege, SUM, MXR and ASID
   typedef struct {
@@ -873,12 +972,15 @@ module tb_dtlb
     scoreboard.close_group("join at fill");
     test_cbo_permissions();
     scoreboard.close_group("cache-block operation permissions");
+    test_accessed_on_fault();
+    scoreboard.close_group("A only for permitted accesses");
     test_apply_point();
     scoreboard.close_group("apply point of the settings");
     test_random(20000);
     scoreboard.close_group("random parts");
 
-    $display("[%0d] dtlb: %0d walk requests", cycle, requests);
+    $display("[%0d] dtlb: %0d walk requests, %0d refused by the leaf check", cycle, requests,
+             refused_requests);
     scoreboard.cycle = cycle;
     scoreboard.summary();
     $finish;
