@@ -316,3 +316,26 @@ lands. The status column is updated whenever the test suite runs.
        refused store walk walks again; a load and a store in one cycle);
        the top-level walker model does not check the leaf yet
      - ``dtlb`` passes (``make test``)
+   * - LO-1
+     - Under TSO an AMO, LR or SC reports its result on ``amo_done_o`` in
+       cycle *A*, and a snoop takes the line of a younger performed load in
+       the same cycle. The LQ counted the atomic as not performed until its
+       SQ entry drained in *A+1*, so it flagged the load. The registered pick
+       named it in *A+1*, the cycle in which the core retires it on the
+       strength of ``amo_done``, and the held violation kept naming the
+       retired load. Under RVWMO the same happens to a younger load of the
+       atomic's line.
+     - high
+     - The LQ counts an atomic as performed from the cycle in which the
+       atomics unit frees its SQ entry, which is the cycle of its
+       ``amo_done``. ``a_replay_unretired`` checks in every cycle that the
+       violation output names a live LQ entry, by pointer and ROB index,
+       that is not retiring in that cycle.
+     - ``lq`` and ``lq_depth16`` unit tests (a plain older load performing
+       around the event in ``test_tso_retire_race``); ``amo_load_pressure``,
+       ``lsu_random`` (seeds 1 to 5), ``lsu_snoop``,
+       ``tso_snoop_at_retire`` with the assertion on; a directed top-level
+       sweep of the snoop around the older op's result in both modes is
+       planned
+     - ``lq`` and ``lq_depth16`` pass (``make test``); the top-level tests
+       are *not yet run* on this change

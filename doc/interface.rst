@@ -1554,6 +1554,12 @@ not performed reads the same line, or has no address yet, which keeps CoRR. A
 load that retires in the cycle of the event is not named, because every older
 load has performed by then. Each part of a split load is checked on its own.
 
+An AMO, LR or SC counts as performed from the cycle in which its result
+without a fault is on ``amo_done_o``. A load is therefore not named for an
+event in a cycle by which every older load, AMO, LR and SC has presented its
+result on ``ld_wb_o`` or ``amo_done_o``, so you may retire it from the next
+cycle on.
+
 Dependence prediction
 ---------------------
 

@@ -357,10 +357,12 @@ parts of the line, and loads in E2 to E4 (E2 matches on VA[11:6]). In TSO a
 marked load is replayed when some older load has not performed. In RVWMO it is
 replayed when an older load to the same line has not performed, or an older
 load has no address yet. A load that retires in the cycle of the event is not
-replayed. An AMO, LR or SC entry counts as not performed until its SQ entry has
-drained, because its own ``LD_DONE`` only reports the address. Once the atomic
-has drained, a snoop of its line does not replay the younger loads, which the
-core may already be retiring.
+replayed. An AMO, LR or SC entry counts as not performed until the atomics
+unit frees its SQ entry, because its own ``LD_DONE`` only reports the address.
+That is the cycle of its ``amo_done``, one cycle before the SQ's drain event,
+and the LQ takes it on ``amo_free``. The line-lost candidates are registered
+before the pick, so a snoop in the ``amo_done`` cycle would otherwise name a
+younger load in the next cycle, which the core may already be retiring.
 
 A violation found for a load that reports ``LD_DONE`` in E4 is registered in
 that cycle, so it reaches ``violation_valid_o`` in the cycle in which the

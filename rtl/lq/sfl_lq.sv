@@ -29,6 +29,7 @@ module sfl_lq
   input  sq_event_t                      sq_data_evt_i,
   input  sq_event_t                      sq_addr_evt_i,
   input  sq_event_t                      sq_drain_evt_i,
+  input  sq_event_t                      amo_free_i,
   input  sq_event_t                      sq_order_block_i,
   input  sb_event_t                      sb_release_evt_i,
   input  walk_event_t                    walk_done_i,
@@ -155,6 +156,7 @@ module sfl_lq
   logic          [  LOAD_PIPES-1:0]                                  e4_cand;
   logic          [           N-1:0]                                  train_req;
   logic                                                              store_live;
+  lq_ptr_t                                                           violation_ptr;
 
   // ---------------------------------------------------------------------------
   // Entries
@@ -263,6 +265,7 @@ module sfl_lq
       .result_i           (entry_result_data[i]),
       .select_i           (entry_select[i]),
       .wake_i             (wake),
+      .amo_free_i         (amo_free_i),
       .fill_error_i       (fill_error_i),
       .sq_addr_evt_i      (sq_addr_evt_i),
       .order_block_i      (sq_order_block_i),
@@ -602,6 +605,7 @@ module sfl_lq
     .train_sq_idx_i    (e3_i[STORE_PIPE].req.sq_ptr.idx),
     .violation_valid_o (violation_valid_o),
     .violation_rob_o   (violation_rob_o),
+    .violation_ptr_o   (violation_ptr),
     .mdp_train_valid_o (mdp_train_valid_o),
     .mdp_train_pc_o    (mdp_train_pc_o),
     .mdp_train_sq_idx_o(mdp_train_sq_idx_o)
@@ -616,7 +620,7 @@ module sfl_lq
   logic [LOAD_PIPES-1:0] replay_entry_valid;
   logic [LQ_LIMIT_W-1:0] alloc_count;
   logic results_same_entry;
-  logic violation_live;
+  logic violation_unretired;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -643,10 +647,11 @@ module sfl_lq
         end
       end
     end
-    violation_live = 1'b0;
+    violation_unretired = 1'b0;
     for (int i = 0; i < N; i++) begin
-      if (entry_valid[i] && !freed[i] && (view[i].rob == violation_rob_o)) begin
-        violation_live = 1'b1;
+      if (violation_ptr.idx == lq_idx_t'(i)) begin
+        violation_unretired = entry_valid[i] && !freed[i] && (view[i].ptr == violation_ptr) &&
+            (view[i].rob == violation_rob_o);
       end
     end
     alloc_count = '0;
@@ -680,7 +685,7 @@ module sfl_lq
   `SFL_ASSERT_KNOWN(a_count_known, count_q)
   `SFL_ASSERT_KNOWN(a_replay_valid_known, replay_valid_o)
   `SFL_ASSERT_KNOWN(a_violation_known, violation_valid_o)
-  `SFL_ASSERT(a_violation_live, violation_valid_o |-> violation_live)
+  `SFL_ASSERT(a_replay_unretired, violation_valid_o |-> violation_unretired)
 `endif
 
 endmodule

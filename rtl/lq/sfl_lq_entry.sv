@@ -22,6 +22,7 @@ module sfl_lq_entry
   input  ld_result_t    result_i,
   input  logic          select_i,
   input  lq_wake_t      wake_i,
+  input  sq_event_t     amo_free_i,
   input  logic          fill_error_i,
   input  sq_event_t     sq_addr_evt_i,
   input  sq_event_t     order_block_i,
@@ -101,9 +102,13 @@ module sfl_lq_entry
   assign amo_class = mtype_q inside {MOP_AMO, MOP_LR, MOP_SC};
   assign is_load   = (mtype_q == MOP_LOAD);
 
-  // An SQ entry has left once it drains now or the head has passed it
+  // An SQ entry has left once it drains now or the head has passed it. An
+  // atomic counts as left in the cycle its result is reported, a cycle ahead
+  // of its drain event, because the core may retire younger loads from the
+  // next cycle and a violation raised now is presented only then.
   function automatic logic store_left(sq_ptr_t store);
     return (wake_i.sq_drain.valid && (wake_i.sq_drain.sq_ptr == store)) ||
+        (amo_free_i.valid && (amo_free_i.sq_ptr == store)) ||
         sq_ptr_older(store, wake_i.sq_head);
   endfunction
 

@@ -20,6 +20,7 @@ module sfl_lq_viol
   input  sq_idx_t                          train_sq_idx_i,
   output logic                             violation_valid_o,
   output rob_idx_t                         violation_rob_o,
+  output lq_ptr_t                          violation_ptr_o,
   output logic                             mdp_train_valid_o,
   output vaddr_t                           mdp_train_pc_o,
   output sq_idx_t                          mdp_train_sq_idx_o
@@ -109,6 +110,7 @@ module sfl_lq_viol
 
   assign violation_valid_o = out_valid;
   assign violation_rob_o   = out_rob;
+  assign violation_ptr_o   = out_ptr;
 
   // Hold it until a kill covers it. A kill that covers the oldest covers the rest.
   always_ff @(posedge clk_i or negedge rst_ni) begin

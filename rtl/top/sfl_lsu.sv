@@ -186,6 +186,7 @@ module sfl_lsu
   logic                                amo_head_valid;
   amo_head_t                           amo_head;
   logic                                amo_head_done;
+  sq_event_t                           amo_free;
   logic                                amo_wr_ready;
   drain_word_t                         amo_wr;
 
@@ -295,6 +296,9 @@ module sfl_lsu
     .walk_done_o      (walk_done)
   );
 
+  // Tell the LQ which atomic the atomics unit frees in this cycle
+  assign amo_free = '{valid: amo_head_done, sq_ptr: amo_head.sq_ptr};
+
   sfl_lq #(
     .LQ_DEPTH(LQ_DEPTH),
     .SQ_DEPTH(SQ_DEPTH)
@@ -322,6 +326,7 @@ module sfl_lsu
     .sq_data_evt_i     (sq_data_evt),
     .sq_addr_evt_i     (sq_addr_evt),
     .sq_drain_evt_i    (sq_drain_evt),
+    .amo_free_i        (amo_free),
     .sq_order_block_i  (sq_order_block),
     .sb_release_evt_i  (sb_release_evt),
     .walk_done_i       (walk_done),

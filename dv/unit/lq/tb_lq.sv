@@ -42,6 +42,7 @@ module tb_lq
   sq_event_t                               sq_data_evt;
   sq_event_t                               sq_addr_evt;
   sq_event_t                               sq_drain_evt;
+  sq_event_t                               amo_free;
   sq_event_t                               sq_order_block;
   sb_event_t                               sb_release_evt;
   walk_event_t                             walk_done;
@@ -53,6 +54,9 @@ module tb_lq
   logic                                    mdp_train_valid;
   vaddr_t                                  mdp_train_pc;
   sq_idx_t                                 mdp_train_sq_idx;
+
+  // Tie off the atomics unit, because no case here performs an atomic
+  assign amo_free = '0;
 
   sfl_lq #(
     .LQ_DEPTH(LQ_DEPTH),
@@ -80,6 +84,7 @@ module tb_lq
     .sq_data_evt_i     (sq_data_evt),
     .sq_addr_evt_i     (sq_addr_evt),
     .sq_drain_evt_i    (sq_drain_evt),
+    .amo_free_i        (amo_free),
     .sq_order_block_i  (sq_order_block),
     .sb_release_evt_i  (sb_release_evt),
     .walk_done_i       (walk_done),
