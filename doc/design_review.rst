@@ -314,8 +314,10 @@ lands. The status column is updated whenever the test suite runs.
      - ``dtlb`` unit test (refused store, then a permitted load on the same
        page; SUM, MXR, U mode and CBO.CLEAN cases; a load merged into a
        refused store walk walks again; a load and a store in one cycle);
-       the top-level walker model does not check the leaf yet
-     - ``dtlb`` passes (``make test``)
+       the ``xl_*`` tests, ``dr10_remap``, ``sr5_sfence_split_superpage`` and
+       ``sr6_speculative_dirty`` at the top level, whose walker model does not
+       check the leaf yet
+     - all pass (``make test``)
    * - LO-1
      - Under TSO an AMO, LR or SC reports its result on ``amo_done_o`` in
        cycle *A*, and a snoop takes the line of a younger performed load in
@@ -337,5 +339,8 @@ lands. The status column is updated whenever the test suite runs.
        ``tso_snoop_at_retire`` with the assertion on; a directed top-level
        sweep of the snoop around the older op's result in both modes is
        planned
-     - ``lq`` and ``lq_depth16`` pass (``make test``); the top-level tests
-       are *not yet run* on this change
+     - ``lq``, ``lq_depth16``, ``amo_load_pressure``, ``lsu_random`` (seeds
+       1 to 5), ``lsu_snoop``, ``tso_snoop_at_retire``, ``dr06_replay_storm``,
+       ``sr3_corr_unresolved``, ``dr02_snoop_stage``,
+       ``dr02_store_load_gap`` and ``ld_hold_fence_acquire`` pass
+       (``make test``); the directed sweep is *not yet run*
