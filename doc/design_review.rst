@@ -354,3 +354,49 @@ lands. The status column is updated whenever the test suite runs.
        increment loops on one line (*not yet run*)
      - ``amo_lrsc`` passes, ``replay_atomic_lrsc`` passes on seeds 1 to 5; the
        loop test is not yet run
+   * - XL-1
+     - A store to a read-only page whose leaf had A clear missed in the
+       DTLB. The walk request carried no privilege, SUM, MXR or access type,
+       so the walker set A, and the store then took a page fault on the
+       leaf's permissions. A stayed set in a leaf that no permitted access
+       had used.
+     - medium
+     - The walk request carries ``priv``, ``sum``, ``mxr``, ``is_store`` and
+       ``is_manage`` of the part that took the walk ID. The walker checks the
+       leaf against them and sets A (and D) only when the leaf permits the
+       access. Otherwise it returns the leaf unchanged and the part faults on
+       its own E2 check. A part that merged into a refused walk and is
+       permitted finds A clear and walks again with its own settings.
+     - ``dtlb`` unit test (refused store, then a permitted load on the same
+       page; SUM, MXR, U mode and CBO.CLEAN cases; a load merged into a
+       refused store walk walks again; a load and a store in one cycle);
+       the ``xl_*`` tests, ``dr10_remap``, ``sr5_sfence_split_superpage`` and
+       ``sr6_speculative_dirty`` at the top level, whose walker model does not
+       check the leaf yet
+     - all pass (``make test``)
+   * - LO-1
+     - Under TSO an AMO, LR or SC reports its result on ``amo_done_o`` in
+       cycle *A*, and a snoop takes the line of a younger performed load in
+       the same cycle. The LQ counted the atomic as not performed until its
+       SQ entry drained in *A+1*, so it flagged the load. The registered pick
+       named it in *A+1*, the cycle in which the core retires it on the
+       strength of ``amo_done``, and the held violation kept naming the
+       retired load. Under RVWMO the same happens to a younger load of the
+       atomic's line.
+     - high
+     - The LQ counts an atomic as performed from the cycle in which the
+       atomics unit frees its SQ entry, which is the cycle of its
+       ``amo_done``. ``a_replay_unretired`` checks in every cycle that the
+       violation output names a live LQ entry, by pointer and ROB index,
+       that is not retiring in that cycle.
+     - ``lq`` and ``lq_depth16`` unit tests (a plain older load performing
+       around the event in ``test_tso_retire_race``); ``amo_load_pressure``,
+       ``lsu_random`` (seeds 1 to 5), ``lsu_snoop``,
+       ``tso_snoop_at_retire`` with the assertion on; a directed top-level
+       sweep of the snoop around the older op's result in both modes is
+       planned
+     - ``lq``, ``lq_depth16``, ``amo_load_pressure``, ``lsu_random`` (seeds
+       1 to 5), ``lsu_snoop``, ``tso_snoop_at_retire``, ``dr06_replay_storm``,
+       ``sr3_corr_unresolved``, ``dr02_snoop_stage``,
+       ``dr02_store_load_gap`` and ``ld_hold_fence_acquire`` pass
+       (``make test``); the directed sweep is *not yet run*
