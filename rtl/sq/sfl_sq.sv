@@ -1,6 +1,7 @@
 // Store queue
 module sfl_sq
   import sfl_pkg::*;
+  import sfl_sq_pkg::*;
 #(
   parameter int unsigned LQ_DEPTH = 64,
   parameter int unsigned SQ_DEPTH = 48
@@ -47,7 +48,6 @@ module sfl_sq
 
   localparam int unsigned STORE_PIPE = LOAD_PIPES;
   localparam int unsigned ADDR_PIPES = LOAD_PIPES + 1;
-  localparam int unsigned PARTS = 2;
   localparam int unsigned SumW = SQ_IDX_W + 1;
   localparam int unsigned StepW = $clog2(DISPATCH_W + 1);
   localparam int unsigned LocalIdxW = (SQ_DEPTH > 1) ? $clog2(SQ_DEPTH) : 1;
@@ -57,57 +57,6 @@ module sfl_sq
   typedef logic [SQ_DEPTH-1:0] entry_vec_t;
   typedef logic [StepW-1:0] step_t;
   typedef logic [LocalIdxW-1:0] local_idx_t;
-
-  // Per-entry control state, reset
-  typedef struct packed {
-    logic             valid;
-    logic             wrap;
-    mop_type_e        mtype;
-    logic             aq;
-    logic             split;
-    logic [PARTS-1:0] addr_valid;
-    logic             moved;       // part 0 of a split store is in the SB
-    logic             data_valid;
-    logic [PARTS-1:0] walk_wait;
-    logic [PARTS-1:0] replay;
-    logic             done;        // st_done reported
-    logic             faulted;
-    logic             addr_evt;    // address event still to present
-    logic             no_data;     // CBO.CLEAN, CBO.FLUSH or CBO.INVAL
-  } entry_ctrl_t;
-
-  // Per-entry payload written at dispatch, guarded by valid
-  typedef struct packed {
-    rob_idx_t  rob;
-    mem_size_e size;
-    logic      is_unsigned;
-    logic      rl;
-    amo_op_e   amo_op;
-    cbo_op_e   cbo_op;
-    lq_ptr_t   lq_ptr;
-    vaddr_t    pc;
-  } entry_info_t;
-
-  // Fields of an entry that the hand-off and the atomics unit read
-  typedef struct packed {
-    entry_ctrl_t ctrl;
-    rob_idx_t    rob;
-    mem_size_e   size;
-    amo_op_e     amo_op;
-    cbo_op_e     cbo_op;
-    exc_cause_e  cause;
-    vaddr_t      va;
-    paddr_t      pa0;
-    paddr_t      pa1;
-    byte_mask_t  mask0;
-    byte_mask_t  mask1;
-    xdata_t      data;
-  } view_t;
-
-  // Slots read for the head copy: the head and the one after it
-  localparam int unsigned Views = 2;
-  localparam int unsigned ViewHead = 0;
-  localparam int unsigned ViewNext = 1;
 
   // Step a pointer, wrapping at the depth
   function automatic sq_ptr_t ptr_add(sq_ptr_t ptr, step_t step);
@@ -129,10 +78,6 @@ module sfl_sq
       return SQ_LIMIT_W'(to.idx) - SQ_LIMIT_W'(from.idx);
     end
     return FullCount - SQ_LIMIT_W'(from.idx) + SQ_LIMIT_W'(to.idx);
-  endfunction
-
-  function automatic logic kill_covers(logic valid, kill_t kill, rob_idx_t rob);
-    return valid && (rob_older(kill.rob, rob) || (kill.inclusive && (rob == kill.rob)));
   endfunction
 
   function automatic logic wrap_of(entry_vec_t onehot, entry_vec_t wraps);
@@ -161,22 +106,19 @@ module sfl_sq
   logic        [SQ_LIMIT_W-1:0]            count_q;
   logic        [SQ_LIMIT_W-1:0]            count_d;
   logic                                    ready_q;
-  local_idx_t                              head_local;
-
-  assign head_local = local_idx_t'(head_q.idx);
 
   // Entry views for the searches
-  entry_vec_t                  entry_wrap;
-  entry_vec_t                  entry_forwardable;
-  entry_vec_t                  entry_line_op;
-  entry_vec_t                  part0_live;
-  entry_vec_t                  part1_live;
-  entry_vec_t                  data_valid;
+  entry_vec_t                              entry_wrap;
+  entry_vec_t                              entry_forwardable;
+  entry_vec_t                              entry_line_op;
+  entry_vec_t                              part0_live;
+  entry_vec_t                              part1_live;
+  entry_vec_t                              data_valid;
 
   // Allocate at dispatch
-  logic       [DISPATCH_W-1:0] alloc_valid;
-  sq_ptr_t    [DISPATCH_W-1:0] alloc_expected;
-  step_t                       alloc_count;
+  logic        [DISPATCH_W-1:0]            alloc_valid;
+  sq_ptr_t     [DISPATCH_W-1:0]            alloc_expected;
+  step_t                                   alloc_count;
 
   always_comb begin
     alloc_count = '0;
@@ -188,46 +130,12 @@ module sfl_sq
   end
 
   // Roll back on kill
-  entry_vec_t committed;
   entry_vec_t killed;
   logic       kill_any;
   sq_ptr_t    kill_tail;
-  entry_vec_t kill_first;
-  local_idx_t kill_local;
 
   assign commit_d = ptr_add(commit_q, step_t'(commit_count_i));
 
-  always_comb begin
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      committed[i] = sq_ptr_older('{wrap: ctrl_q[i].wrap, idx: sq_idx_t'(i)}, commit_d);
-      killed[i] = ctrl_q[i].valid && !committed[i] &&
-          kill_covers(kill_valid_i, kill_i, info_q[i].rob);
-    end
-  end
-
-  // Find the oldest killed entry, the new tail
-  sfl_bit_pick_from #(
-    .N(SQ_DEPTH)
-  ) u_kill_pick (
-    .vec_i   (killed),
-    .start_i (head_local),
-    .onehot_o(kill_first),
-    .found_o (kill_any)
-  );
-
-  sfl_onehot_encode #(
-    .N(SQ_DEPTH)
-  ) u_kill_encode (
-    .onehot_i(kill_first),
-    .index_o (kill_local)
-  );
-
-  always_comb begin
-    kill_tail.idx  = sq_idx_t'(kill_local);
-    kill_tail.wrap = (kill_tail.idx >= head_q.idx) ? head_q.wrap : ~head_q.wrap;
-  end
-
-  // Take the store pipe result in E3
   pipe_e3_t st_e3;
   sq_idx_t  st_idx;
   logic     st_half;
@@ -321,157 +229,102 @@ module sfl_sq
   assign std_ready_o = ready_q;
   assign std_fire    = std_valid_i && ready_q && (std_i.sq_idx <= LastIdx);
 
-  // Pick a part to replay, oldest first
-  entry_vec_t replay_request;
+  // Pick kills, replays, address events and load holders, oldest first
   entry_vec_t replay_pick;
   logic       replay_found;
-  local_idx_t replay_local;
   sq_idx_t    replay_idx;
   logic       replay_half;
-
-  always_comb begin
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      replay_request[i] = (ctrl_q[i].replay != '0) && !killed[i];
-    end
-  end
-
-  sfl_bit_pick_from #(
-    .N(SQ_DEPTH)
-  ) u_replay_pick (
-    .vec_i   (replay_request),
-    .start_i (head_local),
-    .onehot_o(replay_pick),
-    .found_o (replay_found)
-  );
-
-  sfl_onehot_encode #(
-    .N(SQ_DEPTH)
-  ) u_replay_encode (
-    .onehot_i(replay_pick),
-    .index_o (replay_local)
-  );
-
-  assign replay_idx  = sq_idx_t'(replay_local);
-  assign replay_half = !ctrl_q[replay_idx].replay[0];
-
-  // Pick a delayed AMO, LR or SC address event when the store pipe is idle
-  entry_vec_t addr_evt_request;
   entry_vec_t addr_evt_first;
   entry_vec_t addr_evt_pick;
   logic       addr_evt_found;
   local_idx_t addr_evt_local;
+  entry_vec_t holder_first;
+  logic       holder_found;
+  local_idx_t holder_local;
 
-  always_comb begin
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      addr_evt_request[i] = ctrl_q[i].addr_evt && !killed[i];
-    end
-  end
-
-  sfl_bit_pick_from #(
-    .N(SQ_DEPTH)
-  ) u_addr_evt_pick (
-    .vec_i   (addr_evt_request),
-    .start_i (head_local),
-    .onehot_o(addr_evt_first),
-    .found_o (addr_evt_found)
+  sfl_sq_pick #(
+    .SQ_DEPTH(SQ_DEPTH)
+  ) u_pick (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctrl_i          (ctrl_q),
+    .info_i          (info_q),
+    .head_i          (head_q),
+    .commit_next_i   (commit_d),
+    .kill_valid_i    (kill_valid_i),
+    .kill_i          (kill_i),
+    .st_write_i      (st_write),
+    .tso_i           (active_cfg_i.model == MODEL_TSO),
+    .killed_o        (killed),
+    .kill_any_o      (kill_any),
+    .kill_tail_o     (kill_tail),
+    .replay_pick_o   (replay_pick),
+    .replay_found_o  (replay_found),
+    .replay_idx_o    (replay_idx),
+    .replay_half_o   (replay_half),
+    .addr_evt_first_o(addr_evt_first),
+    .addr_evt_pick_o (addr_evt_pick),
+    .addr_evt_found_o(addr_evt_found),
+    .addr_evt_local_o(addr_evt_local),
+    .holder_first_o  (holder_first),
+    .holder_found_o  (holder_found),
+    .holder_local_o  (holder_local)
   );
 
-  sfl_onehot_encode #(
-    .N(SQ_DEPTH)
-  ) u_addr_evt_encode (
-    .onehot_i(addr_evt_first),
-    .index_o (addr_evt_local)
+  // Move committed entries to the SB from the head copy
+  entry_vec_t head_sel;
+  logic       head_last;
+  logic       move_fire;
+  logic       atomic_free;
+  logic       head_leave;
+
+  sfl_sq_head #(
+    .SQ_DEPTH(SQ_DEPTH)
+  ) u_head (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .head_i          (head_q),
+    .commit_i        (commit_q),
+    .count_i         (count_q),
+    .ctrl_i          (ctrl_q),
+    .ctrl_next_i     (ctrl_d),
+    .info_i          (info_q),
+    .cause_i         (cause_q),
+    .va_i            (va_q),
+    .pa0_i           (pa0_q),
+    .pa1_i           (pa1_q),
+    .mask0_i         (mask0_q),
+    .mask1_i         (mask1_q),
+    .data_i          (data_q),
+    .alloc_valid_i   (alloc_valid),
+    .disp_uop_i      (disp_uop_i),
+    .st_live_i       (st_live),
+    .st_half_i       (st_half),
+    .st_idx_i        (st_idx),
+    .st_va_i         (st_e3.req.va),
+    .e3_i            (e3_i),
+    .atomic_live_i   (atomic_live),
+    .atomic_cause_i  (atomic_cause),
+    .wr_valid_i      (wr_valid),
+    .wr_idx_i        (wr_idx),
+    .wr_half_i       (wr_half),
+    .wr_pa_i         (wr_pa),
+    .wr_mask_i       (wr_mask),
+    .std_fire_i      (std_fire),
+    .std_i           (std_i),
+    .sb_empty_i      (sb_empty_i),
+    .sb_write_valid_o(sb_write_valid_o),
+    .sb_write_ready_i(sb_write_ready_i),
+    .sb_write_o      (sb_write_o),
+    .amo_head_valid_o(amo_head_valid_o),
+    .amo_head_o      (amo_head_o),
+    .amo_head_done_i (amo_head_done_i),
+    .head_sel_o      (head_sel),
+    .head_last_o     (head_last),
+    .move_fire_o     (move_fire),
+    .atomic_free_o   (atomic_free),
+    .head_leave_o    (head_leave)
   );
-
-  assign addr_evt_pick = st_write ? '0 : addr_evt_first;
-
-  // Move committed entries to the SB. The head entry is read from its copy.
-  entry_vec_t  [Views-1:0] view_sel_q;
-  sq_idx_t     [Views-1:0] view_idx_q;
-  view_t                   head_view_q;
-  entry_ctrl_t             head_ctrl;
-  logic                    head_committed;
-  logic                    head_split;
-  logic                    head_last;
-  logic                    head_fence;
-  xdata_t                  head_lanes;
-  logic                    head_ready;
-  logic                    move_fire;
-  logic                    move_last;
-  logic                    head_atomic;
-  logic                    atomic_free;
-  logic                    head_leave;
-
-  assign head_ctrl      = head_view_q.ctrl;
-  assign head_committed = (commit_q != head_q);
-  assign head_split     = (head_ctrl.mtype == MOP_STORE) && head_ctrl.split;
-  assign head_last      = !head_split || head_ctrl.moved;
-  assign head_fence     = head_ctrl.mtype inside {MOP_FENCE, MOP_FENCE_TSO};
-
-  // Hold AMO, LR and SC at the head for the AMO unit
-  always_comb begin
-    unique case (head_ctrl.mtype)
-      MOP_STORE: begin
-        head_ready = head_ctrl.data_valid && head_ctrl.addr_valid[0] &&
-            (!head_ctrl.split || head_ctrl.addr_valid[1]);
-      end
-      MOP_CBO: head_ready = head_ctrl.addr_valid[0];
-      MOP_FENCE, MOP_FENCE_TSO: head_ready = sb_empty_i;
-      default: head_ready = 1'b0;
-    endcase
-  end
-
-  assign sb_write_valid_o = head_ctrl.valid && head_committed && head_ready;
-  assign move_fire = sb_write_valid_o && sb_write_ready_i;
-  assign move_last = move_fire && head_last;
-
-  // Hand an AMO, LR or SC at the head to the atomics unit, which frees it
-  // once it has performed or failed, or once its reported fault is committed
-  assign head_atomic = head_ctrl.valid && (head_ctrl.mtype inside {MOP_AMO, MOP_LR, MOP_SC});
-  assign amo_head_valid_o = head_atomic && (head_ctrl.faulted || (head_committed &&
-      head_ctrl.addr_valid[0] && (head_ctrl.data_valid || (head_ctrl.mtype == MOP_LR))));
-  assign atomic_free = amo_head_valid_o && amo_head_done_i;
-  assign head_leave = move_last || atomic_free;
-
-  always_comb begin
-    amo_head_o             = '0;
-    amo_head_o.mtype       = head_ctrl.mtype;
-    amo_head_o.amo_op      = head_view_q.amo_op;
-    amo_head_o.size        = head_view_q.size;
-    amo_head_o.committed   = head_committed;
-    amo_head_o.fault.valid = head_ctrl.faulted;
-    amo_head_o.fault.cause = head_view_q.cause;
-    amo_head_o.rob         = head_view_q.rob;
-    amo_head_o.sq_ptr      = head_q;
-    amo_head_o.pa          = head_view_q.pa0;
-    amo_head_o.va          = head_view_q.va;
-    amo_head_o.data        = head_view_q.data;
-  end
-
-  // Move the store data to its byte lanes in the word
-  sfl_lane_rotate #(
-    .LANES (WORD_BYTES),
-    .LANE_W(8)
-  ) u_head_lanes (
-    .data_i (head_view_q.data),
-    .shift_i(head_view_q.pa0[WORD_OFF_W-1:0]),
-    .data_o (head_lanes)
-  );
-
-  always_comb begin
-    sb_write_o             = '0;
-    sb_write_o.mtype       = head_ctrl.mtype;
-    sb_write_o.cbo_op      = head_view_q.cbo_op;
-    sb_write_o.epoch_close = head_fence || head_ctrl.no_data;
-    sb_write_o.data        = head_lanes;
-    if (head_split && head_ctrl.moved) begin
-      sb_write_o.pa   = {head_view_q.pa1[PA_W-1:WORD_OFF_W], WORD_OFF_W'(0)};
-      sb_write_o.mask = head_view_q.mask1;
-    end else if (!head_fence) begin
-      sb_write_o.pa   = {head_view_q.pa0[PA_W-1:WORD_OFF_W], WORD_OFF_W'(0)};
-      sb_write_o.mask = head_view_q.mask0;
-    end
-  end
 
   // Update entries
   always_comb begin
@@ -532,12 +385,12 @@ module sfl_sq
       end
 
       // Free an atomic that has finished
-      if (atomic_free && view_sel_q[ViewHead][i]) begin
+      if (atomic_free && head_sel[i]) begin
         entry = '0;
       end
 
       // Free the entry or mark part 0 moved
-      if (move_fire && view_sel_q[ViewHead][i]) begin
+      if (move_fire && head_sel[i]) begin
         if (head_last) begin
           entry = '0;
         end else begin
@@ -642,104 +495,6 @@ module sfl_sq
     end
   end
 
-  // Keep the head entry in flops, so that the hand-off and the atomics unit
-  // never read through the entry select. The copy takes the writes to its
-  // slot, and the next slot is read from the entries a cycle ahead through a
-  // registered one-hot select, so the head can move on in every cycle.
-  view_t [Views-1:0] view_base;
-  view_t [Views-1:0] view_new;
-  view_t             head_view_d;
-
-  // Read the next slot from the entries
-  always_comb begin
-    view_base[ViewHead] = head_view_q;
-    view_base[ViewNext] = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (view_sel_q[ViewNext][i]) begin
-        view_base[ViewNext].rob    = view_base[ViewNext].rob | info_q[i].rob;
-        view_base[ViewNext].size   = mem_size_e'(view_base[ViewNext].size | info_q[i].size);
-        view_base[ViewNext].amo_op = amo_op_e'(view_base[ViewNext].amo_op | info_q[i].amo_op);
-        view_base[ViewNext].cbo_op = cbo_op_e'(view_base[ViewNext].cbo_op | info_q[i].cbo_op);
-        view_base[ViewNext].cause  = exc_cause_e'(view_base[ViewNext].cause | cause_q[i]);
-        view_base[ViewNext].va     = view_base[ViewNext].va | va_q[i];
-        view_base[ViewNext].pa0    = view_base[ViewNext].pa0 | pa0_q[i];
-        view_base[ViewNext].pa1    = view_base[ViewNext].pa1 | pa1_q[i];
-        view_base[ViewNext].mask0  = view_base[ViewNext].mask0 | mask0_q[i];
-        view_base[ViewNext].mask1  = view_base[ViewNext].mask1 | mask1_q[i];
-        view_base[ViewNext].data   = view_base[ViewNext].data | data_q[i];
-      end
-    end
-  end
-
-  // Apply this cycle's writes to each slot, in the order of the entry writes
-  always_comb begin
-    for (int v = 0; v < Views; v++) begin
-      view_new[v] = view_base[v];
-
-      view_new[v].ctrl = '0;
-      for (int i = 0; i < SQ_DEPTH; i++) begin
-        if (view_sel_q[v][i]) begin
-          view_new[v].ctrl = view_new[v].ctrl | ctrl_d[i];
-        end
-      end
-
-      for (int s = 0; s < DISPATCH_W; s++) begin
-        if (alloc_valid[s] && (disp_uop_i[s].sq_ptr.idx == view_idx_q[v])) begin
-          view_new[v].rob    = disp_uop_i[s].rob;
-          view_new[v].size   = disp_uop_i[s].size;
-          view_new[v].amo_op = disp_uop_i[s].amo_op;
-          view_new[v].cbo_op = disp_uop_i[s].cbo_op;
-        end
-      end
-      if (st_live && !st_half && (st_idx == view_idx_q[v])) begin
-        view_new[v].va = st_e3.req.va;
-      end
-      for (int p = 0; p < LOAD_PIPES; p++) begin
-        if (atomic_live[p] && (e3_i[p].req.sq_ptr.idx == view_idx_q[v])) begin
-          view_new[v].va    = e3_i[p].req.va;
-          view_new[v].cause = atomic_cause[p].cause;
-        end
-      end
-      for (int w = 0; w < ADDR_PIPES; w++) begin
-        if (wr_valid[w] && (wr_idx[w] == view_idx_q[v])) begin
-          if (wr_half[w]) begin
-            view_new[v].pa1   = wr_pa[w];
-            view_new[v].mask1 = wr_mask[w];
-          end else begin
-            view_new[v].pa0   = wr_pa[w];
-            view_new[v].mask0 = wr_mask[w];
-          end
-        end
-      end
-      if (std_fire && (std_i.sq_idx == view_idx_q[v])) begin
-        view_new[v].data = std_i.data;
-      end
-    end
-  end
-
-  // Step the copy and the slot selects with the head
-  assign head_view_d = head_leave ? view_new[ViewNext] : view_new[ViewHead];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_view_q          <= '0;
-      view_sel_q[ViewHead] <= entry_vec_t'(1);
-      view_sel_q[ViewNext] <= entry_vec_t'(1) << (1 % SQ_DEPTH);
-      view_idx_q[ViewHead] <= '0;
-      view_idx_q[ViewNext] <= sq_idx_t'(1 % SQ_DEPTH);
-    end else begin
-      head_view_q <= head_view_d;
-      if (head_leave) begin
-        view_sel_q[ViewHead] <= view_sel_q[ViewNext];
-        view_sel_q[ViewNext] <= {
-          view_sel_q[ViewNext][SQ_DEPTH-2:0], view_sel_q[ViewNext][SQ_DEPTH-1]
-        };
-        view_idx_q[ViewHead] <= view_idx_q[ViewNext];
-        view_idx_q[ViewNext] <= (view_idx_q[ViewNext] == LastIdx) ? '0 : view_idx_q[ViewNext] + 1'b1;
-      end
-    end
-  end
-
   // Register events and results
   sq_event_t    data_evt_q;
   sq_event_t    addr_evt_q;
@@ -794,51 +549,17 @@ module sfl_sq
     end
   end
 
-  assign data_evt_o      = data_evt_q;
-  assign addr_evt_o      = addr_evt_q;
-  assign drain_evt_o     = drain_evt_q;
-  assign replay_valid_o  = replay_valid_q;
-  assign replay_o        = replay_q;
+  assign data_evt_o = data_evt_q;
+  assign addr_evt_o = addr_evt_q;
+  assign drain_evt_o = drain_evt_q;
+  assign replay_valid_o = replay_valid_q;
+  assign replay_o = replay_q;
   assign st_done_valid_o = st_done_valid_q;
-  assign st_done_o       = st_done_q;
-  assign sq_count_o      = count_q;
-  assign commit_empty_o  = (commit_q == head_q);
+  assign st_done_o = st_done_q;
+  assign sq_count_o = count_q;
+  assign commit_empty_o = (commit_q == head_q);
 
   // Name the oldest entry that holds younger loads
-  entry_vec_t holder;
-  entry_vec_t holder_first;
-  logic       holder_found;
-  local_idx_t holder_local;
-
-  always_comb begin
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      unique case (ctrl_q[i].mtype)
-        MOP_FENCE, MOP_FENCE_TSO: holder[i] = ctrl_q[i].valid;
-        MOP_AMO: holder[i] = ctrl_q[i].valid && (ctrl_q[i].aq || (active_cfg_i.model == MODEL_TSO));
-        // An LR reads its line only at the head, so every younger load waits
-        MOP_LR: holder[i] = ctrl_q[i].valid;
-        MOP_SC: holder[i] = ctrl_q[i].valid && ctrl_q[i].aq;
-        default: holder[i] = 1'b0;
-      endcase
-    end
-  end
-
-  sfl_bit_pick_from #(
-    .N(SQ_DEPTH)
-  ) u_holder_pick (
-    .vec_i   (holder),
-    .start_i (head_local),
-    .onehot_o(holder_first),
-    .found_o (holder_found)
-  );
-
-  sfl_onehot_encode #(
-    .N(SQ_DEPTH)
-  ) u_holder_encode (
-    .onehot_i(holder_first),
-    .index_o (holder_local)
-  );
-
   assign order_block_o.valid = holder_found;
   assign order_block_o.sq_ptr = '{
           wrap: wrap_of(holder_first, entry_wrap),
@@ -935,31 +656,6 @@ module sfl_sq
 
   assign uncommitted_ok = (SQ_LIMIT_W'(commit_count_i) <= ptr_distance(commit_q, tail_q));
 
-  // Compare the head copy with the entry, field by field where written
-  logic head_info_match;
-  logic head_addr_match;
-  logic head_data_match;
-
-  always_comb begin
-    head_info_match = (head_view_q.rob == info_q[head_q.idx].rob) &&
-        (head_view_q.size == info_q[head_q.idx].size) &&
-        (head_view_q.amo_op == info_q[head_q.idx].amo_op) &&
-        (head_view_q.cbo_op == info_q[head_q.idx].cbo_op);
-    head_addr_match = 1'b1;
-    if (head_ctrl.addr_valid[0] && ((head_view_q.pa0 != pa0_q[head_q.idx]) ||
-                                    (head_view_q.mask0 != mask0_q[head_q.idx]))) begin
-      head_addr_match = 1'b0;
-    end
-    if (head_ctrl.addr_valid[1] && ((head_view_q.pa1 != pa1_q[head_q.idx]) ||
-                                    (head_view_q.mask1 != mask1_q[head_q.idx]))) begin
-      head_addr_match = 1'b0;
-    end
-    if ((head_ctrl.addr_valid[0] || head_ctrl.faulted) &&
-        (head_view_q.va != va_q[head_q.idx])) begin
-      head_addr_match = 1'b0;
-    end
-    head_data_match = (head_view_q.data == data_q[head_q.idx]);
-  end
 `endif
 
   `SFL_ASSERT_INIT(a_depth_range, (SQ_DEPTH >= 2) && (SQ_DEPTH <= SQ_DEPTH_MAX))
@@ -969,37 +665,15 @@ module sfl_sq
               (disp_valid_i != '0) |-> (SQ_LIMIT_W'(alloc_count) <= FullCount - count_q))
   `SFL_ASSERT(a_no_alloc_in_kill, kill_valid_i |-> (alloc_valid == '0))
   `SFL_ASSERT(a_commit_within_tail, uncommitted_ok)
-  `SFL_ASSERT(a_commit_not_killed, (killed & committed) == '0)
   `SFL_ASSERT(a_pointers_in_range,
               (head_q.idx <= LastIdx) && (tail_q.idx <= LastIdx) && (commit_q.idx <= LastIdx))
   `SFL_ASSERT(a_count_in_range, count_q <= FullCount)
   `SFL_ASSERT(a_count_matches_pointers, count_q == ptr_distance(head_q, tail_q))
   `SFL_ASSERT(a_commit_behind_tail, ptr_distance(head_q, commit_q) <= count_q)
-  `SFL_ASSERT(a_head_valid, (count_q != '0) |-> head_ctrl.valid)
-  `SFL_ASSERT(a_head_slot, view_idx_q[ViewHead] == head_q.idx)
-  `SFL_ASSERT(a_head_slot_onehot, view_sel_q[ViewHead] == (entry_vec_t'(1) << head_q.idx))
-  `SFL_ASSERT(a_head_copy_ctrl, head_ctrl == ctrl_q[head_q.idx])
-  // The payload checks are left out of the hand-off proof, whose own checks
-  // compare every store handed off with the store the core issued
-`ifndef FORMAL
-  `SFL_ASSERT(a_head_copy_info, head_ctrl.valid |-> head_info_match)
-  `SFL_ASSERT(a_head_copy_addr, head_ctrl.valid |-> head_addr_match)
-  `SFL_ASSERT(a_head_copy_data, (head_ctrl.valid && head_ctrl.data_valid) |-> head_data_match)
-`endif
-  `SFL_ASSERT(a_committed_head_no_fault,
-              (head_committed && head_ctrl.valid && !head_atomic) |-> !head_ctrl.faulted)
-  `SFL_ASSERT(a_atomic_free_at_head, amo_head_done_i |-> amo_head_valid_o)
-  `SFL_ASSERT(a_atomic_not_moved, move_fire |-> !head_atomic)
   `SFL_ASSERT(a_std_live_entry, std_fire |-> (ctrl_q[std_i.sq_idx].valid || (alloc_valid != '0)))
   `SFL_ASSERT(a_std_ready_after_reset, $past(rst_ni) |-> std_ready_o)
-  `SFL_ASSERT(a_sb_write_stable,
-              sb_write_valid_o && !sb_write_ready_i |=> sb_write_valid_o && $stable(sb_write_o))
   `SFL_ASSERT(a_store_pass_once,
               (st_e3.req.valid && st_live) |-> !ctrl_q[st_idx].addr_valid[st_half])
-  `SFL_ASSERT_ONEHOT0(a_replay_onehot, replay_pick)
-  `SFL_ASSERT_ONEHOT0(a_addr_evt_onehot, addr_evt_pick)
-  `SFL_ASSERT_ONEHOT0(a_holder_onehot, holder_first)
-  `SFL_ASSERT_ONEHOT0(a_kill_onehot, kill_first)
   `SFL_ASSERT(a_kill_suffix, kill_any |-> (ptr_distance(head_q, kill_tail) + SQ_LIMIT_W'($countones
                              (killed)) == count_q))
   `SFL_ASSERT_KNOWN(a_control_known, {sb_write_valid_o, replay_valid_o, st_done_valid_o, count_q})

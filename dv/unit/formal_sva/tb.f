@@ -4,8 +4,7 @@
 ../../../rtl/lq/sfl_lq_age.sv
 ../../../rtl/lq/sfl_lq_replay.sv
 ../../../rtl/cfg/sfl_cfg.sv
-../../../rtl/sq/sfl_sq_fwd.sv
-../../../rtl/sq/sfl_sq.sv
+-F ../../../rtl/sq/sfl_sq.f
 ../../formal/fifo/formal_fifo.sv
 ../../formal/rr_arb/formal_rr_arb.sv
 ../../formal/common/formal_lq_queue.sv
