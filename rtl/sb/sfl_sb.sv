@@ -1,6 +1,7 @@
 // Committed store buffer
 module sfl_sb
   import sfl_pkg::*;
+  import sfl_sb_pkg::*;
 (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -36,66 +37,10 @@ module sfl_sb
   `include "sfl_assert.svh"
 
   localparam int unsigned STORE_PIPE = LOAD_PIPES;
-  localparam int unsigned EpochW = SB_IDX_W + 1;
-  localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
-  localparam int unsigned CountW = SB_IDX_W + 1;
-  localparam int unsigned CheckSlots = 3;
   localparam int unsigned HighWater = 12;
   localparam int unsigned AskWindow = 4;
   localparam int unsigned StarveLimit = 4;
   localparam int unsigned StarveW = $clog2(StarveLimit + 1);
-  localparam logic [CountW-1:0] FullCount = CountW'(SB_DEPTH);
-
-  typedef logic [SB_DEPTH-1:0] entry_vec_t;
-  typedef logic [EpochW-1:0] epoch_t;
-  typedef logic [WordIdxW-1:0] word_idx_t;
-  typedef logic [LINE_WORDS-1:0] word_vec_t;
-
-  // Pointers carry a wrap bit above the index
-  typedef logic [SB_IDX_W:0] sb_ptr_t;
-
-  typedef enum logic [2:0] {
-    OWN_CHECK      = 3'd0,
-    OWN_CHECK_WAIT = 3'd1,
-    OWN_MISS       = 3'd2,
-    OWN_FILL_WAIT  = 3'd3,
-    OWN_OWNED      = 3'd4,
-    OWN_LOST       = 3'd5,
-    OWN_DROPPED    = 3'd6
-  } own_state_e;
-
-  // Per-entry control state, reset
-  typedef struct packed {
-    logic       valid;
-    logic       is_cbo;
-    cbo_op_e    cbo_op;
-    own_state_e own;
-    logic       have_shared;
-    logic       lost_in_check;
-    epoch_t     epoch;
-  } entry_ctrl_t;
-
-  function automatic word_vec_t words_of(line_mask_t mask);
-    word_vec_t words;
-    for (int w = 0; w < LINE_WORDS; w++) begin
-      words[w] = (mask[w*WORD_BYTES+:WORD_BYTES] != '0);
-    end
-    return words;
-  endfunction
-
-  // Tell a write that carries bytes: a store or CBO.ZERO
-  function automatic logic write_has_bytes(mop_type_e mtype, cbo_op_e cbo_op);
-    return (mtype == MOP_STORE) || ((mtype == MOP_CBO) && (cbo_op == CBO_ZERO));
-  endfunction
-
-  // Place a write's bytes in its line. CBO.ZERO covers the whole line.
-  function automatic line_mask_t write_line_mask(mop_type_e mtype, cbo_op_e cbo_op,
-                                                 byte_mask_t mask, word_idx_t word);
-    if ((mtype == MOP_CBO) && (cbo_op == CBO_ZERO)) begin
-      return '1;
-    end
-    return line_mask_t'(mask) << (word * WORD_BYTES);
-  endfunction
 
   // Hold entry and pointer state
   entry_ctrl_t [SB_DEPTH-1:0] ctrl_q;
@@ -217,255 +162,86 @@ module sfl_sb
   assign cbo_o.op    = head_ctrl.cbo_op;
   assign cbo_o.line  = line_q[head_idx];
 
-  // Take the write from the SQ into the stage register. Its combining match
-  // and entry write happen in the next cycle, so the SQ's hand-off never
-  // waits on them. Ready is registered. It leaves a slot for the staged write
-  // and for the one accepted in this cycle, so a staged write always finds
-  // room and stays exactly one cycle.
-  logic                   space_q;
-  logic                   space_d;
-  logic                   stage_valid_q;
-  sb_write_t              stage_q;
-  logic                   write_take;
-  logic      [CountW-1:0] room_needed;
-
-  assign write_ready_o = ready_q && space_q;
-  assign write_take    = write_valid_i && write_ready_o;
-  assign room_needed   = count_q + CountW'(stage_valid_q) + CountW'(write_take);
-  assign space_d       = (room_needed < FullCount);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      space_q       <= 1'b0;
-      stage_valid_q <= 1'b0;
-      stage_q       <= '0;
-    end else begin
-      space_q       <= space_d;
-      stage_valid_q <= write_take;
-      if (write_take) begin
-        stage_q <= write_i;
-      end
-    end
-  end
-
-  // Decode the staged write
+  // Stage the SQ write and find its combining target
+  logic       stage_valid;
+  cbo_op_e    stage_cbo_op;
+  logic       stage_epoch_close;
+  logic       write_take;
+  logic       write_fire;
   line_addr_t write_line;
-  logic       write_zero;
   logic       write_store;
   logic       write_line_op;
   line_mask_t write_mask;
   line_data_t write_data;
-  sb_idx_t    youngest_idx;
   entry_vec_t same_line;
-  entry_vec_t combine_match;
-  entry_vec_t combine_pick;
   logic       combine_ok;
-  logic       full;
-  logic       needs_entry;
-  logic       write_fire;
   logic       alloc;
-  logic       combine;
-  sb_idx_t    combine_idx;
-
-  assign write_line = stage_q.pa[PA_W-1:LINE_OFF_W];
-  assign write_zero = (stage_q.mtype == MOP_CBO) && (stage_q.cbo_op == CBO_ZERO);
-  assign write_store = write_has_bytes(stage_q.mtype, stage_q.cbo_op);
-  assign write_line_op = (stage_q.mtype == MOP_CBO) && (stage_q.cbo_op != CBO_ZERO);
-  assign write_mask = write_line_mask(
-      stage_q.mtype, stage_q.cbo_op, stage_q.mask, stage_q.pa[LINE_OFF_W-1:WORD_OFF_W]
-  );
-  assign write_data = write_zero ? '0 : {LINE_WORDS{stage_q.data}};
-  assign youngest_idx = tail_idx - sb_idx_t'(1);
-  assign full = (count_q == FullCount);
-
-  // Combine into an entry of the line that is in the current epoch and has
-  // not begun to write, only the youngest entry under TSO. An entry offered
-  // in this cycle takes no more stores, because its words may be written now
-  // and the entry must stay whole or be the one partly written entry. A store
-  // that joins an entry chosen for the next offer clears the last mark of
-  // that entry when the offer is presented.
-  entry_vec_t superseded;
   entry_vec_t dropping;
 
-  always_comb begin
-    superseded = '0;
-    for (int j = 0; j < SB_DEPTH; j++) begin
-      if (ctrl_q[j].valid) begin
-        superseded = superseded | wait_q[j];
-      end
-    end
-    for (int i = 0; i < SB_DEPTH; i++) begin
-      same_line[i] = ctrl_q[i].valid && !ctrl_q[i].is_cbo && (line_q[i] == write_line);
-      combine_match[i] = same_line[i] && !superseded[i] && !dropping[i] &&
-          (ctrl_q[i].own != OWN_DROPPED) &&
-          (ctrl_q[i].epoch == epoch_q) && (sent_q[i] == '0) && !offered_entry[i] &&
-          (!tso || (sb_idx_t'(i) == youngest_idx));
-    end
-  end
-
-  sfl_bit_pick #(
-    .N      (SB_DEPTH),
-    .HIGHEST(1'b0)
-  ) u_combine_pick (
-    .vec_i   (combine_match),
-    .onehot_o(combine_pick),
-    .found_o (combine_ok)
+  sfl_sb_stage u_stage (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ready_i            (ready_q),
+    .tso_i              (tso),
+    .count_i            (count_q),
+    .tail_idx_i         (tail_idx),
+    .ctrl_i             (ctrl_q),
+    .line_i             (line_q),
+    .wait_i             (wait_q),
+    .sent_i             (sent_q),
+    .epoch_i            (epoch_q),
+    .offered_i          (offered_entry),
+    .dropping_i         (dropping),
+    .write_valid_i      (write_valid_i),
+    .write_ready_o      (write_ready_o),
+    .write_i            (write_i),
+    .write_take_o       (write_take),
+    .stage_valid_o      (stage_valid),
+    .stage_cbo_op_o     (stage_cbo_op),
+    .stage_epoch_close_o(stage_epoch_close),
+    .write_fire_o       (write_fire),
+    .write_line_o       (write_line),
+    .write_store_o      (write_store),
+    .write_line_op_o    (write_line_op),
+    .write_mask_o       (write_mask),
+    .write_data_o       (write_data),
+    .same_line_o        (same_line),
+    .combine_ok_o       (combine_ok),
+    .alloc_o            (alloc),
+    .target_idx_o       (target_idx),
+    .write_joins_o      (write_joins)
   );
 
-  sfl_onehot_encode #(
-    .N(SB_DEPTH)
-  ) u_combine_encode (
-    .onehot_i(combine_pick),
-    .index_o (combine_idx)
-  );
-
-  assign needs_entry = (write_store && !combine_ok) || write_line_op;
-  assign write_fire  = stage_valid_q;
-  assign alloc       = write_fire && needs_entry;
-  assign combine     = write_fire && write_store && combine_ok;
-  assign target_idx  = combine ? combine_idx : tail_idx;
-  assign write_joins = write_fire && write_store;
-
-  // Request ownership checks, oldest first. The next request is picked a
-  // cycle ahead without the presented one, so checks can go back to back.
-  entry_vec_t                            check_request;
-  entry_vec_t                            check_next;
-  logic                                  check_next_found;
-  sb_idx_t                               check_next_idx;
-  logic                                  check_valid_q;
-  sb_idx_t                               check_idx_q;
-  line_addr_t                            check_line_q;
-  logic                                  check_slot_free;
-  logic                                  check_fire;
-  logic                                  rsp_fire;
-  sb_idx_t                               rsp_idx;
-  logic                                  rsp_pending;
-  logic       [$clog2(CheckSlots+1)-1:0] check_count;
-
-  always_comb begin
-    for (int i = 0; i < SB_DEPTH; i++) begin
-      check_request[i] = ctrl_q[i].valid && !ctrl_q[i].is_cbo && (ctrl_q[i].own == OWN_CHECK) &&
-          !(check_valid_q && (check_idx_q == sb_idx_t'(i)));
-    end
-  end
-
-  sfl_bit_pick_from #(
-    .N(SB_DEPTH)
-  ) u_check_pick (
-    .vec_i   (check_request),
-    .start_i (head_idx),
-    .onehot_o(check_next),
-    .found_o (check_next_found)
-  );
-
-  sfl_onehot_encode #(
-    .N(SB_DEPTH)
-  ) u_check_encode (
-    .onehot_i(check_next),
-    .index_o (check_next_idx)
-  );
-
-  assign own_req_valid_o = check_valid_q && check_slot_free;
-  assign check_fire      = own_req_valid_o && own_req_ready_i;
-  assign rsp_fire        = coh_rsp_valid_i && (coh_rsp_i.client == COH_CLIENT_SB);
-
-  always_comb begin
-    own_req_o      = '0;
-    own_req_o.op   = COH_OWN_CHECK;
-    own_req_o.line = check_line_q;
-    own_req_o.set  = check_line_q[SET_W-1:0];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_valid_q <= 1'b0;
-      check_idx_q   <= '0;
-      check_line_q  <= '0;
-    end else if (!check_valid_q || check_fire) begin
-      check_valid_q <= check_next_found;
-      check_idx_q   <= check_next_idx;
-      check_line_q  <= line_q[check_next_idx];
-    end
-  end
-
-  sfl_fifo #(
-    .T    (sb_idx_t),
-    .DEPTH(CheckSlots)
-  ) u_check_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .push_valid_i(check_fire),
-    .push_ready_o(check_slot_free),
-    .push_data_i (check_idx_q),
-    .pop_valid_o (rsp_pending),
-    .pop_ready_i (rsp_fire),
-    .pop_data_o  (rsp_idx),
-    .count_o     (check_count)
-  );
-
-  // Request MSHRs, oldest first, from a request picked a cycle ahead
-  entry_vec_t miss_request;
-  entry_vec_t miss_next;
-  logic       miss_next_found;
-  sb_idx_t    miss_next_idx;
-  entry_vec_t miss_pick;
-  sb_idx_t    miss_idx;
+  // Request ownership checks and MSHRs
+  logic       check_fire;
+  sb_idx_t    check_idx;
+  logic       rsp_fire;
+  sb_idx_t    rsp_idx;
   logic       miss_fire;
-  miss_req_t  miss_req_d;
-  miss_req_t  miss_req_q;
+  entry_vec_t miss_pick;
 
-  always_comb begin
-    for (int i = 0; i < SB_DEPTH; i++) begin
-      miss_request[i] = ctrl_q[i].valid && (ctrl_q[i].own == OWN_MISS);
-    end
-  end
-
-  sfl_bit_pick_from #(
-    .N(SB_DEPTH)
-  ) u_miss_pick (
-    .vec_i   (miss_request & ~miss_pick),
-    .start_i (head_idx),
-    .onehot_o(miss_next),
-    .found_o (miss_next_found)
+  sfl_sb_own u_own (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .head_idx_i      (head_idx),
+    .ctrl_i          (ctrl_q),
+    .line_i          (line_q),
+    .way_i           (way_q),
+    .own_req_valid_o (own_req_valid_o),
+    .own_req_ready_i (own_req_ready_i),
+    .own_req_o       (own_req_o),
+    .coh_rsp_valid_i (coh_rsp_valid_i),
+    .coh_rsp_i       (coh_rsp_i),
+    .own_miss_valid_o(own_miss_valid_o),
+    .own_miss_req_o  (own_miss_req_o),
+    .own_miss_rsp_i  (own_miss_rsp_i),
+    .check_fire_o    (check_fire),
+    .check_idx_o     (check_idx),
+    .rsp_fire_o      (rsp_fire),
+    .rsp_idx_o       (rsp_idx),
+    .miss_fire_o     (miss_fire),
+    .miss_pick_o     (miss_pick)
   );
-
-  sfl_onehot_encode #(
-    .N(SB_DEPTH)
-  ) u_miss_next_encode (
-    .onehot_i(miss_next),
-    .index_o (miss_next_idx)
-  );
-
-  sfl_onehot_encode #(
-    .N(SB_DEPTH)
-  ) u_miss_encode (
-    .onehot_i(miss_pick),
-    .index_o (miss_idx)
-  );
-
-  // Withdraw the held request once its entry has left OWN_MISS
-  assign own_miss_valid_o = (miss_pick & miss_request) != '0;
-  assign miss_fire        = own_miss_valid_o && own_miss_rsp_i.accepted;
-  assign own_miss_req_o   = miss_req_q;
-
-  always_comb begin
-    miss_req_d             = '0;
-    miss_req_d.kind        = MISS_OWN;
-    miss_req_d.line        = line_q[miss_next_idx];
-    miss_req_d.have_shared = ctrl_q[miss_next_idx].have_shared;
-    miss_req_d.way         = way_q[miss_next_idx];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      miss_pick  <= '0;
-      miss_req_q <= '0;
-    end else if (!own_miss_valid_o || miss_fire) begin
-      miss_pick  <= miss_next_found ? miss_next : '0;
-      miss_req_q <= miss_req_d;
-    end
-  end
 
   // Find entries that a fill error drops in this cycle, so no store joins them
   always_comb begin
@@ -563,7 +339,7 @@ module sfl_sb
       end
 
       // Note requests sent
-      if (check_fire && (check_idx_q == sb_idx_t'(i))) begin
+      if (check_fire && (check_idx == sb_idx_t'(i))) begin
         entry.own           = OWN_CHECK_WAIT;
         entry.lost_in_check = 1'b0;
       end
@@ -635,7 +411,7 @@ module sfl_sb
         entry        = '0;
         entry.valid  = 1'b1;
         entry.is_cbo = write_line_op;
-        entry.cbo_op = stage_q.cbo_op;
+        entry.cbo_op = stage_cbo_op;
         entry.own    = write_line_op ? OWN_OWNED : OWN_CHECK;
         entry.epoch  = epoch_q;
         sent_d[i]    = '0;
@@ -677,7 +453,7 @@ module sfl_sb
       head_d         = {head_q[SB_IDX_W] ^ (oldest_idx < head_idx), oldest_idx};
       oldest_epoch_d = ctrl_q[oldest_idx].epoch;
     end
-    if (write_fire && stage_q.epoch_close) begin
+    if (write_fire && stage_epoch_close) begin
       epoch_d = epoch_q + epoch_t'(1);
     end
     count_d = CountW'(tail_d - head_d);
@@ -780,7 +556,7 @@ module sfl_sb
   end
 
   assign release_evt_o = release_evt_q;
-  assign empty_o       = (count_q == '0) && !stage_valid_q;
+  assign empty_o       = (count_q == '0) && !stage_valid;
 
   // Search for forwarding, one per load pipe. The write accepted in this
   // cycle is matched in E2 for the load that searches while it is staged.
@@ -819,9 +595,9 @@ module sfl_sb
   // Sink unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{active_cfg_i, e2_i[STORE_PIPE], e3_i[STORE_PIPE], write_i.pa[WORD_OFF_W-1:0],
-                           stage_q.pa[WORD_OFF_W-1:0],
                            coh_rsp_i.hit, coh_rsp_i.dirty, coh_rsp_i.released, coh_rsp_i.line,
-                           coh_rsp_i.data, check_count, head_ctrl.have_shared,
+                           coh_rsp_i.data, coh_rsp_i.client, own_miss_rsp_i.accepted,
+                           head_ctrl.have_shared,
                            head_ctrl.lost_in_check, head_ctrl.own, head_ctrl.epoch};
 
   // Checks
@@ -863,24 +639,10 @@ module sfl_sb
   `SFL_ASSERT(a_alloc_at_free_tail, alloc |-> alloc_slot_free)
   `SFL_ASSERT(a_live_in_window, live_in_window)
   `SFL_ASSERT(a_live_masks, masks_nonzero)
-  `SFL_ASSERT(a_take_only_when_ready, write_valid_i && !write_ready_o |-> !write_take)
-  `SFL_ASSERT(a_stage_has_room, alloc |-> !full)
-  `SFL_ASSERT(a_write_stable, write_valid_i && !write_ready_o |=> write_valid_i && $stable(write_i))
-  `SFL_ASSERT(
-      a_write_types,
-      write_valid_i |-> (write_i.mtype inside {MOP_STORE, MOP_CBO, MOP_FENCE, MOP_FENCE_TSO}))
-  `SFL_ASSERT(a_no_write_in_reset_exit, !ready_q |-> !write_ready_o)
   `SFL_ASSERT(a_accept_offered, (drain_accept_i != '0) |-> offered_any)
   `SFL_ASSERT(a_tso_partial_is_head, tso_in_order)
   `SFL_ASSERT(a_cbo_done_when_presented, cbo_done_i |-> cbo_valid_o)
-  `SFL_ASSERT(a_own_req_stable, own_req_valid_o && !own_req_ready_i |=> own_req_valid_o && $stable
-                                (own_req_o))
-  `SFL_ASSERT(a_rsp_expected, rsp_fire |-> rsp_pending)
-  `SFL_ASSERT(a_rsp_entry_waiting, rsp_fire |-> (ctrl_q[rsp_idx].own == OWN_CHECK_WAIT))
-  `SFL_ASSERT(a_miss_entry_owned_by_sb, miss_fire |-> ctrl_q[miss_idx].valid)
   `SFL_ASSERT_ONEHOT0(a_one_partial_entry, partial)
-  `SFL_ASSERT(a_combine_not_offered, combine |-> !offered_entry[combine_idx])
-  `SFL_ASSERT_ONEHOT0(a_one_combine_target, combine_match)
   `SFL_ASSERT_KNOWN(a_control_known, {write_ready_o, offered_any, own_req_valid_o,
                                       own_miss_valid_o, count_q, cbo_valid_o})
 

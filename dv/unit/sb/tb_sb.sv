@@ -599,7 +599,8 @@ module tb_sb
                model.live_count());
     if (trace_from >= 0 && cycle >= trace_from && cycle <= trace_to)
       $display("[%0d] trace: combine %0d match %b superseded %b tail %0d head %0d valid %b", cycle,
-               u_sb.combine, u_sb.combine_match, u_sb.superseded, u_sb.tail_q, u_sb.head_q, u_sb.valid);
+               u_sb.u_stage.combine, u_sb.u_stage.combine_match, u_sb.u_stage.superseded,
+               u_sb.tail_q, u_sb.head_q, u_sb.valid);
     if (trace_from >= 0 && cycle >= trace_from && cycle <= trace_to)
       for (int b = 0; b < BANKS; b++)
         if (drain.word[b].valid)
