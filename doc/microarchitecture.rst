@@ -457,6 +457,22 @@ epoch at the hand-off.
 AMO in TSO) or SC with aq that has not completed. A fence completes when it has
 committed, reached the head and every older store has drained from the SB.
 
+.. list-table:: Store queue modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``sfl_sq``
+     - entries, pointers, allocation, store pipe and atomic addresses, store
+       data, events
+   * - ``sfl_sq_pick``
+     - oldest-first picks of the killed suffix, the replay, the address event
+       and the oldest entry that holds younger loads
+   * - ``sfl_sq_head``
+     - head copy, ``sb_write`` and ``amo_head``
+   * - ``sfl_sq_fwd``
+     - forwarding search, one per load pipe
+
 Store buffer
 ------------
 
@@ -568,6 +584,23 @@ rests on it, is held, and is freed in the cycle of ``cbo_done``.
      - partly written entry, or the offer register
    * - ``sb_write_ready``
      - register, from the slots in use a cycle ahead
+
+.. list-table:: Store buffer modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``sfl_sb``
+     - entries, pointers, ownership state, epochs, urgency, release events,
+       ``busy_line``
+   * - ``sfl_sb_stage``
+     - staging register, ``sb_write_ready`` and the combining match
+   * - ``sfl_sb_own``
+     - ownership checks and ``MISS_OWN`` requests
+   * - ``sfl_sb_drain``
+     - drain offer, its presentation and the refused words
+   * - ``sfl_sb_fwd``
+     - forwarding search, one per load pipe
 
 Data cache and coherence port
 -----------------------------
