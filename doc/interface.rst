@@ -325,7 +325,9 @@ byte mask is read first and merged, and the read also takes only a macro that
 no load uses. The buffer takes a macro ahead of a load, and that load is
 replayed internally, only in these cases:
 
-* it holds 12 or more entries (the high-water mark);
+* 12 or more entries were live in the previous cycle or were allocated in it
+  (the high-water mark), so an entry still counts for one cycle after it
+  finishes;
 * a snoop is held on the line it is writing;
 * dispatch is stopped for a configuration apply, or the way-flush engine is
   running;

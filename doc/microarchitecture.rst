@@ -557,9 +557,15 @@ mask is read into the single merge stage, one a cycle, and written back once
 its macro is free. An entry presented in a cycle takes no more stores in that
 cycle.
 
-The SB raises ``urgent`` from a register when it holds 12 or more live
-entries, or after four offers in a row were refused whole, and directly while
-``drain_wait`` is high. Finished entries queue their ``sb_release_evt`` events,
+The SB raises ``urgent`` from a register when 12 or more entries were live
+in the cycle or allocated in it, or after four offers in a row were refused
+whole, and directly while ``drain_wait`` is high. The count does not subtract
+the entries that finish in the cycle, because they finish on the data cache's
+accept, which arrives late in the cycle and would otherwise run through the
+population count. An entry therefore counts for one cycle after it finishes.
+The refusal limit applies the accept as its last term.
+
+Finished entries queue their ``sb_release_evt`` events,
 which leave one a cycle from the cycle after the entry finished. A CBO.CLEAN,
 CBO.FLUSH or CBO.INVAL entry is allocated with an empty byte mask, so no load
 forwards from it. It is presented on ``cbo_valid`` and ``cbo`` when the head

@@ -469,12 +469,17 @@ module sfl_sb
     end
   end
 
-  // Count the live entries of the next cycle for the high-water mark, because
-  // the slot count lags while the head rests on a finished slot
-  logic [CountW-1:0] live_count_d;
+  // Raise the drain priority at the high-water mark or after the refusals.
+  // An entry that finishes now still counts for one more cycle, and the
+  // accept is applied last to the refusal limit, so that the drain accept
+  // stays off the population count.
+  logic [CountW-1:0] live_count;
+  logic              starving;
 
-  assign live_count_d = CountW'($countones(valid_d));
-  assign urgent_d = (live_count_d >= CountW'(HighWater)) || (refused_d >= StarveW'(StarveLimit));
+  assign live_count = CountW'($countones(valid)) + CountW'(alloc);
+  assign starving = (drain_accept_i == '0) && ((refused_q == StarveW'(StarveLimit)) ||
+                                               (offered_any && (refused_q == StarveW'(StarveLimit - 1))));
+  assign urgent_d = (live_count >= CountW'(HighWater)) || starving;
 
   // Send one release event a cycle, any order
   entry_vec_t evt_pick;
@@ -640,6 +645,7 @@ module sfl_sb
   `SFL_ASSERT(a_live_in_window, live_in_window)
   `SFL_ASSERT(a_live_masks, masks_nonzero)
   `SFL_ASSERT(a_accept_offered, (drain_accept_i != '0) |-> offered_any)
+  `SFL_ASSERT(a_starving_at_limit, starving == (refused_d >= StarveW'(StarveLimit)))
   `SFL_ASSERT(a_tso_partial_is_head, tso_in_order)
   `SFL_ASSERT(a_cbo_done_when_presented, cbo_done_i |-> cbo_valid_o)
   `SFL_ASSERT_ONEHOT0(a_one_partial_entry, partial)
