@@ -447,7 +447,8 @@ The copy takes every write to the head slot in the cycle of the write
 (allocation, store and load pipe addresses, store data). The entry after the
 head is read in every cycle through a registered one-hot select, with the
 writes of that cycle applied, and it becomes the copy when the head moves, so
-the head can move on in every cycle. ``sb_write_valid`` therefore comes from flops,
+the head can move on in every cycle. The writes are matched against slot numbers
+taken from the head pointer, so only the one-hot selects are held in flops. ``sb_write_valid`` therefore comes from flops,
 and the pop depends only on it, on ``sb_write_ready`` and on
 ``amo_head_done``. CBO.CLEAN, CBO.FLUSH and CBO.INVAL are marked in their
 entry at allocation, and the mark leaves them out of the search and closes the

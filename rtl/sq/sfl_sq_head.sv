@@ -64,7 +64,7 @@ module sfl_sq_head
 
   // Move committed entries to the SB. The head entry is read from its copy.
   entry_vec_t  [Views-1:0] view_sel_q;
-  sq_idx_t     [Views-1:0] view_idx_q;
+  sq_idx_t     [Views-1:0] view_idx;
   view_t                   head_view_q;
   entry_ctrl_t             head_ctrl;
   logic                    head_committed;
@@ -156,6 +156,10 @@ module sfl_sq_head
   view_t [Views-1:0] view_new;
   view_t             head_view_d;
 
+  // Number the slots from the head pointer
+  assign view_idx[ViewHead] = head_i.idx;
+  assign view_idx[ViewNext] = (head_i.idx == LastIdx) ? '0 : head_i.idx + 1'b1;
+
   // Read the next slot from the entries
   always_comb begin
     view_base[ViewHead] = head_view_q;
@@ -190,24 +194,24 @@ module sfl_sq_head
       end
 
       for (int s = 0; s < DISPATCH_W; s++) begin
-        if (alloc_valid_i[s] && (disp_uop_i[s].sq_ptr.idx == view_idx_q[v])) begin
+        if (alloc_valid_i[s] && (disp_uop_i[s].sq_ptr.idx == view_idx[v])) begin
           view_new[v].rob    = disp_uop_i[s].rob;
           view_new[v].size   = disp_uop_i[s].size;
           view_new[v].amo_op = disp_uop_i[s].amo_op;
           view_new[v].cbo_op = disp_uop_i[s].cbo_op;
         end
       end
-      if (st_live_i && !st_half_i && (st_idx_i == view_idx_q[v])) begin
+      if (st_live_i && !st_half_i && (st_idx_i == view_idx[v])) begin
         view_new[v].va = st_va_i;
       end
       for (int p = 0; p < LOAD_PIPES; p++) begin
-        if (atomic_live_i[p] && (e3_i[p].req.sq_ptr.idx == view_idx_q[v])) begin
+        if (atomic_live_i[p] && (e3_i[p].req.sq_ptr.idx == view_idx[v])) begin
           view_new[v].va    = e3_i[p].req.va;
           view_new[v].cause = atomic_cause_i[p].cause;
         end
       end
       for (int w = 0; w < ADDR_PIPES; w++) begin
-        if (wr_valid_i[w] && (wr_idx_i[w] == view_idx_q[v])) begin
+        if (wr_valid_i[w] && (wr_idx_i[w] == view_idx[v])) begin
           if (wr_half_i[w]) begin
             view_new[v].pa1   = wr_pa_i[w];
             view_new[v].mask1 = wr_mask_i[w];
@@ -217,7 +221,7 @@ module sfl_sq_head
           end
         end
       end
-      if (std_fire_i && (std_i.sq_idx == view_idx_q[v])) begin
+      if (std_fire_i && (std_i.sq_idx == view_idx[v])) begin
         view_new[v].data = std_i.data;
       end
     end
@@ -231,8 +235,6 @@ module sfl_sq_head
       head_view_q          <= '0;
       view_sel_q[ViewHead] <= entry_vec_t'(1);
       view_sel_q[ViewNext] <= entry_vec_t'(1) << (1 % SQ_DEPTH);
-      view_idx_q[ViewHead] <= '0;
-      view_idx_q[ViewNext] <= sq_idx_t'(1 % SQ_DEPTH);
     end else begin
       head_view_q <= head_view_d;
       if (head_leave_o) begin
@@ -240,8 +242,6 @@ module sfl_sq_head
         view_sel_q[ViewNext] <= {
           view_sel_q[ViewNext][SQ_DEPTH-2:0], view_sel_q[ViewNext][SQ_DEPTH-1]
         };
-        view_idx_q[ViewHead] <= view_idx_q[ViewNext];
-        view_idx_q[ViewNext] <= (view_idx_q[ViewNext] == LastIdx) ? '0 : view_idx_q[ViewNext] + 1'b1;
       end
     end
   end
@@ -276,7 +276,7 @@ module sfl_sq_head
 `endif
 
   `SFL_ASSERT(a_head_valid, (count_i != '0) |-> head_ctrl.valid)
-  `SFL_ASSERT(a_head_slot, view_idx_q[ViewHead] == head_i.idx)
+  `SFL_ASSERT(a_next_slot_onehot, view_sel_q[ViewNext] == (entry_vec_t'(1) << view_idx[ViewNext]))
   `SFL_ASSERT(a_head_slot_onehot, view_sel_q[ViewHead] == (entry_vec_t'(1) << head_i.idx))
   `SFL_ASSERT(a_head_copy_ctrl, head_ctrl == ctrl_i[head_i.idx])
   // The payload checks are left out of the hand-off proof, whose own checks
