@@ -449,7 +449,8 @@ The copy takes every write to the head slot in the cycle of the write
 (allocation, store and load pipe addresses, store data). The entry after the
 head is read in every cycle through a registered one-hot select, with the
 writes of that cycle applied, and it becomes the copy when the head moves, so
-the head can move on in every cycle. ``sb_write_valid`` therefore comes from flops,
+the head can move on in every cycle. The writes are matched against slot numbers
+taken from the head pointer, so only the one-hot selects are held in flops. ``sb_write_valid`` therefore comes from flops,
 and the pop depends only on it, on ``sb_write_ready`` and on
 ``amo_head_done``. CBO.CLEAN, CBO.FLUSH and CBO.INVAL are marked in their
 entry at allocation, and the mark leaves them out of the search and closes the
@@ -458,6 +459,22 @@ epoch at the hand-off.
 ``sq_order_block`` names the oldest FENCE, FENCE.TSO, LR, AMO with aq (every
 AMO in TSO) or SC with aq that has not completed. A fence completes when it has
 committed, reached the head and every older store has drained from the SB.
+
+.. list-table:: Store queue modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``sfl_sq``
+     - entries, pointers, allocation, store pipe and atomic addresses, store
+       data, events
+   * - ``sfl_sq_pick``
+     - oldest-first picks of the killed suffix, the replay, the address event
+       and the oldest entry that holds younger loads
+   * - ``sfl_sq_head``
+     - head copy, ``sb_write`` and ``amo_head``
+   * - ``sfl_sq_fwd``
+     - forwarding search, one per load pipe
 
 Store buffer
 ------------
@@ -543,9 +560,15 @@ mask is read into the single merge stage, one a cycle, and written back once
 its macro is free. An entry presented in a cycle takes no more stores in that
 cycle.
 
-The SB raises ``urgent`` from a register when it holds 12 or more live
-entries, or after four offers in a row were refused whole, and directly while
-``drain_wait`` is high. Finished entries queue their ``sb_release_evt`` events,
+The SB raises ``urgent`` from a register when 12 or more entries were live
+in the cycle or allocated in it, or after four offers in a row were refused
+whole, and directly while ``drain_wait`` is high. The count does not subtract
+the entries that finish in the cycle, because they finish on the data cache's
+accept, which arrives late in the cycle and would otherwise run through the
+population count. An entry therefore counts for one cycle after it finishes.
+The refusal limit applies the accept as its last term.
+
+Finished entries queue their ``sb_release_evt`` events,
 which leave one a cycle from the cycle after the entry finished. A CBO.CLEAN,
 CBO.FLUSH or CBO.INVAL entry is allocated with an empty byte mask, so no load
 forwards from it. It is presented on ``cbo_valid`` and ``cbo`` when the head
@@ -570,6 +593,23 @@ rests on it, is held, and is freed in the cycle of ``cbo_done``.
      - partly written entry, or the offer register
    * - ``sb_write_ready``
      - register, from the slots in use a cycle ahead
+
+.. list-table:: Store buffer modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``sfl_sb``
+     - entries, pointers, ownership state, epochs, urgency, release events,
+       ``busy_line``
+   * - ``sfl_sb_stage``
+     - staging register, ``sb_write_ready`` and the combining match
+   * - ``sfl_sb_own``
+     - ownership checks and ``MISS_OWN`` requests
+   * - ``sfl_sb_drain``
+     - drain offer, its presentation and the refused words
+   * - ``sfl_sb_fwd``
+     - forwarding search, one per load pipe
 
 Data cache and coherence port
 -----------------------------
