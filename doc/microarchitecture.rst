@@ -300,8 +300,12 @@ E4: data and outcome
 --------------------
 
 ``sfl_dcache`` sends the miss request on ``miss_req`` and gets the answer on
-``miss_rsp`` combinationally in the same cycle. It picks the outcome in this
-order: fault (``LD_FAULT``, written back with the fault), walk (``LD_WAIT_WALK``),
+``miss_rsp`` combinationally in the same cycle. The request does not look at
+the kill of its own cycle, because the answer reaches the LQ in that cycle and
+``kill_i`` arrives late. The line of a load killed in E4 is therefore fetched
+as for a load killed one cycle later, while its ``ld_result`` is still
+dropped. The data cache picks the outcome in this order: fault
+(``LD_FAULT``, written back with the fault), walk (``LD_WAIT_WALK``),
 ordering (``LD_WAIT_ORDER`` when ``order_wait`` is set), SQ search
 (``LD_WAIT_SQ_DATA``, ``LD_WAIT_SQ_DRAIN``, or forwarded data), SB search
 (``LD_WAIT_SB_DRAIN`` or forwarded data), macro conflict (``LD_REPLAY``),
@@ -723,8 +727,12 @@ the victim combinationally or register it once.
 A miss request merges into a live MSHR of the same line, or allocates one
 while fewer than the active limit are in use and the line is in neither the
 writeback buffer nor the tracker. Two requests for one line in one cycle share
-one MSHR. At allocation the MSHR obtains a victim way, sends ``COH_EVICT`` with
-the new tag, queues a WriteBack (M) or an Evict (E or S), and then sends
+one MSHR. Free entries go to the SB's ``MISS_OWN`` first, then to load pipes
+0 and 1, then to the atomics unit. The SB's answer then depends only on its
+own request and on MSHR registers, so the load pipes' requests, which come
+late out of E4, stay off the path into the SB's combining match. At
+allocation the MSHR obtains a victim way, sends ``COH_EVICT`` with the new
+tag, queues a WriteBack (M) or an Evict (E or S), and then sends
 ReadShared, ReadUnique or Upgrade. Fill beats are written as they arrive, and
 the last beat is followed by ``install`` and then ``fill_done``. A read
 response with the error flag installs nothing and presents ``fill_done`` with

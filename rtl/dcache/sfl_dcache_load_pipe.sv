@@ -269,12 +269,19 @@ module sfl_dcache_load_pipe
 
   assign e4_cacheable_miss = !e4_fault.valid && !e4_q.tlb_miss && e4_q.cacheable && !e4_hit_q;
 
+  // Send the miss without the kill of this cycle, because the MSHR answer
+  // reaches the LQ in the same cycle and kill_i arrives late. The line of a
+  // load killed in E4 is fetched as for one killed a cycle later.
+  logic e4_miss;
+
+  assign e4_miss = e4_valid_q && e4_cacheable_miss;
+
   always_comb begin
     outcome      = LD_DONE;
     forwarded    = 1'b0;
     miss_valid_o = 1'b0;
     if (e4_is_prefetch) begin
-      miss_valid_o = e4_live && e4_cacheable_miss;
+      miss_valid_o = e4_miss;
     end else if (e4_fault.valid) begin
       outcome = LD_FAULT;
     end else if (e4_q.tlb_miss) begin
@@ -296,7 +303,7 @@ module sfl_dcache_load_pipe
     end else if (e4_conflict_q) begin
       outcome = LD_REPLAY;
     end else if (!e4_hit_q) begin
-      miss_valid_o = e4_live && e4_cacheable_miss;
+      miss_valid_o = e4_miss;
       outcome      = miss_rsp_i.accepted ? LD_WAIT_FILL : LD_WAIT_MSHR_FREE;
     end
   end

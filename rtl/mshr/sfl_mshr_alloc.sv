@@ -25,11 +25,29 @@ module sfl_mshr_alloc
 
   localparam logic [MSHR_LIMIT_W-1:0] Capacity = MSHR_LIMIT_W'(MSHR_COUNT);
   localparam logic [MSHR_LIMIT_W-1:0] PrefetchRoom = MSHR_LIMIT_W'(2);
+  localparam int unsigned RankW = $clog2(REQUESTERS);
+
+  typedef logic [RankW-1:0] rank_t;
+
+  // The store buffer's ownership request is served first, then the load pipes
+  // in order, then the atomics unit. The ownership answer then depends only on
+  // that request and on registers, and never on a load pipe's miss of the
+  // same cycle, which arrives late in the cycle.
+  function automatic int unsigned requester_at(int unsigned position);
+    if (position == 0) begin
+      return REQ_OWN;
+    end else if (position <= LOAD_PIPES) begin
+      return position - 1;
+    end
+    return REQ_AMO;
+  endfunction
 
   logic     [  REQUESTERS-1:0][  MSHR_COUNT-1:0] hit_vector;
-  logic     [  REQUESTERS-1:0]                   hit;
+  logic     [  REQUESTERS-1:0]                   line_live;
   mshr_id_t [  REQUESTERS-1:0]                   hit_id;
   logic     [  REQUESTERS-1:0]                   track_hit;
+  logic     [  REQUESTERS-1:0]                   demand;
+  logic     [  REQUESTERS-1:0]                   hit;
   logic     [  REQUESTERS-1:0]                   want;
   logic     [  REQUESTERS-1:0][  REQUESTERS-1:0] same_line;
   logic     [  REQUESTERS-1:0]                   leader;
@@ -43,12 +61,16 @@ module sfl_mshr_alloc
   logic     [MSHR_LIMIT_W-1:0]                   in_use;
   logic     [MSHR_LIMIT_W-1:0]                   cap;
   logic     [MSHR_LIMIT_W-1:0]                   avail;
+  logic     [  REQUESTERS-1:0]                   room_at;
+  logic     [  REQUESTERS-1:0]                   prefetch_room_at;
+  logic     [  REQUESTERS-1:0][  MSHR_COUNT-1:0] slot_at;
+  mshr_id_t [  REQUESTERS-1:0]                   slot_id_at;
   logic     [  REQUESTERS-1:0]                   leader_ok;
-  logic     [  REQUESTERS-1:0][MSHR_LIMIT_W-1:0] leader_rank;
+  rank_t    [  REQUESTERS-1:0]                   leader_rank;
   logic     [  REQUESTERS-1:0][  MSHR_COUNT-1:0] slot_vector;
   mshr_id_t [  REQUESTERS-1:0]                   slot_id;
 
-  // Compare each request with the MSHRs and the tracker
+  // Compare each request line with the MSHRs and the tracker
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
       hit_id[r] = '0;
@@ -64,39 +86,10 @@ module sfl_mshr_alloc
           track_hit[r] = 1'b1;
         end
       end
-      hit[r]  = alive_i && req_valid_i[r] && (hit_vector[r] != '0);
-      want[r] = alive_i && req_valid_i[r] && !hit[r] && !track_hit[r];
-    end
-  end
-
-  // Group same-line requests behind the first one
-  always_comb begin
-    for (int r = 0; r < REQUESTERS; r++) begin
+      line_live[r] = hit_vector[r] != '0;
+      demand[r] = (r == REQ_OWN) || (req_i[r].kind inside {MISS_READ, MISS_OWN});
       for (int j = 0; j < REQUESTERS; j++) begin
         same_line[r][j] = (req_i[r].line == req_i[j].line);
-      end
-    end
-    for (int r = 0; r < REQUESTERS; r++) begin
-      leader[r] = want[r];
-      for (int j = 0; j < r; j++) begin
-        if (want[j] && same_line[r][j]) begin
-          leader[r] = 1'b0;
-        end
-      end
-    end
-    for (int r = 0; r < REQUESTERS; r++) begin
-      group_read[r]   = 1'b0;
-      group_own[r]    = 1'b0;
-      group_unique[r] = 1'b0;
-      group_demand[r] = 1'b0;
-      for (int j = 0; j < REQUESTERS; j++) begin
-        member[r][j] = leader[r] && want[j] && same_line[r][j];
-        if (member[r][j]) begin
-          group_read[r] = group_read[r] || (req_i[j].kind == MISS_READ);
-          group_own[r] = group_own[r] || (req_i[j].kind == MISS_OWN);
-          group_unique[r] = group_unique[r] || (req_i[j].kind inside {MISS_OWN, MISS_PREFETCH_WRITE});
-          group_demand[r] = group_demand[r] || (req_i[j].kind inside {MISS_READ, MISS_OWN});
-        end
       end
     end
   end
@@ -116,17 +109,82 @@ module sfl_mshr_alloc
     avail = (cap > in_use) ? cap - in_use : '0;
   end
 
-  // Grant free entries to leaders in priority order
+  // List the room and the free entry for each grant count ahead of the
+  // requests, so that a late request only selects among them
   always_comb begin
-    logic [MSHR_LIMIT_W-1:0] granted;
-    logic [MSHR_LIMIT_W-1:0] room;
-    granted = '0;
+    for (int n = 0; n < REQUESTERS; n++) begin
+      room_at[n] = avail > MSHR_LIMIT_W'(n);
+      prefetch_room_at[n] = avail >= MSHR_LIMIT_W'(n) + PrefetchRoom;
+      slot_id_at[n] = '0;
+      for (int i = 0; i < MSHR_COUNT; i++) begin
+        slot_at[n][i] = free[i] && (free_rank[i] == MSHR_LIMIT_W'(n));
+        if (slot_at[n][i]) begin
+          slot_id_at[n] = slot_id_at[n] | mshr_id_t'(i);
+        end
+      end
+    end
+  end
+
+  // Split live requests into merges and new lines
+  always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      room = avail - granted;
-      leader_ok[r] = leader[r] && (room != '0) && (group_demand[r] || (room >= PrefetchRoom));
+      hit[r]  = alive_i && req_valid_i[r] && line_live[r];
+      want[r] = alive_i && req_valid_i[r] && !line_live[r] && !track_hit[r];
+    end
+  end
+
+  // Group same-line requests behind the first one in service order
+  always_comb begin
+    leader = '0;
+    member = '0;
+    group_read = '0;
+    group_own = '0;
+    group_unique = '0;
+    group_demand = '0;
+    for (int k = 0; k < REQUESTERS; k++) begin
+      int unsigned r;
+      r = requester_at(k);
+      leader[r] = want[r];
+      for (int m = 0; m < k; m++) begin
+        if (want[requester_at(m)] && same_line[r][requester_at(m)]) begin
+          leader[r] = 1'b0;
+        end
+      end
+    end
+    for (int k = 0; k < REQUESTERS; k++) begin
+      int unsigned r;
+      r = requester_at(k);
+      group_demand[r] = demand[r];
+      for (int m = k; m < REQUESTERS; m++) begin
+        int unsigned j;
+        j = requester_at(m);
+        member[r][j] = leader[r] && want[j] && ((m == k) || same_line[r][j]);
+        if (member[r][j]) begin
+          group_read[r] = group_read[r] || (req_i[j].kind == MISS_READ);
+          group_own[r] = group_own[r] || (req_i[j].kind == MISS_OWN);
+          group_unique[r] = group_unique[r] || (req_i[j].kind inside {MISS_OWN, MISS_PREFETCH_WRITE});
+        end
+        if ((m > k) && member[r][j] && demand[j]) begin
+          group_demand[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Grant free entries to leaders in service order
+  always_comb begin
+    rank_t granted;
+    granted = '0;
+    leader_ok = '0;
+    leader_rank = '0;
+    for (int k = 0; k < REQUESTERS; k++) begin
+      int unsigned r;
+      r = requester_at(k);
+      leader_ok[r] = leader[r] && room_at[granted]
+                     && (group_demand[r] || prefetch_room_at[granted]);
       leader_rank[r] = granted;
       if (leader_ok[r]) begin
-        granted = granted + MSHR_LIMIT_W'(1);
+        granted = granted + rank_t'(1);
       end
     end
   end
@@ -134,13 +192,8 @@ module sfl_mshr_alloc
   // Pick the entry of each granted leader
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      slot_id[r] = '0;
-      for (int i = 0; i < MSHR_COUNT; i++) begin
-        slot_vector[r][i] = leader_ok[r] && free[i] && (free_rank[i] == leader_rank[r]);
-        if (slot_vector[r][i]) begin
-          slot_id[r] = slot_id[r] | mshr_id_t'(i);
-        end
-      end
+      slot_vector[r] = slot_at[leader_rank[r]] & {MSHR_COUNT{leader_ok[r]}};
+      slot_id[r] = slot_id_at[leader_rank[r]];
     end
   end
 
@@ -178,18 +231,21 @@ module sfl_mshr_alloc
     end
   end
 
-  // Answer every requester
+  // Answer every requester from its own group leader, which is never behind
+  // it in service order
   always_comb begin
-    for (int r = 0; r < REQUESTERS; r++) begin
+    for (int k = 0; k < REQUESTERS; k++) begin
+      int unsigned r;
+      r = requester_at(k);
       rsp_o[r] = '0;
       if (hit[r]) begin
         rsp_o[r].accepted = 1'b1;
         rsp_o[r].mshr_id  = hit_id[r];
       end else if (want[r]) begin
-        for (int l = 0; l < REQUESTERS; l++) begin
-          if (member[l][r]) begin
-            rsp_o[r].accepted = leader_ok[l];
-            rsp_o[r].mshr_id  = slot_id[l];
+        for (int m = 0; m <= k; m++) begin
+          if (member[requester_at(m)][r]) begin
+            rsp_o[r].accepted = leader_ok[requester_at(m)];
+            rsp_o[r].mshr_id  = slot_id[requester_at(m)];
           end
         end
       end
@@ -212,6 +268,7 @@ module sfl_mshr_alloc
     `SFL_ASSERT_ONEHOT0(a_one_entry_per_line, hit_vector[r])
     `SFL_ASSERT(a_merge_not_tracked, hit[r] |-> !track_hit[r] || entries_i[hit_id[r]].release_wait)
   end
+  `SFL_ASSERT(a_own_kind, req_valid_i[REQ_OWN] |-> (req_i[REQ_OWN].kind == MISS_OWN))
   `SFL_ASSERT(a_alloc_free_only, (alloc_o & ~free) == '0)
   `SFL_ASSERT(a_alloc_under_limit, $countones(alloc_o) <= avail)
 
