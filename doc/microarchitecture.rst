@@ -263,7 +263,14 @@ E3: tags, arbitration and forwarding
 ------------------------------------
 
 ``sfl_dcache`` compares the tags of both candidate sets, chosen by PA[12], with
-the MESI state flops and finds the hit way. The cache keeps no dirty bits,
+their valid bits and finds the hit way. The valid bits of both sets of the tag
+row are read from the MESI state flops in E2 and registered, with the install
+and coherence update of that cycle applied, so E3 selects them by PA[12]
+instead of through the 128-set multiplexer. This register adds no cycle to
+the load. It takes the set multiplexer off the path from the E3 register
+through the tag compare and the macro arbitration to ``drain_accept`` and the
+store buffer. Drain writes are not applied, because they only turn E into M.
+The cache keeps no dirty bits,
 because a line is dirty when it is in M. A way whose state is I never hits, so
 the tag that an MSHR writes at allocation is never matched before the
 install. It then arbitrates the data macros (one macro per bank, PA[4:3], and

@@ -64,8 +64,8 @@ module sfl_dcache
   tag_t                                       tag_write_tag;
 
   // Load pipes
-  set_idx_t    [LOAD_PIPES-1:0]               lookup_set;
-  logic        [LOAD_PIPES-1:0][NUM_WAYS-1:0] lookup_valid;
+  logic        [LOAD_PIPES-1:0][TAG_ROW_W-1:0] lookup_row;
+  logic        [LOAD_PIPES-1:0][SETS/TAG_ROWS-1:0][NUM_WAYS-1:0] lookup_valid;
   logic        [LOAD_PIPES-1:0]               load_read;
   logic        [LOAD_PIPES-1:0][NUM_WAYS-1:0] load_way;
   bank_idx_t   [LOAD_PIPES-1:0]               load_bank;
@@ -148,7 +148,7 @@ module sfl_dcache
       .tag_write_way_i  (tag_write_way),
       .tag_write_tag_i  (tag_write_tag),
       .e3_i             (e3_i[pipe]),
-      .lookup_set_o     (lookup_set[pipe]),
+      .lookup_row_o     (lookup_row[pipe]),
       .way_valid_i      (lookup_valid[pipe]),
       .read_o           (load_read[pipe]),
       .read_way_o       (load_way[pipe]),
@@ -242,7 +242,7 @@ module sfl_dcache
   ) u_state (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .load_set_i        (lookup_set),
+    .load_row_i        (lookup_row),
     .load_valid_o      (lookup_valid),
     .coh_set_i         (coh_lookup_set),
     .coh_state_o       (coh_state),

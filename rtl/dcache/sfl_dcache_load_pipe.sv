@@ -16,8 +16,8 @@ module sfl_dcache_load_pipe
   input  way_t                                      tag_write_way_i,
   input  tag_t                                      tag_write_tag_i,
   input  pipe_e3_t                                  e3_i,
-  output set_idx_t                                  lookup_set_o,
-  input  logic        [ NUM_WAYS-1:0]               way_valid_i,
+  output logic        [TAG_ROW_W-1:0]               lookup_row_o,
+  input  logic        [  RowSets-1:0][NUM_WAYS-1:0] way_valid_i,
   output logic                                      read_o,
   output logic        [ NUM_WAYS-1:0]               read_way_o,
   output bank_idx_t                                 read_bank_o,
@@ -138,12 +138,12 @@ module sfl_dcache_load_pipe
     end
   end
 
-  // Compare the tags of the set that PA[12] picks, with the state flops
-  assign lookup_set_o = e3_i.pa[TagLo-1:LINE_OFF_W];
+  // Compare the tags of the set that PA[12] picks, with its valid bits read in E2
+  assign lookup_row_o = tag_row_q;
   assign set_tags     = e3_tags_q[e3_i.pa[TagLo-1]];
 
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_compare
-    assign hit_way[way] = way_valid_i[way] && (set_tags[way] == e3_i.pa[PA_W-1:TagLo]);
+    assign hit_way[way] = way_valid_i[e3_i.pa[TagLo-1]][way] && (set_tags[way] == e3_i.pa[PA_W-1:TagLo]);
   end
 
   // Request the data macro for a cacheable load with a hit

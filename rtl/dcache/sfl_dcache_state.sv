@@ -4,32 +4,33 @@ module sfl_dcache_state
 #(
   parameter  int unsigned NUM_WAYS = 8,
   localparam int unsigned TreeWays = 1 << $clog2(NUM_WAYS),
-  localparam int unsigned LruBits  = TreeWays - 1
+  localparam int unsigned LruBits  = TreeWays - 1,
+  localparam int unsigned RowSets  = SETS / TAG_ROWS
 ) (
-  input  logic                                         clk_i,
-  input  logic                                         rst_ni,
-  input  set_idx_t      [LOAD_PIPES-1:0]               load_set_i,
-  output logic          [LOAD_PIPES-1:0][NUM_WAYS-1:0] load_valid_o,
-  input  set_idx_t                                     coh_set_i,
-  output mesi_e         [  NUM_WAYS-1:0]               coh_state_o,
-  input  logic                                         coh_update_i,
-  input  set_idx_t                                     coh_update_set_i,
-  input  way_t                                         coh_update_way_i,
-  input  mesi_e                                        coh_update_state_i,
-  input  logic                                         fill_valid_i,
-  input  fill_write_t                                  fill_i,
-  input  logic                                         install_valid_i,
-  input  line_install_t                                install_i,
-  input  set_idx_t      [     BANKS-1:0]               drain_set_i,
-  input  way_t          [     BANKS-1:0]               drain_way_i,
-  output logic          [     BANKS-1:0]               drain_owned_o,
-  input  logic          [     BANKS-1:0]               drain_write_i,
-  input  logic          [LOAD_PIPES-1:0]               touch_valid_i,
-  input  set_idx_t      [LOAD_PIPES-1:0]               touch_set_i,
-  input  way_t          [LOAD_PIPES-1:0]               touch_way_i,
-  input  set_idx_t                                     victim_set_i,
-  output logic          [  NUM_WAYS-1:0]               victim_invalid_o,
-  output logic          [   LruBits-1:0]               victim_lru_o
+  input  logic                                                        clk_i,
+  input  logic                                                        rst_ni,
+  input  logic          [LOAD_PIPES-1:0][TAG_ROW_W-1:0]               load_row_i,
+  output logic          [LOAD_PIPES-1:0][  RowSets-1:0][NUM_WAYS-1:0] load_valid_o,
+  input  set_idx_t                                                    coh_set_i,
+  output mesi_e         [  NUM_WAYS-1:0]                              coh_state_o,
+  input  logic                                                        coh_update_i,
+  input  set_idx_t                                                    coh_update_set_i,
+  input  way_t                                                        coh_update_way_i,
+  input  mesi_e                                                       coh_update_state_i,
+  input  logic                                                        fill_valid_i,
+  input  fill_write_t                                                 fill_i,
+  input  logic                                                        install_valid_i,
+  input  line_install_t                                               install_i,
+  input  set_idx_t      [     BANKS-1:0]                              drain_set_i,
+  input  way_t          [     BANKS-1:0]                              drain_way_i,
+  output logic          [     BANKS-1:0]                              drain_owned_o,
+  input  logic          [     BANKS-1:0]                              drain_write_i,
+  input  logic          [LOAD_PIPES-1:0]                              touch_valid_i,
+  input  set_idx_t      [LOAD_PIPES-1:0]                              touch_set_i,
+  input  way_t          [LOAD_PIPES-1:0]                              touch_way_i,
+  input  set_idx_t                                                    victim_set_i,
+  output logic          [  NUM_WAYS-1:0]                              victim_invalid_o,
+  output logic          [   LruBits-1:0]                              victim_lru_o
 );
 
   `include "sfl_assert.svh"
@@ -69,12 +70,40 @@ module sfl_dcache_state
     return value;
   endfunction
 
-  // Look up the sets of both load pipes
-  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load
-    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
-      assign load_valid_o[pipe][way] = state_q[load_set_i[pipe]][way] != MESI_I;
+  // Read the valid bits of both candidate sets of each load's tag row in E2,
+  // with this cycle's install and coherence update applied, so that E3 gets
+  // them from a register and not through the set multiplexer. Drain writes
+  // are left out, because they only turn E into M.
+  logic [LOAD_PIPES-1:0][RowSets-1:0][NUM_WAYS-1:0] load_valid_d;
+  logic [LOAD_PIPES-1:0][RowSets-1:0][NUM_WAYS-1:0] load_valid_q;
+
+  always_comb begin
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      for (int high = 0; high < RowSets; high++) begin
+        set_idx_t set;
+        set = {(SET_W - TAG_ROW_W)'(high), load_row_i[pipe]};
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          load_valid_d[pipe][high][way] = state_q[set][way] != MESI_I;
+          if (install_valid_i && (install_i.set == set) && (install_i.way == way_t'(way))) begin
+            load_valid_d[pipe][high][way] = install_i.state != MESI_I;
+          end
+          if (coh_update_i && (coh_update_set_i == set) && (coh_update_way_i == way_t'(way))) begin
+            load_valid_d[pipe][high][way] = coh_update_state_i != MESI_I;
+          end
+        end
+      end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q <= '0;
+    end else begin
+      load_valid_q <= load_valid_d;
+    end
+  end
+
+  assign load_valid_o = load_valid_q;
 
   // Look up the coherence port set
   assign coh_state_o = state_q[coh_set_i];
