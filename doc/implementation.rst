@@ -362,6 +362,52 @@ register (-117 ps) and the AMO result (-28 ps). Keeping a store out of every ent
 whose miss is presented in a cycle with a fill error would take the MSHR
 answer off the first of them, and has not been tried.
 
+Load pipe and miss path
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Three groups of failing paths join the data cache or the MSHRs to another
+unit in one cycle. Each was shortened on the data cache and MSHR side, without a
+timing exception and without a cycle added to a load (see the E3, E4 and MSHR
+sections of the microarchitecture).
+
+.. list-table:: Paths between the load pipe, the MSHRs and their neighbors
+   :header-rows: 1
+
+   * - path
+     - what it joins
+     - change
+   * - ``kill_i`` through a load pipe's miss request and the MSHR answer into
+       the store buffer's combining match (-817 ps in the reduced-size run)
+     - the core's kill port, the E4 outcome, the MSHR allocator and the store
+       buffer's ownership miss answer
+     - The allocator grants ``MISS_OWN`` ahead of the load pipes, so the store
+       buffer's answer depends only on its own request and on MSHR registers.
+       The E4 miss request no longer waits for the kill of its cycle.
+   * - the MSHR's miss request to its miss response (-380 ps port to port in
+       the unit run)
+     - E4 of each load pipe, through the allocator, back into the E4 outcome
+       and ``ld_result`` to the LQ
+     - The allocator lists the room and the free entry for every grant count
+       from its registers, so a late request valid only selects among them,
+       and ``kill_i`` no longer reaches the request.
+   * - ``e3_i`` of the data cache (-576 ps in the unit run)
+     - the DTLB's E3 register, through the set multiplexer of the line state,
+       the tag compare and the macro arbitration, into ``drain_accept`` and
+       the store buffer's drain state
+     - The valid bits of both candidate sets are read in E2 and registered,
+       so E3 starts at the tag compare.
+
+The figures in the first column were measured before the changes, the first
+with ``make synth SYNTH_BUILD=min`` on the first form of the registered
+hand-off, the other two with ``make synth SYNTH_TOP=sfl_mshr`` and
+``SYNTH_TOP=sfl_dcache`` on the tree before the hand-off. No synthesis run
+has been made of the changed design, so the slack of these paths after the
+changes is not known, and the MSHR path keeps its request and answer in one
+cycle until a run shows whether it fits. The load-to-use latency stays 4
+cycles on a hit (``lsu_hit_miss``) and 4 cycles when forwarded from the SQ
+(``lsu_forward``), and ``lsu_throughput`` gives 95.1% random and 98.1%
+sequential under RVWMO and 95.4% and 98.1% under TSO, as before the changes.
+
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives
 the whole design as one netlist and did not finish within an hour.
