@@ -366,9 +366,9 @@ Load pipe and miss path
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Three groups of failing paths join the data cache or the MSHRs to another
-unit in one cycle. Each was shortened on the data cache and MSHR side, without a
-timing exception and without a cycle added to a load (see the E3, E4 and MSHR
-sections of the microarchitecture).
+unit in one cycle. Each was shortened on the data cache and MSHR side,
+without a timing exception and without a cycle added to a load (see the E3,
+E4 and MSHR sections of the microarchitecture).
 
 .. list-table:: Paths between the load pipe, the MSHRs and their neighbors
    :header-rows: 1
