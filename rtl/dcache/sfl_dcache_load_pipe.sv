@@ -16,8 +16,8 @@ module sfl_dcache_load_pipe
   input  way_t                                      tag_write_way_i,
   input  tag_t                                      tag_write_tag_i,
   input  pipe_e3_t                                  e3_i,
-  output set_idx_t                                  lookup_set_o,
-  input  logic        [ NUM_WAYS-1:0]               way_valid_i,
+  output logic        [TAG_ROW_W-1:0]               lookup_row_o,
+  input  logic        [  RowSets-1:0][NUM_WAYS-1:0] way_valid_i,
   output logic                                      read_o,
   output logic        [ NUM_WAYS-1:0]               read_way_o,
   output bank_idx_t                                 read_bank_o,
@@ -138,12 +138,12 @@ module sfl_dcache_load_pipe
     end
   end
 
-  // Compare the tags of the set that PA[12] picks, with the state flops
-  assign lookup_set_o = e3_i.pa[TagLo-1:LINE_OFF_W];
+  // Compare the tags of the set that PA[12] picks, with its valid bits read in E2
+  assign lookup_row_o = tag_row_q;
   assign set_tags     = e3_tags_q[e3_i.pa[TagLo-1]];
 
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_compare
-    assign hit_way[way] = way_valid_i[way] && (set_tags[way] == e3_i.pa[PA_W-1:TagLo]);
+    assign hit_way[way] = way_valid_i[e3_i.pa[TagLo-1]][way] && (set_tags[way] == e3_i.pa[PA_W-1:TagLo]);
   end
 
   // Request the data macro for a cacheable load with a hit
@@ -269,12 +269,19 @@ module sfl_dcache_load_pipe
 
   assign e4_cacheable_miss = !e4_fault.valid && !e4_q.tlb_miss && e4_q.cacheable && !e4_hit_q;
 
+  // Send the miss without the kill of this cycle, because the MSHR answer
+  // reaches the LQ in the same cycle and kill_i arrives late. The line of a
+  // load killed in E4 is fetched as for one killed a cycle later.
+  logic e4_miss;
+
+  assign e4_miss = e4_valid_q && e4_cacheable_miss;
+
   always_comb begin
     outcome      = LD_DONE;
     forwarded    = 1'b0;
     miss_valid_o = 1'b0;
     if (e4_is_prefetch) begin
-      miss_valid_o = e4_live && e4_cacheable_miss;
+      miss_valid_o = e4_miss;
     end else if (e4_fault.valid) begin
       outcome = LD_FAULT;
     end else if (e4_q.tlb_miss) begin
@@ -296,7 +303,7 @@ module sfl_dcache_load_pipe
     end else if (e4_conflict_q) begin
       outcome = LD_REPLAY;
     end else if (!e4_hit_q) begin
-      miss_valid_o = e4_live && e4_cacheable_miss;
+      miss_valid_o = e4_miss;
       outcome      = miss_rsp_i.accepted ? LD_WAIT_FILL : LD_WAIT_MSHR_FREE;
     end
   end
