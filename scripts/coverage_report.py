@@ -88,6 +88,26 @@ def parse_record(text):
     return fields, int(match.group(2))
 
 
+def read_misses(path):
+    # Cover points that no test reaches yet: the point's name, then the reason
+    misses = {}
+    if not path.is_file():
+        fail(f"{path} is missing")
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split(None, 1)
+        if len(fields) < 2:
+            fail(f"{path} line {number} is not <cover point> <reason>: {text}")
+        misses[fields[0]] = fields[1]
+    return misses
+
+
+def listed_miss(misses, name):
+    # A point is listed by its full name or by its last name component
+    return next((key for key in (name, name.rsplit(".", 1)[-1]) if key in misses), None)
+
+
 def design_path(name):
     # Keep the repository path of a design file, whatever prefix the file list gave it
     match = re.search(r"(?:^|/)(rtl/.*)$", name)
@@ -144,10 +164,12 @@ def main():
     parser.add_argument("--exclusions", required=True, type=Path)
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--misses", type=Path, default=Path("dv/coverage/cover_misses.txt"))
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
+    misses = read_misses(args.misses)
     if not args.merged.is_file():
         fail(f"{args.merged} is missing")
 
@@ -277,9 +299,21 @@ def main():
     report.append("")
     report.append("cover points")
     for name, source, count in sorted(covers):
-        report.append(f"  {name:<60} {count:>9}  {source}")
+        listed = listed_miss(misses, name)
+        note = "  listed as a known miss" if listed and count == 0 else ""
+        report.append(f"  {name:<60} {count:>9}  {source}{note}")
     if not covers:
         report.append("  none found in the coverage data")
+
+    # Name the listed misses with their reasons, and the listed points now hit
+    names = [name for name, _, _ in covers]
+    stale = [key for key in misses if not any(listed_miss({key: ""}, name) for name in names)]
+    report.append("")
+    report.append(f"cover points listed in {args.misses}")
+    for key, reason in sorted(misses.items()):
+        hits = sum(count for name, _, count in covers if listed_miss({key: ""}, name))
+        state = "missed" if hits == 0 else f"now hit {hits} times, so the line can go"
+        report.append(f"  {key}: {state}, {reason}")
 
     # Judge against the target
     verdicts = []
@@ -289,11 +323,15 @@ def main():
             verdicts.append(f"rtl/ {kind} coverage {value:.1f}% is below the target of {args.target:.0f}%")
     notes = [f"rtl/{unit} {kind} coverage {percent(*units[unit][kind]):.1f}% is below {args.target:.0f}%"
              for unit in sorted(units) for kind in KINDS if percent(*units[unit][kind]) < args.target]
-    unhit = [name for name, _, count in covers if count == 0]
+    unhit = [name for name, _, count in covers if count == 0 and not listed_miss(misses, name)]
+    waived = [name for name, _, count in covers if count == 0 and listed_miss(misses, name)]
     if not covers:
         verdicts.append("no cover point was found in the coverage data")
     if unhit:
-        verdicts.append(f"{len(unhit)} of {len(covers)} cover points were never hit: {' '.join(unhit)}")
+        verdicts.append(f"{len(unhit)} of {len(covers)} cover points were never hit and are not listed: "
+                        f"{' '.join(unhit)}")
+    if stale:
+        verdicts.append(f"{args.misses} lists points that do not exist: {' '.join(stale)}")
 
     report.append("")
     report.extend(f"unit: {note}" for note in notes)
@@ -302,7 +340,8 @@ def main():
     print("\n".join(report))
     if verdicts:
         fail(f"{len(verdicts)} misses against the coverage targets, see {args.out / 'summary.txt'}")
-    print(f"coverage: line and branch coverage of rtl/ meet the target of {args.target:.0f}%, and every cover point was hit")
+    print(f"coverage: line and branch coverage of rtl/ meet the target of {args.target:.0f}%, and every cover point "
+          f"was hit or is listed ({len(waived)} listed misses)")
 
 
 if __name__ == "__main__":

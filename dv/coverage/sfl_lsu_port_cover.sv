@@ -125,6 +125,65 @@ module sfl_lsu_port_cover
   `SFL_COVER(c_snoop_with_fill_beat, snoop_fire && l2_rsp_valid_i && l2_rsp_i.op == L2_RSP_DATA)
   `SFL_COVER(c_snoop_with_kill, snoop_fire && kill_valid_i)
 
+  // Count the walks outstanding
+  logic [WALK_SLOTS-1:0] walk_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_busy_q <= '0;
+    end else begin
+      if (walk_fill_valid_i && walk_fill_ready_o) begin
+        walk_busy_q[walk_fill_i.id] <= 1'b0;
+      end
+      if (walk_req_valid_o && walk_req_ready_i) begin
+        walk_busy_q[walk_req_o.id] <= 1'b1;
+      end
+    end
+  end
+
+  `SFL_COVER(c_walks_outstanding_3, $countones(walk_busy_q) == 3)
+  `SFL_COVER(c_walks_outstanding_4, walk_busy_q == '1)
+
+  // Time each snoop from its acceptance to the first beat of its answer
+  localparam int unsigned SnoopBound = 40;
+  localparam int unsigned SnoopMarkMid = 24;
+  localparam int unsigned SnoopMarkHigh = 32;
+  localparam int unsigned SnoopAgeW = $clog2(SnoopBound + 2);
+
+  logic [SNOOP_MAX-1:0]                snoop_open_q;
+  logic [SNOOP_MAX-1:0][SnoopAgeW-1:0] snoop_age_q;
+  logic                                answer_first;
+  logic                                answer_open_q;
+  logic [SnoopAgeW-1:0]                answer_age;
+
+  assign answer_first = l2_snp_rsp_valid_o && l2_snp_rsp_ready_i && !answer_open_q;
+  assign answer_age   = snoop_age_q[l2_snp_rsp_o.id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_open_q  <= '0;
+      snoop_age_q   <= '0;
+      answer_open_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < SNOOP_MAX; s++) begin
+        if (snoop_open_q[s] && (32'(snoop_age_q[s]) <= SnoopBound)) begin
+          snoop_age_q[s] <= snoop_age_q[s] + SnoopAgeW'(1);
+        end
+      end
+      if (l2_snp_rsp_valid_o && l2_snp_rsp_ready_i) begin
+        answer_open_q <= !l2_snp_rsp_o.last;
+        snoop_open_q[l2_snp_rsp_o.id] <= 1'b0;
+      end
+      if (snoop_fire) begin
+        snoop_open_q[l2_snp_i.id] <= 1'b1;
+        snoop_age_q[l2_snp_i.id]  <= SnoopAgeW'(1);
+      end
+    end
+  end
+
+  `SFL_COVER(c_snoop_answer_at_mid_mark, answer_first && 32'(answer_age) >= SnoopMarkMid)
+  `SFL_COVER(c_snoop_answer_at_high_mark, answer_first && 32'(answer_age) >= SnoopMarkHigh)
+
   // Reconfiguration
   `SFL_COVER(c_apply_ok, cfg_apply_ack_o && cfg_apply_status_o == APPLY_OK)
   `SFL_COVER(c_apply_rejected, cfg_apply_ack_o && cfg_apply_status_o == APPLY_REJECTED)
