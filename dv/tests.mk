@@ -277,3 +277,10 @@ endif
 # Formal harnesses in simulation: the concurrent form of every proof's
 # properties, under random inputs that meet the proofs' assumptions
 TESTS += formal_sva
+
+# Store buffer harness with a line loss allowed in the cycle a word of that
+# line is accepted, which makes the buffer write the entry again
+TESTS += formal_sva_sb_loss_at_accept
+BENCH_formal_sva_sb_loss_at_accept := dv/unit/formal_sva
+TOP_formal_sva_sb_loss_at_accept := tb_formal_sva
+ARGS_formal_sva_sb_loss_at_accept := +sb_loss_at_accept

@@ -9,17 +9,24 @@ FORMAL_TIMEOUT ?= 480
 # minutes beside a synthesis run, so it gets a longer wall-clock limit than
 # the other proofs
 FORMAL_TIMEOUT_sq_drain_prove ?= 1800
+
+# The store buffer proofs unroll the full 16-entry buffer, and each step past
+# the eighth costs minutes, so their depth stays small and their limit is
+# raised for a loaded machine
+FORMAL_TIMEOUT_sb_drain_prove ?= 900
+FORMAL_TIMEOUT_sb_drain_cover ?= 900
 FORMAL_KNOWN_FAILING := $(FORMAL_SRC)/known_failing.txt
 
 # Each proof is <folder>/<task>, or <folder> for a proof without tasks. The
 # folder holds <folder>.sby and the harness. The SQ proof takes longest, so it
 # is listed first to overlap the others under -j2.
-FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
+FORMAL_PROOFS := sq_drain/prove sq_drain/cover sb_drain/prove sb_drain/cover \
+                 amo_own/prove amo_own/cover \
                  fifo/depth2 fifo/depth3 fifo/depth4 fifo/cover \
                  rr_arb/ports4 rr_arb/ports5 rr_arb/cover \
                  oldest_pick/entries4 oldest_pick/entries6 oldest_pick/entries8 oldest_pick/cover \
                  lq_replay/entries4 lq_replay/entries8 lq_replay/cover \
-                 cfg_apply/prove cfg_apply/cover \
+                 cfg_apply/prove cfg_apply/ways cfg_apply/cover \
                  bit_pick/bits12 bit_pick/bits16
 
 formal_name = $(subst /,_,$(1))

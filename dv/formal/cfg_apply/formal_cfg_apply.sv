@@ -18,7 +18,12 @@ module formal_cfg_apply
   input logic                            sb_empty_i,
   input logic     [    MSHR_LIMIT_W-1:0] mshr_busy_count_i,
   input logic                            flush_req_ready_i,
-  input logic     [RELEASE_CREDIT_W-1:0] release_credit_i
+  input logic                            coh_rsp_valid_i,
+  input coh_rsp_t                        coh_rsp_i,
+  input logic     [RELEASE_CREDIT_W-1:0] release_credit_i,
+  input logic                            amo_req_valid_i,
+  input set_idx_t                        watch_set_i,
+  input way_t                            watch_way_i
 );
 
   localparam int unsigned WaitW = $clog2(APPLY_BOUND + 2);
@@ -59,10 +64,10 @@ module formal_cfg_apply
     .flush_req_valid_o(flush_req_valid),
     .flush_req_ready_i(flush_req_ready_i),
     .flush_req_o      (flush_req),
-    .coh_rsp_valid_i  (1'b0),
-    .coh_rsp_i        ('0),
+    .coh_rsp_valid_i  (coh_rsp_valid_i),
+    .coh_rsp_i        (coh_rsp_i),
     .release_credit_i (release_credit_i),
-    .amo_req_valid_i  (1'b0),
+    .amo_req_valid_i  (amo_req_valid_i),
     .flush_pending_o  (flush_pending)
   );
 
@@ -139,6 +144,62 @@ module formal_cfg_apply
     end
   end
 
+  // Keep the ways that were enabled before the apply, and mark its first cycle
+  way_mask_t old_ways_q;
+  way_mask_t leaving_ways;
+  logic      first_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_ways_q   <= reset_cfg.way_enable;
+      first_busy_q <= 1'b0;
+    end else begin
+      first_busy_q <= start;
+      if (start) begin
+        old_ways_q <= active_cfg.way_enable;
+      end
+    end
+  end
+
+  assign leaving_ways = busy_q && !rejected_q ? (old_ways_q & ~sampled_q.way_enable) : '0;
+
+  // Count the flush lines that the L1 holds, and follow one watched (set, way)
+  logic                          flush_fire;
+  logic                          flush_rsp;
+  logic                          flush_names_watch;
+  logic                          rsp_names_watch;
+  logic [RELEASE_CREDIT_W-1:0]   in_flight_q;
+  logic                          watch_in_flight_q;
+  logic                          watch_answered_q;
+  logic                          watch_leaving;
+
+  assign flush_fire        = flush_req_valid && flush_req_ready_i;
+  assign flush_rsp         = coh_rsp_valid_i && (coh_rsp_i.client == COH_CLIENT_FLUSH);
+  assign flush_names_watch = (flush_req.set == watch_set_i) && (flush_req.way == watch_way_i);
+  assign rsp_names_watch   = (coh_rsp_i.line[SET_W-1:0] == watch_set_i) &&
+                             (coh_rsp_i.way == watch_way_i);
+  assign watch_leaving     = leaving_ways[watch_way_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q       <= '0;
+      watch_in_flight_q <= 1'b0;
+      watch_answered_q  <= 1'b0;
+    end else begin
+      in_flight_q <= in_flight_q + RELEASE_CREDIT_W'(flush_fire) - RELEASE_CREDIT_W'(flush_rsp);
+      if (flush_rsp && rsp_names_watch) begin
+        watch_in_flight_q <= 1'b0;
+        watch_answered_q  <= watch_answered_q || !coh_rsp_i.retry;
+      end
+      if (flush_fire && flush_names_watch) begin
+        watch_in_flight_q <= 1'b1;
+      end
+      if (start) begin
+        watch_answered_q <= 1'b0;
+      end
+    end
+  end
+
   // Count the cycles an accepted apply waits with the LSU drained
   logic             drained;
   logic [WaitW-1:0] drained_wait_q;
@@ -149,7 +210,7 @@ module formal_cfg_apply
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drained_wait_q <= '0;
-    end else if (!busy_q || apply_ack || !drained) begin
+    end else if (!busy_q || apply_ack || !drained || (leaving_ways != '0)) begin
       drained_wait_q <= '0;
     end else if (32'(drained_wait_q) <= APPLY_BOUND) begin
       drained_wait_q <= drained_wait_q + 1'b1;
@@ -191,22 +252,55 @@ module formal_cfg_apply
 
   assign held_changed = (held_fields != held_fields_q);
 
+  way_mask_t ways_q;
+  logic      ways_changed;
+  logic      ways_taken_early;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ways_q <= reset_cfg.way_enable;
+    end else begin
+      ways_q <= active_cfg.way_enable;
+    end
+  end
+
+  assign ways_changed     = (active_cfg.way_enable != ways_q);
+  assign ways_taken_early = first_busy_q && (leaving_ways != '0) &&
+                            (active_cfg.way_enable == sampled_q.way_enable);
+
+  // Flush requests name a leaving way of an accepted apply
+  logic flush_leaving;
+
+  assign flush_leaving = busy_q && !rejected_q && !apply_ack && leaving_ways[flush_req.way];
+
 `ifdef FORMAL
   // Start in reset, hold the apply request until the acknowledge and drop it
-  // for a cycle after, keep every way enabled and write nothing in the cycle
-  // the request is sampled
-  logic started_q = 1'b0;
-  logic ack_seen_q = 1'b0;
+  // for a cycle after, write nothing in the cycle the request is sampled,
+  // and answer only flush lines that the L1 holds, watched line included
+  logic     started_q = 1'b0;
+  logic     ack_seen_q = 1'b0;
+  set_idx_t watch_set_q;
+  way_t     watch_way_q;
   always_ff @(posedge clk_i) begin
-    started_q  <= 1'b1;
-    ack_seen_q <= apply_ack;
+    started_q   <= 1'b1;
+    ack_seen_q  <= apply_ack;
+    watch_set_q <= watch_set_i;
+    watch_way_q <= watch_way_i;
   end
   assume property (@(posedge clk_i) started_q || !rst_ni);
   assume property (@(posedge clk_i) !busy_q || apply_ack || apply_req_i || !rst_ni);
   assume property (@(posedge clk_i) !ack_seen_q || !apply_req_i);
+  assume property (@(posedge clk_i) !(start && write_fire));
+`ifdef CFG_WAYS_KEPT
   assume property (@(posedge clk_i) !(write_fire && cfg_req_i.addr == REG_WAY_ENABLE) ||
                                     (cfg_req_i.wdata[NUM_WAYS-1:0] == '1));
-  assume property (@(posedge clk_i) !(start && write_fire));
+`endif
+  assume property (@(posedge clk_i) !flush_rsp || !rsp_names_watch || watch_in_flight_q);
+  assume property (@(posedge clk_i) !flush_rsp || rsp_names_watch ||
+                                    (in_flight_q > RELEASE_CREDIT_W'(watch_in_flight_q)));
+  assume property (@(posedge clk_i) !flush_rsp || leaving_ways[coh_rsp_i.way]);
+  assume property (@(posedge clk_i) 32'(watch_way_i) < NUM_WAYS);
+  assume property (@(posedge clk_i) !started_q || (watch_set_i == watch_set_q && watch_way_i == watch_way_q));
 
   // Check the acknowledge, the stop, the active set and the wait bound
   assert property (@(posedge clk_i) !rst_ni || !apply_ack || busy_q);
@@ -217,28 +311,40 @@ module formal_cfg_apply
   assert property (@(posedge clk_i) !rst_ni || !ack_ok || ack_matches);
   assert property (@(posedge clk_i) !rst_ni || !held_changed || ack_ok);
   assert property (@(posedge clk_i) !rst_ni || 32'(drained_wait_q) <= APPLY_BOUND);
-  assert property (@(posedge clk_i) !rst_ni || !flush_req_valid);
 
-  // Reach a rejected apply and an accepted one that waited for a drain
+  // Check the way mask and the flush
+  assert property (@(posedge clk_i) !rst_ni || !ways_changed || ack_ok || ways_taken_early);
+  assert property (@(posedge clk_i) !rst_ni || !flush_req_valid || flush_leaving);
+  assert property (@(posedge clk_i) !rst_ni || !ack_ok || !watch_leaving || watch_answered_q);
+  assert property (@(posedge clk_i) !rst_ni || !ack_ok || !watch_leaving || !watch_in_flight_q);
+
+  // Reach a rejected apply, an accepted one that waited for a drain, and a
+  // watched line answered during a flush
   logic waited_q = 1'b0;
   always_ff @(posedge clk_i) waited_q <= !start && (waited_q || (busy_q && !drained));
   cover property (@(posedge clk_i) rst_ni && ack_rejected);
   cover property (@(posedge clk_i) rst_ni && ack_ok && waited_q &&
                                    sampled_q.model != reset_cfg.model &&
                                    sampled_q.lq_limit != reset_cfg.lq_limit);
+  cover property (@(posedge clk_i) rst_ni && watch_leaving && watch_answered_q && in_flight_q != '0);
 `else
   // Hold the apply request until the acknowledge and drop it for a cycle
-  // after, keep every way enabled and write nothing in the cycle the request
-  // is sampled
+  // after, write nothing in the cycle the request is sampled, and answer only
+  // flush lines that the L1 holds
   m_apply_held :
   assume property (@(posedge clk_i) disable iff (!rst_ni) busy_q && !apply_ack |-> apply_req_i);
   m_apply_drop :
   assume property (@(posedge clk_i) disable iff (!rst_ni) apply_ack |=> !apply_req_i);
-  m_ways_kept :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-    write_fire && cfg_req_i.addr == REG_WAY_ENABLE |-> cfg_req_i.wdata[NUM_WAYS-1:0] == '1);
   m_no_write_at_start :
   assume property (@(posedge clk_i) disable iff (!rst_ni) start |-> !write_fire);
+  m_watch_answer_held :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_rsp && rsp_names_watch |-> watch_in_flight_q);
+  m_answer_held :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_rsp && !rsp_names_watch |-> in_flight_q > RELEASE_CREDIT_W'(watch_in_flight_q));
+  m_answer_leaving :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) flush_rsp |-> leaving_ways[coh_rsp_i.way]);
 
   // Check the acknowledge, the stop, the active set and the wait bound
   a_ack_in_apply :
@@ -259,8 +365,15 @@ module formal_cfg_apply
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_changed |-> ack_ok);
   a_ack_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(drained_wait_q) <= APPLY_BOUND);
-  a_no_flush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_req_valid);
+
+  // Check the way mask and the flush
+  a_ways_move_at_start_or_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ways_changed |-> ack_ok || ways_taken_early);
+  a_flush_leaving_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_req_valid |-> flush_leaving);
+  a_watch_flushed_before_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_ok && watch_leaving |-> watch_answered_q && !watch_in_flight_q);
 `endif
 
 endmodule

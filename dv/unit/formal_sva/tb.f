@@ -6,6 +6,8 @@
 ../../../rtl/cfg/sfl_cfg.sv
 ../../../rtl/sq/sfl_sq_fwd.sv
 ../../../rtl/sq/sfl_sq.sv
+-F ../../../rtl/sb/sfl_sb.f
+-F ../../../rtl/amo/sfl_amo.f
 ../../formal/fifo/formal_fifo.sv
 ../../formal/rr_arb/formal_rr_arb.sv
 ../../formal/common/formal_lq_queue.sv
@@ -14,4 +16,6 @@
 ../../formal/sq_drain/formal_sq_drain.sv
 ../../formal/bit_pick/formal_bit_pick.sv
 ../../formal/lq_replay/formal_lq_replay.sv
+../../formal/sb_drain/formal_sb_drain.sv
+../../formal/amo_own/formal_amo_own.sv
 tb_formal_sva.sv

@@ -197,8 +197,17 @@ module tb_formal_sva;
   logic                               sb_empty;
   logic        [    MSHR_LIMIT_W-1:0] mshr_busy_count;
   logic                               flush_req_ready;
+  logic                               flush_rsp_valid;
+  coh_rsp_t                           flush_rsp;
   logic        [RELEASE_CREDIT_W-1:0] release_credit;
+  logic                               cfg_amo_req;
+  set_idx_t                           watch_set;
+  way_t                               watch_way;
   logic                               ack_seen;
+  set_idx_t                           flush_set_queue[$];
+  way_t                               flush_way_queue[$];
+  int unsigned                        flush_answers;
+  int unsigned                        apply_flushed;
   int unsigned                        apply_accepted;
   int unsigned                        apply_rejected;
   int unsigned                        apply_waited;
@@ -219,10 +228,28 @@ module tb_formal_sva;
     .sb_empty_i       (sb_empty),
     .mshr_busy_count_i(mshr_busy_count),
     .flush_req_ready_i(flush_req_ready),
-    .release_credit_i (release_credit)
+    .coh_rsp_valid_i  (flush_rsp_valid),
+    .coh_rsp_i        (flush_rsp),
+    .release_credit_i (release_credit),
+    .amo_req_valid_i  (cfg_amo_req),
+    .watch_set_i      (watch_set),
+    .watch_way_i      (watch_way)
   );
 
+  // Keep the flush lines that the L1 holds until they are answered
   always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_set_queue.delete();
+      flush_way_queue.delete();
+    end else if (u_cfg.flush_fire) begin
+      flush_set_queue.push_back(u_cfg.flush_req.set);
+      flush_way_queue.push_back(u_cfg.flush_req.way);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_cfg.flush_rsp && !u_cfg.coh_rsp_i.retry) flush_answers++;
+    if (rst_n && u_cfg.ack_ok && u_cfg.leaving_ways != '0) apply_flushed++;
     if (rst_n && u_cfg.ack_ok) apply_accepted++;
     if (rst_n && u_cfg.ack_rejected) apply_rejected++;
     if (rst_n && u_cfg.busy_q && !u_cfg.apply_ack && !u_cfg.drained) apply_waited++;
@@ -255,7 +282,7 @@ module tb_formal_sva;
       end
       default: begin
         request.addr  = REG_WAY_ENABLE;
-        request.wdata = $urandom | 32'((1 << CfgWays) - 1);
+        request.wdata = ($urandom_range(3) == 0) ? 32'($urandom) : 32'((1 << CfgWays) - 1);
       end
     endcase
     return request;
@@ -282,6 +309,23 @@ module tb_formal_sva;
     mshr_busy_count = drained_phase ? '0 : MSHR_LIMIT_W'($urandom_range(CfgMshrCount));
     flush_req_ready = 1'($urandom_range(1));
     release_credit  = RELEASE_CREDIT_W'($urandom);
+    cfg_amo_req     = ($urandom_range(9) == 0);
+
+    // Answer one held flush line now and then, sometimes with a retry
+    flush_rsp_valid = 1'b0;
+    flush_rsp       = '0;
+    if (flush_set_queue.size() != 0 && $urandom_range(2) == 0) begin
+      int unsigned pick;
+      pick                            = $urandom_range(flush_set_queue.size() - 1);
+      flush_rsp_valid                 = 1'b1;
+      flush_rsp.client                = COH_CLIENT_FLUSH;
+      flush_rsp.retry                 = ($urandom_range(7) == 0);
+      flush_rsp.line[SET_W-1:0]       = flush_set_queue[pick];
+      flush_rsp.way                   = flush_way_queue[pick];
+      flush_rsp.state                 = mesi_e'($urandom_range(3));
+      flush_set_queue.delete(pick);
+      flush_way_queue.delete(pick);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -467,6 +511,283 @@ module tb_formal_sva;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Store buffer drain harness
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SbSeqW = 8;
+  localparam int unsigned SbRunCycles = 700;
+
+  logic                          sb_rst_n;
+  logic                          sb_loss_at_accept;
+  mem_model_e                    sb_model;
+  logic                          sb_write_valid;
+  mop_type_e                     sb_write_type;
+  logic                          sb_write_close;
+  logic                          sb_write_line;
+  logic        [2:0]             sb_write_word;
+  byte_mask_t                    sb_write_mask;
+  logic                          sb_own_ready;
+  logic                          sb_rsp_valid;
+  coh_rsp_t                      sb_rsp;
+  miss_rsp_t                     sb_miss_rsp;
+  mshr_event_t                   sb_fill_done;
+  line_event_t [LOAD_PIPES-1:0]  sb_line_lost;
+  logic                          sb_drain_wait;
+  logic        [     BANKS-1:0]  sb_accept;
+  logic                          sb_watch_line;
+  logic        [2:0]             sb_watch_word;
+  logic        [2:0]             sb_watch_byte;
+  logic        [2:0]             sb_other_word;
+  logic        [2:0]             sb_other_byte;
+  logic        [1:0]             sb_miss_pending;
+  mshr_id_t    [1:0]             sb_miss_id;
+  int unsigned                   sb_run_cycle;
+  int unsigned                   sb_watch_writes[2];
+  int unsigned                   sb_cross_writes;
+  int unsigned                   sb_drained_runs;
+  int unsigned                   sb_lost_owned;
+
+  formal_sb_drain #(
+    .SEQ_W(SbSeqW)
+  ) u_sb (
+    .clk_i          (clk),
+    .rst_ni         (sb_rst_n),
+    .model_i        (sb_model),
+    .write_valid_i  (sb_write_valid),
+    .write_type_i   (sb_write_type),
+    .write_close_i  (sb_write_close),
+    .write_line_i   (sb_write_line),
+    .write_word_i   (sb_write_word),
+    .write_mask_i   (sb_write_mask),
+    .own_req_ready_i(sb_own_ready),
+    .coh_rsp_valid_i(sb_rsp_valid),
+    .coh_rsp_i      (sb_rsp),
+    .own_miss_rsp_i (sb_miss_rsp),
+    .fill_done_i    (sb_fill_done),
+    .fill_error_i   (1'b0),
+    .line_lost_i    (sb_line_lost),
+    .drain_wait_i   (sb_drain_wait),
+    .drain_accept_i (sb_accept),
+    .loss_at_accept_i(sb_loss_at_accept),
+    .watch_line_i   (sb_watch_line),
+    .watch_word_i   (sb_watch_word),
+    .watch_byte_i   (sb_watch_byte),
+    .other_word_i   (sb_other_word),
+    .other_byte_i   (sb_other_byte)
+  );
+
+  // Track the SB's own misses per line, so a line keeps one MSHR
+  always @(posedge clk) begin
+    if (!sb_rst_n) begin
+      sb_miss_pending <= '0;
+    end else begin
+      if (sb_fill_done.valid) begin
+        for (int l = 0; l < 2; l++) begin
+          if (sb_miss_pending[l] && sb_miss_id[l] == sb_fill_done.mshr_id) sb_miss_pending[l] <= 1'b0;
+        end
+      end
+      if (u_sb.miss_fire) begin
+        sb_miss_pending[u_sb.own_miss_req.line[0]] <= 1'b1;
+        sb_miss_id[u_sb.own_miss_req.line[0]]      <= sb_miss_rsp.mshr_id;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sb_rst_n && u_sb.watch_written) sb_watch_writes[sb_model]++;
+    if (sb_rst_n && sb_model == MODEL_TSO && u_sb.watch_written && u_sb.other_written_q != '0)
+      sb_cross_writes++;
+    if (sb_rst_n && u_sb.held_q && u_sb.lost_watch) sb_lost_owned++;
+  end
+
+  // Draw the watched bytes and the mode for a new run
+  task automatic start_sb_run();
+    sb_watch_line = $urandom_range(1);
+    sb_watch_word = 3'($urandom);
+    sb_watch_byte = 3'($urandom);
+    sb_other_word = ($urandom_range(1) == 0) ? sb_watch_word : 3'($urandom);
+    sb_other_byte = 3'($urandom);
+    sb_model      = mem_model_e'($urandom_range(1));
+    sb_run_cycle  = 0;
+  endtask
+
+  // Drive the SQ side and the L1 side of the SB within the harness's rules
+  task automatic drive_sb();
+    logic [BANKS-1:0] rank_ok;
+    logic             chain;
+    sb_run_cycle++;
+
+    // Commit stores until the sequence numbers run low, holding a refused one
+    if (!u_sb.write_held_q) begin
+      sb_write_valid = (32'(u_sb.seq_q) < (1 << SbSeqW) - 2) && ($urandom_range(2) == 0);
+      sb_write_type  = ($urandom_range(9) == 0) ? MOP_FENCE : MOP_STORE;
+      sb_write_close = ($urandom_range(7) == 0);
+      sb_write_line  = $urandom_range(1);
+      sb_write_word  = 3'($urandom);
+      sb_write_mask  = byte_mask_t'($urandom_range(255, 1));
+    end
+
+    // Answer the oldest ownership check, owned while the tracker holds the line
+    sb_own_ready = ($urandom_range(3) != 0);
+    sb_rsp_valid = 1'b0;
+    sb_rsp       = '0;
+    if (u_sb.check_count_q != '0 && $urandom_range(1) == 0) begin
+      sb_rsp_valid  = 1'b1;
+      sb_rsp.client = COH_CLIENT_SB;
+      sb_rsp.retry  = ($urandom_range(7) == 0);
+      sb_rsp.hit    = 1'b1;
+      sb_rsp.way    = way_t'($urandom);
+      sb_rsp.state  = mesi_e'($urandom_range(3));
+      if (u_sb.check_watch_q[0] && u_sb.held_q) sb_rsp.state = MESI_M;
+    end
+
+    // Take misses with one MSHR per line, and fill them later
+    sb_miss_rsp.accepted = ($urandom_range(1) == 0);
+    sb_miss_rsp.mshr_id  = mshr_id_t'($urandom_range(3));
+    if (u_sb.own_miss_valid) begin
+      if (sb_miss_pending[u_sb.own_miss_req.line[0]]) begin
+        sb_miss_rsp.mshr_id = sb_miss_id[u_sb.own_miss_req.line[0]];
+      end else begin
+        sb_miss_rsp.mshr_id = mshr_id_t'(4 * u_sb.own_miss_req.line[0] + $urandom_range(3));
+      end
+    end
+    sb_fill_done = '0;
+    for (int l = 0; l < 2; l++) begin
+      if (!sb_fill_done.valid && sb_miss_pending[l] && $urandom_range(5) == 0) begin
+        sb_fill_done.valid   = 1'b1;
+        sb_fill_done.mshr_id = sb_miss_id[l];
+      end
+    end
+
+    // Accept whole ranks, and under TSO only after whole, finished earlier ranks
+    rank_ok = '0;
+    chain   = 1'b1;
+    for (int r = 0; r < 4; r++) begin
+      logic present;
+      logic finished;
+      logic take;
+      present  = 1'b0;
+      finished = 1'b1;
+      for (int b = 0; b < BANKS; b++) begin
+        if (u_sb.drain.word[b].valid && u_sb.drain.word[b].rank == 2'(r)) begin
+          present = 1'b1;
+          finished &= u_sb.drain.word[b].last;
+        end
+      end
+      take = present && ($urandom_range(3) != 0) && (!u_sb.drain.in_order || chain);
+      rank_ok[r] = take;
+      if (present && !(take && finished)) chain = 1'b0;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      sb_accept[b] = u_sb.drain.word[b].valid && rank_ok[u_sb.drain.word[b].rank];
+    end
+
+    // Lose lines now and then, never the one the SB names busy. A loss in
+    // the cycle a word of its line is accepted is left to the test that
+    // asks for it.
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      sb_line_lost[p].valid = ($urandom_range(39) == 0);
+      sb_line_lost[p].line  = line_addr_t'($urandom_range(1));
+      if (u_sb.busy_line.valid && sb_line_lost[p].line == u_sb.busy_line.line) begin
+        sb_line_lost[p].valid = 1'b0;
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        if (!sb_loss_at_accept && sb_accept[b] && u_sb.drain.word[b].line == sb_line_lost[p].line) begin
+          sb_line_lost[p].valid = 1'b0;
+        end
+      end
+    end
+    sb_drain_wait = ($urandom_range(19) == 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Atomics ownership harness
+  // ---------------------------------------------------------------------------
+  logic                          amo_head_valid;
+  mop_type_e                     amo_head_type;
+  amo_op_e                       amo_head_op;
+  logic                          amo_head_line;
+  logic        [2:0]             amo_head_word;
+  xdata_t                        amo_head_data;
+  logic                          amo_coh_ready;
+  logic                          amo_rsp_valid;
+  coh_rsp_t                      amo_rsp;
+  logic                          amo_release_space;
+  miss_rsp_t                     amo_miss_rsp;
+  mshr_event_t                   amo_fill_done;
+  line_event_t [LOAD_PIPES-1:0]  amo_line_lost;
+  logic                          amo_word_ready;
+  logic                          amo_done_seen;
+  int unsigned                   amo_writes;
+  int unsigned                   amo_sc_writes;
+
+  formal_amo_own u_amo (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .head_valid_i   (amo_head_valid),
+    .head_type_i    (amo_head_type),
+    .head_op_i      (amo_head_op),
+    .head_line_i    (amo_head_line),
+    .head_word_i    (amo_head_word),
+    .head_data_i    (amo_head_data),
+    .coh_req_ready_i(amo_coh_ready),
+    .coh_rsp_valid_i(amo_rsp_valid),
+    .coh_rsp_i      (amo_rsp),
+    .release_space_i(amo_release_space),
+    .miss_rsp_i     (amo_miss_rsp),
+    .fill_done_i    (amo_fill_done),
+    .fill_error_i   (1'b0),
+    .line_lost_i    (amo_line_lost),
+    .word_wr_ready_i(amo_word_ready)
+  );
+
+  always @(posedge clk) begin
+    amo_done_seen <= rst_n && u_amo.head_done;
+    if (rst_n && u_amo.word_fire) amo_writes++;
+    if (rst_n && u_amo.word_fire && amo_head_type == MOP_SC) amo_sc_writes++;
+  end
+
+  // Present a new op once the last one is done, and keep it until then
+  task automatic drive_amo();
+    if (!amo_head_valid || amo_done_seen) begin
+      amo_head_valid = ($urandom_range(2) == 0);
+      case ($urandom_range(2))
+        0: amo_head_type = MOP_AMO;
+        1: amo_head_type = MOP_LR;
+        default: amo_head_type = MOP_SC;
+      endcase
+      amo_head_op   = amo_op_e'($urandom);
+      amo_head_line = $urandom_range(1);
+      amo_head_word = 3'($urandom);
+      amo_head_data = {$urandom, $urandom};
+    end
+    amo_coh_ready     = ($urandom_range(3) != 0);
+    amo_release_space = ($urandom_range(1) == 0);
+    amo_word_ready    = ($urandom_range(2) != 0);
+    amo_rsp_valid     = 1'b0;
+    amo_rsp           = '0;
+    if (u_amo.asked_q && $urandom_range(1) == 0) begin
+      amo_rsp_valid  = 1'b1;
+      amo_rsp.client = COH_CLIENT_AMO;
+      amo_rsp.retry  = ($urandom_range(7) == 0);
+      amo_rsp.hit    = ($urandom_range(3) != 0);
+      amo_rsp.state  = mesi_e'($urandom_range(3));
+      amo_rsp.way    = way_t'($urandom);
+      amo_rsp.data   = {16{$urandom}};
+    end
+    amo_miss_rsp.accepted = ($urandom_range(1) == 0);
+    amo_miss_rsp.mshr_id  = mshr_id_t'($urandom_range(3));
+    amo_fill_done.valid   = ($urandom_range(3) == 0);
+    amo_fill_done.mshr_id = mshr_id_t'($urandom_range(3));
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      amo_line_lost[p].valid = ($urandom_range(29) == 0);
+      amo_line_lost[p].line  = line_addr_t'($urandom_range(1));
+      if (u_amo.busy_line.valid && amo_line_lost[p].line == u_amo.busy_line.line) begin
+        amo_line_lost[p].valid = 1'b0;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   task automatic check_seen(input string name, input int unsigned count);
@@ -497,6 +818,8 @@ module tb_formal_sva;
     cfg_req       = '0;
     apply_req     = 1'b0;
     ack_seen      = 1'b0;
+    watch_set     = set_idx_t'($urandom);
+    watch_way     = way_t'($urandom_range(CfgWays - 1));
     drive_cfg();
     sq_disp_count     = '0;
     sq_issue_valid    = 1'b0;
@@ -516,13 +839,34 @@ module tb_formal_sva;
     replay_req          = '0;
     replay_entry        = '0;
     replay_sq_idx       = '0;
+    sb_rst_n            = 1'b0;
+    sb_loss_at_accept   = $test$plusargs("sb_loss_at_accept");
+    sb_write_valid      = 1'b0;
+    start_sb_run();
+    drive_sb();
+    sb_write_valid      = 1'b0;
+    amo_head_valid      = 1'b0;
+    drive_amo();
+    amo_head_valid      = 1'b0;
     rst_n               = 1'b0;
     $display("[%0d] reset", cycle);
     repeat (4) @(posedge clk);
     #1;
-    rst_n = 1'b1;
+    rst_n    = 1'b1;
+    sb_rst_n = 1'b1;
 
     for (int unsigned i = 0; i < Cycles; i++) begin
+      // Start a new store buffer run with its own reset, after a drained
+      // buffer was checked
+      if (sb_run_cycle >= SbRunCycles && (u_sb.empty || sb_run_cycle >= 2 * SbRunCycles)) begin
+        if (u_sb.empty && u_sb.watch_last_q != '0) sb_drained_runs++;
+        sb_rst_n       = 1'b0;
+        sb_write_valid = 1'b0;
+        #1;
+        sb_rst_n = 1'b1;
+        start_sb_run();
+      end
+
       // Reset in mid-traffic, and drive the first cycle after it
       if (i == ResetCycle) begin
         $display("[%0d] reset in mid-traffic", cycle);
@@ -535,9 +879,14 @@ module tb_formal_sva;
         cfg_req_valid   = 1'b0;
         apply_req       = 1'b0;
         ack_seen        = 1'b0;
+        sb_rst_n        = 1'b0;
+        sb_write_valid  = 1'b0;
+        amo_head_valid  = 1'b0;
         @(posedge clk);
         #1;
-        rst_n = 1'b1;
+        rst_n    = 1'b1;
+        sb_rst_n = 1'b1;
+        start_sb_run();
       end
 
       // Drive this cycle's inputs, then take the arbiter grants
@@ -550,6 +899,8 @@ module tb_formal_sva;
       #1;
       drive_arbiters_advance();
       drive_sq();
+      drive_sb();
+      drive_amo();
 
       // Sample the acknowledge before the edge
       #6;
@@ -577,11 +928,20 @@ module tb_formal_sva;
     check_seen("cfg applies accepted", apply_accepted);
     check_seen("cfg applies rejected", apply_rejected);
     check_seen("cfg apply cycles waiting on a drain", apply_waited);
+    check_seen("cfg flush lines answered", flush_answers);
+    check_seen("cfg applies acknowledged after a way flush", apply_flushed);
     check_seen("sq stores handed to the store buffer", sq_writes);
     check_seen("sq cycles full", sq_full_cycles);
     check_seen("sq kills of uncommitted stores", sq_kills);
     check_seen("bit picks wrapped past the top bit", bits_wrapped);
     check_seen("lq replays on both load pipes", replay_pairs);
+    check_seen("sb watched byte writes under RVWMO", sb_watch_writes[MODEL_RVWMO]);
+    check_seen("sb watched byte writes under TSO", sb_watch_writes[MODEL_TSO]);
+    check_seen("sb TSO writes after the other line", sb_cross_writes);
+    check_seen("sb runs drained and checked", sb_drained_runs);
+    check_seen("sb owned lines lost", sb_lost_owned);
+    check_seen("amo word writes", amo_writes);
+    check_seen("amo SC writes", amo_sc_writes);
 
     if (failures == 0) begin
       $display("TEST PASSED");
