@@ -1746,7 +1746,8 @@ The requirements ask for 90% of the RTL's lines and 90% of its branches, and
 for the test plan's cover points. ``make coverage`` fails when:
 
 * the line or branch figure of ``rtl/`` is below 90%;
-* a cover point was never hit;
+* a cover point was never hit and is not listed in
+  ``dv/coverage/cover_misses.txt``;
 * a test that is not in ``dv/known_failing.txt`` fails;
 * a step cannot run, for example the bench does not build, a passing test
   wrote no data file, a record or a summary line cannot be parsed, or an
@@ -1951,12 +1952,47 @@ an exclusion, not excluded yet) or as needing a test.
 Cover points
 ~~~~~~~~~~~~
 
-The test plan in this document names no cover points, and the RTL contains
-only the four cover properties of ``sfl_mdp``. ``make coverage`` therefore
-also compiles ``dv/coverage/sfl_lsu_port_cover.sv``, a module of cover
-properties that is bound into ``sfl_lsu`` and reads only its ports. It is
-not part of the shipped RTL and is not in ``make test``. Every point below
-was hit, and a point without a hit fails ``make coverage``.
+The RTL contains only the four cover properties of ``sfl_mdp``. The other
+cover points are concurrent cover properties in modules under
+``dv/coverage``, which ``bind`` places into the units, so the RTL carries no
+testbench hooks. They read only the ports of the unit they are bound into,
+and ``sfl_lsu_corner_cover`` also reads a few ports of ``u_sb`` and ``u_amo``
+from the top level. The file list is ``dv/coverage/cover.f``, and only the
+coverage bench compiles it. Because ``make test`` runs the coverage tests on
+that bench, the points are counted in ``make test`` and reported by ``make
+coverage``.
+
+.. list-table:: Cover modules
+   :header-rows: 1
+
+   * - module
+     - bound into
+     - points
+   * - ``sfl_lsu_port_cover``
+     - ``sfl_lsu``
+     - widths, results, translation, L2 requests, snoops, walks outstanding,
+       snoop answer time, reconfiguration
+   * - ``sfl_lsu_corner_cover``
+     - ``sfl_lsu``
+     - a mode switch while an SC waits, a snoop hits a filling MSHR and the
+       store buffer is full
+   * - ``sfl_lq_cover``
+     - ``sfl_lq``
+     - store address against an overlapping load, invalidation at retire,
+       split load fault after forwarding, forwarding disabled in flight
+   * - ``sfl_dcache_cover``
+     - ``sfl_dcache``
+     - SnpToInvalid in the stages of a hitting load, victim loads around the
+       last fill beat, way flush during a fill
+   * - ``sfl_amo_cover``
+     - ``sfl_amo``
+     - SC at the end of the reservation window
+
+A point that no test reaches is listed in ``dv/coverage/cover_misses.txt``
+with its reason (its name, or the last component of its name, then the
+reason). ``make coverage`` fails on a point that was never hit and is not
+listed, and on a listed name that matches no point. A listed point that is
+hit is reported so that its line can be removed.
 
 .. list-table:: Cover points (``make coverage``)
    :header-rows: 1
@@ -2100,28 +2136,188 @@ was hit, and a point without a hit fails ``make coverage``.
      - A training in its second write, to the store's SSIT entry (``sfl_mdp``)
      - 53
 
-The tests themselves check most of the windows that the test plan asks them
-to reach (for example every gap of ``dr02_store_load_gap`` and every offset
-of ``sr2_stale_tag_fill``). The following points are implied by the test
-plan and the corner cases of the requirements but are not written as cover
-points, because each needs internal state or a relation across several
-ports that a port monitor cannot see without a model of its own:
+The points below are the cases of the test plan and the requirements that
+need unit state. Their hits and tests come from 64 of the 112 coverage tests
+on seed 1, each run alone on a coverage bench built from this tree before
+the victim points were split by offset, so the per-offset victim points
+have no figures yet (that bench had one point at the last beat and one for
+two cycles either side, hit 18 and 51 times, by ``sr2_stale_tag_fill``
+and the random configuration tests). A full ``make coverage`` was not run to
+its end on this tree, so the line and branch figures above are those of the
+earlier run. The points that no test reached are listed in
+``dv/coverage/cover_misses.txt`` with their reasons.
 
-* an older store address issued 4 cycles before to 4 cycles after an
-  overlapping load (``dr02_store_load_gap``);
-* a load of the victim in each cycle from 4 before to 4 after the last fill
-  beat (``sr2_stale_tag_fill``);
-* SnpToInvalid in E1 to E4 of a hitting load (``dr02_snoop_stage``), and an
-  invalidation in the cycle its load retires in TSO (``tso_snoop_at_retire``);
-* a mode switch while an SC waits, a snoop hits a filling MSHR and the store
-  buffer is full;
-* a split load whose first part forwards and whose second part takes a page
-  fault;
-* a way disabled while an MSHR fills into it;
-* forwarding disabled while a forwarded load is in flight;
-* four walks outstanding, and an SC at the end of the 64-cycle reservation
-  window;
-* the largest snoop answer time against the 40-cycle bound.
+.. list-table:: Cover points of the test plan's cases that need unit state
+   :header-rows: 1
+
+   * - point
+     - condition
+     - hits
+     - tests that hit it
+   * - ``c_store_addr_4_before_load``
+     - An older store address in E3 four cycles before an overlapping load reaches E3 (``sfl_lq``)
+     - 1,175
+     - ``dr02_store_load_gap``, ``cfg_fwd_random``, ``cfg_mode_random``, ``cfg_all_random`` and 29 more
+   * - ``c_store_addr_3_before_load``
+     - The same, three cycles before
+     - 1,230
+     - ``dr02_store_load_gap``, ``cfg_fwd_random``, ``dr11_split_late_store``, ``cfg_way_random`` and 31 more
+   * - ``c_store_addr_2_before_load``
+     - The same, two cycles before
+     - 1,171
+     - ``dr02_store_load_gap``, ``cfg_fwd_random``, ``amo_ops``, ``dr11_split_late_store`` and 28 more
+   * - ``c_store_addr_1_before_load``
+     - The same, one cycle before
+     - 1,186
+     - ``dr02_store_load_gap``, ``amo_ops``, ``cfg_fwd_random``, ``cfg_mode_random`` and 30 more
+   * - ``c_store_addr_with_load``
+     - The same, in the load's cycle
+     - 1,049
+     - ``dr02_store_load_gap``, ``amo_ops``, ``cfg_fwd_random``, ``xl_pmp_pma`` and 32 more
+   * - ``c_store_addr_1_after_load``
+     - An older store address in E3 one cycle after an overlapping load
+     - 753
+     - ``dr02_store_load_gap``, ``amo_ops``, ``cfg_fwd_random``, ``cfg_mode_random`` and 31 more
+   * - ``c_store_addr_2_after_load``
+     - The same, two cycles after
+     - 503
+     - ``dr02_store_load_gap``, ``cfg_fwd_random``, ``cfg_way_random``, ``amo_ops`` and 29 more
+   * - ``c_store_addr_3_after_load``
+     - The same, three cycles after
+     - 412
+     - ``dr02_store_load_gap``, ``cfg_fwd_random``, ``cfg_mode_random``, ``cfg_mdp_random`` and 22 more
+   * - ``c_store_addr_4_after_load``
+     - The same, four cycles after
+     - 325
+     - ``dr02_store_load_gap``, ``dr11_split_late_store``, ``cfg_lq_limit_random``, ``cfg_sq_limit_random`` and 23 more
+   * - ``c_victim_load_4_before_last_beat``
+     - A load in E3 to the line that a fill replaces, four cycles before the fill's last beat into that set and way (``sfl_dcache``)
+     - not measured
+     - not measured
+   * - ``c_victim_load_3_before_last_beat``
+     - The same, three cycles before
+     - not measured
+     - not measured
+   * - ``c_victim_load_2_before_last_beat``
+     - The same, two cycles before
+     - not measured
+     - not measured
+   * - ``c_victim_load_1_before_last_beat``
+     - The same, one cycle before
+     - not measured
+     - not measured
+   * - ``c_victim_load_at_last_beat``
+     - The same, in the cycle of the last beat
+     - 18
+     - ``sr2_stale_tag_fill``, ``cfg_lq_limit_random``, ``cfg_way_random``, ``cfg_all_random`` and 3 more
+   * - ``c_victim_load_1_after_last_beat``
+     - The same, one cycle after
+     - not measured
+     - not measured
+   * - ``c_victim_load_2_after_last_beat``
+     - The same, two cycles after
+     - not measured
+     - not measured
+   * - ``c_victim_load_3_after_last_beat``
+     - The same, three cycles after
+     - not measured
+     - not measured
+   * - ``c_victim_load_4_after_last_beat``
+     - The same, four cycles after
+     - not measured
+     - not measured
+   * - ``c_snoop_invalid_in_e1_of_hit``
+     - A SnpToInvalid accepted at the coherence port for the line of a load in E1, which then hits in E4 (``sfl_dcache``)
+     - 1
+     - ``lsu_snoop``
+   * - ``c_snoop_invalid_in_e2_of_hit``
+     - The same, with the load in E2
+     - 10
+     - ``cfg_back_to_back``, ``dr03_snoop_sb_nonhead``, ``cfg_mode_random``, ``cfg_way_random`` and 4 more
+   * - ``c_snoop_invalid_in_e3_of_hit``
+     - The same, with the load in E3
+     - 19
+     - ``dr02_snoop_stage``, ``amo_lrsc``, ``snoop_bound_stack``, ``amo_random`` and 4 more
+   * - ``c_snoop_invalid_in_e4_of_hit``
+     - The same, with the load in E4
+     - 18
+     - ``dr02_snoop_stage``, ``amo_lrsc``, ``lsu_snoop``, ``snoop_bound_stack`` and 2 more
+   * - ``c_tso_lost_at_retire``
+     - Under TSO, a line loss reported in the cycle the retire pointer passes a load that read the line (``sfl_lq``)
+     - 11
+     - ``tso_snoop_at_retire``, ``snoop_bound_stack``, ``cfg_back_to_back``, ``cfg_mode_random``
+   * - ``c_apply_while_sc_waits``
+     - An apply starts while an SC waits at the head of the atomics unit
+     - 3
+     - ``cfg_mode_switch_busy_sc``
+   * - ``c_apply_with_sb_full``
+     - The store buffer refuses a committed store while an apply waits
+     - 2,892
+     - ``cfg_mode_switch_busy``, ``cfg_mode_random``, ``cfg_mode_switch_busy_sc``, ``cfg_sq_limit_random`` and 8 more
+   * - ``c_apply_with_snoop_on_read``
+     - A snoop to a line whose read or upgrade waits for its fill, while an apply waits
+     - 84
+     - ``cfg_way_random``, ``cfg_mode_random``, ``amo_smoke``, ``cfg_all_random`` and 5 more
+   * - ``c_snoop_hits_pending_read``
+     - A snoop to a line whose read or upgrade waits for its fill
+     - 903
+     - ``lsu_snoop``, ``snoop_bound_stack``, ``cfg_all_random``, ``dr03_snoop_sb_nonhead`` and 15 more
+   * - ``c_snoop_hits_filling_read``
+     - A snoop to a line between the two beats of its fill
+     - 0
+     - none (listed as a miss)
+   * - ``c_apply_sc_snoop_sb_full``
+     - An apply acknowledged that started while an SC waited, and during which a snoop hit a waiting read and the store buffer refused a store
+     - 0
+     - none (listed as a miss)
+   * - ``c_apply_sc_snoop_sb_full_same_cycle``
+     - All four of these in one cycle
+     - 0
+     - none (listed as a miss)
+   * - ``c_split_forward_then_page_fault``
+     - The second half of a split load takes a page fault in E3 after its first half was forwarded (``sfl_lq``)
+     - 24
+     - ``xl_split_fault``
+   * - ``c_way_flush_while_filling``
+     - A way flush request for a way that a fill has begun and not yet installed (``sfl_dcache``)
+     - 77
+     - ``cfg_way_disable_fill``, ``cfg_way_random``, ``cfg_reset_mid_flush``, ``cfg_back_to_back``
+   * - ``c_fwd_disable_with_forwarded_load``
+     - Forwarding becomes disabled while a load that was forwarded has not retired (``sfl_lq``)
+     - 21
+     - ``cfg_fwd_disable_inflight``, ``cfg_fwd_random``, ``cfg_all_random``, ``cfg_back_to_back``
+   * - ``c_fwd_disable_with_load_in_pipe``
+     - Forwarding becomes disabled while a load that took the old setting is in E2 or E3
+     - 10
+     - ``cfg_fwd_random``, ``cfg_all_random``
+   * - ``c_walks_outstanding_3``
+     - Three walks outstanding
+     - 3,428
+     - ``xl_walks``, ``xl_sv39_pages``, ``xl_sv48_pages``, ``xl_pmp_pma`` and 2 more
+   * - ``c_walks_outstanding_4``
+     - Four walks outstanding
+     - 6,606
+     - ``xl_walks``, ``xl_pmp_pma``, ``xl_sv39_pages``, ``xl_sv48_pages`` and 1 more
+   * - ``c_sc_in_last_window_cycles``
+     - An SC result in the last four cycles of the 64-cycle reservation window (``sfl_amo``)
+     - 0
+     - none (listed as a miss)
+   * - ``c_sc_succeeds_in_last_window_cycles``
+     - The same, with the SC successful
+     - 0
+     - none (listed as a miss)
+   * - ``c_sc_just_after_window``
+     - An SC result in the four cycles after the window
+     - 10
+     - ``amo_random``, ``snoop_bound_stack``
+   * - ``c_snoop_answer_at_mid_mark``
+     - A snoop answered 24 or more cycles after it was accepted
+     - 52
+     - ``snoop_bound_stack``, ``lsu_snoop``, ``dr03_snoop_sb_nonhead``
+   * - ``c_snoop_answer_at_high_mark``
+     - A snoop answered 32 or more cycles after it was accepted
+     - 3
+     - ``snoop_bound_stack``
 
 Run time
 ~~~~~~~~
@@ -2155,10 +2351,15 @@ assumptions) in the other branch. The test ``formal_sva`` in ``make test``
 runs every harness at the sizes of its proofs (the replay harness at 8
 entries only) in Verilator for 40,000 cycles
 with a reset in mid-traffic, under random inputs that meet the assumptions,
-which Verilator checks as assertions. It fails when a harness never reaches
-its corner case (a full queue, a grant after the longest wait, a pick across
-the wrap, replays on both load pipes, an accepted and a rejected apply, a
-wrapped store hand-off, a kill).
+which Verilator checks as assertions. The store buffer harness there numbers
+its commits with 8 bits instead of 5 and is reset on its own every 700
+cycles or more, once the buffer is empty, so that each run ends in a drain
+check. It fails when a harness never reaches its corner case (a full
+queue, a grant after the longest wait, a pick across the wrap, replays on
+both load pipes, an accepted and a rejected apply, an apply acknowledged
+after a way flush, a wrapped store hand-off, a kill, watched bytes written
+under each mode, a drained store buffer, an owned line lost, an AMO and an
+SC write).
 
 Every clocked harness starts in reset and may be reset again at any step. A cover
 task for each harness shows that the assumptions leave its corner case
@@ -2217,7 +2418,7 @@ also carries the SQ's copy of its head entry.
      - unbounded
      - proved, 5 and 14 s
    * - ``cfg_apply_prove``
-     - ``sfl_cfg``, LQ 16, SQ 12, 4 MSHRs, 4 ways
+     - ``sfl_cfg``, LQ 16, SQ 12, 4 MSHRs, 4 ways, every way kept enabled
      - A rejected apply is acknowledged in *t+1* with ``APPLY_REJECTED`` and
        never stops dispatch. An accepted apply holds ``dispatch_stop`` until
        its acknowledge, which carries ``APPLY_OK`` and the shadow set sampled
@@ -2227,7 +2428,44 @@ also carries the SQ's copy of its head entry.
        cycles. No flush request is made while no way leaves.
      - ``abc pdr``
      - unbounded
-     - proved, 8 s
+     - proved, 66 s
+   * - ``cfg_apply_ways``
+     - the same, with any way mask written, the coherence port answering
+       flush lines (with retries) and the atomics unit asking for the port
+     - The properties above, and: the way mask moves only in the cycle after
+       *t*, to the sampled mask when a way leaves, or at the acknowledge. A
+       flush request names a way that was enabled before the apply and is
+       disabled in the sampled set, and only while the apply waits. At an
+       ``APPLY_OK`` acknowledge every line of a leaving way (one watched set
+       and way, chosen freely) has been answered without retry and none is
+       still in the L1.
+     - ``smtbmc boolector``
+     - 16 steps
+     - no counterexample, 154 s
+   * - ``sb_drain_prove``
+     - ``sfl_sb`` (16 entries, the build size), stores and fences to two lines
+     - Two watched bytes, one in each line, carry the commit's sequence
+       number as data. Every value written into the data arrays for a
+       watched byte was committed to it, and the values of one byte are
+       written in increasing order, so no commit is written twice or out of
+       order. Once the buffer is empty, the last value written to each byte
+       is its last committed one. Under TSO no value of one line is written
+       while an older commit to the other line is unwritten. A word of the
+       watched line is written only while the L1 holds the line: it answered
+       the entry's ownership check with E or M, or the entry's own miss
+       filled, and the line was not lost since.
+     - ``smtbmc boolector``
+     - 10 steps
+     - not in ``make formal``: timed out after 900 s in step 9, which
+       checks the first writes
+   * - ``amo_own_prove``
+     - ``sfl_amo``, AMO, LR and SC on two lines
+     - The unit writes a word only into the line that the L1 last answered
+       as held in E or M for its own lookup, and only while no loss of that
+       line has been reported since.
+     - ``abc pdr``
+     - unbounded
+     - proved, 42 s
    * - ``sq_drain_prove``
      - ``sfl_sq``, 4 entries, aligned doubleword stores
      - Every committed store reaches ``sb_write`` exactly once, in program
@@ -2248,17 +2486,26 @@ also carries the SQ's copy of its head entry.
      - unbounded
      - proved, 4 and 4 s
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
-       ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``
+       ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``,
+       ``sb_drain_cover``, ``amo_own_cover``
      - the harnesses above (FIFO depth 3, 5 ports, 6 and 8 entries)
-     - The corner cases named above are reachable under the assumptions.
-     - ``smtbmc yices``
-     - 12 steps, 20 for the SQ
-     - reached, 2 to 19 s
+     - The corner cases named above are reachable under the assumptions,
+       among them a watched flush line answered during a way flush, both
+       watched bytes written under each mode, and an AMO and an SC write.
+     - ``smtbmc``
+     - 12 steps, 14 for the store buffer and the atomics unit, 16 for the
+       configuration and 20 for the SQ
+     - reached, 7 to 84 s, 434 s for the store buffer
 
-The times are wall-clock seconds of one ``make formal BUILD=<folder> -j2`` run,
-which took 286 seconds in all while other jobs kept the eight-core machine at
-a load of about 24, so they are upper bounds for an idle machine. The SQ
-proof sets the total, because it runs beside all the others.
+The times of the SQ, FIFO, arbiter, age and bit-pick proofs are wall-clock
+seconds of one ``make formal BUILD=<folder> -j2`` run, which took 286
+seconds in all while other jobs kept the eight-core machine at a load of
+about 24, so they are upper bounds for an idle machine. The SQ proof sets
+the total, because it runs beside all the others. The times of the
+configuration, store buffer and atomics proofs come from a later
+``make -j2 formal`` run at a load of 50 to 60. In that run
+``sq_drain_prove`` ran into its 1,800-second limit, so that run failed, and
+``sb_drain_prove``, still in the list then, ran into its 900-second limit.
 
 The harnesses leave these cases out:
 
@@ -2269,9 +2516,14 @@ The harnesses leave these cases out:
   cycle without dispatch, address issue or store data. At 12 entries the same harness did not
   finish within 600 seconds (one of its four properties was proved), so that
   size is not in ``make formal``.
-* The configuration proof keeps every way enabled, so the way flush engine
-  and the coherence port answers are not covered, and it counts the wait
-  bound only from a cycle with every queue drained. It writes no register in
+* ``cfg_apply_prove`` keeps every way enabled. ``cfg_apply_ways`` lets the
+  way mask change, but it is bounded. A way flush sweeps 128 sets, so within
+  its depth no apply that flushes a way reaches its acknowledge, and the
+  acknowledge properties of a flush are checked only in ``formal_sva``,
+  where flush applies run to their end. With the mask changing, ``abc pdr``
+  had not finished after about nine minutes on the loaded machine and was
+  stopped, so the changing mask has no unbounded proof. Both count the wait bound only from
+  a cycle with every queue drained and no way leaving. It writes no register in
   the cycle *t* in which the apply is sampled, because the interface
   specification does not say whether a write accepted in that cycle joins the
   apply. An apply request in the first cycle after reset is taken in the
@@ -2284,6 +2536,33 @@ The harnesses leave these cases out:
   only the selection, the LQ index and the SQ index of each replay, not its
   address, half or bus error.
 * The arbiter harness advances only while a grant is offered.
+* The store buffer proof has no result. The harness unrolls the full
+  16-entry buffer (``SB_DEPTH`` is a package constant), the first write of
+  a watched byte is reached in step 9 (``sb_drain_cover``), and the check of
+  that step did not finish within 900 seconds, so ``sb_drain_prove`` is
+  left out of ``make formal`` (you can run it with
+  ``make formal FORMAL_PROOFS=sb_drain/prove``). Its properties are checked
+  only in ``formal_sva``, whose seed-1 run wrote watched bytes 266 times
+  and checked 37 drained runs. The harness takes no CBO, fill error or
+  load.
+  It follows ownership through the answers that the store buffer sees at
+  its ports, so it shows that the buffer writes only what the L1 reported
+  as held, not that the L1's own state agrees. Under RVWMO it checks the
+  order of each byte, not the order that fences and epochs impose across
+  lines. The environment keeps at most one MSHR per line for the buffer's
+  own misses, accepts whole ranks, under TSO only after whole finished
+  earlier ranks, and reports no loss of the line that ``busy_line_o``
+  names, nor of a line in the cycle in which a word of it is accepted. With
+  that last loss allowed, the buffer writes the entry again and breaks its
+  own TSO check (``formal_sva_sb_loss_at_accept``, known failing), and the
+  interface specification does not say whether such a word reached the line
+  before the snoop read it.
+* The atomics proof takes no CBO, fill error or kill, and holds the store
+  buffer empty. Like the store buffer proof it trusts the L1's answers.
+* The half of exclusive ownership that concerns the L1 itself, that no line
+  is held in M or E after the L1 has answered a SnpToInvalid for it or
+  released it, has no proof. ``sfl_dcache`` with its arrays is too large for
+  a proof of a few minutes, and its state array has no smaller size.
 
 The age-order and replay harnesses share one queue environment
 (``dv/formal/common/formal_lq_queue.sv``). It holds the head and count
