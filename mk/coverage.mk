@@ -3,7 +3,7 @@
 COV_DIR := $(BUILD)/coverage
 COV_BENCH := dv/tests/lsu
 COV_CONFIG := dv/coverage/coverage.vlt
-COV_MONITOR := $(if $(wildcard dv/coverage/cover.f),-F dv/coverage/cover.f,dv/coverage/sfl_lsu_port_cover.sv)
+COV_MONITOR := -F dv/coverage/cover.f
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_TARGET := 90
 
