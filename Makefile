@@ -375,6 +375,14 @@ synth:
 	@exit 1
 endif
 
+ifneq ($(wildcard mk/pnr.mk),)
+include mk/pnr.mk
+else
+pnr:
+	@echo "pnr: FAILED, mk/pnr.mk is missing, so no layout can run" >&2
+	@exit 1
+endif
+
 ifneq ($(wildcard mk/programs.mk),)
 include mk/programs.mk
 else

@@ -47,3 +47,15 @@ export NUM_CORES := $(shell nproc)
 # Flat, ABC gets the whole design as one netlist and does not finish.
 export SYNTH_HIERARCHICAL ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE = 20000
+
+# Layout. A unit has a few hundred to a few thousand ports on a small core,
+# so a low utilization leaves the edge long enough for the pins.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
+
+# Fix hold with 10 ps to spare at CTS and global route, because the
+# extracted parasitics of the routed design differ from the estimates that
+# the repair works on.
+export HOLD_SLACK_MARGIN = 10
