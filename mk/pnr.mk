@@ -37,7 +37,8 @@ pnr: pnr-tools
 # Start from a clean work folder
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)
-	@echo "pnr: $(PNR_TOP) from rtl/builds/$(PNR_BUILD).f in $(PNR_DIR)"
+	@git describe --always --dirty --abbrev=7 > $(PNR_DIR)/tree 2>/dev/null || echo unknown > $(PNR_DIR)/tree
+	@echo "pnr: $(PNR_TOP) from rtl/builds/$(PNR_BUILD).f of tree $$(cat $(PNR_DIR)/tree) in $(PNR_DIR)"
 
 # Run the flow stage by stage
 	@date +%s > $(PNR_DIR)/start_time

@@ -76,7 +76,8 @@ fi
 cells=$(field cells || true)
 macros=$(field macros || true)
 seconds=$(cat "$dir/run_seconds")
-echo "pnr: $top has $cells cells and $macros macros, layout took $((seconds / 60)) min"
+tree=$(cat "$dir/tree" 2>/dev/null || echo unknown)
+echo "pnr: $top has $cells cells and $macros macros, layout of tree $tree took $((seconds / 60)) min"
 
 if [ $failed -ne 0 ]; then
   echo "pnr: FAILED, $top does not meet every layout check" >&2
