@@ -62,10 +62,16 @@ else
   echo "pnr: all $nets signal nets routed"
 fi
 
-# Check the router's DRC count
+# Check the router's DRC count against its violation list
 drc=$(jq -r '.["detailedroute__route__drc_errors"] // empty' "$route_metrics" 2>/dev/null || true)
+drc_report=$dir/reports/asap7/$top/base/5_route_drc.rpt
+listed=$(grep -c "^violation type" "$drc_report" 2>/dev/null || true)
 if ! [[ $drc =~ ^[0-9]+$ ]]; then
   fail "no DRC count in $route_metrics"
+elif [ ! -f "$drc_report" ]; then
+  fail "$drc_report is missing"
+elif [ "$listed" -ne "$drc" ]; then
+  fail "the router counts $drc DRC violations but $drc_report lists $listed"
 elif [ "$drc" -ne 0 ]; then
   fail "$drc DRC violations after detailed routing"
 else
