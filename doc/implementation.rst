@@ -365,3 +365,165 @@ answer off the first of them, and has not been tried.
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives
 the whole design as one netlist and did not finish within an hour.
+
+Layout
+------
+
+The block is laid out unit by unit, because the whole LSU has about 880,000
+cells and a run here routes about 30,000 cells in an hour and needs 18 GB for
+60,000. Each unit runs through the flow's own stages from the same
+``syn/config.mk`` and ``syn/constraints.sdc`` as synthesis, so its ports
+carry the block's port delays. Run:
+
+.. code-block:: sh
+
+   make pnr PNR_TOP=sfl_cfg
+
+``PNR_BUILD=mshr4`` (or any other list in ``rtl/builds``) lays out a unit at
+reduced sizes. The work folder is ``$(BUILD)/pnr/<unit>-<build>``, which is
+deleted and refilled on every run, and each stage writes its own log there
+(``synth.log`` to ``final.log``). The target is not part of CI. The final
+stage stops at the final report and netlist and writes no GDS.
+
+.. list-table:: Stages of ``make pnr``
+   :header-rows: 1
+
+   * - stage
+     - what runs
+     - output
+   * - ``synth`` to ``route``
+     - the flow's synthesis, floorplan, placement, clock tree, global and
+       detailed routing
+     - ``results/asap7/<unit>/base/5_route.odb``
+   * - ``final``
+     - fill, OpenRCX extraction and the flow's final report
+     - ``6_final.odb``, ``6_final.spef``, ``6_final.v``
+   * - signoff
+     - ``syn/pnr/signoff.tcl`` in OpenROAD, with the extracted parasitics
+       and the propagated clock at WC and BC
+     - ``signoff/summary.txt``, ``setup_*.rpt``, ``hold_*.rpt``
+   * - check
+     - ``scripts/pnr_check.sh``
+     - pass or fail, with the figures below
+
+The check fails when a report or one of its lines is missing or cannot be
+parsed, and when any of these is not met:
+
+- every signal net with two or more pins has a routed wire,
+- detailed routing ends with no DRC violation, and the count in the route
+  step's metrics matches the violation report,
+- the worst setup and the worst hold slack are zero or more at WC and at BC.
+
+You can run the signoff and the check again on a finished work folder with
+``make pnr-check PNR_TOP=<unit>``.
+
+.. list-table:: Layout settings in ``syn/config.mk``
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - ``CORE_UTILIZATION``
+     - 40
+     - A unit has hundreds to thousands of ports on a small core, and the
+       pins need the edge length.
+   * - ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
+     - 1, 2 um
+     - square core with room for the power ring
+   * - ``PLACE_DENSITY_LB_ADDON``
+     - 0.20
+     - spreads the cells above the lowest density the placer accepts
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - The repair at CTS and global route works on estimated parasitics,
+       and the extracted ones differ.
+
+The SDC is the synthesis one, unchanged. The input minimum delay of 26 ps is
+shorter than the clock tree latency at the flops, so the hold repair buffers
+the inputs that reach a flop directly.
+
+Layout results
+~~~~~~~~~~~~~~
+
+.. list-table:: Units laid out with ``make pnr PNR_TOP=<unit>``
+   :header-rows: 1
+
+   * - unit and build
+     - cells
+     - routed nets
+     - DRC
+     - setup slack WC / BC
+     - hold slack WC / BC
+     - run time
+     - tree
+   * - ``sfl_cfg``, default
+     - 1,575
+     - 1,621, all routed
+     - 0
+     - +1,360 ps / +1,608 ps
+     - +18.5 ps / +14.8 ps
+     - 39 min
+     - ``600281b``
+
+Gate-level checks
+-----------------
+
+The gate-level checks run on the synthesized netlist of one unit, the
+configuration controller (``sfl_cfg``) of the default build. The netlist of
+the whole LSU (about 880,000 cells at full size and 498,222 in the smallest
+build) is too large to simulate here in reasonable time. Synthesize the unit
+first and then run both checks:
+
+.. code-block:: sh
+
+   make synth SYNTH_TOP=sfl_cfg
+   make gate
+
+``make gate-reset`` and ``make gate-test`` run one check each. Both read
+``$(BUILD)/synth/results/asap7/sfl_cfg/base/1_2_yosys.v`` unless you set
+``GATE_NETLIST``, and both fail when the netlist, Icarus Verilog 13, Yosys
+or Verilator is missing. They are not part of CI.
+
+.. list-table:: Gate-level checks
+   :header-rows: 1
+
+   * - target
+     - simulator and cell models
+     - pass condition
+   * - ``make gate-reset``
+     - Icarus Verilog with the PDK's own ASAP7 cell models, bench
+       ``dv/gate/tb_gate_reset.sv``
+     - Every flop and the reset start at X. After five cycles of reset,
+       every control output is known in each of the 32 cycles that follow.
+   * - ``make gate-test``
+     - Verilator on the one-LSU bench, with the netlist in place of the
+       unit's RTL and every other unit as RTL
+     - the top-level test ``cfg_smoke`` passes (seed 1)
+
+In the reset check the valid, request and count inputs are held idle and
+every data input (``cfg_req_i``, ``coh_rsp_i``) is held at X, so an X that
+leaks from a data bus into control is caught. The control outputs are
+``cfg_req_ready_o``, ``cfg_rsp_valid_o``, ``apply_ack_o``,
+``apply_status_o``, ``active_cfg_o``, ``dispatch_stop_o``,
+``flush_req_valid_o`` and ``flush_pending_o``. The data outputs
+``cfg_rsp_rdata_o`` and ``flush_req_o`` are reported with their unknown bit
+count but do not fail the check.
+
+Verilator does not read the user-defined primitives of the PDK's cell
+models, so ``make gate-test`` builds its cell models from the functions in
+the ASAP7 Liberty files with Yosys. The netlist module is renamed
+``sfl_cfg_netlist``, and ``dv/gate/sfl_cfg.sv`` stands in for the unit with
+its parameters and ports. It stops the build when the parameters are not
+those of the default build. The netlist carries no assertions, so the unit's
+own assertions do not run in this test.
+
+.. list-table:: Gate-level results, ``sfl_cfg`` netlist of the default build (1,235 cells), tree ``f7c05ca``
+   :header-rows: 1
+
+   * - target
+     - result
+   * - ``make gate-reset``
+     - passed, every control output known in all 32 cycles after reset,
+       and no unknown bit on the two data outputs
+   * - ``make gate-test``
+     - ``cfg_smoke`` passed on seed 1

@@ -92,7 +92,7 @@ written in SystemVerilog for the ASAP7 PDK.
 | doc/protocol_model.rst | the Rumur models of the L1-L2 protocol and the rules they settled |
 | doc/verification.rst, doc/verification_units.rst | top-level and unit test plans with status |
 | doc/programs.rst | RV64 test programs and their memory traces |
-| doc/implementation.rst | synthesis flow, constraints and results |
+| doc/implementation.rst | synthesis, layout and gate-level checks, with their results |
 | include/sfl_lsu_regs.h | C register header for the configuration registers |
 
 ## Building and testing
@@ -114,6 +114,8 @@ make lint test elab coverage formal mutants
 | `make litmus` | the litmus tests with 2,500 iterations per form and mode (outside CI) |
 | `make model` | the Rumur protocol models (outside CI) |
 | `make synth` | synthesis and timing of the default build, or of one unit with `SYNTH_TOP=<unit>` (outside CI) |
+| `make pnr` | layout of one unit with `PNR_TOP=<unit>` and optionally `PNR_BUILD=<list>`, failing on an unrouted net, a router DRC violation or negative setup or hold slack at WC or BC (outside CI) |
+| `make gate` | gate-level checks of the `sfl_cfg` netlist: reset from X in Icarus (`make gate-reset`) and cfg_smoke in Verilator (`make gate-test`) (outside CI) |
 | `make programs` | rebuilds the RV64 programs and their traces (outside CI) |
 
 The top-level benches compile the LSU once per parameter set as a Verilator
@@ -123,9 +125,9 @@ The builds in rtl/builds cover LQ 16 and 64, SQ 12 and 48, MSHR 4 and 12,
 4 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4 ways).
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Rumur
-(Debian package rumur) for `make model`, and the OpenROAD flow scripts for
-`make synth`. The requirements name Spike for the reference runs of RV64
-programs. Spike is not served by any package registry reachable here, so the
+(Debian package rumur) for `make model`, the OpenROAD flow scripts for
+`make synth` and `make pnr`, and Icarus Verilog 13 for `make gate-reset`.
+The requirements name Spike for the reference runs of RV64 programs. Spike is not served by any package registry reachable here, so the
 programs run on qemu-riscv64 from Debian's qemu-user, whose CPU log the trace
 converter reads (doc/programs.rst).
 
