@@ -149,6 +149,9 @@ converter reads (doc/programs.rst).
 | line / branch coverage of rtl/ | 90% / 90% | 99.0% / 98.8% after exclusions | `make coverage` |
 | formal proofs | all proved | 15 unbounded proofs and 5 cover checks pass | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -995 ps at full size before the registered SQ hand-off (every failing path starts at the SQ head); -817 ps on the reduced build after it; -1,934 ps before the earlier fixes | `make synth`, `make synth SYNTH_BUILD=min` |
+| layout of `sfl_cfg`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | 0 of 1,621, 0, +1,360 / +18.5 ps at WC and +1,608 / +14.8 ps at BC (1,575 cells, 39 min, tree 600281b) | `make pnr PNR_TOP=sfl_cfg` |
+| gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
+| gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (tree f7c05ca) | `make gate-test` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
@@ -183,7 +186,12 @@ Not built or not run:
   buffer write, reservation hold, SC line lock) can add up to 44 cycles by
   the specification's own figures, against the 40-cycle answer. With all of
   them stacked on one line the largest answer seen is 36 cycles.
-- `make pnr` and the gate-level check are not run.
+- Only the configuration controller has been laid out (`make pnr`). The
+  other units are not yet laid out, and the store buffer (about 120,000
+  cells) and the DTLB (about 75,000) have no build list that shrinks them,
+  because their sizes are package constants.
+- The gate-level checks run on the `sfl_cfg` netlist only, because the
+  whole LSU's netlist is too large to simulate here.
 - Mutants: the rows of every unit run in CI. M024 and M027 (sfl_mshr) are
   proved equivalent with eqy, and two rows are waived without a proof. M014
   (sfl_sb) survives because a load in the one cycle after a store drop can
