@@ -112,6 +112,12 @@ Constraints
      - maximum 781 ps (30%), minimum -26 ps (-1%)
      - The receiver keeps 30% of the cycle. The minimum covers its hold time
        and the clock skew between the blocks.
+   * - every input and output
+     - delays taken from the clock at one flop of the block
+       (``-reference_pin``)
+     - After clock tree synthesis a port sees the same insertion delay as
+       the block's flops, as the neighbouring flops do. Before it the
+       reference adds nothing.
    * - ``rst_ni``
      - false path
      - The reset is released by the core's reset synchronizer, which times it
@@ -438,9 +444,15 @@ You can run the signoff and the check again on a finished work folder with
      - The repair at CTS and global route works on estimated parasitics,
        and the extracted ones differ.
 
-The SDC is the synthesis one, unchanged. The input minimum delay of 26 ps is
-shorter than the clock tree latency at the flops, so the hold repair buffers
-the inputs that reach a flop directly.
+Every port delay is taken from the clock at one flop of the unit
+(``-reference_pin``), because the neighbouring flops hang on the same clock
+tree and see the same insertion delay. Before clock tree synthesis the clock
+is ideal, so the reference changes no synthesis figure (the worst setup and
+hold slacks of ``sfl_cfg`` and ``sfl_mdp`` are the same to the femtosecond
+with and without it). Without it, each input that reaches a flop directly
+needs as much hold delay as the whole clock tree. In the first attempt at
+``sfl_agu`` the hold repair at CTS found 684 such endpoints, down to -147
+ps, and stopped at its buffer limit after 1,318 buffers.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -22,11 +22,27 @@ set input_min [expr {round($clk_period * 0.01)}]
 # edge, for its hold time and the clock skew between the blocks.
 set output_min [expr {-round($clk_period * 0.01)}]
 
+# Time the ports from the clock at one flop of the block rather than from
+# the clock source. The neighbouring flops hang on the same clock tree, so
+# after clock tree synthesis a port sees the insertion delay that the
+# block's own flops see. Without the reference every input that reaches a
+# flop directly needs as much hold delay as the whole tree. Before clock
+# tree synthesis the clock is ideal and the reference adds nothing. A macro
+# clock pin is passed over because the macros have their own clock arcs.
+set io_reference {}
+foreach clock_pin [all_registers -clock_pins] {
+  set master [get_property [get_cells -of_objects $clock_pin] ref_name]
+  if { ![string match "fake*" $master] } {
+    set io_reference $clock_pin
+    break
+  }
+}
+
 # Input and output delays
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $io_max $data_outputs
-set_output_delay -clock clk -min $output_min $data_outputs
+set_input_delay -clock clk -max $io_max -reference_pin $io_reference $data_inputs
+set_input_delay -clock clk -min $input_min -reference_pin $io_reference $data_inputs
+set_output_delay -clock clk -max $io_max -reference_pin $io_reference $data_outputs
+set_output_delay -clock clk -min $output_min -reference_pin $io_reference $data_outputs
 
 # rst_ni is asserted asynchronously and released by the reset synchronizer
 # of the core, which builds the reset tree and times its release against
