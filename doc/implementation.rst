@@ -454,6 +454,75 @@ needs as much hold delay as the whole clock tree. In the first attempt at
 ``sfl_agu`` the hold repair at CTS found 684 such endpoints, down to -147
 ps, and stopped at its buffer limit after 1,318 buffers.
 
+Unit sizes and order
+~~~~~~~~~~~~~~~~~~~~
+
+The units are laid out smallest first. The sizes below come from unit runs of
+``make synth SYNTH_TOP=<unit> SYNTH_BUILD=<build>`` on the RTL of this
+release. The LQ, SQ, MSHRs and cache are taken at the smallest sizes that
+the builds in ``rtl/builds`` support. The store buffer depth (16) and the
+DTLB size (48 entries) are package constants with no build list, so those
+two units can only be laid out at full size.
+
+.. list-table:: Unit runs of ``make synth`` for layout
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells
+     - macros
+     - setup slack, WC
+   * - ``sfl_cfg``
+     - default
+     - 1,235
+     - 0
+     - +1,405 ps
+   * - ``sfl_agu``
+     - default
+     - 5,450
+     - 0
+     - +390 ps
+   * - ``sfl_amo``
+     - default
+     - 5,489
+     - 0
+     - +689 ps
+   * - ``sfl_mdp``
+     - default
+     - 27,827
+     - 3
+     - +303 ps
+   * - ``sfl_sq``
+     - ``sq12``
+     - 41,396
+     - 0
+     - +371 ps
+   * - ``sfl_mshr``
+     - ``mshr4``
+     - 50,747
+     - 0
+     - +3.5 ps
+   * - ``sfl_dcache``
+     - ``ways4``
+     - 57,789
+     - 31
+     - -495 ps (81 endpoints)
+   * - ``sfl_lq``
+     - ``lq16``
+     - 65,705
+     - 0
+     - +186 ps
+   * - ``sfl_dtlb``
+     - default
+     - 77,578
+     - 0
+     - -42 ps (193 endpoints)
+   * - ``sfl_sb``
+     - default
+     - 159,459 (earlier unit run above)
+     - 0
+     - +282 ps
+
 Layout results
 ~~~~~~~~~~~~~~
 
@@ -476,6 +545,12 @@ Layout results
      - +18.5 ps / +14.8 ps
      - 39 min
      - ``600281b``
+
+The ``sfl_cfg`` run was made before the port delays took the flop reference,
+so its ports were timed from the clock source. Its routed design, timed again
+by ``syn/pnr/signoff.tcl`` with the constraints of ``4c48892``, has setup
+slack +1,233 ps at WC and +1,548 ps at BC and hold slack +81.0 ps and
++28.4 ps.
 
 Gate-level checks
 -----------------
