@@ -375,9 +375,9 @@ the whole design as one netlist and did not finish within an hour.
 Layout
 ------
 
-The block is laid out unit by unit, because the whole LSU has about 880,000
-cells and a run here routes about 30,000 cells in an hour and needs 18 GB for
-60,000. Each unit runs through the flow's own stages from the same
+The block is laid out unit by unit, because the whole LSU, with about
+880,000 cells, is far more than one layout run can place and route here.
+Each unit runs through the flow's own stages from the same
 ``syn/config.mk`` and ``syn/constraints.sdc`` as synthesis, so its ports
 carry the block's port delays. Run:
 
@@ -448,8 +448,7 @@ Every port delay is taken from the clock at one flop of the unit
 (``-reference_pin``), because the neighbouring flops hang on the same clock
 tree and see the same insertion delay. Before clock tree synthesis the clock
 is ideal, so the reference changes no synthesis figure (the worst setup and
-hold slacks of ``sfl_cfg`` and ``sfl_mdp`` are the same to the femtosecond
-with and without it). Without it, each input that reaches a flop directly
+hold slacks of ``sfl_cfg`` and ``sfl_mdp`` are unchanged by it). Without it, each input that reaches a flop directly
 needs as much hold delay as the whole clock tree. In the first attempt at
 ``sfl_agu`` the hold repair at CTS found 684 such endpoints, down to -147
 ps, and stopped at its buffer limit after 1,318 buffers.
