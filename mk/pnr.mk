@@ -2,7 +2,7 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 PNR_CONFIG := $(abspath syn/config.mk)
-PNR_TOP ?= sfl_lsu
+PNR_TOP ?=
 PNR_BUILD ?= default
 PNR_DIR := $(abspath $(BUILD)/pnr/$(PNR_TOP)-$(PNR_BUILD))
 PNR_LOGS := $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base
@@ -28,6 +28,7 @@ pnr_target_final := $(PNR_LOGS)/6_report.log $(PNR_RESULTS)/6_final.v
 
 .PHONY: pnr pnr-check pnr-tools
 pnr-tools:
+	@[ -n "$(PNR_TOP)" ] || { echo "pnr: FAILED, name the unit with PNR_TOP=<unit>, because the whole LSU is too large to lay out" >&2; exit 1; }
 	@command -v yosys >/dev/null || { echo "pnr: FAILED, yosys is not installed" >&2; exit 1; }
 	@command -v openroad >/dev/null || { echo "pnr: FAILED, openroad is not installed" >&2; exit 1; }
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: FAILED, no flow in FLOW_HOME=$(FLOW_HOME)" >&2; exit 1; }
