@@ -545,6 +545,11 @@ Layout results
      - 39 min
      - ``600281b``
 
+The other units have not been laid out to the end. The first attempt at
+``sfl_agu`` stopped in CTS at the hold repair's buffer limit (see above), and
+its second attempt, with the flop-referenced port delays, passed CTS with 598
+hold buffers and +300 ps setup slack at WC but has not finished routing.
+
 The ``sfl_cfg`` run was made before the port delays took the flop reference,
 so its ports were timed from the clock source. Its routed design, timed again
 by ``syn/pnr/signoff.tcl`` with the constraints of ``4c48892``, has setup

@@ -186,10 +186,14 @@ Not built or not run:
   buffer write, reservation hold, SC line lock) can add up to 44 cycles by
   the specification's own figures, against the 40-cycle answer. With all of
   them stacked on one line the largest answer seen is 36 cycles.
-- Only the configuration controller has been laid out (`make pnr`). The
-  other units are not yet laid out, and the store buffer (about 120,000
-  cells) and the DTLB (about 75,000) have no build list that shrinks them,
-  because their sizes are package constants.
+- Only the configuration controller has been laid out to the end (`make
+  pnr`), and that run timed the ports from the clock source, before the port
+  delays took the flop reference. The AGU's second attempt had not finished
+  routing, and the other units are not laid out. The store buffer (about
+  160,000 cells in its unit run) and the DTLB (about 78,000) have no build
+  list that shrinks them, because their sizes are package constants. In
+  their unit runs the cache at 4 ways (-495 ps) and the DTLB (-42 ps) miss
+  setup at their ports, and the MSHRs at 4 entries keep only +3.5 ps.
 - The gate-level checks run on the `sfl_cfg` netlist only, because the
   whole LSU's netlist is too large to simulate here.
 - Mutants: the rows of every unit run in CI. M024 and M027 (sfl_mshr) are
