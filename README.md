@@ -149,7 +149,7 @@ converter reads (doc/programs.rst).
 | line / branch coverage of rtl/ | 90% / 90% | 99.0% / 98.8% after exclusions | `make coverage` |
 | formal proofs | all proved | 15 unbounded proofs and 5 cover checks pass | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -995 ps at full size before the registered SQ hand-off (every failing path starts at the SQ head); -817 ps on the reduced build after it; -1,934 ps before the earlier fixes | `make synth`, `make synth SYNTH_BUILD=min` |
-| layout of `sfl_cfg`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | 0 of 1,621, 0, +1,360 / +18.5 ps at WC and +1,608 / +14.8 ps at BC (1,575 cells, 39 min, tree 600281b) | `make pnr PNR_TOP=sfl_cfg` |
+| layout of `sfl_cfg`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | 0 of 1,621, 0, +1,360 / +18.5 ps at WC and +1,608 / +14.8 ps at BC (1,575 cells, 39 min, tree 600281b, ports timed from the clock source); timed again with the flop-referenced port delays of 4c48892: +1,233 / +81.0 ps at WC and +1,548 / +28.4 ps at BC | `make pnr PNR_TOP=sfl_cfg` |
 | gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
 | gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (tree f7c05ca) | `make gate-test` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
