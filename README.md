@@ -92,7 +92,7 @@ written in SystemVerilog for the ASAP7 PDK.
 | doc/protocol_model.rst | the Rumur models of the L1-L2 protocol and the rules they settled |
 | doc/verification.rst, doc/verification_units.rst | top-level and unit test plans with status |
 | doc/programs.rst | RV64 test programs and their memory traces |
-| doc/implementation.rst | synthesis flow, constraints and results |
+| doc/implementation.rst | synthesis, layout and gate-level checks, with their results |
 | include/sfl_lsu_regs.h | C register header for the configuration registers |
 
 ## Building and testing
@@ -114,6 +114,8 @@ make lint test elab coverage formal mutants
 | `make litmus` | the litmus tests with 2,500 iterations per form and mode (outside CI) |
 | `make model` | the Rumur protocol models (outside CI) |
 | `make synth` | synthesis and timing of the default build, or of one unit with `SYNTH_TOP=<unit>` (outside CI) |
+| `make pnr` | layout of one unit with `PNR_TOP=<unit>` and optionally `PNR_BUILD=<list>`, failing on an unrouted net, a router DRC violation or negative setup or hold slack at WC or BC (outside CI) |
+| `make gate` | gate-level checks of the `sfl_cfg` netlist: reset from X in Icarus (`make gate-reset`) and cfg_smoke in Verilator (`make gate-test`) (outside CI) |
 | `make programs` | rebuilds the RV64 programs and their traces (outside CI) |
 
 The top-level benches compile the LSU once per parameter set as a Verilator
@@ -123,9 +125,9 @@ The builds in rtl/builds cover LQ 16 and 64, SQ 12 and 48, MSHR 4 and 12,
 4 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4 ways).
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Rumur
-(Debian package rumur) for `make model`, and the OpenROAD flow scripts for
-`make synth`. The requirements name Spike for the reference runs of RV64
-programs. Spike is not served by any package registry reachable here, so the
+(Debian package rumur) for `make model`, the OpenROAD flow scripts for
+`make synth` and `make pnr`, and Icarus Verilog 13 for `make gate-reset`.
+The requirements name Spike for the reference runs of RV64 programs. Spike is not served by any package registry reachable here, so the
 programs run on qemu-riscv64 from Debian's qemu-user, whose CPU log the trace
 converter reads (doc/programs.rst).
 
@@ -147,6 +149,9 @@ converter reads (doc/programs.rst).
 | line / branch coverage of rtl/ | 90% / 90% | 99.0% / 98.8% after exclusions | `make coverage` |
 | formal proofs | all proved | 15 unbounded proofs and 5 cover checks pass | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -995 ps at full size before the registered SQ hand-off (every failing path starts at the SQ head); -817 ps on the reduced build after it; -1,934 ps before the earlier fixes | `make synth`, `make synth SYNTH_BUILD=min` |
+| layout of `sfl_cfg`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | 0 of 1,621, 0, +1,360 / +18.5 ps at WC and +1,608 / +14.8 ps at BC (1,575 cells, 39 min, tree 600281b, ports timed from the clock source); timed again with the flop-referenced port delays of 4c48892: +1,233 / +81.0 ps at WC and +1,548 / +28.4 ps at BC | `make pnr PNR_TOP=sfl_cfg` |
+| gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
+| gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (tree f7c05ca) | `make gate-test` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
@@ -174,7 +179,16 @@ Not built or not run:
 - The worst-case snoop answer of the specification (cycle 38) is worked out
   by hand and checked by a_snoop_bound in simulation only. There is no
   formal proof of the bound.
-- `make pnr` and the gate-level check are not run.
+- Only the configuration controller has been laid out to the end (`make
+  pnr`), and that run timed the ports from the clock source, before the port
+  delays took the flop reference. The AGU's second attempt had not finished
+  routing, and the other units are not laid out. The store buffer (about
+  160,000 cells in its unit run) and the DTLB (about 78,000) have no build
+  list that shrinks them, because their sizes are package constants. In
+  their unit runs the cache at 4 ways (-495 ps) and the DTLB (-42 ps) miss
+  setup at their ports, and the MSHRs at 4 entries keep only +3.5 ps.
+- The gate-level checks run on the `sfl_cfg` netlist only, because the
+  whole LSU's netlist is too large to simulate here.
 - Mutants: the rows of every unit run in CI. M024 and M027 (sfl_mshr) are
   proved equivalent with eqy, and two rows are waived without a proof. M014
   (sfl_sb) survives because a load in the one cycle after a store drop can
