@@ -268,6 +268,16 @@ recorded owner or a sharer (unless a snoop that took the copy is still open),
 contiguous WriteBack beats, the snoop outcome table, and a snoop answer within
 40 cycles.
 
+The answer time is counted as the interface specification counts its bound.
+It runs from the cycle in which the snoop is first presented on the snoop
+channel, whether or not the LSU takes it then, to the cycle in which the L2
+model accepts the answer's last transfer (the second beat of an answer with
+data). Cycles in which the model holds off the snoop response channel
+(``l2_snp_rsp_valid_o`` high and ``l2_snp_rsp_ready_i`` low) are left out for
+every snoop that is open at the time. The model checks every answer of every
+test this way, and each test that reports a snoop answer takes the figure
+from the model.
+
 Tests
 -----
 
@@ -539,12 +549,15 @@ and of the self-checks on the behavioral LSU.
        loads and the final memory, and the core model checks every SC result
        against the reservation. Reports the worst answer with its case.
      - DR-05, PM-4
-     - seeds 1, 2, 3 and 5 pass, worst answer 36 cycles (seed 2). Seed 4
-       fails since the SQ to store buffer hand-off was registered, listed
-       in ``dv/known_failing.txt``: in the AMO + load + SB round under RVWMO
-       a SnpToInvalid sent 44 cycles after the line's first request is
-       never answered (cycle 17,984). The seed passes on the tree just
-       before that change.
+     - seeds 1, 2, 3 and 5 pass with the answer time of the interface
+       specification, worst answers 33, 37, 35 and 32 cycles. Seed 4 fails since
+       the SQ to store buffer hand-off was registered, listed in
+       ``dv/known_failing.txt``: the AMO + load + SB round under RVWMO
+       that sends its SnpToInvalid 44 cycles after the line's first request
+       does not finish, and the round limit fires in cycle 17,984. At that
+       point the L2 model holds no open or queued snoop, hart 0 has retired
+       no load since cycle 15,000, and the largest answer of the run was 39
+       cycles. The seed passes on the tree just before that change.
    * - ``snoop_bound_stack_mh``, ``snoop_bound_stack_mh_seed2`` to
        ``_seed5``
      - Four-LSU bench. Hart 0 runs eleven of the same combinations in
@@ -558,7 +571,58 @@ and of the self-checks on the behavioral LSU.
        coherence order. The stricter outcome check of
        ``snoop_bound_stack`` is not made here.
      - DR-05
-     - pass on seeds 1 to 5; worst answer 29 cycles (seed 4)
+     - pass on seeds 1 to 5; worst answer 30 cycles (seed 4)
+   * - ``snoop_stack_random_mh``, ``snoop_stack_random_mh_seed2`` to
+       ``_seed10``
+     - Four-LSU bench. Every hart runs 1,200 ops in groups on three shared
+       lines: two to six loads of one line (merged misses), one to four
+       stores, an LR with a store to another line or a load between it and
+       its SC, an AMOSWAP or AMOADD with a load behind it, and a miss to one
+       of twelve cold lines, six of which share a set with a hot line. Every
+       hart runs at an MSHR limit of 1, two harts in TSO and two in RVWMO,
+       and every 250 to 600 cycles one hart after another disables a random
+       set of ways (a way flush under traffic) or enables all of them again.
+       The L2 adds injected snoops (3% of cycles) and a SnpToInvalid right
+       after a quarter of the fills, so snoops meet the after-fill hold, the
+       store buffer, the reservation and the line lock of the same lines.
+       The L2 model checks every answer against the bound, the reference
+       model checks the values, the AMO and LR/SC pairs and the coherence
+       order, and the configuration monitor checks the MSHR limit. Reports
+       the largest answer with its snoop.
+     - DR-05, PM-4
+     - fail on all ten seeds until the snoop hold budget is merged, listed in
+       ``dv/known_failing.txt``. On every seed a SnpToInvalid of a hot line,
+       taken in the cycle it was presented, is still unanswered 41 cycles
+       later, and ``a_snoop_bound`` stops the run in the same cycle (seed 1:
+       hart 1, line 0x3d00000, presented in cycle 449, while a way disable
+       of that hart was in progress). Seed 5 also has an SC that succeeds
+       after a snoop of its line, accepted before its LR's result, was
+       answered (hart 3, cycle 12,053). No run reaches the end, so no
+       largest answer is reported.
+   * - ``snoop_two_sb_lines``, ``snoop_two_sb_lines_seed2``
+     - One LSU. Each round stores all eight words of two lines, one entry
+       per line or alternating entries, into cold lines (the entries wait
+       for their ReadUnique fills) or into lines already owned in M. Both
+       lines are then snooped 0 to 23 cycles after both fills (or after the
+       first commit of an owned line), in TSO and RVWMO, with SnpToInvalid
+       and SnpToShared swapped between the two seeds. Both snoops must be
+       open at once in at least half of the rounds, and each must be
+       answered within the bound.
+     -
+     - pass on seeds 1 and 2; both snoops were open at once in all 48
+       rounds of each seed, worst answer 20 cycles
+   * - ``lrsc_progress_mh``
+     - Four-LSU bench. Every hart runs 40 constrained LR/SC loops that add
+       one to a shared doubleword (LR, then SC of the value read plus one,
+       and again after a back-off of 1 to 8 cycles when the SC fails), and
+       between loops stores to its own word of the same line. Two harts run
+       in TSO and two in RVWMO. Every loop must finish within 2,000 failed
+       SCs, the counter must end exactly 160 above its start value, and the
+       reference model checks each LR/SC pair. Reports the SC failure rate.
+     -
+     - passes: all 160 loops finished, the counter ended exactly 160 higher,
+       7 of 167 SCs failed (4.2%), at most one retry in a loop, largest
+       snoop answer 37 cycles
 
 Litmus tests
 ------------
@@ -1109,6 +1173,17 @@ cycle and operation where each first went wrong.
        by address. A full fence removes the global entry.
      -
      - passes
+   * - ``xl_accessed_on_fault``
+     - Sv39 pages with A and D clear, one page per access: loads, stores,
+       AMOs, LR and SC on read-only, read-write, execute-only and user pages
+       under S without and with SUM or MXR, and under U. After each access
+       has retired or trapped, the leaf must have A set when the access was
+       permitted and A clear when it took a page fault.
+     -
+     - fails until the walk request carries the privilege, SUM, MXR and
+       access type and the walker model checks the leaf before it sets A,
+       listed in ``dv/known_failing.txt``: A is set in all nine leaves whose
+       access faulted (first a store to a read-only page, cycle 167)
    * - ``xl_apply_point``, ``xl_apply_point_seed2`` to ``_seed5``
      - 4,000 random loads and stores over eight pages that two ASIDs map to
        other frames with other permissions. At 70 to 90 random points the
@@ -1683,16 +1758,32 @@ tests on the default build (the runs behind ``make test``).
    * - largest snoop response time
      - every passing test with snoops
      - 40 cycles
-     - 36 cycles (``mh_atomics``, ``snoop_bound_stack_seed2``)
+     - 37 cycles (``mh_atomics``, ``lrsc_progress_mh``,
+       ``snoop_bound_stack_seed2``), in the runs listed under Tests
    * - largest snoop answer with every hold stacked on one line
      - ``snoop_bound_stack`` (seeds 1, 2, 3 and 5)
      - 40 cycles
-     - 36 cycles
+     - 37 cycles
    * - largest snoop answer with the holds stacked on one line, snoops
        sent for another hart's load or store
      - ``snoop_bound_stack_mh`` (seeds 1 to 5)
      - 40 cycles
-     - 29 cycles
+     - 30 cycles
+   * - largest snoop answer with the holds stacked at random on shared lines
+       of four harts, way flushes and an MSHR limit of 1
+     - ``snoop_stack_random_mh`` (seeds 1 to 10)
+     - 40 cycles
+     - not measured, because every seed stops at its first answer above
+       40 cycles
+   * - largest snoop answer with two store buffer lines held at once
+     - ``snoop_two_sb_lines`` (seeds 1 and 2)
+     - 40 cycles
+     - 20 cycles
+   * - SC failure rate of constrained LR/SC increment loops of four harts on
+       one line that the others store to
+     - ``lrsc_progress_mh``
+     - reported only
+     - 7 of 167 SCs failed (4.2%), seed 1
    * - one fully dirty way disabled, L2 at 30 cycles, request to acknowledge
      - ``cfg_smoke``
      - 600 cycles

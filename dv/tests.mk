@@ -277,3 +277,21 @@ endif
 # Formal harnesses in simulation: the concurrent form of every proof's
 # properties, under random inputs that meet the proofs' assumptions
 TESTS += formal_sva
+
+# Snoop holds stacked at random on shared lines of four harts (ten seeds), two
+# snoops held on two store buffer lines, and LR/SC increment loops of four
+# harts on one line
+SNOOP4_TESTS := snoop_stack_random_mh lrsc_progress_mh
+SNOOP_TESTS := snoop_two_sb_lines
+TESTS += $(SNOOP4_TESTS) $(SNOOP_TESTS)
+$(foreach t,$(SNOOP4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
+$(foreach t,$(SNOOP_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
+$(foreach t,$(SNOOP4_TESTS) $(SNOOP_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach s,2 3 4 5 6 7 8 9 10,$(eval $(call seeded_test,snoop_stack_random_mh,$(s))))
+$(eval $(call seeded_test,snoop_two_sb_lines,2))
+
+# Accessed bit of a leaf after a faulting and after a permitted access
+TESTS += xl_accessed_on_fault
+BENCH_xl_accessed_on_fault := dv/tests/lsu
+TOP_xl_accessed_on_fault := sfl_tb_top
+ARGS_xl_accessed_on_fault := +TEST=xl_accessed_on_fault

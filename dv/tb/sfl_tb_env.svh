@@ -380,6 +380,9 @@ class sfl_tb_env;
     if (l2.awaited_expired != 0)
       sfl_tb_log::info($sformatf("l2: %0d snoop answers of I without data from an owner were taken as a clean drop",
                                  l2.awaited_expired));
+    if (l2.snoops_refused != 0)
+      sfl_tb_log::info($sformatf("l2: %0d snoops were not accepted in the cycle they were first presented",
+                                 l2.snoops_refused));
     if (l2.snoops_sent != 0)
       $display("MEASURE largest snoop response time: %0d cycles (budget 40)", l2.max_snoop_response);
     sfl_tb_log::info($sformatf("refmodel: %0d loads checked, %0d stores committed, %0d L2 bytes checked",

@@ -22,6 +22,7 @@ class sfl_tb_l2_knobs;
   int unsigned grant_modified_pct = 30;
   int unsigned awaited_limit = 64;
   bit          awaited_strict = 0;
+  bit          accept_check = 1;
 endclass
 
 typedef enum int {
@@ -65,6 +66,9 @@ typedef struct {
   l2_snp_t         snoop;
   sfl_tb_l2_txn    txn;
   longint unsigned presented;
+  longint unsigned accepted;
+  int unsigned     held_off;
+  bit              overdue;
   bit              answered;
   logic [255:0]    first_beat;
   bit              have_first;
@@ -102,6 +106,7 @@ typedef struct {
   logic [41:0]     line;
   l2_snp_op_e      op;
   longint unsigned presented;
+  int unsigned     held_off;
   int unsigned     wait_cycles;
 } sfl_tb_snoop_wait_t;
 
@@ -127,6 +132,7 @@ class sfl_tb_l2_port;
   bit            snoop_driven;
   int unsigned   rsp_stall_run;
   bit            snp_rsp_ready;
+  longint unsigned reset_cycle;
 
   function new(int index, virtual sfl_lsu_if port);
     hart = index;
@@ -179,6 +185,7 @@ class sfl_tb_l2;
   int unsigned awaited_expired;
   int unsigned max_snoop_response;
   int unsigned snoop_budget = 40;
+  int unsigned snoops_refused;
   longint unsigned last_request_cycle;
 
   function new(sfl_tb_ports port_list, bit loopback, sfl_tb_memory image, sfl_tb_refmodel model);
@@ -287,6 +294,8 @@ class sfl_tb_l2;
     sfl_tb_snoop_t snoop;
     snoop.snoop = '{op: op, addr: line, id: '0};
     snoop.txn = txn;
+    snoop.held_off = 0;
+    snoop.overdue = 0;
     snoop.answered = 0;
     snoop.have_first = 0;
     ports[target].snoop_queue.push_back(snoop);
@@ -558,7 +567,18 @@ class sfl_tb_l2;
 
   function void sample_port(sfl_tb_l2_port port);
     virtual sfl_lsu_if vif = port.vif;
-    if (!vif.rst_n) return;
+    if (!vif.rst_n) begin
+      port.reset_cycle = sfl_tb_log::cycle;
+      return;
+    end
+
+    // Leave out of every open answer the cycles after its presentation in which the snoop response channel is held off
+    if (vif.l2_snp_rsp_valid === 1'b1 && !port.snp_rsp_ready) begin
+      foreach (port.snoop_open[id]) if (port.snoop_open[id].presented < sfl_tb_log::cycle) port.snoop_open[id].held_off++;
+      foreach (port.snoop_queue[i])
+        if (port.snoop_queue[i].presented != 0 && port.snoop_queue[i].presented < sfl_tb_log::cycle)
+          port.snoop_queue[i].held_off++;
+    end
 
     // Response beat accepted
     if (port.rsp_driven && vif.l2_rsp_ready === 1'b1) begin
@@ -581,14 +601,28 @@ class sfl_tb_l2;
       end
     end
 
+    // Require the snoop to be taken in the cycle it is first presented, because the L1 has a slot free
+    if (port.snoop_driven && vif.l2_snp_ready !== 1'b1 && port.snoop_queue[0].presented == sfl_tb_log::cycle &&
+        sfl_tb_log::cycle > port.reset_cycle + 1) begin
+      snoops_refused++;
+      if (knobs.accept_check)
+        sfl_tb_log::error($sformatf("l2 %0d: %s of line %h presented in cycle %0d with %0d of %0d snoops open, not accepted in that cycle",
+                                    port.hart, port.snoop_queue[0].snoop.op.name(), port.snoop_queue[0].snoop.addr,
+                                    sfl_tb_log::cycle, port.snoop_open.size(), SNOOP_MAX));
+    end
+
     // Snoop accepted
     if (port.snoop_driven && vif.l2_snp_ready === 1'b1) begin
       sfl_tb_snoop_t snoop = port.snoop_queue.pop_front();
+      snoop.accepted = sfl_tb_log::cycle;
       port.snoop_open[int'(snoop.snoop.id)] = snoop;
     end
 
     if (vif.l2_req_valid === 1'b1 && vif.l2_req_ready) sample_request(port, vif.l2_req);
     if (vif.l2_snp_rsp_valid === 1'b1) sample_snoop_response(port, vif.l2_snp_rsp, port.snp_rsp_ready);
+    foreach (port.snoop_open[id]) port.snoop_open[id] = watch_open(port.hart, port.snoop_open[id]);
+    if (port.snoop_queue.size() != 0 && port.snoop_queue[0].presented != 0)
+      port.snoop_queue[0] = watch_open(port.hart, port.snoop_queue[0]);
     if (vif.bus_err_valid === 1'b1) begin
       int owed = -1;
       foreach (bus_errors_owed[i]) begin
@@ -732,6 +766,34 @@ class sfl_tb_l2;
     port.acks.push_back(ack);
   endfunction
 
+  // Report a snoop still open at the bound when it happens, because a design assertion may stop the run first
+  function sfl_tb_snoop_t watch_open(int hart, sfl_tb_snoop_t snoop);
+    int unsigned open_cycles = int'(sfl_tb_log::cycle - snoop.presented) - snoop.held_off;
+    string accepted = snoop.accepted == 0 ? "not accepted" : $sformatf("accepted in cycle %0d", snoop.accepted);
+    if (open_cycles == snoop_budget - 2)
+      sfl_tb_log::info($sformatf("l2 %0d: %s of line %h (id %0d) presented in cycle %0d, %s, still unanswered after %0d cycles",
+                                 hart, snoop.snoop.op.name(), snoop.snoop.addr, snoop.snoop.id, snoop.presented,
+                                 accepted, open_cycles));
+    if (open_cycles > snoop_budget && !snoop.overdue) begin
+      snoop.overdue = 1;
+      sfl_tb_log::error($sformatf("l2 %0d: %s of line %h (id %0d) presented in cycle %0d, %s, unanswered after %0d cycles (%0d more held off by the L2), bound %0d",
+                                  hart, snoop.snoop.op.name(), snoop.snoop.addr, snoop.snoop.id, snoop.presented,
+                                  accepted, open_cycles, snoop.held_off, snoop_budget));
+    end
+    return snoop;
+  endfunction
+
+  // Count an answer from the cycle its snoop was presented to the cycle its last transfer was taken
+  function void time_answer(int hart, sfl_tb_snoop_t snoop);
+    int unsigned wait_cycles = int'(sfl_tb_log::cycle - snoop.presented) - snoop.held_off;
+    if (wait_cycles > max_snoop_response) max_snoop_response = wait_cycles;
+    waits.push_back('{hart, snoop.snoop.addr, snoop.snoop.op, snoop.presented, snoop.held_off, wait_cycles});
+    if (wait_cycles > snoop_budget && !snoop.overdue)
+      sfl_tb_log::error($sformatf("l2 %0d: %s of line %h presented in cycle %0d answered after %0d cycles (%0d more held off by the L2), bound %0d",
+                                  hart, snoop.snoop.op.name(), snoop.snoop.addr, snoop.presented, wait_cycles,
+                                  snoop.held_off, snoop_budget));
+  endfunction
+
   function void sample_snoop_response(sfl_tb_l2_port port, l2_snp_rsp_t rsp, bit accepted);
     int hart = port.hart;
     int id = int'(rsp.id);
@@ -742,15 +804,7 @@ class sfl_tb_l2;
       return;
     end
     snoop = port.snoop_open[id];
-    if (!snoop.answered) begin
-      int unsigned wait_cycles = int'(sfl_tb_log::cycle - snoop.presented);
-      snoop.answered = 1;
-      if (wait_cycles > max_snoop_response) max_snoop_response = wait_cycles;
-      waits.push_back('{hart, snoop.snoop.addr, snoop.snoop.op, snoop.presented, wait_cycles});
-      if (wait_cycles > snoop_budget)
-        sfl_tb_log::error($sformatf("l2 %0d: snoop to line %h answered after %0d cycles, budget %0d", hart,
-                                    snoop.snoop.addr, wait_cycles, snoop_budget));
-    end
+    snoop.answered = 1;
     port.snoop_open[id] = snoop;
     if (!accepted) return;
     if (rsp.has_data && !rsp.last) begin
@@ -764,6 +818,7 @@ class sfl_tb_l2;
     if (rsp.has_data && (!snoop.have_first || !rsp.beat))
       sfl_tb_log::error($sformatf("l2 %0d: snoop response id %0d ends without beat 0", hart, id));
     port.snoop_open.delete(id);
+    time_answer(hart, snoop);
     entry = dir(snoop.snoop.addr);
     sfl_tb_log::debug($sformatf("l2 %0d: %s line %h answered %s data %0d, owner %0d sharers %b", hart,
                                 snoop.snoop.op.name(), snoop.snoop.addr, rsp.state.name(), rsp.has_data, entry.owner,

@@ -132,6 +132,9 @@ class sfl_tb_selfcheck;
     l2.knobs.latency = 5;
     l2.knobs.ack_latency = 7;
     l2.knobs.snoop_pct = 3;
+
+    // The agents refuse snoops at random to exercise the snoop queue, which no LSU does
+    l2.knobs.accept_check = 0;
     l2.line_pool = lines;
     foreach (agents[a]) agents[a] = new(a, ports.loops[a], lines);
     foreach (ports.loops[a]) ports.loops[a].rst_n = 1'b0;

@@ -8,6 +8,7 @@ typedef class sfl_tb_mutant_tests;
 typedef class sfl_tb_bound_tests;
 typedef class sfl_tb_fwd_tests;
 typedef class sfl_tb_pressure_tests;
+typedef class sfl_tb_snoop_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -126,6 +127,11 @@ class sfl_tb_tests;
         extension.ideal = ideal;
         extension.run_pressure();
       end
+      "snoop_stack_random_mh", "snoop_two_sb_lines", "lrsc_progress_mh", "lq_snoop_older_result": begin
+        sfl_tb_snoop_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_snoop();
+      end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
       "xl_sv39_pages": xlate_pages(SATP_SV39);
@@ -135,6 +141,7 @@ class sfl_tb_tests;
       "xl_pmp_pma": xlate_pmp_pma();
       "xl_walks": xlate_walks();
       "xl_sfence_asid": xlate_sfence_asid();
+      "xl_accessed_on_fault": xlate_accessed_on_fault();
       "dr10_remap": dr10_remap();
       "sr5_sfence_split_superpage": sr5_sfence_split_superpage();
       "sr6_speculative_dirty": sr6_speculative_dirty();
@@ -1141,3 +1148,4 @@ endclass
 `include "sfl_tb_tests_bounds.svh"
 `include "sfl_tb_tests_fwd.svh"
 `include "sfl_tb_tests_pressure.svh"
+`include "sfl_tb_tests_snoop.svh"

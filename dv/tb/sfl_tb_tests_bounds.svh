@@ -428,7 +428,7 @@ class sfl_tb_bound_tests extends sfl_tb_cfg_tests;
       env.cores[h].knobs.dispatch_idle_pct = 0;
       env.cores[h].knobs.commit_idle_pct = 0;
     end
-    worst_wait = '{hart: 0, line: '0, op: SNP_TO_SHARED, presented: 0, wait_cycles: 0};
+    worst_wait = '{hart: 0, line: '0, op: SNP_TO_SHARED, presented: 0, held_off: 0, wait_cycles: 0};
     start();
     cfg_init();
 

@@ -156,6 +156,74 @@
     finish_run();
   endtask
 
+  // A faulting access leaves A clear in its leaf, and a permitted one sets it
+  task xlate_accessed_on_fault();
+    typedef struct {
+      string      what;
+      pte_flags_t flags;
+      mop_type_e  mtype;
+      priv_e      priv;
+      bit         sum;
+      bit         mxr;
+      bit         permitted;
+    } access_case_t;
+    access_case_t cases[$];
+    sfl_tb_walker walker;
+    logic [63:0] base = 64'h34_0000_0000;
+    int unsigned wrong = 0;
+    new_env();
+    quiet_core(0);
+    walker = xlate_setup(0, SATP_SV39, PRIV_S);
+
+    // List each access with a page of its own whose A and D bits are clear
+    cases.push_back('{"load of a read-only page", pte_flags(1, 0, 0, 0, 0, 0, 0), MOP_LOAD, PRIV_S, 0, 0, 1});
+    cases.push_back('{"store to a read-only page", pte_flags(1, 0, 0, 0, 0, 0, 0), MOP_STORE, PRIV_S, 0, 0, 0});
+    cases.push_back('{"AMO on a read-only page", pte_flags(1, 0, 0, 0, 0, 0, 0), MOP_AMO, PRIV_S, 0, 0, 0});
+    cases.push_back('{"SC on a read-only page", pte_flags(1, 0, 0, 0, 0, 0, 0), MOP_SC, PRIV_S, 0, 0, 0});
+    cases.push_back('{"store to a read-write page", pte_flags(1, 1, 0, 0, 0, 0, 0), MOP_STORE, PRIV_S, 0, 0, 1});
+    cases.push_back('{"load of an execute-only page", pte_flags(0, 0, 1, 0, 0, 0, 0), MOP_LOAD, PRIV_S, 0, 0, 0});
+    cases.push_back('{"LR on an execute-only page", pte_flags(0, 0, 1, 0, 0, 0, 0), MOP_LR, PRIV_S, 0, 0, 0});
+    cases.push_back('{"load of an execute-only page with MXR", pte_flags(0, 0, 1, 0, 0, 0, 0), MOP_LOAD, PRIV_S, 0, 1,
+                      1});
+    cases.push_back('{"S load of a user page", pte_flags(1, 1, 0, 1, 0, 0, 0), MOP_LOAD, PRIV_S, 0, 0, 0});
+    cases.push_back('{"S store to a user page", pte_flags(1, 1, 0, 1, 0, 0, 0), MOP_STORE, PRIV_S, 0, 0, 0});
+    cases.push_back('{"S load of a user page with SUM", pte_flags(1, 1, 0, 1, 0, 0, 0), MOP_LOAD, PRIV_S, 1, 0, 1});
+    cases.push_back('{"U load of a supervisor page", pte_flags(1, 1, 0, 0, 0, 0, 0), MOP_LOAD, PRIV_U, 0, 0, 0});
+    cases.push_back('{"U store to a user page", pte_flags(1, 1, 0, 1, 0, 0, 0), MOP_STORE, PRIV_U, 0, 0, 1});
+    cases.push_back('{"U AMO on a read-only user page", pte_flags(1, 0, 0, 1, 0, 0, 0), MOP_AMO, PRIV_U, 0, 0, 0});
+    foreach (cases[i]) walker.map(base + 64'(i) * 64'h1000, 44'h9_4000 + 44'(i), 0, cases[i].flags, SATP_SV39);
+    start();
+
+    // Run each access alone, then read its leaf back
+    foreach (cases[i]) begin
+      sfl_tb_list_stimulus list = new();
+      sfl_tb_op op;
+      logic [63:0] va = base + 64'(i) * 64'h1000 + 64'($urandom_range(63) * 8);
+      logic [47:0] leaf_at;
+      pte_flags_t flags;
+      walker.cfg.priv = cases[i].priv;
+      walker.cfg.sum = cases[i].sum;
+      walker.cfg.mxr = cases[i].mxr;
+      op = list.add(cases[i].mtype, va, SIZE_D, sfl_tb_random::word(), -1, -1);
+      op.amo_op = AMO_ADD;
+      run_list(0, list);
+      env.wait_quiet(20, 5000);
+      leaf_at = walker.leaf_addr(va, SATP_SV39);
+      flags = walker.memory.read_bytes(leaf_at, 8);
+      sfl_tb_log::info($sformatf("accessed: %s: %s, A %0d D %0d", cases[i].what,
+                                 cases[i].permitted ? string'("permitted") : string'("faults"), flags.a, flags.d));
+      if (flags.a != cases[i].permitted) begin
+        wrong++;
+        sfl_tb_log::error($sformatf("accessed: %s at %h (priv %s, SUM %0d, MXR %0d) %s, but its leaf at %h has A %0d",
+                                    cases[i].what, va, cases[i].priv.name(), cases[i].sum, cases[i].mxr,
+                                    cases[i].permitted ? string'("is permitted") : string'("faults"), leaf_at, flags.a));
+      end
+    end
+    sfl_tb_log::info($sformatf("accessed: %0d of %0d leaves with the wrong A bit, %0d ops trapped", wrong, cases.size(),
+                               env.cores[0].trapped_ops.size()));
+    finish_run();
+  endtask
+
   // A split load forwards its first half and its second half takes a page fault
   task xlate_split_fault();
     sfl_tb_walker walker;
