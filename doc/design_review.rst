@@ -400,3 +400,64 @@ lands. The status column is updated whenever the test suite runs.
        ``sr3_corr_unresolved``, ``dr02_snoop_stage``,
        ``dr02_store_load_gap`` and ``ld_hold_fence_acquire`` pass
        (``make test``); the directed sweep is *not yet run*
+   * - HB-1
+     - Review of the hold budget. Snoop A is presented alone and spends its
+       budget in cycle 23. Snoops B, C and D, presented in A's cycle 23, find
+       no hold. If the snoop unit chose among its slots by readiness, B, C
+       and D would take the coherence port and six data beats of the
+       response channel ahead of A, and A's last beat would move past 40.
+     - high
+     - The snoop unit presents lookups and responses oldest first, by the
+       age of each slot from presentation, so a later snoop never goes
+       ahead of an older one. The specification now states the order.
+     - ``snoop_stack_random_mh`` (ten seeds), ``snoop_bound_stack``,
+       ``a_snoop_bound`` in every test
+     - see the test plan; no proof of the bound exists
+   * - HB-2
+     - Review of the hold budget. The table charges 4 cycles for the return
+       of the last refusal and the forced lookup. A victim or way-flush line
+       that returns data holds the coherence port's read stage for two
+       cycles, and the table does not show whether a forced lookup can wait
+       behind it.
+     - medium
+     - None yet. The snoop client has the first priority at the port, and
+       ``a_snoop_bound`` checks the answer time in every test.
+     - ``cfg_flush_snoop_all``, ``snoop_stack_random_mh`` (a way flush runs
+       in it)
+     - open, listed in the README's known issues
+   * - HB-3
+     - Review of the hold budget. The line lock was bounded at 12 cycles
+       from read to write, while the worst-case table charges one repeat of
+       4 cycles for an AMO or SC write under way. With 12 cycles the worst
+       case would end past 40.
+     - medium
+     - The line lock text now bounds what a forced snoop waits for by the
+       write under way (the word is written at most 3 cycles after the
+       read's answer). The 12-cycle bound stays for snoops within their
+       budget.
+     - ``amo_snoop_lock``, ``snoop_bound_stack``
+     - specification changed; tests as in the test plan
+   * - HB-4
+     - Review of the hold budget. The lock of an AMO or SC starts when the
+       coherence port takes its lookup, before the read's answer. A snoop
+       refused by the reservation in cycle 23 gives way to an SC lookup in
+       cycles 24 to 26. Its forced lookup in cycle 27 meets the SC's lock,
+       and its repeat in cycle 31 can meet it again if the SC's word is not
+       yet written, which would put the answer past 40.
+     - high
+     - None yet. The specification claims one repeat at most, and
+       ``a_snoop_bound`` checks the answer time in every test, but the case
+       has not been built as a directed test and no proof covers it.
+     - ``amo_snoop_lock``, ``lrsc_progress_mh``, ``snoop_stack_random_mh``
+     - open, listed in the README's known issues
+   * - HB-5
+     - Review of the hold budget. The coherence port follows the entries of
+       two store buffer lines. A third snoop on a third line being written
+       would wait under the busy line alone.
+     - low
+     - None needed. The store buffer has at most one partly written entry
+       (``a_one_partial_entry``), and a forced snoop is held only by an
+       entry that has started writing, so the third snoop waits for that
+       entry's last word once at most.
+     - ``snoop_two_sb_lines``, ``snoop_stack_random_mh``
+     - see the test plan

@@ -984,6 +984,10 @@ response's last transfer. A snoop is looked up at the coherence port in cycle
 response is presented in cycle 6, and with data its two beats are presented in
 cycles 9 and 10.
 
+Held snoops are looked up and answered oldest first, by the cycle in which
+each was presented, so a snoop presented later never takes a cycle of the
+coherence port or a beat of the response channel ahead of an older one.
+
 Four holds can send the lookup back, so that the hart finishes using the line
 before the snoop takes it:
 
@@ -1233,7 +1237,9 @@ Line lock
 ~~~~~~~~~
 
 From the read of its line until its word is written, an AMO or a successful
-SC holds the line, at most 12 cycles. An LR holds its line in the same way
+SC holds the line, at most 12 cycles within a snoop's hold budget. A forced
+snoop waits only for a word write under way, which ends at most 3 cycles after
+the read's answer (see Snoop answer time). An LR holds its line in the same way
 from its read until its reservation is set. The read is the coherence port's
 lookup of the op's line, and the lock starts in that cycle. A snoop, eviction
 or way flush of the held line is retried at the coherence port and served
