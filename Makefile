@@ -32,7 +32,7 @@ SIM_JOBS ?= $(NPROC)
 # -O1, the run-once construction code at -O0, and long functions are split so
 # that no single file dominates a parallel compile
 SIM_OPT ?= -O1
-SIM_FLAGS := --main --exe --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+SIM_FLAGS := --cc --exe --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
              --output-split-cfuncs 2000 $(WAIVERS)
 SIM_MAKE_FLAGS = OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) OPT_SLOW=-O0 OBJCACHE=$(OBJCACHE)
 
@@ -265,7 +265,7 @@ endef
 
 # Verilate a bench, or with BENCH_OBJECTS set take the verilated and compiled
 # bench from that build folder, which lets a mutant run relink its own library
-bench_verilate = $(VERILATOR) $(SIM_FLAGS) $(4) $(if $(call model_coverage,$(2)),$(COV_BENCH_FLAGS)) \
+bench_verilate = $(VERILATOR) $(SIM_FLAGS) $(4) $(if $(call model_coverage,$(2)),$(COV_BENCH_FLAGS),--main) \
   -Mdir $(SIM_DIR)/$(1) -o V$(3) --top $(3) -F $(2)/tb.f \
   $(if $(5),$(LIB_SHELL) $(SIM_DIR)/$(5)/sfl_lsu_model.sv)
 bench_copy = rm -rf $(SIM_DIR)/$(1).copy && cp -a $(BENCH_OBJECTS)/sim/$(1) $(SIM_DIR)/$(1).copy && \
@@ -310,9 +310,15 @@ run_one_test = $(if $(call test_coverage,$(1)),mkdir -p $(COV_DIR)/data && rm -f
     $(TEST_DIR)/$(1).result $(call test_seed,$(1)) $(call test_timeout,$(1)) $(ARGS_$(1)) \
     $(if $(call test_coverage,$(1)),+verilator+coverage+file+$(call cov_data,$(1)))
 
+# With KEEP_PASSED=yes a pass newer than the binary and the test list is kept
 define sim_test
 $(TEST_DIR)/$(1).result: $(SIM_DIR)/$(call test_binary_key,$(1))/build.status FORCE | $(BINARY_STATUS)
-	@$(call run_one_test,$(1))
+	@if [ "$(KEEP_PASSED)" = yes ] && [ $$@ -nt $(call test_binary,$(1)) ] && [ $$@ -nt dv/tests.mk ] && \
+	    grep -q '^PASS ' $$@; then \
+	  echo "test: $(1) PASS kept from the run that ended at $$$$(date -r $$@ +%H:%M:%S)"; \
+	else \
+	  $(call run_one_test,$(1)); \
+	fi
 endef
 
 # Rules for every test that make test or make coverage can run

@@ -10,11 +10,11 @@ COV_TARGET := 90
 # The LSU library at the default parameters carries the coverage points, and
 # every test on a bench that links it writes its own data file. make coverage
 # then merges the runs of make test instead of running the tests again. The
-# bench itself takes a coverage flag only so that its main writes the file.
+# bench itself takes a coverage flag and its own main only to write the file.
 COV_MODEL_BENCHES := dv/tests/lsu dv/tests/lsu4
 COV_LIB_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
 COV_LIB_FILES := $(COV_MONITOR)
-COV_BENCH_FLAGS := --coverage-user $(COV_CONFIG)
+COV_BENCH_FLAGS := --coverage-user $(COV_CONFIG) $(abspath dv/tests/model/bench_main.cpp)
 cov_data = $(COV_DIR)/data/$(1).dat
 
 # Every seed-1 test of the one-LSU bench except the long throughput runs,

@@ -118,10 +118,11 @@ prove_equivalent() {
 }
 
 # Every catching test must pass on the unmutated tree first. They run in the
-# main build, which also gives the bench objects that the rows relink.
+# main build, which also gives the bench objects that the rows relink, and a
+# pass of make test on the same binary is kept.
 mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | grep -vx eqy | sort -u)
 echo "mutants: baseline run of ${tests[*]}"
-make -C "$root" test ONLY="${tests[*]}" BUILD="$build" > "$out/baseline.log" 2>&1
+make -C "$root" test ONLY="${tests[*]}" BUILD="$build" KEEP_PASSED=yes > "$out/baseline.log" 2>&1
 baseline_failed=0
 for test_name in "${tests[@]}"; do
   read -r result _ < "$build/tests/$test_name.result" 2>/dev/null || result=MISSING

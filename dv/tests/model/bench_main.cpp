@@ -1,0 +1,27 @@
+// Bench main with coverage
+
+#include "verilated.h"
+#include "Vsfl_tb_top.h"
+
+#include <memory>
+
+int main(int argc, char** argv) {
+  const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
+  context->threads(1);
+  context->commandArgs(argc, argv);
+  const std::unique_ptr<Vsfl_tb_top> top{new Vsfl_tb_top{context.get(), ""}};
+
+  // Simulate until $finish
+  while (!context->gotFinish()) {
+    top->eval();
+    if (!top->eventsPending()) break;
+    context->time(top->nextTimeSlot());
+  }
+
+  // Write the coverage before the final processes. The final process of the
+  // library wrapper deletes the LSU model, whose counters the data refers to.
+  context->coveragep()->write();
+  top->final();
+  context->statsPrintSummary();
+  return 0;
+}
