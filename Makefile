@@ -244,6 +244,9 @@ $(LIB_SHELL): rtl/top/$(TOP).sv dv/tests/model/shell.awk
 
 # One LSU library per parameter set, taken from the -G lines of the bench and
 # the test. A library with coverage also carries the bound cover points.
+# Verilator draws the wrapper hash at random on every run, so with
+# BENCH_OBJECTS set the library takes the hash of the main build's library,
+# whose wrapper the copied bench was compiled against.
 define sim_model
 $(SIM_DIR)/$(1)/build.status: FORCE | tools
 	@mkdir -p $(SIM_DIR)/$(1)
@@ -254,6 +257,9 @@ $(SIM_DIR)/$(1)/build.status: FORCE | tools
 	  echo failed > $$@; \
 	elif $(VERILATOR) $(MODEL_FLAGS) $(if $(3),$(COV_LIB_FLAGS)) $(2) -Mdir $(SIM_DIR)/$(1) --top $(TOP) \
 	    -F $(MODEL_LIST) $(if $(3),$(COV_LIB_FILES)) > $(SIM_DIR)/$(1)/build.log 2>&1 && \
+	  $(if $(BENCH_OBJECTS),hash=$$$$(sed -n 's/.*expected_hash__V = \([0-9]*\)U;.*/\1/p' \
+	    $(BENCH_OBJECTS)/sim/$(1)/sfl_lsu_model.cpp) && [ -n "$$$$hash" ] && \
+	  sed -i "s/expected_hash__V = [0-9]*U;/expected_hash__V = $$$${hash}U;/" $(SIM_DIR)/$(1)/sfl_lsu_model.cpp && )\
 	  $(MAKE) --no-print-directory $$(sim_jobs) -C $(SIM_DIR)/$(1) -f V$(TOP).mk $(SIM_MAKE_FLAGS) \
 	    $(MODEL_FILES) >> $(SIM_DIR)/$(1)/build.log 2>&1; then \
 	  echo ok > $$@; echo "build: $(1) done"; \
