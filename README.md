@@ -209,8 +209,9 @@ Not built or not run:
   Elaboration took 212 s (99 s) and the proofs 1,169 s (748 s) beside them.
   Coverage and mutants failed within minutes, so their time was not
   measured, and neither was the eight-core time. The run took 3,892 s in all
-  and 7,410 s of processor time, without any mutant row. About 3,700 s of the test stage went to
-  builds, mostly the five top-level benches (about 600 s each), each of
+  and 7,410 s of processor time, without any mutant row. About 3,700 s of
+  the test stage went to builds, mostly the five top-level benches (about
+  600 s each), each of
   which compiles the testbench classes again because NUM_HARTS and IDEAL are
   parameters of the testbench top, and the test runs took about 2,400 s
   summed over the tests. The SQ hand-off proof takes most of the proof
