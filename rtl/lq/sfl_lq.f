@@ -5,4 +5,7 @@ sfl_lq_st_cam.sv
 sfl_lq_lost_cam.sv
 sfl_lq_viol.sv
 sfl_lq_replay.sv
+sfl_lq_route.sv
+sfl_lq_retire.sv
+sfl_lq_order.sv
 sfl_lq.sv
