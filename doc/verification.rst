@@ -623,6 +623,23 @@ and of the self-checks on the behavioral LSU.
      - passes: all 160 loops finished, the counter ended exactly 160 higher,
        7 of 167 SCs failed (4.2%), at most one retry in a loop, largest
        snoop answer 37 cycles
+   * - ``lq_snoop_older_result``
+     - One LSU, RVWMO and then TSO. An older load waits for its address
+       while a younger load of the same word, of another word of the same
+       line, or both, performs. The older load is then released and hits,
+       and a SnpToInvalid of the line (which the L2 then writes) is
+       presented from 8 cycles before the older load's issue to 10 cycles
+       after it, a cycle apart. The replay output must never name a younger
+       load once it has retired, a younger load of the same word must not
+       return the old value when the older one returned the new one, both
+       values must be the old or the new one, and a younger load must be
+       replayed (named itself, or behind an older one that was named) when
+       the snoop was answered before the older load wrote back.
+     -
+     - passes on seed 1 (114 rounds, the snoop presented at every offset from
+       5 cycles before to 6 cycles after the older load's writeback in each
+       model). No round named a retired load, so the race of an older
+       load's result meeting the snoop was not reproduced on this RTL.
 
 Litmus tests
 ------------

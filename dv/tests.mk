@@ -279,10 +279,10 @@ endif
 TESTS += formal_sva
 
 # Snoop holds stacked at random on shared lines of four harts (ten seeds), two
-# snoops held on two store buffer lines, and LR/SC increment loops of four
-# harts on one line
+# snoops held on two store buffer lines, LR/SC increment loops of four harts on
+# one line, and a snoop swept around an older same-line load's result
 SNOOP4_TESTS := snoop_stack_random_mh lrsc_progress_mh
-SNOOP_TESTS := snoop_two_sb_lines
+SNOOP_TESTS := snoop_two_sb_lines lq_snoop_older_result
 TESTS += $(SNOOP4_TESTS) $(SNOOP_TESTS)
 $(foreach t,$(SNOOP4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
 $(foreach t,$(SNOOP_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
