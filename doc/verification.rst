@@ -2139,12 +2139,11 @@ hit is reported so that its line can be removed.
 The points below are the cases of the test plan and the requirements that
 need unit state. Their hits and tests come from 64 of the 112 coverage tests
 on seed 1, each run alone on a coverage bench built from this tree before
-the victim points were split by offset, so the per-offset victim points
-have no figures yet (that bench had one point at the last beat and one for
-two cycles either side, hit 18 and 51 times, by ``sr2_stale_tag_fill``
-and the random configuration tests). A full ``make coverage`` was not run to
-its end on this tree, so the line and branch figures above are those of the
-earlier run. The points that no test reached are listed in
+the victim points were split by offset. The victim points come from
+``sr2_stale_tag_fill``, ``cfg_mode_random``, ``cfg_lq_limit_random`` and
+``cfg_way_random`` on the final bench. A full ``make coverage`` was not run
+to its end on this tree, so the line and branch figures above are those of
+the earlier run. The points that no test reached are listed in
 ``dv/coverage/cover_misses.txt`` with their reasons.
 
 .. list-table:: Cover points of the test plan's cases that need unit state
@@ -2192,40 +2191,40 @@ earlier run. The points that no test reached are listed in
      - ``dr02_store_load_gap``, ``dr11_split_late_store``, ``cfg_lq_limit_random``, ``cfg_sq_limit_random`` and 23 more
    * - ``c_victim_load_4_before_last_beat``
      - A load in E3 to the line that a fill replaces, four cycles before the fill's last beat into that set and way (``sfl_dcache``)
-     - not measured
-     - not measured
+     - 4
+     - ``cfg_mode_random``, ``cfg_lq_limit_random``, ``cfg_way_random``
    * - ``c_victim_load_3_before_last_beat``
      - The same, three cycles before
-     - not measured
-     - not measured
+     - 7
+     - ``sr2_stale_tag_fill``, ``cfg_way_random``
    * - ``c_victim_load_2_before_last_beat``
      - The same, two cycles before
-     - not measured
-     - not measured
+     - 8
+     - ``sr2_stale_tag_fill``, ``cfg_mode_random``
    * - ``c_victim_load_1_before_last_beat``
      - The same, one cycle before
-     - not measured
-     - not measured
+     - 10
+     - ``sr2_stale_tag_fill``, ``cfg_mode_random``, ``cfg_lq_limit_random``, ``cfg_way_random``
    * - ``c_victim_load_at_last_beat``
      - The same, in the cycle of the last beat
-     - 18
-     - ``sr2_stale_tag_fill``, ``cfg_lq_limit_random``, ``cfg_way_random``, ``cfg_all_random`` and 3 more
+     - 15
+     - ``sr2_stale_tag_fill``, ``cfg_lq_limit_random``, ``cfg_way_random``, ``cfg_mode_random``
    * - ``c_victim_load_1_after_last_beat``
      - The same, one cycle after
-     - not measured
-     - not measured
+     - 7
+     - ``sr2_stale_tag_fill``, ``cfg_way_random``
    * - ``c_victim_load_2_after_last_beat``
      - The same, two cycles after
-     - not measured
-     - not measured
+     - 6
+     - ``sr2_stale_tag_fill``
    * - ``c_victim_load_3_after_last_beat``
      - The same, three cycles after
-     - not measured
-     - not measured
+     - 24
+     - ``sr2_stale_tag_fill``, ``cfg_mode_random``, ``cfg_lq_limit_random``, ``cfg_way_random``
    * - ``c_victim_load_4_after_last_beat``
      - The same, four cycles after
-     - not measured
-     - not measured
+     - 6
+     - ``sr2_stale_tag_fill``
    * - ``c_snoop_invalid_in_e1_of_hit``
      - A SnpToInvalid accepted at the coherence port for the line of a load in E1, which then hits in E4 (``sfl_dcache``)
      - 1
