@@ -54,6 +54,8 @@ module sfl_mshr_snoop
   logic         [  SNOOP_MAX-1:0][SNOOP_AGE_W-1:0] age_q;
   logic         [  SNOOP_MAX-1:0][     HOLD_W-1:0] held_q;
   logic         [  SNOOP_MAX-1:0]                  spent_q;
+  logic         [  SNOOP_MAX-1:0]                  forced_sent_q;
+  logic         [  SNOOP_MAX-1:0]                  forced_refused_q;
   mesi_e        [  SNOOP_MAX-1:0]                  after_q;
   logic         [  SNOOP_MAX-1:0]                  has_data_q;
   line_data_t                                      data_q             [SNOOP_MAX];
@@ -387,6 +389,25 @@ module sfl_mshr_snoop
     end
   end
 
+  // Note forced lookups and their refusals for the check below
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forced_sent_q    <= '0;
+      forced_refused_q <= '0;
+    end else begin
+      if (snoop_req_valid_o && snoop_req_ready_i) begin
+        forced_sent_q[req_slot_q] <= snoop_req_o.forced;
+      end
+      if (lookup_done && coh_rsp_i.retry && forced_sent_q[lookup_slot_q]) begin
+        forced_refused_q[lookup_slot_q] <= 1'b1;
+      end
+      if (accept) begin
+        forced_sent_q[free_slot]    <= 1'b0;
+        forced_refused_q[free_slot] <= 1'b0;
+      end
+    end
+  end
+
   // Find holds whose line an owner has started to write
   always_comb begin
     for (int i = 0; i < MSHR_COUNT; i++) begin
@@ -468,6 +489,8 @@ module sfl_mshr_snoop
               snoop_req_valid_o && !snoop_req_ready_i |=> snoop_req_valid_o && $stable(req_q)
               && (snoop_req_o.forced || !$past(snoop_req_o.forced)))
   `SFL_ASSERT(a_request_slot, snoop_req_valid_o |-> (phase_q[req_slot_q] == SNP_LOOKUP))
+  `SFL_ASSERT(a_forced_refused_once, lookup_done && coh_rsp_i.retry && forced_sent_q[lookup_slot_q]
+              |-> !forced_refused_q[lookup_slot_q])
   `SFL_ASSERT(a_lookup_response_expected,
               lookup_done |-> (flight_count_q > (req_valid_q ? FlightOne : '0)))
   `SFL_ASSERT(a_lookup_slot_waiting,

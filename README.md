@@ -172,8 +172,9 @@ Not built or not run:
   (doc/implementation.rst). The full-size design was not synthesized after
   the hand-off change.
 - The worst-case snoop answer of the specification (cycle 38) is worked out
-  by hand and checked by a_snoop_bound in simulation only. There is no
-  formal proof of the bound.
+  by hand and checked in simulation only, by a_snoop_bound and by
+  a_forced_refused_once, which holds that a forced lookup is sent back at
+  most once. There is no formal proof of the bound.
 - `make pnr` and the gate-level check are not run.
 - Mutants: the rows of every unit run in CI. M024 and M027 (sfl_mshr) are
   proved equivalent with eqy, and two rows are waived without a proof. M014
