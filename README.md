@@ -182,8 +182,9 @@ Not built or not run:
   (doc/implementation.rst). The full-size design was not synthesized after
   the hand-off change.
 - The worst-case snoop answer of the specification (cycle 38) is worked out
-  by hand and checked by a_snoop_bound in simulation only. There is no
-  formal proof of the bound.
+  by hand and checked in simulation only, by a_snoop_bound and by
+  a_forced_refused_once, which holds that a forced lookup is sent back at
+  most once. There is no formal proof of the bound.
 - Only the configuration controller has been laid out to the end (`make
   pnr`), and that run timed the ports from the clock source, before the port
   delays took the flop reference. The AGU's second attempt had not finished
