@@ -445,9 +445,11 @@ lands. The status column is updated whenever the test suite runs.
        and its repeat in cycle 31 can meet it again if the SC's word is not
        yet written, which would put the answer past 40.
      - high
-     - None yet. The specification claims one repeat at most, and
-       ``a_snoop_bound`` checks the answer time in every test, but the case
-       has not been built as a directed test and no proof covers it.
+     - None yet. The specification claims one repeat at most.
+       ``a_forced_refused_once`` checks in every test that a forced lookup
+       is sent back at most once, and ``a_snoop_bound`` checks the answer
+       time, but the case has not been built as a directed test and no proof
+       covers it.
      - ``amo_snoop_lock``, ``lrsc_progress_mh``, ``snoop_stack_random_mh``
      - open, listed in the README's known issues
    * - HB-5
@@ -455,9 +457,10 @@ lands. The status column is updated whenever the test suite runs.
        two store buffer lines. A third snoop on a third line being written
        would wait under the busy line alone.
      - low
-     - None needed. The store buffer has at most one partly written entry
+     - None yet. The store buffer has at most one partly written entry
        (``a_one_partial_entry``), and a forced snoop is held only by an
-       entry that has started writing, so the third snoop waits for that
-       entry's last word once at most.
+       entry that has started writing. Without a wait register, though, a
+       later entry of the third line can start after the first one finishes
+       and send the forced snoop back again.
      - ``snoop_two_sb_lines``, ``snoop_stack_random_mh``
-     - see the test plan
+     - open, listed in the README's known issues
