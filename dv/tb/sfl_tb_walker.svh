@@ -169,6 +169,16 @@ class sfl_tb_walker;
     return 0;
   endfunction
 
+  // Check a leaf against the access of a walk request, every row of the table that applies
+  static function bit leaf_permits(pte_flags_t flags, walk_req_t req);
+    if (req.priv == PRIV_U && !flags.u) return 0;
+    if (req.priv == PRIV_S && flags.u && !req.sum) return 0;
+    if (req.is_manage && !(flags.r || flags.w || (flags.x && req.mxr))) return 0;
+    if (req.is_store && !req.is_manage && !flags.w) return 0;
+    if (!req.is_store && !(flags.r || (flags.x && req.mxr))) return 0;
+    return 1;
+  endfunction
+
   // Walk with A/D updates in memory
   function walk_fill_t walk(walk_req_t req);
     walk_fill_t fill = '0;
@@ -184,8 +194,11 @@ class sfl_tb_walker;
     end
     begin
       pte_flags_t flags = leaf[7:0];
-      if (req.set_accessed) flags.a = 1;
-      if (req.set_dirty) flags.d = 1;
+      // Write A and D only for an access that the leaf permits
+      if (leaf_permits(flags, req)) begin
+        if (req.set_accessed) flags.a = 1;
+        if (req.set_dirty) flags.d = 1;
+      end
       if (flags != leaf[7:0]) begin
         memory.write_bytes(leaf_at, 8, {leaf[63:8], flags});
         if (mirror != null) mirror.write_bytes(leaf_at, 8, {leaf[63:8], flags});
