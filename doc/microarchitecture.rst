@@ -566,7 +566,7 @@ accepts a rank in the cycle it is presented, and under TSO only when every
 word of the ranks before it is accepted and those entries are finished, so at
 most one entry is ever partly written. That entry's line, or else the line of
 the rank 0 entry while it is presented, is ``busy_line``, which the coherence
-port uses to retry snoops, evictions and cleans. A word with a partial byte
+port uses to retry snoops and evictions. A word with a partial byte
 mask is read into the single merge stage, one a cycle, and written back once
 its macro is free. An entry presented in a cycle takes no more stores in that
 cycle.

@@ -935,10 +935,10 @@ The top-level benches (``dv/tests/lsu``, ``dv/tests/lsu4`` and
 Verilator first builds ``sfl_lsu`` alone as a library (``--lib-create``) from
 ``dv/tests/model/model.f``, once for each set of LSU parameters that the
 bench's ``-G`` lines and the test's ``VFLAGS`` give. The bench then
-instantiates the library's wrapper through ``dv/tests/model/sfl_lsu.sv``,
-which has the ports and parameters of ``sfl_lsu``. ``make lint`` has slang
-print the ports and parameters of both files (name, direction, type and
-default) and fails when they differ, so the copy cannot drift from the top. The one-LSU and four-LSU
+instantiates the library's wrapper through a shell with the ports and
+parameters of ``sfl_lsu``, which ``dv/tests/model/shell.awk`` generates from
+``rtl/top/sfl_lsu.sv`` into the build folder, so the shell cannot drift from
+the top. The one-LSU and four-LSU
 benches share one library, so the four LSU instances cost one design compile.
 The LSU has no timing constructs, so only the testbench is built with
 ``--timing``. A hierarchical build (``hier_block``) is not used, because
@@ -1031,12 +1031,12 @@ finish within 120 minutes, so the run is sized for two cores and 24 GiB.
 
 The stages share work where a check would otherwise run twice:
 
-* ``make test`` runs the 106 tests that coverage measures (``COV_TESTS``) on
-  the coverage bench, with their usual seeds and plusargs, and keeps their
-  data files. ``make coverage`` then takes each run whose result is newer than
-  the coverage bench and ``dv/tests.mk``, and runs the others itself. With
-  ``TEST_COVERAGE=no``, ``make test`` runs them on the one-LSU library bench
-  instead, as the mutant runs do.
+* The LSU library at the default parameters is built with line, branch and
+  user coverage and the bound cover points of ``dv/coverage/cover.f``. The
+  one-LSU and four-LSU benches link it, so every test on them writes its own
+  coverage data. ``make coverage`` merges the data of each test it measures
+  whose run is newer than the bench binary and ``dv/tests.mk``, and runs the
+  others itself.
 * The four-LSU tests start first in the ``make -j`` queue, because each runs
   several times longer than a one-LSU test.
 * The baseline runs of ``make mutants`` share one tree, so a bench that
@@ -1046,9 +1046,8 @@ The stages share work where a check would otherwise run twice:
   slots of ``make -j``. A row of an LSU unit changes 5 of the 90 generated
   files of the LSU library (measured on M029), so ``ccache`` serves the rest.
 
-Note that four of the ten build lists (``lq64``, ``sq48``, ``mshr12`` and
-``ways8``) give the default parameters, so their lints repeat the lint of
-``default``. They are kept, because lint runs on every shipped build.
+Four of the ten build lists (``lq64``, ``sq48``, ``mshr12`` and ``ways8``)
+give only the default parameters, so lint reads them once, as ``default``.
 
 Lint is mostly Verilator. A ``-Wall`` lint of a full-size build takes 46 s
 of processor time, because Verilator runs nearly all of its passes even with
@@ -1824,19 +1823,16 @@ throughput.
 Coverage
 --------
 
-``make coverage`` measures how much of the RTL the top-level tests run. It
-builds the one-LSU bench (``dv/tests/lsu``) and the RTL into one model with
-Verilator line and user coverage, runs a set of tests on it with their usual
-seeds and plusargs, merges the data files of the passing runs with
-``verilator_coverage`` and reports ``rtl/`` in total and per unit, after the
-exclusions below. The report is written to ``$(BUILD)/coverage/summary.txt``,
-and the sources annotated with hit counts to ``$(BUILD)/coverage/annotated``.
-
-The bench list is the one ``make test`` uses, with the LSU shell of the
-library build replaced by the LSU's own list (``dv/tests/model/model.f``), so
-that the design is compiled with coverage in the same model as the
-testbench. The testbench files are not instrumented
-(``dv/coverage/coverage.vlt``).
+``make coverage`` measures how much of the RTL the top-level tests run. The
+LSU library at the default parameters is compiled with Verilator line and
+user coverage, and the one-LSU and four-LSU benches link it, so every test of
+``make test`` on those benches writes a coverage data file. ``make coverage``
+merges the data files of the passing runs of its test set with
+``verilator_coverage``, runs any test of the set whose data is older than the
+bench, and reports ``rtl/`` in total and per unit, after the exclusions
+below. The report is written to ``$(BUILD)/coverage/summary.txt``, and the
+sources annotated with hit counts to ``$(BUILD)/coverage/annotated``. The
+testbench files are not instrumented (``dv/coverage/coverage.vlt``).
 
 The points are those of ``verilator_coverage``. A line point is a block of
 statements that run together, and a case item is one line point. A branch
@@ -2031,11 +2027,6 @@ an exclusion, not excluded yet) or as needing a test.
    * - ``sfl_amo``, ``default`` of the state case
      - A state outside the enumeration.
      - Unreachable by design.
-   * - ``sfl_dcache_coh``, the ``COH_CLEAN`` command
-     - No unit issues ``COH_CLEAN``. ``sfl_amo`` performs CBO.CLEAN with a
-       lookup and an eviction.
-     - Unreachable in the current RTL. The owner of the coherence port
-       should remove the command or use it for CBO.CLEAN.
    * - ``sfl_mshr_victim``, the wait for release space when the shared copy
        sits in a way that is leaving
      - A victim in a disabled way while no WriteBack or Evict slot is free.
@@ -2066,9 +2057,8 @@ cover points are concurrent cover properties in modules under
 testbench hooks. They read only the ports of the unit they are bound into,
 and ``sfl_lsu_corner_cover`` also reads a few ports of ``u_sb`` and ``u_amo``
 from the top level. The file list is ``dv/coverage/cover.f``, and only the
-coverage bench compiles it. Because ``make test`` runs the coverage tests on
-that bench, the points are counted in ``make test`` and reported by ``make
-coverage``.
+LSU library at the default parameters compiles it, so the points are counted
+in ``make test`` and reported by ``make coverage``.
 
 .. list-table:: Cover modules
    :header-rows: 1

@@ -3,7 +3,7 @@ package sfl_mshr_pkg;
 
   import sfl_pkg::*;
 
-  // Miss requesters in allocation priority order
+  // Miss requester numbers (the allocator grants the SB ownership miss first)
   localparam int unsigned REQUESTERS = LOAD_PIPES + 2;
   localparam int unsigned REQ_OWN = LOAD_PIPES;
   localparam int unsigned REQ_AMO = LOAD_PIPES + 1;
