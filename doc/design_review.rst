@@ -374,6 +374,30 @@ lands. The status column is updated whenever the test suite runs.
        ``sr6_speculative_dirty`` at the top level, whose walker model does not
        check the leaf yet
      - all pass (``make test``)
+   * - SB-1
+     - The store buffer proof's environment could report a line lost in the
+       cycle in which the L1 accepted a word of that line. The buffer then
+       cleared the entry's written words and wrote the whole entry again
+       once it owned the line, so a word that had reached the line before
+       the snoop read it was written twice, over a store of another hart.
+       The specification did not say what such a loss meant.
+     - high
+     - The specification states that the L1 accepts no word of a line from
+       the cycle its lookup takes the line until an entry owns it again, and
+       that every word accepted earlier is in the line the lookup reads. The
+       L1 already behaved so (the lookup set blocks the drain, and the line
+       is no longer E or M in the report cycle). The buffer keeps its written
+       words on a loss and writes only the rest. ``a_no_accept_in_lookup``
+       and ``a_no_accept_of_lost_line`` (``sfl_dcache``),
+       ``a_no_loss_at_accept`` and ``a_no_loss_when_partial`` (``sfl_sb``)
+       check it, and the proof's environment assumes the rule.
+     - ``formal_sva_sb_loss_at_accept`` (losses aimed at the earliest cycle
+       the rule allows), ``formal_sva``, ``sb``, ``lsu_random`` (seeds 1 to
+       5), ``lsu_snoop``, ``dr03_*``, ``sb_epoch_*``, ``snoop_bound_stack``
+       (seeds 1 to 5), ``snoop_two_sb_lines``, ``mh_random``,
+       ``lsu_throughput``, ``lsu_hit_miss``, ``amo_cbo``
+     - ``sb``, ``formal_sva`` and ``formal_sva_sb_loss_at_accept`` pass
+       (``make test``); the top-level tests are *not yet run*
    * - LO-1
      - Under TSO an AMO, LR or SC reports its result on ``amo_done_o`` in
        cycle *A*, and a snoop takes the line of a younger performed load in

@@ -287,6 +287,21 @@ one offered for writing, is held until that entry's last word is written, so
 another hart sees an entry all at once. Once the snoop's hold budget is spent
 (see Snoop answer time), only an entry that has begun to write holds it.
 
+A snoop, an eviction, a way flush or a CBO line operation takes a line in
+the cycle in which the L1 looks it up, and the L1 reports the loss to the
+buffer (``line_lost``) in the next cycle. The L1 accepts no word of that line
+(``drain_accept``) in the lookup cycle, in the report cycle or later, until
+an entry owns the line again. Every word accepted before the lookup cycle is
+in the line that the operation reads, returns or writes back, including a
+partial word that still waits for its merge write, because the lookup is
+retried until that write is done. An entry that loses its line keeps the
+words it has already written as written, and it writes only the rest once it
+owns the line again. Every committed byte therefore reaches the L1 exactly
+once, and under TSO the entry stays the oldest one until it finishes. Note
+that the holds above keep every lookup that would take the line away from an
+entry that has begun to write, so in normal operation only entries that have
+written nothing lose their line.
+
 .. list-table:: Store buffer order by memory model
    :header-rows: 1
 
@@ -1870,6 +1885,11 @@ Where requests meet
        becomes visible in program order
    * - a committed store to a line whose store buffer entry has begun to write
      - the store takes a new entry, which writes after the older one
+   * - a store buffer word and a snoop, eviction, way flush or CBO that takes
+       its line
+     - a word written before the lookup is in the line the operation takes
+       and is never written again; no word of the line is written from the
+       lookup until the buffer owns the line again
    * - a load and a store buffer write on the same data macro in one cycle
      - the load reads and the write waits, except in the priority cases
        listed under Committed stores, where the load is replayed internally

@@ -530,7 +530,8 @@ An entry asks for ownership with ``COH_OWN_CHECK`` as soon as it is allocated.
 On ``M`` or ``E`` it is owned and keeps the way. Otherwise it sends
 ``MISS_OWN`` (``have_shared`` and ``way`` set for a line in S) and checks again
 after the MSHR's ``fill_done``. A ``line_lost`` event clears the owned bit of
-every entry of that line. A lost entry asks again at the drain point, which is
+every entry of that line, and the entries keep their ``sent`` words. A lost
+entry asks again at the drain point, which is
 the oldest live entry and the slots up to three behind the head under TSO,
 and the oldest epoch under RVWMO. Asking only at the oldest entry cost one L2
 round trip per entry under TSO once snoops took lines from waiting entries,
@@ -673,7 +674,46 @@ cache sees the entry's offer open (``sb_open``), the AMO busy line while
 flush client also gets ``retry`` while a live MSHR targets that set and way. The
 client presents the request again. A SnpToShared that downgrades E or M is
 reported on ``line_lost``, so every SB entry of the line gives up ownership.
-A drain word is refused while its line is not in E or M. ``victim_way`` picks, for ``victim_set``, an invalid enabled
+A drain word is refused while its line is not in E or M.
+
+A lookup that takes a line never meets a drain word of that line. The table
+shows a SnpToInvalid of an M line X in way ``w`` whose lookup is in cycle L.
+The same timing holds for a SnpToShared, a forced snoop, a victim or CBO
+``COH_EVICT`` and a way flush, in both memory models, because all of them
+take the line through the one lookup stage.
+
+.. list-table:: Drain words around a lookup that takes line X
+   :header-rows: 1
+
+   * - cycle
+     - coherence port
+     - drain word of X
+   * - L-1 or earlier
+     - request accepted
+     - a full word is written into its macro at the end of the cycle. A
+       partial word is read into the merge stage, and ``merge_line`` then
+       makes the lookup of X retry until the merge write is done
+   * - L
+     - lookup; state of X becomes I at the end of the cycle
+     - refused, because the lookup set blocks every drain word of the set
+   * - L+1
+     - ``line_lost`` for X; first row read when X returns data
+     - refused, because X is no longer in E or M. The SB still presents the
+       word, since its entry lost ownership only at the end of this cycle
+   * - L+2
+     - second row read
+     - not presented, because the entry is no longer owned
+   * - later
+     - data answered at L+4
+     - presented again only after the entry owns X again
+
+The read stage therefore sees every word accepted before L. The checks
+``a_no_accept_in_lookup`` and ``a_no_accept_of_lost_line`` in ``sfl_dcache``
+and ``a_no_loss_at_accept`` in ``sfl_sb`` hold the rule, and
+``a_no_loss_when_partial`` in ``sfl_sb`` holds the busy-line rule that no
+entry loses its line after it has begun to write.
+
+``victim_way`` picks, for ``victim_set``, an invalid enabled
 way first, then the pseudo-LRU way, among enabled ways that are not in
 ``victim_exclude`` and do not hold a busy line.
 

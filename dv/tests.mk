@@ -278,12 +278,14 @@ endif
 # properties, under random inputs that meet the proofs' assumptions
 TESTS += formal_sva
 
-# Store buffer harness with a line loss allowed in the cycle a word of that
-# line is accepted, which makes the buffer write the entry again
+# Store buffer harness with line losses aimed at the earliest cycle the L1
+# allows after a word of that line is accepted. The L1 never reports a loss in
+# the cycle it accepts a word of the line or in the cycle after, and the
+# harness assumes exactly that, so the written words stay written.
 TESTS += formal_sva_sb_loss_at_accept
 BENCH_formal_sva_sb_loss_at_accept := dv/unit/formal_sva
 TOP_formal_sva_sb_loss_at_accept := tb_formal_sva
-ARGS_formal_sva_sb_loss_at_accept := +sb_loss_at_accept
+ARGS_formal_sva_sb_loss_at_accept := +sb_loss_after_accept
 
 # Snoop holds stacked at random on shared lines of four harts (ten seeds), two
 # snoops held on two store buffer lines, and LR/SC increment loops of four

@@ -459,4 +459,13 @@ module sfl_dcache
   `SFL_ASSERT(a_victim_in_mask, victim_found_o |-> victim_eligible[victim_way_o[WayIdxW-1:0]])
   `SFL_ASSERT(a_line_lost_one_slot, !line_lost_o[1].valid)
 
+  // Check that no drain word meets the lookup that takes its line or the loss report
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_loss_checks
+    `SFL_ASSERT(a_no_accept_in_lookup,
+                coh_lookup_active && drain_accept_o[bank] |-> (drain_set[bank] != coh_lookup_set))
+    `SFL_ASSERT(a_no_accept_of_lost_line,
+                line_lost_o[0].valid && drain_accept_o[bank] |-> (drain_i.word[bank].line
+                                                                  != line_lost_o[0].line))
+  end
+
 endmodule

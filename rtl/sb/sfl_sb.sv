@@ -387,18 +387,16 @@ module sfl_sb
         mask_d[i] = '0;
       end
 
-      // Mark written words. A word accepted in the cycle the line is lost may
-      // not have reached the line before the snoop read it, so the whole
-      // entry is written again once ownership is back, which is harmless
-      // because nothing that must follow it has been written.
+      // Mark written words. They stay written when the line is lost, because
+      // the data cache accepts no word of a line from the lookup that takes
+      // it until it is owned again, so every accepted word is in the line
+      // that the snoop or eviction reads. Writing them again would overwrite
+      // the stores of other harts.
       sent_d[i] = sent_q[i] | accepted[i];
-      if (lost_hit[i]) begin
-        sent_d[i] = '0;
-      end
 
       // Release a finished entry, a dropped one, and a finished line operation
       done[i] = ctrl_q[i].valid &&
-          ((!ctrl_q[i].is_cbo && (accepted[i] != '0) && !lost_hit[i] &&
+          ((!ctrl_q[i].is_cbo && (accepted[i] != '0) &&
             ((pending[i] & ~accepted[i]) == '0)) ||
            (ctrl_q[i].own == OWN_DROPPED) ||
            (ctrl_q[i].is_cbo && cbo_done_i && (head_idx == sb_idx_t'(i))));
@@ -628,6 +626,14 @@ module sfl_sb
     end
   end
 
+  entry_vec_t accepted_entry;
+
+  always_comb begin
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      accepted_entry[i] = accepted[i] != '0;
+    end
+  end
+
   always_comb begin
     masks_nonzero = 1'b1;
     for (int i = 0; i < SB_DEPTH; i++) begin
@@ -647,6 +653,8 @@ module sfl_sb
   `SFL_ASSERT(a_accept_offered, (drain_accept_i != '0) |-> offered_any)
   `SFL_ASSERT(a_starving_at_limit, starving == (refused_d >= StarveW'(StarveLimit)))
   `SFL_ASSERT(a_tso_partial_is_head, tso_in_order)
+  `SFL_ASSERT(a_no_loss_at_accept, (lost_hit & accepted_entry) == '0)
+  `SFL_ASSERT(a_no_loss_when_partial, (lost_hit & partial) == '0)
   `SFL_ASSERT(a_cbo_done_when_presented, cbo_done_i |-> cbo_valid_o)
   `SFL_ASSERT_ONEHOT0(a_one_partial_entry, partial)
   `SFL_ASSERT_KNOWN(a_control_known, {write_ready_o, offered_any, own_req_valid_o,

@@ -22,7 +22,6 @@ module formal_sb_drain
   input line_event_t  [LOAD_PIPES-1:0] line_lost_i,
   input logic                          drain_wait_i,
   input logic         [     BANKS-1:0] drain_accept_i,
-  input logic                          loss_at_accept_i,
   input logic                          watch_line_i,
   input logic         [           2:0] watch_word_i,
   input logic         [           2:0] watch_byte_i,
@@ -309,7 +308,8 @@ module formal_sb_drain
   end
 
   // Accept whole ranks of words that are offered. Under TSO a rank is taken
-  // only after every earlier rank, whole and finished.
+  // only after every earlier rank, whole and finished, and under RVWMO a
+  // later rank only when it finishes its entry.
   logic accept_whole;
   logic accept_in_order;
 
@@ -325,6 +325,9 @@ module formal_sb_drain
             (drain.word[b].rank == drain.word[c].rank) && (drain_accept_i[b] != drain_accept_i[c])) begin
           accept_whole = 1'b0;
         end
+        if (!drain.in_order && accepted[b] && (drain.word[b].rank != '0) && !drain.word[b].last) begin
+          accept_in_order = 1'b0;
+        end
         if (drain.in_order && accepted[b] && drain.word[c].valid &&
             (drain.word[c].rank < drain.word[b].rank) && !(accepted[c] && drain.word[c].last)) begin
           accept_in_order = 1'b0;
@@ -333,15 +336,35 @@ module formal_sb_drain
     end
   end
 
-  // Find a line loss in the cycle a word of that line is accepted. The SB
-  // then writes the whole entry again, so it is allowed only on request.
-  logic lost_at_accept;
+  // Find a line loss in the cycle a word of that line is accepted or in the
+  // cycle after. The L1 accepts no word of a line in the cycle its lookup
+  // takes the line, which is the cycle before the loss is reported.
+  logic                         lost_at_accept;
+  logic       [BANKS-1:0]       accepted_q;
+  line_addr_t [BANKS-1:0]       accepted_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q <= '0;
+    end else begin
+      accepted_q <= accepted;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < BANKS; b++) begin
+      accepted_line_q[b] <= drain.word[b].line;
+    end
+  end
 
   always_comb begin
     lost_at_accept = 1'b0;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       for (int b = 0; b < BANKS; b++) begin
         if (line_lost_i[p].valid && accepted[b] && (drain.word[b].line == line_lost_i[p].line)) begin
+          lost_at_accept = 1'b1;
+        end
+        if (line_lost_i[p].valid && accepted_q[b] && (accepted_line_q[b] == line_lost_i[p].line)) begin
           lost_at_accept = 1'b1;
         end
       end
@@ -359,7 +382,7 @@ module formal_sb_drain
       (!(miss_fire && (own_miss_req.line == watch_line)) || !miss_pending_q ||
        (own_miss_rsp_i.mshr_id == miss_id_q)) &&
       (!lost_watch || !(busy_line.valid && (busy_line.line == watch_line))) &&
-      !fill_error_i && accept_whole && accept_in_order && (loss_at_accept_i || !lost_at_accept) &&
+      !fill_error_i && accept_whole && accept_in_order && !lost_at_accept &&
       (write_type_i inside {MOP_STORE, MOP_FENCE}) &&
       ((write_type_i != MOP_STORE) || (write_mask_i != '0));
 
@@ -420,7 +443,6 @@ module formal_sb_drain
   logic [2:0] other_byte_q;
   always_ff @(posedge clk_i) other_byte_q <= other_byte_i;
   assume property (@(posedge clk_i) !started_q || other_byte_i == other_byte_q);
-  assume property (@(posedge clk_i) !loss_at_accept_i);
 
   // Check ownership, single and ordered writes, and the drain when empty
   assert property (@(posedge clk_i) !rst_ni || !watch_line_written || held_q);

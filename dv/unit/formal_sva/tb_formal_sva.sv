@@ -517,7 +517,8 @@ module tb_formal_sva;
   localparam int unsigned SbRunCycles = 700;
 
   logic                          sb_rst_n;
-  logic                          sb_loss_at_accept;
+  logic                          sb_loss_after_accept;
+  logic                          sb_run_reset = 1'b0;
   mem_model_e                    sb_model;
   logic                          sb_write_valid;
   mop_type_e                     sb_write_type;
@@ -545,6 +546,8 @@ module tb_formal_sva;
   int unsigned                   sb_cross_writes;
   int unsigned                   sb_drained_runs;
   int unsigned                   sb_lost_owned;
+  int unsigned                   sb_accept_age[2];
+  int unsigned                   sb_losses_after_accept;
 
   formal_sb_drain #(
     .SEQ_W(SbSeqW)
@@ -567,7 +570,6 @@ module tb_formal_sva;
     .line_lost_i    (sb_line_lost),
     .drain_wait_i   (sb_drain_wait),
     .drain_accept_i (sb_accept),
-    .loss_at_accept_i(sb_loss_at_accept),
     .watch_line_i   (sb_watch_line),
     .watch_word_i   (sb_watch_word),
     .watch_byte_i   (sb_watch_byte),
@@ -597,6 +599,12 @@ module tb_formal_sva;
     if (sb_rst_n && sb_model == MODEL_TSO && u_sb.watch_written && u_sb.other_written_q != '0)
       sb_cross_writes++;
     if (sb_rst_n && u_sb.held_q && u_sb.lost_watch) sb_lost_owned++;
+    for (int l = 0; l < 2; l++) begin
+      if (sb_accept_age[l] < 2) sb_accept_age[l]++;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      if (sb_rst_n && u_sb.accepted[b]) sb_accept_age[u_sb.drain.word[b].line[0]] = 0;
+    end
   end
 
   // Draw the watched bytes and the mode for a new run
@@ -658,7 +666,8 @@ module tb_formal_sva;
       end
     end
 
-    // Accept whole ranks, and under TSO only after whole, finished earlier ranks
+    // Accept whole ranks, and under TSO only after whole, finished earlier
+    // ranks. Under RVWMO a later rank goes only when it finishes its entry.
     rank_ok = '0;
     chain   = 1'b1;
     for (int r = 0; r < 4; r++) begin
@@ -673,7 +682,8 @@ module tb_formal_sva;
           finished &= u_sb.drain.word[b].last;
         end
       end
-      take = present && ($urandom_range(3) != 0) && (!u_sb.drain.in_order || chain);
+      take = present && ($urandom_range(3) != 0) && (!u_sb.drain.in_order || chain) &&
+             (u_sb.drain.in_order || (r == 0) || finished);
       rank_ok[r] = take;
       if (present && !(take && finished)) chain = 1'b0;
     end
@@ -681,19 +691,34 @@ module tb_formal_sva;
       sb_accept[b] = u_sb.drain.word[b].valid && rank_ok[u_sb.drain.word[b].rank];
     end
 
-    // Lose lines now and then, never the one the SB names busy. A loss in
-    // the cycle a word of its line is accepted is left to the test that
-    // asks for it.
+    // Lose lines now and then, never the one the SB names busy and never one
+    // with a word accepted in this cycle or the one before, as the L1 does.
+    // The loss test also aims one loss in 16 cycles at a line with a word
+    // accepted two cycles before, the earliest loss the L1 can report.
     for (int p = 0; p < LOAD_PIPES; p++) begin
       sb_line_lost[p].valid = ($urandom_range(39) == 0);
       sb_line_lost[p].line  = line_addr_t'($urandom_range(1));
+      if (sb_loss_after_accept && ($urandom_range(15) == 0)) begin
+        for (int l = 0; l < 2; l++) begin
+          if (sb_accept_age[l] == 1) begin
+            sb_line_lost[p].valid = 1'b1;
+            sb_line_lost[p].line  = line_addr_t'(l);
+          end
+        end
+      end
       if (u_sb.busy_line.valid && sb_line_lost[p].line == u_sb.busy_line.line) begin
         sb_line_lost[p].valid = 1'b0;
       end
       for (int b = 0; b < BANKS; b++) begin
-        if (!sb_loss_at_accept && sb_accept[b] && u_sb.drain.word[b].line == sb_line_lost[p].line) begin
+        if (sb_accept[b] && u_sb.drain.word[b].line == sb_line_lost[p].line) begin
           sb_line_lost[p].valid = 1'b0;
         end
+        if (u_sb.accepted_q[b] && u_sb.accepted_line_q[b] == sb_line_lost[p].line) begin
+          sb_line_lost[p].valid = 1'b0;
+        end
+      end
+      if (sb_line_lost[p].valid && sb_accept_age[sb_line_lost[p].line[0]] == 1) begin
+        sb_losses_after_accept++;
       end
     end
     sb_drain_wait = ($urandom_range(19) == 0);
@@ -717,6 +742,8 @@ module tb_formal_sva;
   line_event_t [LOAD_PIPES-1:0]  amo_line_lost;
   logic                          amo_word_ready;
   logic                          amo_done_seen;
+  int unsigned                   amo_ask_wait;
+  int unsigned                   amo_word_wait;
   int unsigned                   amo_writes;
   int unsigned                   amo_sc_writes;
 
@@ -763,9 +790,14 @@ module tb_formal_sva;
     amo_coh_ready     = ($urandom_range(3) != 0);
     amo_release_space = ($urandom_range(1) == 0);
     amo_word_ready    = ($urandom_range(2) != 0);
+    // Answer a lookup and take a word write within a few cycles, as the L1
+    // does, so that the line lock keeps its bound
+    amo_word_wait     = u_amo.word_wr.valid ? amo_word_wait + 1 : 0;
+    if (amo_word_wait > 2) amo_word_ready = 1'b1;
+    amo_ask_wait      = u_amo.asked_q ? amo_ask_wait + 1 : 0;
     amo_rsp_valid     = 1'b0;
     amo_rsp           = '0;
-    if (u_amo.asked_q && $urandom_range(1) == 0) begin
+    if (u_amo.asked_q && ($urandom_range(1) == 0 || amo_ask_wait > 2)) begin
       amo_rsp_valid  = 1'b1;
       amo_rsp.client = COH_CLIENT_AMO;
       amo_rsp.retry  = ($urandom_range(7) == 0);
@@ -778,6 +810,10 @@ module tb_formal_sva;
     amo_miss_rsp.mshr_id  = mshr_id_t'($urandom_range(3));
     amo_fill_done.valid   = ($urandom_range(3) == 0);
     amo_fill_done.mshr_id = mshr_id_t'($urandom_range(3));
+    // Refuse a miss for the MSHR that presents fill_done, as the MSHRs do
+    if (amo_fill_done.valid && (amo_fill_done.mshr_id == amo_miss_rsp.mshr_id)) begin
+      amo_miss_rsp.accepted = 1'b0;
+    end
     for (int p = 0; p < LOAD_PIPES; p++) begin
       amo_line_lost[p].valid = ($urandom_range(29) == 0);
       amo_line_lost[p].line  = line_addr_t'($urandom_range(1));
@@ -840,7 +876,7 @@ module tb_formal_sva;
     replay_entry        = '0;
     replay_sq_idx       = '0;
     sb_rst_n            = 1'b0;
-    sb_loss_at_accept   = $test$plusargs("sb_loss_at_accept");
+    sb_loss_after_accept = $test$plusargs("sb_loss_after_accept");
     sb_write_valid      = 1'b0;
     start_sb_run();
     drive_sb();
@@ -857,14 +893,18 @@ module tb_formal_sva;
 
     for (int unsigned i = 0; i < Cycles; i++) begin
       // Start a new store buffer run with its own reset, after a drained
-      // buffer was checked
-      if (sb_run_cycle >= SbRunCycles && (u_sb.empty || sb_run_cycle >= 2 * SbRunCycles)) begin
+      // buffer was checked. Hold the reset across one clock edge, because a
+      // pulse between edges clears the state under checks that are already
+      // running and never sees their disable.
+      if (sb_run_reset) begin
+        sb_rst_n     = 1'b1;
+        sb_run_reset = 1'b0;
+        start_sb_run();
+      end else if (sb_run_cycle >= SbRunCycles && (u_sb.empty || sb_run_cycle >= 2 * SbRunCycles)) begin
         if (u_sb.empty && u_sb.watch_last_q != '0) sb_drained_runs++;
         sb_rst_n       = 1'b0;
         sb_write_valid = 1'b0;
-        #1;
-        sb_rst_n = 1'b1;
-        start_sb_run();
+        sb_run_reset   = 1'b1;
       end
 
       // Reset in mid-traffic, and drive the first cycle after it
@@ -940,6 +980,9 @@ module tb_formal_sva;
     check_seen("sb TSO writes after the other line", sb_cross_writes);
     check_seen("sb runs drained and checked", sb_drained_runs);
     check_seen("sb owned lines lost", sb_lost_owned);
+    if (sb_loss_after_accept) begin
+      check_seen("sb lines lost two cycles after an accept", sb_losses_after_accept);
+    end
     check_seen("amo word writes", amo_writes);
     check_seen("amo SC writes", amo_sc_writes);
 
