@@ -397,7 +397,9 @@ lands. The status column is updated whenever the test suite runs.
        (seeds 1 to 5), ``snoop_two_sb_lines``, ``mh_random``,
        ``lsu_throughput``, ``lsu_hit_miss``, ``amo_cbo``
      - ``sb``, ``formal_sva`` and ``formal_sva_sb_loss_at_accept`` pass
-       (``make test``); the top-level tests are *not yet run*
+       (``make test``). The top-level tests listed print TEST PASSED with
+       the new assertions on, but their bench crashes while it writes its
+       coverage file at exit, so ``make test`` records them as failed
    * - LO-1
      - Under TSO an AMO, LR or SC reports its result on ``amo_done_o`` in
        cycle *A*, and a snoop takes the line of a younger performed load in

@@ -291,10 +291,10 @@ A snoop, an eviction, a way flush or a CBO line operation takes a line in
 the cycle in which the L1 looks it up, and the L1 reports the loss to the
 buffer (``line_lost``) in the next cycle. The L1 accepts no word of that line
 (``drain_accept``) in the lookup cycle, in the report cycle or later, until
-an entry owns the line again. Every word accepted before the lookup cycle is
-in the line that the operation reads, returns or writes back, including a
-partial word that still waits for its merge write, because the lookup is
-retried until that write is done. An entry that loses its line keeps the
+the line is held in E or M again and the entry has found it so. Every word
+accepted before the lookup cycle is in the line that the operation reads,
+returns or writes back. This includes a partial word that still waits for
+its merge write, because the lookup is retried until that write is done. An entry that loses its line keeps the
 words it has already written as written, and it writes only the rest once it
 owns the line again. Every committed byte therefore reaches the L1 exactly
 once, and under TSO the entry stays the oldest one until it finishes. Note
