@@ -12,15 +12,18 @@ cover: depth 10
 smtbmc boolector
 
 [script]
-read_slang -D FORMAL --top formal_sb_drain sfl_pkg.sv sfl_fifo.sv sfl_bit_pick.sv sfl_bit_pick_from.sv sfl_onehot_encode.sv sfl_sb_drain.sv sfl_sb_fwd.sv sfl_sb.sv formal_sb_drain.sv
+read_slang -D FORMAL --top formal_sb_drain sfl_pkg.sv sfl_sb_pkg.sv sfl_fifo.sv sfl_bit_pick.sv sfl_bit_pick_from.sv sfl_onehot_encode.sv sfl_sb_stage.sv sfl_sb_own.sv sfl_sb_drain.sv sfl_sb_fwd.sv sfl_sb.sv formal_sb_drain.sv
 prep -top formal_sb_drain
 
 [files]
 ../../../rtl/sfl_pkg.sv
+../../../rtl/sb/sfl_sb_pkg.sv
 ../../../rtl/common/sfl_fifo.sv
 ../../../rtl/common/sfl_bit_pick.sv
 ../../../rtl/common/sfl_bit_pick_from.sv
 ../../../rtl/common/sfl_onehot_encode.sv
+../../../rtl/sb/sfl_sb_stage.sv
+../../../rtl/sb/sfl_sb_own.sv
 ../../../rtl/sb/sfl_sb_drain.sv
 ../../../rtl/sb/sfl_sb_fwd.sv
 ../../../rtl/sb/sfl_sb.sv
