@@ -583,24 +583,38 @@ Layout results
      - run time
      - tree
    * - ``sfl_cfg``, default
-     - 1,575
-     - 1,621, all routed
+     - 1,479
+     - 1,525, all routed
      - 0
-     - +1,360 ps / +1,608 ps
-     - +18.5 ps / +14.8 ps
-     - 39 min
-     - ``600281b``
+     - +1,253 ps / +1,559 ps
+     - +44.0 ps / +28.0 ps
+     - 7 min
+     - ``4c48892``
+   * - ``sfl_amo``, default
+     - 6,706
+     - 7,613, all routed
+     - 0
+     - +374 ps / +811 ps
+     - +16.2 ps / +20.4 ps
+     - 24 min
+     - ``4c48892``
+   * - ``sfl_agu``, default
+     - 6,812
+     - 7,754, all routed
+     - 0
+     - +298 ps / +703 ps
+     - +13.0 ps / +9.6 ps
+     - 86 min
+     - ``4c48892``
 
-The other units have not been laid out to the end. The first attempt at
-``sfl_agu`` stopped in CTS at the hold repair's buffer limit (see above), and
-its second attempt, with the flop-referenced port delays, passed CTS with 598
-hold buffers and +300 ps setup slack at WC but has not finished routing.
-
-The ``sfl_cfg`` run was made before the port delays took the flop reference,
-so its ports were timed from the clock source. Its routed design, timed again
-by ``syn/pnr/signoff.tcl`` with the constraints of ``4c48892``, has setup
-slack +1,233 ps at WC and +1,548 ps at BC and hold slack +81.0 ps and
-+28.4 ps.
+Each of the three runs passes ``scripts/pnr_check.sh``. The tree
+``4c48892`` has the RTL of the units before the snoop hold budget, so the
+``sfl_amo`` layout is of the atomics unit without its LR line lock and
+forced snoop terms. The first attempt at ``sfl_agu`` stopped in CTS at the
+hold repair's buffer limit (see above). An earlier ``sfl_cfg`` run, with the
+ports timed from the clock source (tree ``600281b``), also passed. A layout
+of ``sfl_mdp`` was started and had not finished when these results were
+written. The other units have not been laid out.
 
 Gate-level checks
 -----------------

@@ -155,7 +155,7 @@ converter reads (doc/programs.rst).
 | line / branch coverage of rtl/ | 90% / 90% | 99.0% / 98.8% after exclusions | `make coverage` |
 | formal proofs | all proved | 15 unbounded proofs and 5 cover checks pass | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -995 ps at full size before the registered SQ hand-off (every failing path starts at the SQ head); -817 ps on the reduced build after it; -1,934 ps before the earlier fixes | `make synth`, `make synth SYNTH_BUILD=min` |
-| layout of `sfl_cfg`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | 0 of 1,621, 0, +1,360 / +18.5 ps at WC and +1,608 / +14.8 ps at BC (1,575 cells, 39 min, tree 600281b, ports timed from the clock source); timed again with the flop-referenced port delays of 4c48892: +1,233 / +81.0 ps at WC and +1,548 / +28.4 ps at BC | `make pnr PNR_TOP=sfl_cfg` |
+| layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
 | gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (tree f7c05ca) | `make gate-test` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
@@ -171,75 +171,92 @@ empty after a second refusal.
 ## Known issues
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
+- formal_sva_sb_loss_at_accept lets the data cache report a line lost in
+  the cycle in which it accepts a drain word of that line. The store buffer
+  then clears the entry's written words and writes the whole entry again
+  once it owns the line. If the first write reached the line before the
+  snoop read it, the store is written twice, and a store of another hart in
+  between is overwritten. The specification does not yet say whether the
+  data cache can report a loss in an accept cycle, and it has not been
+  shown whether the RTL can. Until it is settled this is a possible data
+  corruption, and it stands in the way of a release.
 Not built or not run:
 - Timing misses at the slow corner. The full-size run of the tree before the
-  registered SQ hand-off gave -995 ps, with every failing unit's worst path
-  starting at the SQ head. After the hand-off was registered, the reduced
-  build (LQ 16, SQ 12, MSHR 4, 4 ways) gives -817 ps and no failing path
-  starts in the SQ. The worst paths now run from `kill_i` through the MSHR
-  allocation answer into the store buffer's combining match, and from the
-  drain's `all_taken_q` register to its urgency register
-  (doc/implementation.rst). The full-size design was not synthesized after
-  the hand-off change.
+  registered SQ hand-off gave -995 ps. The reduced build after the hand-off
+  gave -817 ps, with the worst paths from `kill_i` through the MSHR
+  allocation answer into the store buffer's combining match and from the
+  drain's `all_taken_q` register to its urgency register. Since then the
+  allocator grants the store buffer's ownership miss first, the E4 miss
+  request no longer sees the kill of its own cycle, the cache reads the way
+  valid bits of E2 from a register, and the urgency register no longer sees
+  the drain accept. None of these changes has been synthesized at the
+  reduced or full size. In the unit run of the store buffer alone the
+  drain accept to urgency path gained 693 ps (`make synth
+  SYNTH_TOP=sfl_sb`, +402.6 ps worst slack). The `all_taken_q` select, the
+  owned test and the repeat extension of the drain output each take about
+  300 ps and are left. The full-size run of this session's starting tree
+  did not finish within the session.
 - The worst-case snoop answer of the specification (cycle 38) is worked out
   by hand and checked in simulation only, by a_snoop_bound and by
   a_forced_refused_once, which holds that a forced lookup is sent back at
-  most once. There is no formal proof of the bound.
-- Only the configuration controller has been laid out to the end (`make
-  pnr`), and that run timed the ports from the clock source, before the port
-  delays took the flop reference. The AGU's second attempt had not finished
-  routing, and the other units are not laid out. The store buffer (about
+  most once. There is no formal proof of the bound. The review of the hold
+  budget left three cases open (design review rows HB-2, HB-4 and HB-5): a
+  forced lookup behind a victim or flush line in the read stage, an SC
+  lock taken between a reservation's refusal and the forced lookup, and a
+  forced snoop on a third store buffer line.
+- Only the configuration controller, the atomics unit and the AGU have been
+  laid out to the end (`make pnr`), from a tree before the snoop hold budget.
+  The other units are not laid out. The store buffer (about
   160,000 cells in its unit run) and the DTLB (about 78,000) have no build
   list that shrinks them, because their sizes are package constants. In
   their unit runs the cache at 4 ways (-495 ps) and the DTLB (-42 ps) miss
-  setup at their ports, and the MSHRs at 4 entries keep only +3.5 ps.
+  setup at their ports, and the MSHRs at 4 entries keep only +3.5 ps. The
+  layout writes no GDS, so only the router's DRC count is checked, and one
+  flop's clock latency stands in for every neighbouring block.
 - The gate-level checks run on the `sfl_cfg` netlist only, because the
-  whole LSU's netlist is too large to simulate here.
+  whole LSU's netlist is too large to simulate here. The reset check holds
+  the valid and request inputs idle and drives X only on the data inputs.
+- Formal: the store buffer proof that every committed byte is written
+  exactly once and in order (sb_drain, bounded at 10 steps) does not finish
+  within 900 s, so only its cover task runs in `make formal`, and the same
+  properties run in simulation (formal_sva). The cache half of exclusive
+  ownership (no line in M or E after a SnpToInvalid answer or a release) has
+  no proof, because the cache has no size small enough. The configuration
+  apply proof with the way mask changing is bounded at 16 steps, which no
+  flushing apply reaches.
+- Cover points: five are listed as misses in dv/coverage/cover_misses.txt
+  with their reasons (the full first corner case in one apply, an SC in the
+  last cycles of its reservation window, whether it succeeds there, and a
+  snoop between the two beats of a fill).
 - Mutants: the rows of every unit run in CI. M024 and M027 (sfl_mshr) are
   proved equivalent with eqy, and two rows are waived without a proof. M014
   (sfl_sb) survives because a load in the one cycle after a store drop can
   forward the dropped bytes, which the specification allows. M020
   (sfl_dcache) survives because two-state simulation reads the out-of-range
   bits it selects as zero, and there is no four-state run of the RTL.
+  `make mutants` counts any failing run of the catching test as a kill,
+  not only the testbench's checks and cycle watchdog.
 - Coverage counts Verilator's line blocks and branches only, with no
-  expression or toggle coverage, over the one-LSU bench. The cover points
-  that need internal state (the DR-02 and SR-2 windows, a snoop in each
-  stage, four walks outstanding) are not built.
-- The SQ to store buffer proof runs at 4 entries with aligned doubleword
-  stores only and takes about seven minutes, and the configuration proof
-  keeps every way enabled.
-- `.ci/run` is not shown to meet its time aims. It was run once on two
-  cores (`taskset -c 0,1 bash .ci/run`, where nproc gives 2) on the tree
-  before the coverage write fix, where every test of the one-LSU and
-  four-LSU benches crashed on exit, because the generated main wrote the
-  coverage data after the library wrapper had deleted the LSU model. On that
-  run lint took 293 s (300 s of processor time) and test 3,421 s (6,008 s).
-  Elaboration took 212 s (99 s) and the proofs 1,169 s (748 s) beside them.
-  Coverage and mutants failed within minutes, so their time was not
-  measured, and neither was the eight-core time. The run took 3,892 s in all
-  and 7,410 s of processor time, without any mutant row. About 3,700 s of
-  the test stage went to builds, mostly the five top-level benches (about
-  600 s each), each of
-  which compiles the testbench classes again because NUM_HARTS and IDEAL are
-  parameters of the testbench top, and the test runs took about 2,400 s
-  summed over the tests. The SQ hand-off proof takes most of the proof
-  time.
-- `make mutants` counts any failing run of the catching test as a kill,
-  not only the testbench's checks and cycle watchdog, so a bench that
-  refuses its library before the first cycle would count as a kill.
+  expression or toggle coverage, over the one-LSU and four-LSU benches at
+  the default parameters.
+- CI_TIME_PLACEHOLDER
 - The program replay never snoops the line of a live LR or reservation,
   because a replayed trace cannot retry a failed SC, so the LR/SC line of
   atomic_lrsc sees almost no snoops (2 to 4 per seed).
 - The translation apply point is tested at the top level only at drained
   points, where every older op has retired (xl_apply_point).
+- lq_snoop_older_result sweeps a snoop around an older load's result in
+  both modes, but on the tree before the fix it did not reach the retired
+  load either, so it guards the fix without having shown the fault. The
+  fault needs an older AMO, LR or SC, and only the LQ's assertion
+  a_replay_unretired checks that case in every test.
 Weaknesses found by reasoning or by reading the code, not covered by a test:
 - CBO.CLEAN invalidates a dirty line after writing it back, because the L2
   port has no write-back-and-keep request, and CBO.INVAL writes dirty data
   back.
-- The walk request carries no privilege, SUM or MXR, so the walker sets A
-  even when the access then takes a page fault on the leaf's permissions. A
-  D update that has been presented completes even if an interrupt then kills
-  its store.
+- A D update that has been presented completes even if an interrupt then
+  kills its store. A permitted access that merged into a walk whose leaf
+  check failed for another access walks again.
 - The core must present a change of satp, privilege, SUM, MXR or PMP no
   earlier than the E2 cycle of the last older part and before the E2 cycle
   of the first younger part, because the DTLB registers these settings. Only
@@ -251,23 +268,23 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   and a slot freed out of order is reused only when the head passes it.
   Under TSO a repeated drain offer fills free banks only with the rest of its
   first entry.
-- The coherence port follows the store buffer entries of two held snoop
-  lines. A forced snoop on a third such line can be sent back by each entry
-  of its line that begins to write before its repeated lookup.
+- The store buffer's high-water rule now counts an entry for one cycle
+  after it finishes. No test observes when a load loses its macro to the
+  drain.
+- A load killed in E4 still sends its miss, so it may allocate an MSHR and
+  open an after-fill hold for requesters that no longer wait. When MSHRs
+  are short, loads lose allocation to the store buffer's ownership miss.
 - The hold budget charges 4 cycles for each other snoop held, which covers
   one pass of each through the coherence port. An older forced snoop that
   is sent back by a word write under way takes a second pass that the
   charge does not cover.
 - A fill of a snoop's line that the L2 sends after the snoop delays the
   snoop's lookup until the fill is installed, outside the hold budget.
-- The L2 model's answer check counts from presentation to the first beat
-  presented, not to the accepted last transfer as the specification counts,
-  so the two figures can differ by a cycle for an answer with data.
 - Multi-hart runs without byte values check `.W` AMOs and SCs only through
   the final values of mh_atomics.
 - Under TSO, when snoops keep taking lines from waiting entries, the store
   buffer drains about four entries per L2 round trip. The specification
   does not bound that drain.
-- A snoop in the same cycle as an older same-line load's result can flag a
-  younger performed load that the core then retires, and the LSU would keep
-  naming the retired load. No test reaches that cycle.
+- With plain loads, a snoop in the cycle of an older load's E4 result still
+  names the younger load on the replay output. That load has not retired,
+  so it costs one replay, which the specification allows.
