@@ -2649,11 +2649,11 @@ The harnesses leave these cases out:
   lines. The environment keeps at most one MSHR per line for the buffer's
   own misses, accepts whole ranks, under TSO only after whole finished
   earlier ranks, and reports no loss of the line that ``busy_line_o``
-  names, nor of a line in the cycle in which a word of it is accepted. With
-  that last loss allowed, the buffer writes the entry again and breaks its
-  own TSO check (``formal_sva_sb_loss_at_accept``, known failing), and the
-  interface specification does not say whether such a word reached the line
-  before the snoop read it.
+  names, nor of a line in the cycle in which a word of it is accepted or in
+the cycle after, as the interface specification states for the data cache
+(the cache asserts it with ``a_no_accept_in_lookup`` and
+``a_no_accept_of_lost_line``). ``formal_sva_sb_loss_at_accept`` aims the
+losses at the earliest legal cycle and passes.
 * The atomics proof takes no CBO, fill error or kill, and holds the store
   buffer empty. Like the store buffer proof it trusts the L1's answers.
 * The half of exclusive ownership that concerns the L1 itself, that no line
