@@ -146,14 +146,16 @@ converter reads (doc/programs.rst).
 | 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 95.1% / 95.4% | `make test` (lsu_throughput) |
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
 | throughput with every line in way 0, sequential / random | none, stress case | 88.6% / 81.6% | `make test` (lsu_throughput_way0) |
-| largest snoop response time in a passing test | 40 cycles | 36 cycles (mh_atomics, four harts, and snoop_bound_stack seed 2) | `make test` |
-| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 34 / 34 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
-| largest snoop response during a way flush | 40 cycles | 17 cycles | `make test` (cfg_flush_snoop_all) |
+| largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 40 cycles (snoop_stack_random_mh, every seed; 36 in mh_atomics and mh_random) | `make test` |
+| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 35 / 35 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
+| largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 40 cycles on every seed, over about 1,900 to 2,100 snoops each | `make test` (snoop_stack_random_mh) |
+| SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 7 of 167 (4.2%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
+| largest snoop response during a way flush | 40 cycles | 18 cycles | `make test` (cfg_flush_snoop_all) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/ | 90% / 90% | 99.0% / 98.8% after exclusions | `make coverage` |
-| formal proofs | all proved | 15 unbounded proofs and 5 cover checks pass | `make formal` |
+| formal proofs | all proved | 24 of 24 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership, the apply with the way mask changing to 16 steps, and cover checks; the store buffer's nothing-lost proof does not finish (known issues) | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -995 ps at full size before the registered SQ hand-off (every failing path starts at the SQ head); -817 ps on the reduced build after it; -1,934 ps before the earlier fixes | `make synth`, `make synth SYNTH_BUILD=min` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
@@ -171,15 +173,17 @@ empty after a second refusal.
 ## Known issues
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
-- formal_sva_sb_loss_at_accept lets the data cache report a line lost in
-  the cycle in which it accepts a drain word of that line. The store buffer
-  then clears the entry's written words and writes the whole entry again
-  once it owns the line. If the first write reached the line before the
-  snoop read it, the store is written twice, and a store of another hart in
-  between is overwritten. The specification does not yet say whether the
-  data cache can report a loss in an accept cycle, and it has not been
-  shown whether the RTL can. Until it is settled this is a possible data
-  corruption, and it stands in the way of a release.
+- On seed 5 of mh_random, a_forced_refused_once fires in hart 0 at cycle
+  26,645: the coherence port sends a forced snoop lookup back a second
+  time, which the specification's worst case does not allow. No answer past
+  40 cycles was reported before the assertion stopped the run, and the cause
+  was not found. Design review rows HB-4 and HB-5 describe two ways a
+  second repeat can arise. The test passed before the hold budget, which
+  added the assertion.
+- The stacked four-LSU test (snoop_stack_random_mh) reaches an answer of
+  exactly 40 cycles on every seed. That meets the bound but is two cycles
+  past the worst case that the specification works out (38), so the worked
+  table leaves out a part of the wait.
 Not built or not run:
 - Timing misses at the slow corner. The full-size run of the tree before the
   registered SQ hand-off gave -995 ps. The reduced build after the hand-off
