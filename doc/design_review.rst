@@ -338,10 +338,8 @@ lands. The status column is updated whenever the test suite runs.
      - medium
      - The port follows up to two lines in two wait registers, and each
        snoop waits for the one entry of its own line.
-     - directed test of two snoops held on two store buffer lines (*not yet
-       run*); ``snoop_bound_stack``
-     - ``snoop_bound_stack`` passes on seeds 1 to 5; the directed test is not
-       yet run
+     - ``snoop_two_sb_lines`` (seeds 1 and 2), ``snoop_bound_stack``
+     - both pass (``make test``)
    * - DR-16
      - An LR read its line, and in the two cycles before its reservation was
        set a snoop took the line, so an LR/SC loop on a line that other harts
@@ -350,10 +348,11 @@ lands. The status column is updated whenever the test suite runs.
      - The LR's line lock runs from the port's lookup of its read to its
        execute cycle, and the reservation takes over in the next cycle, so
        the resistance starts with the read.
-     - ``amo_lrsc``, ``replay_atomic_lrsc`` (seeds 1 to 5); four-LSU LR/SC
-       increment loops on one line (*not yet run*)
-     - ``amo_lrsc`` passes, ``replay_atomic_lrsc`` passes on seeds 1 to 5; the
-       loop test is not yet run
+     - ``amo_lrsc``, ``replay_atomic_lrsc`` (seeds 1 to 5),
+       ``lrsc_progress_mh`` (four harts in LR/SC increment loops on one line
+       that they also store to)
+     - all pass (``make test``); ``lrsc_progress_mh`` finishes every loop
+       with an exact count, and 7 of 167 SCs fail
    * - XL-1
      - A store to a read-only page whose leaf had A clear missed in the
        DTLB. The walk request carried no privilege, SUM, MXR or access type,
@@ -371,8 +370,9 @@ lands. The status column is updated whenever the test suite runs.
        page; SUM, MXR, U mode and CBO.CLEAN cases; a load merged into a
        refused store walk walks again; a load and a store in one cycle);
        the ``xl_*`` tests, ``dr10_remap``, ``sr5_sfence_split_superpage`` and
-       ``sr6_speculative_dirty`` at the top level, whose walker model does not
-       check the leaf yet
+       ``sr6_speculative_dirty`` at the top level; ``xl_accessed_on_fault``
+       (a faulting access leaves A clear and a permitted one sets it, with
+       the walker model checking the leaf as specified)
      - all pass (``make test``)
    * - SB-1
      - The store buffer proof's environment could report a line lost in the
@@ -418,14 +418,15 @@ lands. The status column is updated whenever the test suite runs.
      - ``lq`` and ``lq_depth16`` unit tests (a plain older load performing
        around the event in ``test_tso_retire_race``); ``amo_load_pressure``,
        ``lsu_random`` (seeds 1 to 5), ``lsu_snoop``,
-       ``tso_snoop_at_retire`` with the assertion on; a directed top-level
-       sweep of the snoop around the older op's result in both modes is
-       planned
+       ``tso_snoop_at_retire`` with the assertion on;
+       ``lq_snoop_older_result`` (a snoop swept around an older same-line
+       load's result in both modes)
      - ``lq``, ``lq_depth16``, ``amo_load_pressure``, ``lsu_random`` (seeds
        1 to 5), ``lsu_snoop``, ``tso_snoop_at_retire``, ``dr06_replay_storm``,
        ``sr3_corr_unresolved``, ``dr02_snoop_stage``,
-       ``dr02_store_load_gap`` and ``ld_hold_fence_acquire`` pass
-       (``make test``); the directed sweep is *not yet run*
+       ``dr02_store_load_gap``, ``ld_hold_fence_acquire`` and
+       ``lq_snoop_older_result`` pass (``make test``); the sweep did not
+       reach the retired load on the tree before the fix either
    * - HB-1
      - Review of the hold budget. Snoop A is presented alone and spends its
        budget in cycle 23. Snoops B, C and D, presented in A's cycle 23, find
