@@ -44,7 +44,9 @@ written in SystemVerilog for the ASAP7 PDK.
   E2, with 4 KiB to 512 GiB pages, ASID and global entries, four outstanding
   walks with merging, A updates on every walk and D updates only at the ROB
   head, SFENCE.VMA by address (matched at the leaf's page size), ASID, both
-  or all, and PMP (16 entries) and PMA results cached per entry.
+  or all, and PMP (16 entries) and PMA results cached per entry. The walk
+  request carries the privilege, SUM, MXR and access type, so the walker
+  sets A only for an access that the leaf permits.
 - Load queue of 64 entries with per-part state, replay of up to two loads a
   cycle oldest first, the store-address CAM and the lost-line CAM (both also
   checking loads in flight), load ordering per mode, and the replay output.
@@ -70,8 +72,11 @@ written in SystemVerilog for the ASAP7 PDK.
   16-entry WriteBack and Evict tracker, snoop sequencing against fills,
   upgrades and releases, a hold after each fill for the loads, store buffer
   entry or atomic that waited on it, and error handling for every L2 request
-  type.
-- RV64A AMOs, LR and SC at the SQ head with a 64-cycle reservation window
+  type. Every snoop has one 24-cycle hold budget from its presentation,
+  shared by all holds, after which its lookup is forced past every hold but
+  a word write under way. Snoops are looked up and answered oldest first.
+- RV64A AMOs, LR and SC at the SQ head, the LR holding its line from its
+  read until its reservation takes over, with a 64-cycle reservation window
   that a kill of younger ops or a way flush does not break, CBO.CLEAN,
   CBO.FLUSH and CBO.INVAL as line operations with the Zicbom permission
   rules, CBO.ZERO as a 64-byte store, and PREFETCH.R and PREFETCH.W.
@@ -108,7 +113,7 @@ make lint test elab coverage formal mutants
 | `make lint` | Verilator -Wall and slang on every build in rtl/builds and on each unit |
 | `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds, including the four-LSU tests (multi-hart, litmus, DR-01, SR-4) |
 | `make elab` | Yosys (read_slang) on the default and smallest builds, failing on latches, loops, undriven or multiply driven nets |
-| `make coverage` | line, branch and cover-point coverage of rtl/ over 112 top-level tests on the one-LSU bench, reusing the runs of `make test`, failing below 90% |
+| `make coverage` | line, branch and cover-point coverage of rtl/ over 115 top-level tests on the one-LSU and four-LSU benches, reusing the runs of `make test`, failing below 90% or on an unlisted cover point miss |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply, the SQ to store buffer hand-off and the bit picks |
 | `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units.txt |
 | `make litmus` | the litmus tests with 2,500 iterations per form and mode (outside CI) |
@@ -154,7 +159,7 @@ converter reads (doc/programs.rst).
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
-| line / branch coverage of rtl/ | 90% / 90% | 99.0% / 98.8% after exclusions | `make coverage` |
+| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.0% / 98.7% after exclusions; 5 points listed as misses with their reasons | `make coverage` |
 | formal proofs | all proved | 24 of 24 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership, the apply with the way mask changing to 16 steps, and cover checks; the store buffer's nothing-lost proof does not finish (known issues) | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -995 ps at full size before the registered SQ hand-off (every failing path starts at the SQ head); -817 ps on the reduced build after it; -1,934 ps before the earlier fixes | `make synth`, `make synth SYNTH_BUILD=min` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
@@ -243,7 +248,20 @@ Not built or not run:
 - Coverage counts Verilator's line blocks and branches only, with no
   expression or toggle coverage, over the one-LSU and four-LSU benches at
   the default parameters.
-- CI_TIME_PLACEHOLDER
+- `.ci/run` is not shown to meet its time aims (30 minutes on eight cores,
+  75 on two). On the merged tree of this release (before the known-failure
+  list took mh_random seed 5) it ran on the eight-core machine while a
+  layout and a full-size synthesis shared it: lint 92 s (331 s of processor
+  time), test 1,507 s (6,706 s), elaboration 107 s (114 s) and the proofs
+  1,148 s (835 s) beside them, coverage 13 s (14 s), and mutants MUTANT_FIGURE.
+  That is about CPU_TOTAL s of processor time, so two cores need at least
+  TWO_CORE_MIN minutes. The only two-core run (`taskset -c 0,1 bash .ci/run`) was made
+  on an earlier tree, where every one-LSU and four-LSU test crashed on exit
+  while writing its coverage data; it took 3,892 s and 7,410 s of processor
+  time without any mutant row. Most of the test stage is the C++ build of
+  the five top-level benches, each of which compiles the testbench classes
+  again, because NUM_HARTS and IDEAL are parameters of the testbench top.
+  The SQ hand-off proof takes most of the proof time.
 - The program replay never snoops the line of a live LR or reservation,
   because a replayed trace cannot retry a failed SC, so the LR/SC line of
   atomic_lrsc sees almost no snoops (2 to 4 per seed).
