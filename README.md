@@ -114,7 +114,7 @@ make lint test elab coverage formal mutants
 | `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds, including the four-LSU tests (multi-hart, litmus, DR-01, SR-4) |
 | `make elab` | Yosys (read_slang) on the default and smallest builds, failing on latches, loops, undriven or multiply driven nets |
 | `make coverage` | line, branch and cover-point coverage of rtl/ over 115 top-level tests on the one-LSU and four-LSU benches, reusing the runs of `make test`, failing below 90% or on an unlisted cover point miss |
-| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply, the SQ to store buffer hand-off and the bit picks |
+| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply (also with the way mask changing), the SQ to store buffer hand-off, atomics ownership, the bit picks, and the store buffer drain cover |
 | `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units.txt |
 | `make litmus` | the litmus tests with 2,500 iterations per form and mode (outside CI) |
 | `make model` | the Rumur protocol models (outside CI) |
