@@ -249,13 +249,13 @@ Not built or not run:
   expression or toggle coverage, over the one-LSU and four-LSU benches at
   the default parameters.
 - `.ci/run` is not shown to meet its time aims (30 minutes on eight cores,
-  75 on two). On the merged tree of this release (before the known-failure
+  75 on two). On the tree of this change (before the known-failure
   list took mh_random seed 5) it ran on the eight-core machine while a
   layout and a full-size synthesis shared it: lint 92 s (331 s of processor
   time), test 1,507 s (6,706 s), elaboration 107 s (114 s) and the proofs
-  1,148 s (835 s) beside them, coverage 13 s (14 s), and mutants MUTANT_FIGURE.
-  That is about CPU_TOTAL s of processor time, so two cores need at least
-  TWO_CORE_MIN minutes. The only two-core run (`taskset -c 0,1 bash .ci/run`) was made
+  1,148 s (835 s) beside them, coverage 13 s (14 s), and mutants 1,050 s (3,511 s, 26 rows killed, 2 proved equivalent, 2 waived). It took 2,662 s in all.
+  That is 11,511 s of processor time, so two cores need at least
+  96 minutes, close to the 120-minute limit of one CI run. The only two-core run (`taskset -c 0,1 bash .ci/run`) was made
   on an earlier tree, where every one-LSU and four-LSU test crashed on exit
   while writing its coverage data; it took 3,892 s and 7,410 s of processor
   time without any mutant row. Most of the test stage is the C++ build of
