@@ -203,8 +203,8 @@ Not built or not run:
   drain accept to urgency path gained 693 ps (`make synth
   SYNTH_TOP=sfl_sb`, +402.6 ps worst slack). The `all_taken_q` select, the
   owned test and the repeat extension of the drain output each take about
-  300 ps and are left. The full-size run of this session's starting tree
-  did not finish within the session.
+  300 ps and are left. A full-size run of the tree before these changes
+  was stopped in synthesis after more than three hours.
 - The worst-case snoop answer of the specification (cycle 38) is worked out
   by hand and checked in simulation only, by a_snoop_bound and by
   a_forced_refused_once, which holds that a forced lookup is sent back at
