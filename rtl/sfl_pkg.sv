@@ -1,4 +1,13 @@
 // Sawfish-LSU shared types
+
+// Store buffer and DTLB sizes of a reduced build, set from its build list
+`ifndef SFL_SB_DEPTH
+`define SFL_SB_DEPTH 16
+`endif
+`ifndef SFL_DTLB_ENTRIES
+`define SFL_DTLB_ENTRIES 48
+`endif
+
 package sfl_pkg;
 
   // Architecture widths
@@ -19,12 +28,12 @@ package sfl_pkg;
   localparam int unsigned STORE_COMMIT_W = 2;
   localparam int unsigned LQ_DEPTH_MAX = 64;
   localparam int unsigned SQ_DEPTH_MAX = 48;
-  localparam int unsigned SB_DEPTH = 16;
+  localparam int unsigned SB_DEPTH = `SFL_SB_DEPTH;
   localparam int unsigned MSHR_COUNT_MAX = 12;
   localparam int unsigned WAYS_MAX = 8;
   localparam int unsigned WB_DEPTH = 4;
   localparam int unsigned WB_TRACK_DEPTH = 16;
-  localparam int unsigned DTLB_ENTRIES = 48;
+  localparam int unsigned DTLB_ENTRIES = `SFL_DTLB_ENTRIES;
   localparam int unsigned WALK_SLOTS = 4;
   localparam int unsigned SNOOP_MAX = 4;
   localparam int unsigned PMP_ENTRIES = 16;
