@@ -30,6 +30,13 @@ FORMAL_PROOFS := sq_drain/prove sq_drain/cover sb_drain/cover \
                  cfg_apply/prove cfg_apply/ways cfg_apply/cover \
                  bit_pick/bits12 bit_pick/bits16
 
+# The snoop bound of the MSHRs is checked from step 42, the first step in
+# which a snoop can be past its bound, so the earlier steps are only unrolled
+FORMAL_PROOFS += snoop_bound/shared snoop_bound/alone snoop_bound/handshake snoop_bound/cover
+FORMAL_TIMEOUT_snoop_bound_shared ?= 600
+FORMAL_TIMEOUT_snoop_bound_alone ?= 600
+FORMAL_TIMEOUT_snoop_bound_cover ?= 600
+
 formal_name = $(subst /,_,$(1))
 formal_folder = $(firstword $(subst /, ,$(1)))
 formal_task = $(or $(word 2,$(subst /, ,$(1))),-)
