@@ -21,7 +21,8 @@ module formal_snoop_mshr
   input logic              port_hit_i,
   input mesi_e             port_state_i,
   input logic        [1:0] port_line_i,
-  input way_t              port_way_i
+  input way_t              port_way_i,
+  input logic              line_fill_i
 );
 
   localparam int unsigned Lines = 4;
@@ -229,7 +230,8 @@ module formal_snoop_mshr
 
   // Start every line in any state, as after fills before the first snoop,
   // and keep what a served snoop leaves: SnpToInvalid leaves I and
-  // SnpToShared at most S. No miss is made, so no line comes back.
+  // SnpToShared at most S. A line may come back in any state later, as after
+  // a fill that the MSHRs of this harness do not make.
   logic  [Lines-1:0] line_gone_q;
   logic  [Lines-1:0] line_shared_q;
   logic              snoop_gone;
@@ -315,6 +317,10 @@ module formal_snoop_mshr
       else if (!port_free) port_block_q <= port_block_q - 2'd1;
       forced_refused_q <= forced_refused_q & line_pending;
       if (take_snoop && snoop_req.forced && answer.retry) forced_refused_q[snoop_pick] <= 1'b1;
+      if (line_fill_i) begin
+        line_gone_q[port_line_i]   <= 1'b0;
+        line_shared_q[port_line_i] <= 1'b0;
+      end
       if (take_snoop && !answer.retry) begin
         if (snoop_req.op == COH_SNOOP_INVALID) line_gone_q[snoop_pick] <= 1'b1;
         else line_shared_q[snoop_pick] <= 1'b1;

@@ -72,6 +72,7 @@ module tb_formal_sva_snoop;
     mesi_e             port_state;
     logic        [1:0] port_line;
     way_t              port_way;
+    logic              line_fill;
 
     formal_snoop_mshr #(
       .MSHR_COUNT   (4),
@@ -91,7 +92,8 @@ module tb_formal_sva_snoop;
       .port_hit_i         (port_hit),
       .port_state_i       (port_state),
       .port_line_i        (port_line),
-      .port_way_i         (port_way)
+      .port_way_i         (port_way),
+      .line_fill_i        (line_fill)
     );
 
     // Drive every choice between clock edges
@@ -108,6 +110,7 @@ module tb_formal_sva_snoop;
       port_state        = mesi_e'($urandom);
       port_line         = 2'($urandom);
       port_way          = way_t'($urandom_range(3));
+      line_fill         = chance(5);
     end
 
     // Count the cases that the assertions must have met
