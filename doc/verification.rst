@@ -2463,11 +2463,13 @@ task for each harness shows that the assumptions leave its corner case
 reachable, and fails when a cover statement is not reached. ``abc pdr``
 proves a property for every reachable state, so its proofs have no depth. A
 proof that ends in a counterexample is FAIL and is listed, with its reason,
-in ``dv/formal/known_failing.txt``, which is empty today. An error, an
+in ``dv/formal/known_failing.txt``, which lists the two snoop bound proofs
+today. An error, an
 unknown status or the wall-clock limit fails ``make formal`` whether or not
 the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), and 960
 seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
-also carries the SQ's copy of its head entry.
+also carries the SQ's copy of its head entry. The snoop bound and its cover
+task have 600 seconds each.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
@@ -2582,6 +2584,32 @@ also carries the SQ's copy of its head entry.
      - ``abc pdr``
      - unbounded
      - proved, 4 and 4 s
+   * - ``snoop_bound_shared``, ``snoop_bound_alone``
+     - ``sfl_mshr``, 4 MSHRs, 4 ways, no misses, four lines in two sets;
+       the coherence port is a model in the harness, shared with the other
+       clients or kept to the MSHRs
+     - Every snoop accepted on the L2 snoop port is answered within the
+       specification's 40 cycles, counted from its presentation to the
+       acceptance of its last transfer, less the later cycles in which the
+       L2 holds off the snoop response channel.
+     - ``smtbmc bitwuzla``
+     - 50 steps, checked from step 42
+     - counterexample in step 44 in both, listed as known failing; 419 and
+       350 s
+   * - ``snoop_bound_handshake``
+     - the same, with the port shared
+     - Every snoop is accepted in the cycle in which it is presented, and
+       every response names an outstanding snoop.
+     - ``smtbmc bitwuzla``
+     - 16 steps
+     - no counterexample, 136 s
+   * - ``snoop_bound_cover``
+     - the same, with the port shared
+     - A forced lookup is sent back, and a snoop is answered after 30 cycles
+       or more.
+     - ``smtbmc bitwuzla``
+     - 36 steps
+     - reached in steps 14 and 33, 113 s
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
        ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``,
        ``sb_drain_cover``, ``amo_own_cover``
@@ -2660,6 +2688,82 @@ losses at the earliest legal cycle and passes.
   is held in M or E after the L1 has answered a SnpToInvalid for it or
   released it, has no proof. ``sfl_dcache`` with its arrays is too large for
   a proof of a few minutes, and its state array has no smaller size.
+
+The snoop bound proofs cut the snoop path at the coherence port. The harness
+(``dv/formal/snoop_bound``) drives ``sfl_mshr`` on its L2 snoop channel and
+answers its coherence port requests from a model of the port. It makes no
+miss, so no fill, WriteBack or after-fill hold takes part. Every line starts
+in any state, as it would after fills before the first snoop, and keeps what
+each served snoop leaves (I after SnpToInvalid, at most S after SnpToShared)
+until it may come back in any state, as after a fill. The rules that the
+harness takes from the specification are these:
+
+.. list-table:: Rules of the snoop bound harness
+   :header-rows: 1
+
+   * - rule
+     - source
+   * - No snoop is presented before the second cycle after reset.
+     - interface specification, Reset
+   * - A snoop is presented only under a snoop ID with none outstanding, so
+       at most four are outstanding.
+     - interface specification, Coherent L2 port
+   * - A non-forced lookup of a present line may be sent back in any cycle.
+       A forced lookup is sent back at most once while snoops of its line
+       are outstanding, and only when the line is present.
+     - interface specification, Snoop answer time
+   * - The port takes one request a cycle, the snoop client first. A request
+       is answered in the cycle after its lookup, or two cycles after its
+       second row when it returns data.
+     - microarchitecture, Data cache and coherence port
+   * - After a request that returns data the port takes nothing for three
+       cycles, the 4 cycles of the port that each other snoop is charged.
+     - interface specification, Snoop answer time
+   * - A snoop lookup returns data for M, and for E under SnpToInvalid.
+     - interface specification, Coherent L2 port
+   * - In ``snoop_bound_shared`` another client (store buffer, way flush or
+       atomics unit) may take the port in any cycle in which the snoop and
+       victim clients do not request it, and may return data.
+     - microarchitecture, Data cache and coherence port
+   * - The L2 may hold off the snoop response channel in any cycle.
+     - interface specification, Snoop answer time
+
+The specification leaves three points open, and the harness settles them as
+follows. It does not say that the four outstanding snoops carry different
+snoop IDs, so the harness assumes it. It gives the cycles of one coherence
+port request but not how long the port refuses the snoop client while an
+earlier line holds the read stage, so the harness blocks the port for three
+cycles after every request that returns data. It counts a snoop's answer time
+without the hold-off cycles "in between", which leaves open whether a hold-off
+in cycle 0 is left out, so the harness does not leave it out. The port cannot tell
+apart two snoops of one line, so a forced lookup of a line is sent back at
+most once while any snoop of that line is outstanding.
+
+The bound is first reachable in step 43, so the proofs check it from step 42
+only (``skip``) and unroll the earlier steps. With 50 steps a snoop presented
+in cycles 2 to 8 after reset is followed to its bound, and the other snoops
+may be presented in any cycle from cycle 2 on. ``formal_sva_snoop`` and ``formal_sva_snoop_stacked`` in
+``make test`` run the same harness with and without other port clients for
+60,000 cycles with a reset in mid-traffic, the second with four snoops
+outstanding most of the time and most lookups sent back. The RTL's own
+assertions in ``sfl_mshr`` (``disable iff`` properties, which Yosys does not
+read into the proofs) run only there, and they check the harness's answers
+against what the MSHRs expect. The coherence port's own side of the
+contract, that it sends a forced lookup back at most once, has no proof.
+
+Both bound proofs end in a counterexample at step 44, so the specification's
+bound does not hold for ``sfl_mshr`` under these rules. In each trace an
+older snoop's forced lookup is sent back once, and while that answer is on its
+way the snoop unit gives the port to two snoops presented after it, a few
+cycles before its forced lookup. Their lookups return data, so each holds
+the port for four cycles and the response channel for two beats ahead of the
+older snoop, whose last beat then comes in cycle 41 or later. The
+specification requires that a snoop presented later never takes a cycle of
+the coherence port or a beat of the response channel ahead of an older one
+(Snoop answer time). The two cases are listed with their cycles in
+``dv/formal/known_failing.txt``. The times in the table come from one
+``make -j2 formal`` run of the four snoop bound tasks beside other jobs on
+the eight-core machine.
 
 The age-order and replay harnesses share one queue environment
 (``dv/formal/common/formal_lq_queue.sv``). It holds the head and count

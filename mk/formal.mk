@@ -30,8 +30,8 @@ FORMAL_PROOFS := sq_drain/prove sq_drain/cover sb_drain/cover \
                  cfg_apply/prove cfg_apply/ways cfg_apply/cover \
                  bit_pick/bits12 bit_pick/bits16
 
-# The snoop bound of the MSHRs is checked from step 42, the first step in
-# which a snoop can be past its bound, so the earlier steps are only unrolled
+# No snoop can pass its bound before step 43, so the snoop bound proofs
+# check from step 42 on and only unroll the earlier steps
 FORMAL_PROOFS += snoop_bound/shared snoop_bound/alone snoop_bound/handshake snoop_bound/cover
 FORMAL_TIMEOUT_snoop_bound_shared ?= 600
 FORMAL_TIMEOUT_snoop_bound_alone ?= 600
