@@ -2746,9 +2746,9 @@ may be presented in any cycle from cycle 2 on. ``formal_sva_snoop`` and ``formal
 ``make test`` run the same harness with and without other port clients for
 60,000 cycles with a reset in mid-traffic, the second with four snoops
 outstanding most of the time and most lookups sent back. The RTL's own
-assertions in ``sfl_mshr`` (``disable iff`` properties, which Yosys does not
-read into the proofs) run only there, and they check the harness's answers
-against what the MSHRs expect. The coherence port's own side of the
+assertions in ``sfl_mshr`` run only there, because Yosys defines
+``SYNTHESIS`` and the assertion macros are then empty. They check the
+harness's answers against what the MSHRs expect. The coherence port's own side of the
 contract, that it sends a forced lookup back at most once, has no proof.
 
 Both bound proofs end in a counterexample at step 44, so the specification's
