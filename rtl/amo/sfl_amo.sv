@@ -335,8 +335,10 @@ module sfl_amo
       end
       lock_age_q <= lock_q ? lock_age_q + LockW'(1) : '0;
 
-      // Load the result
-      if ((state_d == AMO_DONE) && (state_q != AMO_DONE)) begin
+      // Load the result. An AMO or SC that writes loads it in AMO_EXEC, so that
+      // the array accept of its word write stays off the result register.
+      if (((state_d == AMO_DONE) && !(state_q inside {AMO_DONE, AMO_WRITE}))
+          || ((state_q == AMO_EXEC) && (head_i.mtype != MOP_LR))) begin
         result_q.rob <= head_i.rob;
         result_q.tval <= head_i.va;
         result_q.data <= '0;
@@ -349,7 +351,7 @@ module sfl_amo
           result_q.fault.valid <= 1'b1;
           result_q.fault.cause <= (head_i.mtype == MOP_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
         end else if (head_i.mtype == MOP_SC) begin
-          result_q.data <= XLEN'(state_q != AMO_WRITE);
+          result_q.data <= XLEN'(state_q != AMO_EXEC);
         end else begin
           result_q.data <= old_value;
         end
