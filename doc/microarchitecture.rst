@@ -674,7 +674,13 @@ cache sees the entry's offer open (``sb_open``), the AMO busy line while
 flush client also gets ``retry`` while a live MSHR targets that set and way. The
 client presents the request again. A SnpToShared that downgrades E or M is
 reported on ``line_lost``, so every SB entry of the line gives up ownership.
-A drain word is refused while its line is not in E or M.
+The data cache does not look up the line state of a drain word, because the
+state multiplexer of 128 sets is too slow for the accept of the same cycle.
+The SB offers only entries that own their line, and the one cycle in which it
+can still offer a lost line is the cycle of the ``line_lost`` report. In that
+cycle every drain word of the reported set is refused.
+``a_accept_owned_line`` in ``sfl_dcache`` checks that every accepted word is
+in a line held in E or M.
 
 A lookup that takes a line never meets a drain word of that line. The table
 shows a SnpToInvalid of an M line X in way ``w`` whose lookup is in cycle L.
@@ -698,8 +704,9 @@ take the line through the one lookup stage.
      - refused, because the lookup set blocks every drain word of the set
    * - L+1
      - ``line_lost`` for X; first row read when X returns data
-     - refused, because X is no longer in E or M. The SB still presents the
-       word, since its entry lost ownership only at the end of this cycle
+     - refused, because the set of the ``line_lost`` report blocks every
+       drain word of the set. The SB still presents the word, since its
+       entry lost ownership only at the end of this cycle
    * - L+2
      - second row read
      - not presented, because the entry is no longer owned

@@ -81,6 +81,7 @@ module sfl_dcache
   xdata_t      [     BANKS-1:0][NUM_WAYS-1:0] rdata;
   logic        [     BANKS-1:0]               drain_owned;
   logic        [     BANKS-1:0]               drain_blocked;
+  logic        [     BANKS-1:0]               drain_lost;
   set_idx_t    [     BANKS-1:0]               drain_set;
   drain_write_t                               array_wr;
   logic        [     BANKS-1:0]               array_accept;
@@ -205,7 +206,15 @@ module sfl_dcache
       end
     end
 
+    // Hold drains off the set of a lost line for one more cycle, because the
+    // SB learns of the loss only from line_lost and may still offer the line.
+    // This stands in for a look at the line state, which is too slow for the
+    // accept.
+    assign drain_lost[bank] = line_lost_o[0].valid
+                              && (drain_set[bank] == line_lost_o[0].line[SET_W-1:0]);
+
     assign drain_blocked[bank] = (coh_lookup_active && (drain_set[bank] == coh_lookup_set))
+                                 || drain_lost[bank]
                                  || (drain_stopped[bank] && !amo_wr_i.valid);
   end
 
@@ -235,7 +244,6 @@ module sfl_dcache
     .drain_i        (array_wr),
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
-    .drain_owned_i  (drain_owned),
     .drain_blocked_i(drain_blocked),
     .merge_line_o   (merge_line),
     .merge_way_o    (merge_way),
@@ -326,17 +334,37 @@ module sfl_dcache
   // Remember the way of the draining line and of the line the AMO holds. Of
   // the words written in one cycle, the entry that may be left partly written
   // is the highest rank under TSO and rank 0 under RVWMO, where later ranks go
-  // only whole.
-  bank_idx_t track_pick_bank;
+  // only whole. The bank order is worked out from the offer alone, so that the
+  // accept only masks it.
+  logic       [BANKS-1:0][     1:0] track_rank;
+  logic       [BANKS-1:0][BANKS-1:0] track_beaten_by;
+  logic       [BANKS-1:0]            track_pick;
+  line_addr_t                        track_line;
+  way_t                              track_way;
 
   always_comb begin
-    track_pick_bank = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (drain_accept_o[bank] && (!drain_accept_o[track_pick_bank]
-                                   || (drain_i.in_order
-                                       ? (drain_i.word[bank].rank >= drain_i.word[track_pick_bank].rank)
-                                       : (drain_i.word[bank].rank < drain_i.word[track_pick_bank].rank)))) begin
-        track_pick_bank = bank_idx_t'(bank);
+      track_rank[bank] = drain_i.word[bank].rank;
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int other = 0; other < BANKS; other++) begin
+        track_beaten_by[bank][other] = (other != bank) && (drain_i.in_order
+            ? ((track_rank[other] > track_rank[bank])
+               || ((track_rank[other] == track_rank[bank]) && (other > bank)))
+            : ((track_rank[other] < track_rank[bank])
+               || ((track_rank[other] == track_rank[bank]) && (other < bank))));
+      end
+    end
+  end
+
+  always_comb begin
+    track_line = '0;
+    track_way  = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      track_pick[bank] = drain_accept_o[bank] && ((track_beaten_by[bank] & drain_accept_o) == '0);
+      if (track_pick[bank]) begin
+        track_line = track_line | drain_i.word[bank].line;
+        track_way  = track_way | drain_i.word[bank].way;
       end
     end
   end
@@ -352,8 +380,8 @@ module sfl_dcache
     end else begin
       if (drain_accept_o != '0) begin
         sb_track_valid_q <= 1'b1;
-        sb_track_line_q  <= drain_i.word[track_pick_bank].line;
-        sb_track_way_q   <= drain_i.word[track_pick_bank].way;
+        sb_track_line_q  <= track_line;
+        sb_track_way_q   <= track_way;
       end
       if (coh_rsp_valid_o && (coh_rsp_o.client == COH_CLIENT_AMO) && coh_rsp_o.hit
           && !coh_rsp_o.retry) begin
@@ -458,6 +486,9 @@ module sfl_dcache
                                                     && (amo_wr_i.rank == '0)))
   `SFL_ASSERT(a_victim_in_mask, victim_found_o |-> victim_eligible[victim_way_o[WayIdxW-1:0]])
   `SFL_ASSERT(a_line_lost_one_slot, !line_lost_o[1].valid)
+  `SFL_ASSERT(a_accept_owned_line, (array_accept & ~drain_owned) == '0)
+  `SFL_ASSERT_ONEHOT0(a_one_track_pick, track_pick)
+  `SFL_ASSERT(a_track_pick_on_accept, (drain_accept_o != '0) |-> (track_pick != '0))
 
   // Check that no drain word meets the lookup that takes its line or the loss report
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_loss_checks

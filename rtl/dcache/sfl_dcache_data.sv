@@ -16,7 +16,6 @@ module sfl_dcache_data
   input  drain_write_t                                drain_i,
   input  logic                                        drain_hold_i,
   output logic         [     BANKS-1:0]               drain_accept_o,
-  input  logic         [     BANKS-1:0]               drain_owned_i,
   input  logic         [     BANKS-1:0]               drain_blocked_i,
   output line_event_t                                 merge_line_o,
   output way_t                                        merge_way_o,
@@ -116,7 +115,7 @@ module sfl_dcache_data
     assign way_index = drain_i.word[bank].way[WayIdxW-1:0];
     assign drain_full[bank] = drain_i.word[bank].mask == '1;
     assign drain_partial[bank] = drain_i.word[bank].valid && !drain_full[bank];
-    assign drain_free[bank] = drain_i.word[bank].valid && drain_owned_i[bank] && !drain_blocked_i[bank]
+    assign drain_free[bank] = drain_i.word[bank].valid && !drain_blocked_i[bank]
                               && active_i && !fixed[bank][way_index]
                               && !(merge_valid_q && (merge_bank_q == bank_idx_t'(bank))
                                    && (merge_way_q == drain_i.word[bank].way))
