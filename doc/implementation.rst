@@ -406,13 +406,156 @@ E4 and MSHR sections of the microarchitecture).
 The figures in the first column were measured before the changes, the first
 with ``make synth SYNTH_BUILD=min`` on the first form of the registered
 hand-off, the other two with ``make synth SYNTH_TOP=sfl_mshr`` and
-``SYNTH_TOP=sfl_dcache`` on the tree before the hand-off. No synthesis run
-has been made of the changed design, so the slack of these paths after the
-changes is not known, and the MSHR path keeps its request and answer in one
-cycle until a run shows whether it fits. The load-to-use latency stays 4
+``SYNTH_TOP=sfl_dcache`` on the tree before the hand-off. The unit runs of
+the changed design are given in the next section. The load-to-use latency stays 4
 cycles on a hit (``lsu_hit_miss``) and 4 cycles when forwarded from the SQ
 (``lsu_forward``), and ``lsu_throughput`` gives 95.1% random and 98.1%
 sequential under RVWMO and 95.4% and 98.1% under TSO, as before the changes.
+
+Drain accept and unit ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit runs of the cache and the MSHRs on the tree above (``862ac12``)
+show where their port paths stand after the load pipe and miss path changes.
+
+.. list-table:: Unit runs before the drain accept change (tree ``862ac12``)
+   :header-rows: 1
+
+   * - run
+     - cells
+     - setup slack, WC
+     - setup slack, BC
+     - worst path, WC
+   * - ``make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4``
+     - 58,684 and 31 macros
+     - -510.1 ps, 76 of 8,930 endpoints
+     - +293.8 ps
+     - ``amo_wr_i`` through the line state of the drain word to
+       ``amo_wr_ready_o``
+   * - ``make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4``
+     - 51,409
+     - -27.5 ps, 1 of 7,942 endpoints
+     - +538.8 ps
+     - ``amo_miss_req_i`` to ``amo_miss_rsp_o``
+
+Every failing path of both runs starts at an input port. In the MSHR run it
+ends at an output port, and in the cache run at an output port or at a line
+state flop, so most of them cross two unit boundaries and are charged 781 ps
+at both ends. Such a path fails in the LSU only where the logic of the
+neighbours does not fit in those budgets. Several of these ports are driven straight from a flop of the
+neighbour, with at most a gate between:
+
+.. list-table:: Ports driven from a neighbour's flop
+   :header-rows: 1
+
+   * - port
+     - driven from
+   * - ``e3_i`` of ``sfl_dcache``
+     - the DTLB's E3 register
+   * - ``amo_wr_i`` of ``sfl_dcache``, ``amo_miss_req_i`` and
+       ``amo_miss_valid_i`` of ``sfl_mshr``
+     - the state, way and word registers of ``sfl_amo`` and the SQ head copy
+   * - ``miss_req_i`` of ``sfl_mshr``
+     - the load pipe's E4 register (the line and the kind)
+
+To see those paths as they are in the LSU, the netlist of each run was timed
+again in OpenSTA (``openroad`` on ``1_synth.odb`` and ``1_synth.sdc``) with
+``set_input_delay -max 100`` on these ports, which covers the clock to output
+delay of a flop and a short wire, and ``report_checks -from`` on them. The
+other ports keep 781 ps.
+
+.. list-table:: Port paths with the flop-driven inputs at 100 ps, WC
+   :header-rows: 1
+
+   * - run
+     - from
+     - worst slack
+   * - ``sfl_dcache``, ``ways4``, ``862ac12``
+     - ``e3_i``
+     - +327.7 ps (to ``amo_wr_ready_o``)
+   * - ``sfl_dcache``, ``ways4``, ``862ac12``
+     - ``amo_wr_i``
+     - +170.9 ps (to ``amo_wr_ready_o``)
+   * - ``sfl_dcache``, ``ways4``, ``862ac12``
+     - ``drain_i`` (kept at 781 ps)
+     - -323.5 ps (to ``amo_wr_ready_o``)
+   * - ``sfl_mshr``, ``mshr4``, ``862ac12``
+     - ``amo_miss_req_i``
+     - +653.5 ps (to ``amo_miss_rsp_o``)
+   * - ``sfl_mshr``, ``mshr4``, ``862ac12``
+     - ``miss_valid_i`` (kept at 781 ps)
+     - +662.1 ps (to ``amo_miss_rsp_o``)
+
+The MSHR answer therefore fits in the LSU. The miss request of a load pipe
+reaches its answer with +73.8 ps even with 781 ps at both ends, and the
+atomics unit's request leaves its registers early. No register was added
+between the load pipes and the MSHRs.
+
+The cache's ``e3_i`` paths fit as well. The store buffer's drain offer does
+not start at a flop: it passes the ``all_taken_q`` select, the owned test
+and the data and mask multiplexers of the offer before it leaves the store
+buffer, so it uses its 781 ps. Behind ``drain_i`` the cache looked up the
+MESI state of each drain word's set and way through the multiplexer of 128
+sets, which took about 690 ps of the path (cells of ``u_state`` on the worst
+path). Three changes take that logic off the accept:
+
+- The cache no longer reads the line state for a drain word. The store
+  buffer offers only entries that own their line, and the one cycle in which
+  it can still offer a line that a lookup has taken is the cycle of the
+  ``line_lost`` report, in which every drain word of that set is now refused
+  (see the data cache section of the microarchitecture). The check
+  ``a_accept_owned_line`` keeps the line state test as an assertion.
+- The drain tracking register picks its bank from a rank order worked out
+  from the offer alone, so the accept only masks it instead of running
+  through four serial compares.
+- The atomics unit loads the result of an AMO or SC in its execute state,
+  where the result is already known, so the accept of its word write no
+  longer reaches the enable of the result register.
+
+No register stage was added, and no load or store latency changed.
+
+.. list-table:: Unit runs after the drain accept change
+   :header-rows: 1
+
+   * - run
+     - tree
+     - cells
+     - setup slack, WC
+     - setup slack, BC
+     - worst path, WC
+   * - ``make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4``
+     - ``bf90c52``
+     - 58,765 and 31 macros
+     - -259.3 ps, 5 of 8,930 endpoints
+     - +426.6 ps
+     - ``e3_i`` through the tag compare and the macro arbitration to
+       ``amo_wr_ready_o`` and ``drain_accept_o``
+
+Every failing path of this run goes from ``e3_i`` to an output port. The
+line state flops now have +299.4 ps (-25.6 ps before) and the macro pins
++299.2 ps. The paths through the ports, timed again as above, all fit:
+
+.. list-table:: Port paths of ``sfl_dcache``, ``ways4``, tree ``bf90c52``, WC
+   :header-rows: 1
+
+   * - from
+     - worst slack
+   * - ``e3_i`` at 100 ps
+     - +421.7 ps (to ``amo_wr_ready_o``)
+   * - ``amo_wr_i`` at 100 ps
+     - +642.6 ps (to ``amo_wr_ready_o``)
+   * - ``drain_i`` at 781 ps
+     - +113.6 ps (to ``amo_wr_ready_o``), -323.5 ps before the change
+
+The path from the store buffer's drain offer through the cache's accept and
+back into the store buffer therefore fits within the two 781 ps budgets that
+the last unit run of ``sfl_sb`` met on both of its ends (+402.6 ps worst
+slack, made after the urgency register change). The store buffer has changed
+since then only where it keeps its written words on a loss, which removed
+logic from the entry update, and this change leaves it untouched, so that
+run was not repeated. The path from the DTLB's E3 register through the accept
+into the store buffer fits in the same way. No figure here is from the
+reduced or full-size build, which were not run on this tree.
 
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives
