@@ -512,7 +512,15 @@ path). Three changes take that logic off the accept:
   where the result is already known, so the accept of its word write no
   longer reaches the enable of the result register.
 
-No register stage was added, and no load or store latency changed.
+No register stage was added, and no load or store latency changed. On the
+changed tree, ``lsu_hit_miss`` measures 4 cycles of load-to-use on a hit and
+``lsu_forward`` 4 cycles when forwarded, and ``lsu_throughput`` gives 95.1%
+random and 98.1% sequential under RVWMO and 95.4% and 98.1% under TSO, the
+same as before. The way-0 stress case gives 80.5% random and 88.6% sequential,
+against 81.6% and 88.6% in the README's last run. Its loads evict a line on
+nearly every miss, and each loss report now keeps the drain off that set for
+a cycle, which is the likely cause of the random loss. That was not measured
+on its own.
 
 .. list-table:: Unit runs after the drain accept change
    :header-rows: 1
@@ -530,6 +538,13 @@ No register stage was added, and no load or store latency changed.
      - +426.6 ps
      - ``e3_i`` through the tag compare and the macro arbitration to
        ``amo_wr_ready_o`` and ``drain_accept_o``
+   * - ``make synth SYNTH_TOP=sfl_amo``
+     - ``bf90c52``
+     - 5,479
+     - +743.9 ps, none of 764 endpoints
+     - +897.1 ps
+     - ``cbo_i`` to ``coh_req_valid_o``, no path from ``word_wr_ready_i``
+       among the worst of any endpoint
 
 Every failing path of this run goes from ``e3_i`` to an output port. The
 line state flops now have +299.4 ps (-25.6 ps before) and the macro pins
