@@ -415,8 +415,8 @@ sequential under RVWMO and 95.4% and 98.1% under TSO, as before the changes.
 Drain accept and unit ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit runs of the cache and the MSHRs on the tree above (``862ac12``)
-show where their port paths stand after the load pipe and miss path changes.
+The unit runs of the cache and the MSHRs on tree ``862ac12``, which has the
+load pipe and miss path changes above, show where their port paths stand.
 
 .. list-table:: Unit runs before the drain accept change (tree ``862ac12``)
    :header-rows: 1
@@ -442,8 +442,8 @@ Every failing path of both runs starts at an input port. In the MSHR run it
 ends at an output port, and in the cache run at an output port or at a line
 state flop, so most of them cross two unit boundaries and are charged 781 ps
 at both ends. Such a path fails in the LSU only where the logic of the
-neighbours does not fit in those budgets. Several of these ports are driven straight from a flop of the
-neighbour, with at most a gate between:
+neighbours does not fit in those budgets. Several of these ports are driven
+straight from a flop of the neighbour, with at most a gate between:
 
 .. list-table:: Ports driven from a neighbour's flop
    :header-rows: 1
