@@ -202,7 +202,8 @@ SIM_DIR := $(BUILD)/sim
 # Settings of one test, with their defaults
 test_bench = $(or $(BENCH_$(1)),$(firstword $(wildcard dv/unit/$(1) dv/tests/$(1))),dv/unit/$(1))
 test_top = $(or $(TOP_$(1)),tb_$(notdir $(call test_bench,$(1))))
-test_binary_key = $(if $(VFLAGS_$(1)),$(1),$(notdir $(call test_bench,$(1))))
+binary_bench = $(if $(filter $(call test_bench,$(1)),$(SHAPED_BENCHES)),$(SHARED_BENCH),$(call test_bench,$(1)))
+test_binary_key = $(if $(VFLAGS_$(1)),$(1),$(notdir $(call binary_bench,$(1))))
 test_seed = $(or $(SEED_$(1)),1)
 test_timeout = $(or $(TIMEOUT_$(1)),600)
 
@@ -217,10 +218,17 @@ coverage:
 	@exit 1
 endif
 
-# Benches that take the LSU as a library verilated on its own, once per
-# parameter set. Four LSUs then cost one design compile, and a design change
-# leaves the testbench objects to the cache.
-MODEL_BENCHES := dv/tests/lsu dv/tests/lsu4 dv/tests/lsu_min
+# The top-level benches share one testbench build, which takes the LSU as a
+# library verilated on its own. A shaped bench runs that build with the
+# plusargs of its folder (hart count, behavioral LSU). A relinked bench links
+# the same objects with an LSU library of its own parameters, which its tb.f
+# gives as -G lines and the testbench reads as plusargs.
+SHARED_BENCH := dv/tests/lsu
+SHAPED_BENCHES := $(patsubst %/plusargs,%,$(wildcard dv/tests/*/plusargs))
+RELINKED_BENCHES := dv/tests/lsu_min
+MODEL_BENCHES := $(SHARED_BENCH) $(RELINKED_BENCHES)
+$(foreach b,$(SHAPED_BENCHES),$(eval BENCH_ARGS_$(b) := $(shell cat $(b)/plusargs)))
+$(foreach b,$(RELINKED_BENCHES),$(eval BENCH_ARGS_$(b) := $(patsubst -G%,+%,$(shell grep -hoE '^-G[A-Z_]+=[0-9]+' $(b)/tb.f))))
 MODEL_LIST := dv/tests/model/model.f
 MODEL_PARAMS := LQ_DEPTH SQ_DEPTH MSHR_COUNT NUM_WAYS
 MODEL_FLAGS := --cc --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
@@ -233,6 +241,7 @@ model_flags = $(sort $(shell grep -hoE '^-G($(subst $(space),|,$(MODEL_PARAMS)))
 model_coverage = $(if $(filter $(1),$(COV_MODEL_BENCHES)),_cov)
 model_key = lsu_model$(subst $(space),,$(subst =,,$(subst -G,_,$(call model_flags,$(1),$(2)))))$(call model_coverage,$(1))
 bench_model = $(if $(filter $(1),$(MODEL_BENCHES)),$(call model_key,$(1),$(2)))
+SHARED_MODEL := $(call bench_model,$(SHARED_BENCH),)
 
 # The benches reach the library through a shell with the port list of the top
 LIB_SHELL := $(SIM_DIR)/shell/$(TOP).sv
@@ -244,11 +253,13 @@ $(LIB_SHELL): rtl/top/$(TOP).sv dv/tests/model/shell.awk
 
 # One LSU library per parameter set, taken from the -G lines of the bench and
 # the test. A library with coverage also carries the bound cover points.
-# Verilator draws the wrapper hash at random on every run, so with
-# BENCH_OBJECTS set the library takes the hash of the main build's library,
-# whose wrapper the copied bench was compiled against.
+# Verilator draws the wrapper hash at random on every run, and the bench
+# objects check it, so every library takes the hash of the library that the
+# bench was compiled against: with BENCH_OBJECTS set, the main build's library
+# of the same name, and otherwise the shared bench's library.
+model_hash_source = $(if $(BENCH_OBJECTS),$(BENCH_OBJECTS)/sim/$(1),$(if $(filter-out $(SHARED_MODEL),$(1)),$(SIM_DIR)/$(SHARED_MODEL)))
 define sim_model
-$(SIM_DIR)/$(1)/build.status: FORCE | tools
+$(SIM_DIR)/$(1)/build.status: $(if $(BENCH_OBJECTS),,$(if $(call model_hash_source,$(1)),$(SIM_DIR)/$(SHARED_MODEL)/build.status)) FORCE | tools
 	@mkdir -p $(SIM_DIR)/$(1)
 	@echo "build: LSU library $(1) $(2)"
 	@rm -f $$@
@@ -257,9 +268,10 @@ $(SIM_DIR)/$(1)/build.status: FORCE | tools
 	  echo failed > $$@; \
 	elif $(VERILATOR) $(MODEL_FLAGS) $(if $(3),$(COV_LIB_FLAGS)) $(2) -Mdir $(SIM_DIR)/$(1) --top $(TOP) \
 	    -F $(MODEL_LIST) $(if $(3),$(COV_LIB_FILES)) > $(SIM_DIR)/$(1)/build.log 2>&1 && \
-	  $(if $(BENCH_OBJECTS),hash=$$$$(sed -n 's/.*expected_hash__V = \([0-9]*\)U;.*/\1/p' \
-	    $(BENCH_OBJECTS)/sim/$(1)/sfl_lsu_model.cpp) && [ -n "$$$$hash" ] && \
-	  sed -i "s/expected_hash__V = [0-9]*U;/expected_hash__V = $$$${hash}U;/" $(SIM_DIR)/$(1)/sfl_lsu_model.cpp && )\
+	  $(if $(call model_hash_source,$(1)),hash=$$$$(sed -n 's/.*expected_hash__V = \([0-9]*\)U;.*/\1/p' \
+	    $(call model_hash_source,$(1))/sfl_lsu_model.cpp) && [ -n "$$$$hash" ] && \
+	  { grep -q "expected_hash__V = $$$${hash}U;" $(SIM_DIR)/$(1)/sfl_lsu_model.cpp || \
+	    sed -i "s/expected_hash__V = [0-9]*U;/expected_hash__V = $$$${hash}U;/" $(SIM_DIR)/$(1)/sfl_lsu_model.cpp; } && )\
 	  $(MAKE) --no-print-directory $$(sim_jobs) -C $(SIM_DIR)/$(1) -f V$(TOP).mk $(SIM_MAKE_FLAGS) \
 	    $(MODEL_FILES) >> $(SIM_DIR)/$(1)/build.log 2>&1; then \
 	  echo ok > $$@; echo "build: $(1) done"; \
@@ -269,21 +281,26 @@ $(SIM_DIR)/$(1)/build.status: FORCE | tools
 	fi
 endef
 
-# Verilate a bench, or with BENCH_OBJECTS set take the verilated and compiled
-# bench from that build folder, which lets a mutant run relink its own library
+# Verilate the shared bench, or take its verilated and compiled objects and
+# relink them with another library: for a relinked bench, and for every
+# library bench with BENCH_OBJECTS set, which lets a mutant run relink its own
+# library with the objects of the main build
 bench_verilate = $(VERILATOR) $(SIM_FLAGS) $(4) $(if $(call model_coverage,$(2)),$(COV_BENCH_FLAGS),--main) \
   -Mdir $(SIM_DIR)/$(1) -o V$(3) --top $(3) -F $(2)/tb.f \
   $(if $(5),$(LIB_SHELL) $(SIM_DIR)/$(5)/sfl_lsu_model.sv)
-bench_copy = rm -rf $(SIM_DIR)/$(1).copy && cp -a $(BENCH_OBJECTS)/sim/$(1) $(SIM_DIR)/$(1).copy && \
+bench_origin = $(if $(BENCH_OBJECTS),$(BENCH_OBJECTS)/sim,$(SIM_DIR))/$(notdir $(SHARED_BENCH))
+bench_relinked = $(and $(2),$(or $(BENCH_OBJECTS),$(filter-out $(notdir $(SHARED_BENCH)),$(1))))
+bench_copy = rm -rf $(SIM_DIR)/$(1).copy && cp -a $(bench_origin) $(SIM_DIR)/$(1).copy && \
   rm -rf $(SIM_DIR)/$(1) && mv $(SIM_DIR)/$(1).copy $(SIM_DIR)/$(1) && rm -f $(SIM_DIR)/$(1)/V$(3)
-bench_source = $(if $(and $(5),$(BENCH_OBJECTS)),$(bench_copy),$(bench_verilate))
+bench_source = $(if $(call bench_relinked,$(1),$(5)),$(bench_copy),$(bench_verilate))
 
 # One binary per bench, or per test when the test has its own build flags.
 # The binary is relinked when its library is newer.
 define sim_binary
-$(SIM_DIR)/$(1)/build.status: $(if $(5),$(SIM_DIR)/$(5)/build.status $(LIB_SHELL)) FORCE | tools $(MODEL_STATUS)
+$(SIM_DIR)/$(1)/build.status: $(if $(5),$(SIM_DIR)/$(5)/build.status $(LIB_SHELL)) \
+    $(if $(and $(call bench_relinked,$(1),$(5)),$(if $(BENCH_OBJECTS),,1)),$(bench_origin)/build.status) FORCE | tools $(MODEL_STATUS)
 	@mkdir -p $(SIM_DIR)/$(1)
-	@echo "build: $(1) from $(2)/tb.f, top $(3)$(if $(and $(5),$(BENCH_OBJECTS)), with its objects taken from $(BENCH_OBJECTS))"
+	@echo "build: $(1) from $(2)/tb.f, top $(3)$(if $(call bench_relinked,$(1),$(5)), with the objects of $(bench_origin) and library $(5))"
 	@rm -f $$@
 	@if [ ! -f $(2)/tb.f ]; then \
 	  echo "build: $(1) FAILED, $(2)/tb.f is missing" | tee $(SIM_DIR)/$(1)/build.log; \
@@ -313,7 +330,8 @@ test_binary = $(SIM_DIR)/$(call test_binary_key,$(1))/V$(call test_top,$(1))
 test_coverage = $(call model_coverage,$(call test_bench,$(1)))
 run_one_test = $(if $(call test_coverage,$(1)),mkdir -p $(COV_DIR)/data && rm -f $(call cov_data,$(1)) && ) \
   scripts/run_test.sh $(1) $(call test_binary,$(1)) $(SIM_DIR)/$(call test_binary_key,$(1))/build.status \
-    $(TEST_DIR)/$(1).result $(call test_seed,$(1)) $(call test_timeout,$(1)) $(ARGS_$(1)) \
+    $(TEST_DIR)/$(1).result $(call test_seed,$(1)) $(call test_timeout,$(1)) \
+    $(BENCH_ARGS_$(call test_bench,$(1))) $(ARGS_$(1)) \
     $(if $(call test_coverage,$(1)),+verilator+coverage+file+$(call cov_data,$(1)))
 
 # With KEEP_PASSED=yes a pass newer than the binary and the test list is kept
@@ -331,7 +349,7 @@ endef
 RULE_TESTS := $(sort $(RUN_TESTS) $(COV_TESTS))
 BINARY_KEYS := $(sort $(foreach t,$(RULE_TESTS),$(call test_binary_key,$(t))))
 $(foreach t,$(RULE_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
-$(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call test_bench,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))))))
+$(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call binary_bench,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))))))
 MODEL_KEYS := $(sort $(foreach k,$(BINARY_KEYS),$(MODEL_OF_$(k))))
 $(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_$(k)) := $(k))))
 
@@ -342,8 +360,8 @@ $(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_
 RUN_KEYS := $(sort $(foreach t,$(RUN_TESTS),$(call test_binary_key,$(t))))
 MODEL_STATUS := $(foreach m,$(sort $(foreach k,$(RUN_KEYS),$(MODEL_OF_$(k)))),$(SIM_DIR)/$(m)/build.status)
 BINARY_STATUS := $(foreach k,$(RUN_KEYS),$(SIM_DIR)/$(k)/build.status)
-$(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(call test_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m)))),$(VFLAGS_$(BINARY_OF_$(MODEL_SOURCE_$(m))))),$(call model_coverage,$(call test_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m))))))))
-$(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call test_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))),$(MODEL_OF_$(k)))))
+$(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(call binary_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m)))),$(VFLAGS_$(BINARY_OF_$(MODEL_SOURCE_$(m))))),$(call model_coverage,$(call binary_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m))))))))
+$(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call binary_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))),$(MODEL_OF_$(k)))))
 $(foreach t,$(RULE_TESTS),$(eval $(call sim_test,$(t))))
 $(foreach t,$(COV_TESTS),$(eval $(call cov_reuse,$(t))))
 

@@ -10,10 +10,13 @@ values never come from the design.
 Testbench
 ---------
 
-The testbench top (``sfl_tb_top``) instantiates ``NUM_HARTS`` LSUs with the
-build parameters, plus four loopback ports without an LSU that the L2 model
-self-check uses. Each LSU sees its ports through one interface
-(``sfl_lsu_if``), which also carries the port assertions listed below. The
+The testbench top (``sfl_tb_top``) holds four RTL LSUs and four behavioral
+LSUs, plus four loopback ports without an LSU that the L2 model self-check
+uses. The command line chooses how many harts a test runs (``+HARTS=<n>``,
+default 1) and whether they are the RTL or the behavioral LSUs (``+IDEAL``).
+Only the chosen LSUs are clocked, so the others cost no simulation time. Each
+LSU sees its ports through one interface (``sfl_lsu_if``), which also carries
+the port assertions listed below. The
 models are plain SystemVerilog classes in ``sfl_tb_pkg``.
 
 Every cycle, each model drives its inputs just after the falling clock edge and
@@ -184,29 +187,33 @@ violation may be reported.
 Running the tests
 -----------------
 
-Each bench compiles once and selects the test with ``+TEST=<name>`` and the
-seed with ``+seed=<n>`` (or ``+SEED=<n>``).
+The top-level benches share one build, which selects the test with
+``+TEST=<name>`` and the seed with ``+seed=<n>`` (or ``+SEED=<n>``). A bench
+folder other than ``dv/tests/lsu`` holds only what sets its shape: a
+``plusargs`` file, or for ``lsu_min`` the LSU parameters, which select the LSU
+library that the build is linked with and reach the testbench as plusargs
+(``+LQ_DEPTH``, ``+SQ_DEPTH``, ``+MSHR_COUNT`` and ``+NUM_WAYS``).
 
 .. list-table:: Benches
    :header-rows: 1
 
    * - bench
-     - build
+     - shape
      - use
    * - ``dv/tests/lsu``
      - one LSU, default parameters
      - every single-hart LSU test
    * - ``dv/tests/lsu4``
-     - four LSUs, default parameters
+     - four LSUs, default parameters (``+HARTS=4``)
      - every multi-hart and litmus test
    * - ``dv/tests/lsu_min``
-     - one LSU with LQ 16, SQ 12, 4 MSHRs and 4 ways
+     - one LSU with LQ 16, SQ 12, 4 MSHRs and 4 ways, from its own library
      - ``lsu_min_random``
    * - ``dv/tests/ideal``
-     - one behavioral LSU (``sfl_tb_ideal_lsu``), no RTL
+     - one behavioral LSU (``sfl_tb_ideal_lsu``), no RTL (``+IDEAL``)
      - model self-checks and tests of the testbench itself
    * - ``dv/tests/ideal4``
-     - four behavioral LSUs sharing one memory
+     - four behavioral LSUs sharing one memory (``+IDEAL +HARTS=4``)
      - multi-hart tests of the testbench itself
 
 The behavioral LSU performs loads in program order against a single memory,

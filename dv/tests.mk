@@ -6,7 +6,10 @@
 #
 # By default the bench is the directory dv/unit/<name>/ or dv/tests/<name>/.
 # It holds tb.f, a Verilator file list whose paths are relative to tb.f,
-# and the top module tb_<directory name>. A test passes only when it exits
+# and the top module tb_<directory name>. The top-level benches in dv/tests
+# share the build of dv/tests/lsu: lsu4, ideal and ideal4 hold only the
+# plusargs that shape it, and lsu_min only the LSU parameters of its own
+# library. A test passes only when it exits
 # with status 0 and prints a line that is exactly TEST PASSED. A crash, a
 # missing binary, the line TEST FAILED, WATCHDOG, %Error or %Fatal in its
 # output, or the wall-clock limit is a failure.
@@ -26,8 +29,8 @@
 # Common primitives
 TESTS += common
 
-# Top-level tests: one binary per build, the test picked by +TEST. Single-hart
-# tests use a one-LSU bench and multi-hart tests a four-LSU bench.
+# Top-level tests: one binary per LSU build, the test picked by +TEST.
+# Single-hart tests run one LSU and multi-hart tests four.
 LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
              lsu_hit_miss lsu_forward lsu_split dr02_store_load_gap lsu_kill lsu_macro_conflict \
              lsu_random lsu_snoop dr03_snoop_sb_nonhead dr03_thrash_during_drain dr06_replay_storm \

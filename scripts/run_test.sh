@@ -18,8 +18,14 @@ mkdir -p "$(dirname "$result")"
 
 start=$SECONDS
 record() {
+  local cpu
+  # Run times in this shell, because in a command substitution it would see no children
+  times > "$log.times"
+  cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+    printf "%.1f", total }' "$log.times")
+  rm -f "$log.times"
   echo "$1 $2" > "$result"
-  echo "test: $name $1 in $((SECONDS - start)) s ($2)"
+  echo "test: $name $1 in $((SECONDS - start)) s, $cpu s of processor time ($2)"
 }
 
 # Refuse to run without a fresh binary

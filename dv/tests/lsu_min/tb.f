@@ -1,9 +1,3 @@
-../../../rtl/sfl_pkg.sv
-+incdir+../../tb
-../../tb/sfl_lsu_if.sv
-../../tb/sfl_tb_pkg.sv
-../../tb/sfl_tb_ideal_lsu.sv
-../../tb/sfl_tb_top.sv
 -GLQ_DEPTH=16
 -GSQ_DEPTH=12
 -GMSHR_COUNT=4

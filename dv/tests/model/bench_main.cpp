@@ -1,6 +1,7 @@
 // Bench main with coverage
 
 #include "verilated.h"
+#include "verilated_cov.h"
 #include "Vsfl_tb_top.h"
 
 #include <memory>
@@ -18,9 +19,12 @@ int main(int argc, char** argv) {
     context->time(top->nextTimeSlot());
   }
 
-  // Write the coverage before the final processes. The final process of the
-  // library wrapper deletes the LSU model, whose counters the data refers to.
-  context->coveragep()->write();
+  // Write the coverage before the final processes, and only where a file is
+  // named. The final process of the library wrapper deletes the LSU model,
+  // whose counters the data refers to.
+  if (context->commandArgsPlusMatch("verilator+coverage+file+")[0] != '\0') {
+    context->coveragep()->write();
+  }
   top->final();
   context->statsPrintSummary();
   return 0;

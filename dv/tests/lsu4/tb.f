@@ -1,7 +1,0 @@
-../../../rtl/sfl_pkg.sv
-+incdir+../../tb
-../../tb/sfl_lsu_if.sv
-../../tb/sfl_tb_pkg.sv
-../../tb/sfl_tb_ideal_lsu.sv
-../../tb/sfl_tb_top.sv
--GNUM_HARTS=4

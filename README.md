@@ -123,15 +123,19 @@ make lint test elab coverage formal mutants
 | `make gate` | gate-level checks of the `sfl_cfg` netlist: reset from X in Icarus (`make gate-reset`) and cfg_smoke in Verilator (`make gate-test`) (outside CI) |
 | `make programs` | rebuilds the RV64 programs and their traces (outside CI) |
 
-The top-level benches compile the LSU once per parameter set as a Verilator
-library, which the one-LSU and four-LSU benches share. The library at the
-default parameters carries the coverage points, so every test on those two
-benches writes its own coverage data and `make coverage` merges the runs of
-`make test`. The benches reach the library through a shell with the port
-list of rtl/top/sfl_lsu.sv, which dv/tests/model/shell.awk generates into the
-build folder. A mutant run verilates only its own LSU library and relinks the
-compiled bench of the main build with it. Every C++ compile goes through
-ccache when it is installed. Use `make -j N` to bound all jobs.
+The top-level tests share one testbench build. It holds four RTL and four
+behavioral LSUs, and each test clocks only those it needs (`+HARTS=<n>`,
+`+IDEAL`), so the testbench classes are compiled once. The LSU itself is
+compiled once per parameter set as a Verilator library, and a bench with
+other LSU parameters (dv/tests/lsu_min) links the same testbench objects with
+its own library. The library at the default parameters carries the coverage
+points, so every one-LSU and four-LSU test writes its own coverage data and
+`make coverage` merges the runs of `make test`. The testbench reaches the
+library through a shell with the port list of rtl/top/sfl_lsu.sv, which
+dv/tests/model/shell.awk generates into the build folder. A mutant row with
+a top-level test verilates only its own LSU library and relinks the compiled
+testbench of the main build with it. Every C++ compile goes through ccache
+when it is installed. Use `make -j N` to bound all jobs.
 The builds in rtl/builds cover LQ 16 and 64, SQ 12 and 48, MSHR 4 and 12,
 4 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4 ways).
 
