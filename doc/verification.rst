@@ -937,19 +937,30 @@ in the suite under its own name (``dr03_snoop_sb_nonhead_seed2`` and
 Build and run times
 -------------------
 
-The top-level benches (``dv/tests/lsu``, ``dv/tests/lsu4`` and
-``dv/tests/lsu_min``) do not compile the LSU together with the testbench.
+The top-level benches do not compile the LSU together with the testbench.
 Verilator first builds ``sfl_lsu`` alone as a library (``--lib-create``) from
 ``dv/tests/model/model.f``, once for each set of LSU parameters that the
-bench's ``-G`` lines and the test's ``VFLAGS`` give. The bench then
-instantiates the library's wrapper through a shell with the ports and
-parameters of ``sfl_lsu``, which ``dv/tests/model/shell.awk`` generates from
+bench's ``-G`` lines and the test's ``VFLAGS`` give. The testbench is then
+verilated and compiled once, in ``dv/tests/lsu``, and instantiates the
+library's wrapper through a shell with the ports and parameters of
+``sfl_lsu``, which ``dv/tests/model/shell.awk`` generates from
 ``rtl/top/sfl_lsu.sv`` into the build folder, so the shell cannot drift from
-the top. The one-LSU and four-LSU
-benches share one library, so the four LSU instances cost one design compile.
-The LSU has no timing constructs, so only the testbench is built with
-``--timing``. A hierarchical build (``hier_block``) is not used, because
+the top. The one-LSU, four-LSU and behavioral benches run that one binary.
+``dv/tests/lsu_min`` copies its compiled objects and links them with the
+library of the smallest build. This works because the library's ports are
+package types that no LSU parameter changes, so every library has the same
+wrapper. Verilator draws the wrapper's check value at random on every run,
+so each library takes the value of the default library before it is
+compiled. The LSU has no timing constructs, so only the testbench is built
+with ``--timing``. A hierarchical build (``hier_block``) is not used, because
 Verilator 5.052 refuses it together with ``--timing``.
+
+The top's enables are set at time 0 from the plusargs, and every clock is the
+clock source gated by one of them, the loopback ports' clock included. An LSU
+that a test does not use therefore sees no clock edge and costs no
+simulation time. The LSUs, their port bundles and the loopback ports are
+all clocked through the same kind of gate, so none of them sees its edge a
+step before the others.
 
 The library contains the design's assertions and the bound performance
 probe, and it is built with the same ``--assert``, ``--x-assign unique`` and
