@@ -3,7 +3,8 @@
 set -uo pipefail
 
 root=$(pwd)
-build=${BUILD:-build}
+build_given=${BUILD:-build}
+build=$build_given
 case "$build" in /*) ;; *) build="$root/$build" ;; esac
 out="$build/mutants"
 table=dv/mutants/mutants.tsv
@@ -119,10 +120,12 @@ prove_equivalent() {
 
 # Every catching test must pass on the unmutated tree first. They run in the
 # main build, which also gives the bench objects that the rows relink, and a
-# pass of make test on the same binary is kept.
+# pass of make test on the same binary is kept. The build folder is named as
+# make test named it, because Verilator rebuilds in full when its command
+# line changes.
 mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | grep -vx eqy | sort -u)
 echo "mutants: baseline run of ${tests[*]}"
-make -C "$root" test ONLY="${tests[*]}" BUILD="$build" KEEP_PASSED=yes > "$out/baseline.log" 2>&1
+make -C "$root" test ONLY="${tests[*]}" BUILD="$build_given" KEEP_PASSED=yes > "$out/baseline.log" 2>&1
 baseline_failed=0
 for test_name in "${tests[@]}"; do
   read -r result _ < "$build/tests/$test_name.result" 2>/dev/null || result=MISSING
