@@ -991,41 +991,36 @@ the behavioral bench, a testbench class file compiled in 12 s at ``-O0``
 against 27 s at ``-O1``, but ``tb_ideal_random`` then took 4.7 s of processor
 time instead of 0.5 s, and ``tb_ideal_lsu_throughput`` 84 s instead of 9 s.
 
-The figures below were measured with ``make test BUILD=<folder>
-ONLY=<tests>`` while other jobs kept the eight-core machine at a load of 13
-to 23, so they are upper bounds for an idle machine. The earlier column gives
-the figures measured the same way before the library split.
+The figures below are processor time (user and system), measured with
+``/usr/bin/time`` on the tree that builds the testbench once, from an empty
+``ccache`` folder, with ``taskset -c 4-7 make -j2`` on the shared eight-core
+machine at a load of about 28. Wall-clock times at that load were two to
+eight times the processor time, so they are not given.
 
-.. list-table:: Build and run times (loaded machine)
+.. list-table:: Build and run times (processor time)
    :header-rows: 1
 
    * - item
-     - LSU compiled with the testbench
-     - LSU as a library
-   * - one-LSU bench build, ``SIM_JOBS=2``
-     - 389 s
-     - 484 s (library 270 s, testbench 214 s)
-   * - four-LSU bench build with the library built, ``SIM_JOBS=2``
-     - 1,747 s
-     - 244 s
-   * - rebuild of an unchanged bench
-     - not measured
-     - 11 s
-   * - rebuild and run of one mutant (``make mutants``, row M016)
-     - not measured
-     - 84 s
-   * - the same for a row that changes the model's header (M028)
-     - not measured
-     - 294 s
-   * - ``mh_random`` run, seeds 1 to 5, wall
-     - not measured
-     - 13 to 18 s
-   * - plain and fenced litmus tests, 75 iterations per form and mode, each, wall
-     - not measured
-     - 137 to 205 s
-   * - ``sr4_sc_aq_sb``, ``dr01_mode_switch_mp``, ``sb_tso_order_mh``, ``dr05_sb_head_writer``, wall
-     - not run
-     - 206 s, 37 s, 48 s, 37 s
+     - processor time
+   * - LSU library at the default parameters, with coverage (125 C++ files)
+     - 437 s, of which the Verilator run is 61 s
+   * - testbench shared by every top-level bench (206 C++ files)
+     - 776 s, of which the Verilator run is 8 s
+   * - ``make mutants MUTANT_UNITS=sfl_agu`` (row M016 with its baseline)
+     - 167 s, of which 61 s went to verilating the library again for the
+       baseline, because the build folder was named differently from the
+       earlier build (since fixed)
+   * - row M016 alone, every compile served by ``ccache``
+     - 71 s, of which the Verilator run is 63 s
+   * - ``lsu_random`` run, seed 1
+     - 13 s
+   * - ``lsu_min_random`` run, seeds 1 and 2
+     - 5 s and 4 s
+
+Before the testbench was shared, each of the five top-level benches
+(``lsu``, ``lsu4``, ``lsu_min``, ``ideal`` and ``ideal4``) compiled the
+testbench classes on its own, so the test stage spent about four times the
+testbench figure above on compiles that are now made once.
 
 ``scripts/elab.sh`` finds combinational loops with Yosys ``check
 -force-detailed-loop-check``, which follows each bit through every cell,
@@ -1039,9 +1034,12 @@ at once.
 Continuous integration
 ----------------------
 
-``.ci/run`` runs ``make lint test elab coverage formal mutants`` one target
-at a time, each with ``make -j N`` and ``SIM_JOBS=N``, where N is the core
-count from ``nproc``. It runs with an empty home folder, installs a missing
+``.ci/run`` runs ``make lint test elab coverage formal mutants``. Lint, test,
+coverage and mutants run one after another, each with ``make -j N`` and
+``SIM_JOBS=N``, where N is the core count from ``nproc``. The proofs and the
+elaboration run beside them from the start, each with a quarter of the job
+slots (one slot below eight cores), because each is mostly one long
+single-threaded job. It runs with an empty home folder, installs a missing
 tool where the package manager can, and prints the wall-clock and processor
 time of every stage. A stage that fails does not stop the later ones, and the
 run fails at the end if any stage failed. CI on the submitting machine must
@@ -1049,16 +1047,19 @@ finish within 120 minutes, so the run is sized for two cores and 24 GiB.
 
 The stages share work where a check would otherwise run twice:
 
-* The LSU library at the default parameters is built with line, branch and
-  user coverage and the bound cover points of ``dv/coverage/cover.f``. The
-  one-LSU and four-LSU benches link it, so every test on them writes its own
+* The testbench is compiled once for every top-level test (see Build and run
+  times). The LSU library at the default parameters is built with line,
+  branch and user coverage and the bound cover points of
+  ``dv/coverage/cover.f``, so every one-LSU and four-LSU test writes its own
   coverage data. ``make coverage`` merges the data of each test it measures
   whose run is newer than the bench binary and ``dv/tests.mk``, and runs the
   others itself.
 * The four-LSU tests start first in the ``make -j`` queue, because each runs
   several times longer than a one-LSU test.
-* The baseline runs of ``make mutants`` share one tree, so a bench that
-  several catching tests use is built once. The rows then run one per core
+* The baseline runs of ``make mutants`` share the main build, so a bench
+  that several catching tests use is built once, and a pass of ``make test``
+  on an unchanged binary is kept. A row with a top-level test verilates only
+  its own LSU library and relinks the compiled testbench with it. The rows then run one per core
   (``MUTANT_JOBS``), capped at one row per 2 GiB of free memory. The
   Verilator run of a row takes one core, and its C++ compile shares the job
   slots of ``make -j``. A row of an LSU unit changes 5 of the 90 generated
