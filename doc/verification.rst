@@ -1016,6 +1016,16 @@ eight times the processor time, so they are not given.
      - 13 s
    * - ``lsu_min_random`` run, seeds 1 and 2
      - 5 s and 4 s
+   * - the LSU library compiled at ``-O2`` instead of ``-O1``
+     - 442 s of C++ compile against about 376 s
+   * - ``lsu_random``, ``dr05_reader_writer`` and ``mh_random`` runs, library at ``-O1`` / ``-O2``
+     - 14.6 / 14.2 s, 30.6 / 30.2 s, 13.3 / 11.6 s
+
+The library stays at ``-O1``. At ``-O2`` it compiles 18% longer, while the
+three tests ran 1% to 13% faster, one run each on the loaded machine. The
+testbench classes, which stay at ``-O1``, take much of each run, and the
+two libraries and every mutant row would pay the longer compile, so the
+gain is not clear.
 
 Before the testbench was shared, each of the five top-level benches
 (``lsu``, ``lsu4``, ``lsu_min``, ``ideal`` and ``ideal4``) compiled the
