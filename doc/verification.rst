@@ -992,7 +992,7 @@ against 27 s at ``-O1``, but ``tb_ideal_random`` then took 4.7 s of processor
 time instead of 0.5 s, and ``tb_ideal_lsu_throughput`` 84 s instead of 9 s.
 
 The figures below are processor time (user and system), measured with
-``/usr/bin/time`` on the tree that builds the testbench once, from an empty
+``/usr/bin/time`` on tree 57b77fb, which builds the testbench once, from an empty
 ``ccache`` folder, with ``taskset -c 4-7 make -j2`` on the shared eight-core
 machine at a load of about 28. Wall-clock times at that load were two to
 eight times the processor time, so they are not given.
@@ -1083,75 +1083,54 @@ of processor time, because Verilator runs nearly all of its passes even with
 ``--lint-only``, while slang takes about a second. The lint jobs already run
 in parallel under ``make -j``.
 
-.. list-table:: CI stage times
+.. list-table:: CI stage times, wall-clock and processor time
    :header-rows: 1
 
    * - stage (target)
-     - before, 8 cores, load 7
-     - after, 8 cores, load 10 to 22
-     - processor time, after
-     - 2 cores, load 18 to 22
+     - tree fd80501, eight cores
+     - testbench built once, two cores
    * - lint (``make lint``)
-     - 233 s
-     - 575 s
-     - 519 s
-     - 669 s
+     - 92 s, 331 s
+     - 1,390 s, 359 s
    * - test (``make test``)
-     - 813 s
-     - 2,947 s
-     - 5,517 s
-     - not measured
-   * - elab (``make elab``)
-     - 59 s
-     - 61 s
-     - 89 s
-     - 123 s
+     - 1,507 s, 6,706 s
+     - not measured to the end
+   * - elab (``make elab``, beside the others)
+     - 107 s, 114 s
+     - 934 s, 118 s
+   * - formal (``make formal``, beside the others)
+     - 1,148 s, 835 s
+     - 2,416 s, 358 s, failed: ``sq_drain_prove`` reached its wall-clock limit of 1,800 s
    * - coverage (``make coverage``)
-     - 288 s
-     - 11 s
-     - 11 s
+     - 13 s, 14 s
      - not measured
-   * - formal (``make formal``)
-     - 171 s
-     - 171 s
-     - 211 s
-     - 191 s
-   * - mutants (``make mutants``, 14 rows)
-     - 447 s
-     - 456 s
-     - 1,274 s
+   * - mutants (``make mutants``, 30 rows)
+     - 1,050 s, 3,511 s
      - not measured
    * - all (``.ci/run``)
-     - 2,011 s
-     - 4,221 s
-     - 7,621 s
+     - 2,662 s, 11,511 s
      - not measured
 
-The before column is one run of ``.ci/run`` on the eight-core machine, which
-used 8,520 s of processor time in all. The after column is one run of
-``.ci/run`` from a fresh clone with an empty ``ccache`` folder. The two-core
-column was measured stage by stage with ``taskset -c 0,1 make -j2 <stage>``
-on the tree before these changes, whose lint, elaboration and proofs are the
-same apart from the port comparison, which takes about a second. Other jobs
-kept the machine at a load of 10 to 22 during every measurement after the
-before column, so those wall-clock times are upper bounds, and the processor
-time is the better guide. On two idle cores a stage takes at least half its
-processor time.
+The first column is one run of ``.ci/run`` in a fresh clone of the merged
+tree fd80501 on the eight-core machine, beside a layout and a full-size
+synthesis. The second is one run of ``taskset -c 6,7 bash .ci/run`` in a
+fresh clone of tree 67b1bf7, which builds the testbench once, with an empty
+``ccache`` folder, while other jobs kept the machine at a load of about 28.
+At that load a stage got well under one core per job, so its wall-clock
+time says little, and the proof that needs 835 s of processor time ran out
+of its wall-clock limit with far less. Processor time is the figure to
+compare.
 
-The test stage now builds two LSU libraries, the coverage bench, five
-top-level benches and eight unit benches, and runs 241 tests. Of its 5,517 s
-of processor time, the tests themselves report 1,442 s, so the C++ builds
-take the larger part. Before, ``make coverage`` built its bench and ran its
-106 tests again, which took 588 s of processor time for the runs alone, and
-``make test`` ran the same tests on the library bench for another 374 s.
-
-The two-core target of 60 minutes is not met. The run after the changes
-took 7,621 s of processor time against 8,520 s before, so it needs at least
-64 minutes on two cores with the 14 mutant rows of today, and the 16 rows of
-``sfl_lq``, ``sfl_dcache``, ``sfl_mshr`` and ``sfl_amo`` come on top (the
-14 rows took 1,274 s). The largest remaining item is the testbench compile,
-which is repeated for each of the five top-level benches because
-``NUM_HARTS`` and ``IDEAL`` are parameters of the testbench top.
+The test stage of fd80501 built two LSU libraries, five top-level benches and
+eight unit benches. Each top-level bench compiled the testbench classes on
+its own, at about 776 s each (see Build and run times), so sharing the
+testbench takes about 3,100 s off the 6,706 s of that stage. Lint,
+elaboration and the proofs are unchanged, and the mutant rows verilate and
+compile as before. With 11,511 s less about 3,100 s, the run needs about
+8,400 s of processor time, which is at least 70 minutes on two cores. That
+estimate is not a measurement. The largest remaining items are the twelve
+mutant rows with a top-level test, each of which spends about 63 s in
+Verilator on its own LSU library, and the four-LSU test runs.
 
 Translation and atomics tests
 -----------------------------

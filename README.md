@@ -169,6 +169,7 @@ converter reads (doc/programs.rst).
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
 | gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (tree f7c05ca) | `make gate-test` |
+| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 2,662 s on eight cores and 11,511 s of processor time (tree fd80501); about 8,400 s of processor time estimated for tree 67b1bf7, which compiles the testbench once, not measured to the end (known issues) | `.ci/run` |
 | protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
@@ -253,19 +254,22 @@ Not built or not run:
   expression or toggle coverage, over the one-LSU and four-LSU benches at
   the default parameters.
 - `.ci/run` is not shown to meet its time aims (30 minutes on eight cores,
-  75 on two). On the tree of this change (before the known-failure
-  list took mh_random seed 5) it ran on the eight-core machine while a
-  layout and a full-size synthesis shared it: lint 92 s (331 s of processor
-  time), test 1,507 s (6,706 s), elaboration 107 s (114 s) and the proofs
-  1,148 s (835 s) beside them, coverage 13 s (14 s), and mutants 1,050 s (3,511 s, 26 rows killed, 2 proved equivalent, 2 waived). It took 2,662 s in all.
-  That is 11,511 s of processor time, so two cores need at least
-  96 minutes, close to the 120-minute limit of one CI run. The only two-core run (`taskset -c 0,1 bash .ci/run`) was made
-  on an earlier tree, where every one-LSU and four-LSU test crashed on exit
-  while writing its coverage data; it took 3,892 s and 7,410 s of processor
-  time without any mutant row. Most of the test stage is the C++ build of
-  the five top-level benches, each of which compiles the testbench classes
-  again, because NUM_HARTS and IDEAL are parameters of the testbench top.
-  The SQ hand-off proof takes most of the proof time.
+  75 on two). The merged tree fd80501 took 2,662 s on the eight-core machine
+  and 11,511 s of processor time: lint 331 s, test 6,706 s, elaboration
+  114 s, proofs 835 s, coverage 14 s and mutants 3,511 s, so two cores need
+  at least 96 minutes. The testbench is now compiled once instead of once
+  for each of the five top-level benches, which takes about 3,100 s of
+  processor time off the test stage (776 s per testbench build), so the run
+  should need about 8,400 s, at least 70 minutes on two cores. That figure
+  is an estimate. The one two-core run of the new tree (67b1bf7,
+  `taskset -c 6,7 bash .ci/run` on the shared machine at a load of about
+  28) gave lint
+  1,390 s (359 s of processor time) and elaboration 934 s (118 s), and its
+  proofs failed because the SQ hand-off proof (sq_drain_prove) reached its
+  wall-clock limit of 1,800 s after far less processor time than it needs. Its other stages
+  were not measured. The SQ hand-off proof takes most of the proof time,
+  and the twelve mutant rows with a top-level test spend about 63 s each
+  verilating their own LSU library.
 - The program replay never snoops the line of a live LR or reservation,
   because a replayed trace cannot retry a failed SC, so the LR/SC line of
   atomic_lrsc sees almost no snoops (2 to 4 per seed).
