@@ -328,10 +328,11 @@ endef
 # data file for make coverage.
 test_binary = $(SIM_DIR)/$(call test_binary_key,$(1))/V$(call test_top,$(1))
 test_coverage = $(call model_coverage,$(call test_bench,$(1)))
+library_args = $(if $(call bench_model,$(call binary_bench,$(1)),),$(patsubst -G%,+%,$(filter -G%,$(VFLAGS_$(1)))))
 run_one_test = $(if $(call test_coverage,$(1)),mkdir -p $(COV_DIR)/data && rm -f $(call cov_data,$(1)) && ) \
   scripts/run_test.sh $(1) $(call test_binary,$(1)) $(SIM_DIR)/$(call test_binary_key,$(1))/build.status \
     $(TEST_DIR)/$(1).result $(call test_seed,$(1)) $(call test_timeout,$(1)) \
-    $(BENCH_ARGS_$(call test_bench,$(1))) $(ARGS_$(1)) \
+    $(BENCH_ARGS_$(call test_bench,$(1))) $(call library_args,$(1)) $(ARGS_$(1)) \
     $(if $(call test_coverage,$(1)),+verilator+coverage+file+$(call cov_data,$(1)))
 
 # With KEEP_PASSED=yes a pass newer than the binary and the test list is kept
