@@ -33,9 +33,9 @@ module sfl_tb_top
     num_ways   = size_arg("NUM_WAYS", 8);
   end
 
-  // Every clock is the source gated by an enable that is set at time 0. An
-  // idle LSU then costs nothing, and the LSUs, their port bundles and the
-  // loopback ports all take their edges from the same step.
+  // Gate every clock from one source with an enable set at time 0. An idle LSU
+  // then sees no edge and costs nothing, and the LSUs, their port bundles and
+  // the loopback ports all pass the same kind of gate.
   logic clk_source = 1'b0;
   always #5 clk_source = ~clk_source;
 
@@ -61,8 +61,8 @@ module sfl_tb_top
     // Give the asynchronous reset a falling edge before the first clock edge
     initial begin
       bit in_use;
-      in_use   = h < size_arg("HARTS", 1);
-      rtl_on   = in_use && !$test$plusargs("IDEAL");
+      in_use = h < size_arg("HARTS", 1);
+      rtl_on = in_use && !$test$plusargs("IDEAL");
       ideal_on = in_use && $test$plusargs("IDEAL");
       rtl_if.rst_n = 1'b1;
       ideal_if.rst_n = 1'b1;
@@ -71,7 +71,7 @@ module sfl_tb_top
       if (ideal_on) hart_vif[h] = ideal_if;
       else hart_vif[h] = rtl_if;
       #1;
-      rtl_if.rst_n = 1'b0;
+      rtl_if.rst_n   = 1'b0;
       ideal_if.rst_n = 1'b0;
     end
 
@@ -219,14 +219,15 @@ module sfl_tb_top
     void'($urandom(seed));
     if ($test$plusargs("VERBOSE")) sfl_tb_log::verbose = 1;
     #1;
-    if (num_harts < 1 || num_harts > MAX_HARTS) $fatal(1, "HARTS=%0d is outside 1 to %0d", num_harts, MAX_HARTS);
+    if (num_harts < 1 || num_harts > MAX_HARTS)
+      $fatal(1, "HARTS=%0d is outside 1 to %0d", num_harts, MAX_HARTS);
     if (ideal && (lq_depth != IDEAL_LQ_DEPTH || sq_depth != IDEAL_SQ_DEPTH))
       $fatal(1, "the behavioral LSU has LQ %0d and SQ %0d only", IDEAL_LQ_DEPTH, IDEAL_SQ_DEPTH);
     ports = new();
     for (int h = 0; h < num_harts; h++) ports.harts.push_back(hart_vif[h]);
     foreach (loop_vif[p]) ports.loops.push_back(loop_vif[p]);
-    $display("[0] test %s, seed %0d, %0d harts, LQ %0d, SQ %0d, MSHR %0d, ways %0d", name, seed, num_harts, lq_depth,
-             sq_depth, mshr_count, num_ways);
+    $display("[0] test %s, seed %0d, %0d harts, LQ %0d, SQ %0d, MSHR %0d, ways %0d", name, seed,
+             num_harts, lq_depth, sq_depth, mshr_count, num_ways);
     tests = new(ports, lq_depth, sq_depth, name, seed);
     tests.ideal = ideal;
     tests.run();
