@@ -10,10 +10,13 @@ values never come from the design.
 Testbench
 ---------
 
-The testbench top (``sfl_tb_top``) instantiates ``NUM_HARTS`` LSUs with the
-build parameters, plus four loopback ports without an LSU that the L2 model
-self-check uses. Each LSU sees its ports through one interface
-(``sfl_lsu_if``), which also carries the port assertions listed below. The
+The testbench top (``sfl_tb_top``) holds four RTL LSUs and four behavioral
+LSUs, plus four loopback ports without an LSU that the L2 model self-check
+uses. The command line chooses how many harts a test runs (``+HARTS=<n>``,
+default 1) and whether they are the RTL or the behavioral LSUs (``+IDEAL``).
+Only the chosen LSUs are clocked, so the others cost no simulation time. Each
+LSU sees its ports through one interface (``sfl_lsu_if``), which also carries
+the port assertions listed below. The
 models are plain SystemVerilog classes in ``sfl_tb_pkg``.
 
 Every cycle, each model drives its inputs just after the falling clock edge and
@@ -184,29 +187,33 @@ violation may be reported.
 Running the tests
 -----------------
 
-Each bench compiles once and selects the test with ``+TEST=<name>`` and the
-seed with ``+seed=<n>`` (or ``+SEED=<n>``).
+The top-level benches share one build, which selects the test with
+``+TEST=<name>`` and the seed with ``+seed=<n>`` (or ``+SEED=<n>``). A bench
+folder other than ``dv/tests/lsu`` holds only what sets its shape: a
+``plusargs`` file, or for ``lsu_min`` the LSU parameters, which select the LSU
+library that the build is linked with and reach the testbench as plusargs
+(``+LQ_DEPTH``, ``+SQ_DEPTH``, ``+MSHR_COUNT`` and ``+NUM_WAYS``).
 
 .. list-table:: Benches
    :header-rows: 1
 
    * - bench
-     - build
+     - shape
      - use
    * - ``dv/tests/lsu``
      - one LSU, default parameters
      - every single-hart LSU test
    * - ``dv/tests/lsu4``
-     - four LSUs, default parameters
+     - four LSUs, default parameters (``+HARTS=4``)
      - every multi-hart and litmus test
    * - ``dv/tests/lsu_min``
-     - one LSU with LQ 16, SQ 12, 4 MSHRs and 4 ways
+     - one LSU with LQ 16, SQ 12, 4 MSHRs and 4 ways, from its own library
      - ``lsu_min_random``
    * - ``dv/tests/ideal``
-     - one behavioral LSU (``sfl_tb_ideal_lsu``), no RTL
+     - one behavioral LSU (``sfl_tb_ideal_lsu``), no RTL (``+IDEAL``)
      - model self-checks and tests of the testbench itself
    * - ``dv/tests/ideal4``
-     - four behavioral LSUs sharing one memory
+     - four behavioral LSUs sharing one memory (``+IDEAL +HARTS=4``)
      - multi-hart tests of the testbench itself
 
 The behavioral LSU performs loads in program order against a single memory,
@@ -930,19 +937,30 @@ in the suite under its own name (``dr03_snoop_sb_nonhead_seed2`` and
 Build and run times
 -------------------
 
-The top-level benches (``dv/tests/lsu``, ``dv/tests/lsu4`` and
-``dv/tests/lsu_min``) do not compile the LSU together with the testbench.
+The top-level benches do not compile the LSU together with the testbench.
 Verilator first builds ``sfl_lsu`` alone as a library (``--lib-create``) from
 ``dv/tests/model/model.f``, once for each set of LSU parameters that the
-bench's ``-G`` lines and the test's ``VFLAGS`` give. The bench then
-instantiates the library's wrapper through a shell with the ports and
-parameters of ``sfl_lsu``, which ``dv/tests/model/shell.awk`` generates from
+bench's ``-G`` lines and the test's ``VFLAGS`` give. The testbench is then
+verilated and compiled once, in ``dv/tests/lsu``, and instantiates the
+library's wrapper through a shell with the ports and parameters of
+``sfl_lsu``, which ``dv/tests/model/shell.awk`` generates from
 ``rtl/top/sfl_lsu.sv`` into the build folder, so the shell cannot drift from
-the top. The one-LSU and four-LSU
-benches share one library, so the four LSU instances cost one design compile.
-The LSU has no timing constructs, so only the testbench is built with
-``--timing``. A hierarchical build (``hier_block``) is not used, because
+the top. The one-LSU, four-LSU and behavioral benches run that one binary.
+``dv/tests/lsu_min`` copies its compiled objects and links them with the
+library of the smallest build. This works because the library's ports are
+package types that no LSU parameter changes, so every library has the same
+wrapper. Verilator draws the wrapper's check value at random on every run,
+so each library takes the value of the default library before it is
+compiled. The LSU has no timing constructs, so only the testbench is built
+with ``--timing``. A hierarchical build (``hier_block``) is not used, because
 Verilator 5.052 refuses it together with ``--timing``.
+
+The top's enables are set at time 0 from the plusargs, and every clock is the
+clock source gated by one of them, the loopback ports' clock included. An LSU
+that a test does not use therefore sees no clock edge and costs no
+simulation time. The LSUs, their port bundles and the loopback ports are
+all clocked through the same kind of gate, so none of them sees its edge a
+step before the others.
 
 The library contains the design's assertions and the bound performance
 probe, and it is built with the same ``--assert``, ``--x-assign unique`` and
@@ -973,41 +991,46 @@ the behavioral bench, a testbench class file compiled in 12 s at ``-O0``
 against 27 s at ``-O1``, but ``tb_ideal_random`` then took 4.7 s of processor
 time instead of 0.5 s, and ``tb_ideal_lsu_throughput`` 84 s instead of 9 s.
 
-The figures below were measured with ``make test BUILD=<folder>
-ONLY=<tests>`` while other jobs kept the eight-core machine at a load of 13
-to 23, so they are upper bounds for an idle machine. The earlier column gives
-the figures measured the same way before the library split.
+The figures below are processor time (user and system), measured with
+``/usr/bin/time`` on tree 57b77fb, which builds the testbench once, from an empty
+``ccache`` folder, with ``taskset -c 4-7 make -j2`` on the shared eight-core
+machine at a load of about 28. Wall-clock times at that load were two to
+eight times the processor time, so they are not given.
 
-.. list-table:: Build and run times (loaded machine)
+.. list-table:: Build and run times (processor time)
    :header-rows: 1
 
    * - item
-     - LSU compiled with the testbench
-     - LSU as a library
-   * - one-LSU bench build, ``SIM_JOBS=2``
-     - 389 s
-     - 484 s (library 270 s, testbench 214 s)
-   * - four-LSU bench build with the library built, ``SIM_JOBS=2``
-     - 1,747 s
-     - 244 s
-   * - rebuild of an unchanged bench
-     - not measured
-     - 11 s
-   * - rebuild and run of one mutant (``make mutants``, row M016)
-     - not measured
-     - 84 s
-   * - the same for a row that changes the model's header (M028)
-     - not measured
-     - 294 s
-   * - ``mh_random`` run, seeds 1 to 5, wall
-     - not measured
-     - 13 to 18 s
-   * - plain and fenced litmus tests, 75 iterations per form and mode, each, wall
-     - not measured
-     - 137 to 205 s
-   * - ``sr4_sc_aq_sb``, ``dr01_mode_switch_mp``, ``sb_tso_order_mh``, ``dr05_sb_head_writer``, wall
-     - not run
-     - 206 s, 37 s, 48 s, 37 s
+     - processor time
+   * - LSU library at the default parameters, with coverage (125 C++ files)
+     - 437 s, of which the Verilator run is 61 s
+   * - testbench shared by every top-level bench (206 C++ files)
+     - 776 s, of which the Verilator run is 8 s
+   * - ``make mutants MUTANT_UNITS=sfl_agu`` (row M016 with its baseline)
+     - 167 s, of which 61 s went to verilating the library again for the
+       baseline, because the build folder was named differently from the
+       earlier build (since fixed)
+   * - row M016 alone, every compile served by ``ccache``
+     - 71 s, of which the Verilator run is 63 s
+   * - ``lsu_random`` run, seed 1
+     - 13 s
+   * - ``lsu_min_random`` run, seeds 1 and 2
+     - 5 s and 4 s
+   * - the LSU library compiled at ``-O2`` instead of ``-O1``
+     - 442 s of C++ compile against about 376 s
+   * - ``lsu_random``, ``dr05_reader_writer`` and ``mh_random`` runs, library at ``-O1`` / ``-O2``
+     - 14.6 / 14.2 s, 30.6 / 30.2 s, 13.3 / 11.6 s
+
+The library stays at ``-O1``. At ``-O2`` it compiles 18% longer, while the
+three tests ran 1% to 13% faster, one run each on the loaded machine. The
+testbench classes, which stay at ``-O1``, take much of each run, and the
+two libraries and every mutant row would pay the longer compile, so the
+gain is not clear.
+
+Before the testbench was shared, each of the five top-level benches
+(``lsu``, ``lsu4``, ``lsu_min``, ``ideal`` and ``ideal4``) compiled the
+testbench classes on its own, so the test stage spent about four times the
+testbench figure above on compiles that are now made once.
 
 ``scripts/elab.sh`` finds combinational loops with Yosys ``check
 -force-detailed-loop-check``, which follows each bit through every cell,
@@ -1021,9 +1044,12 @@ at once.
 Continuous integration
 ----------------------
 
-``.ci/run`` runs ``make lint test elab coverage formal mutants`` one target
-at a time, each with ``make -j N`` and ``SIM_JOBS=N``, where N is the core
-count from ``nproc``. It runs with an empty home folder, installs a missing
+``.ci/run`` runs ``make lint test elab coverage formal mutants``. Lint, test,
+coverage and mutants run one after another, each with ``make -j N`` and
+``SIM_JOBS=N``, where N is the core count from ``nproc``. The proofs and the
+elaboration run beside them from the start, each with a quarter of the job
+slots (one slot below eight cores), because each is mostly one long
+single-threaded job. It runs with an empty home folder, installs a missing
 tool where the package manager can, and prints the wall-clock and processor
 time of every stage. A stage that fails does not stop the later ones, and the
 run fails at the end if any stage failed. CI on the submitting machine must
@@ -1031,16 +1057,19 @@ finish within 120 minutes, so the run is sized for two cores and 24 GiB.
 
 The stages share work where a check would otherwise run twice:
 
-* The LSU library at the default parameters is built with line, branch and
-  user coverage and the bound cover points of ``dv/coverage/cover.f``. The
-  one-LSU and four-LSU benches link it, so every test on them writes its own
+* The testbench is compiled once for every top-level test (see Build and run
+  times). The LSU library at the default parameters is built with line,
+  branch and user coverage and the bound cover points of
+  ``dv/coverage/cover.f``, so every one-LSU and four-LSU test writes its own
   coverage data. ``make coverage`` merges the data of each test it measures
   whose run is newer than the bench binary and ``dv/tests.mk``, and runs the
   others itself.
 * The four-LSU tests start first in the ``make -j`` queue, because each runs
   several times longer than a one-LSU test.
-* The baseline runs of ``make mutants`` share one tree, so a bench that
-  several catching tests use is built once. The rows then run one per core
+* The baseline runs of ``make mutants`` share the main build, so a bench
+  that several catching tests use is built once, and a pass of ``make test``
+  on an unchanged binary is kept. A row with a top-level test verilates only
+  its own LSU library and relinks the compiled testbench with it. The rows then run one per core
   (``MUTANT_JOBS``), capped at one row per 2 GiB of free memory. The
   Verilator run of a row takes one core, and its C++ compile shares the job
   slots of ``make -j``. A row of an LSU unit changes 5 of the 90 generated
@@ -1054,75 +1083,54 @@ of processor time, because Verilator runs nearly all of its passes even with
 ``--lint-only``, while slang takes about a second. The lint jobs already run
 in parallel under ``make -j``.
 
-.. list-table:: CI stage times
+.. list-table:: CI stage times, wall-clock and processor time
    :header-rows: 1
 
    * - stage (target)
-     - before, 8 cores, load 7
-     - after, 8 cores, load 10 to 22
-     - processor time, after
-     - 2 cores, load 18 to 22
+     - tree fd80501, eight cores
+     - testbench built once, two cores
    * - lint (``make lint``)
-     - 233 s
-     - 575 s
-     - 519 s
-     - 669 s
+     - 92 s, 331 s
+     - 1,390 s, 359 s
    * - test (``make test``)
-     - 813 s
-     - 2,947 s
-     - 5,517 s
-     - not measured
-   * - elab (``make elab``)
-     - 59 s
-     - 61 s
-     - 89 s
-     - 123 s
+     - 1,507 s, 6,706 s
+     - not measured to the end
+   * - elab (``make elab``, beside the others)
+     - 107 s, 114 s
+     - 934 s, 118 s
+   * - formal (``make formal``, beside the others)
+     - 1,148 s, 835 s
+     - 2,416 s, 358 s, failed: ``sq_drain_prove`` reached its wall-clock limit of 1,800 s
    * - coverage (``make coverage``)
-     - 288 s
-     - 11 s
-     - 11 s
+     - 13 s, 14 s
      - not measured
-   * - formal (``make formal``)
-     - 171 s
-     - 171 s
-     - 211 s
-     - 191 s
-   * - mutants (``make mutants``, 14 rows)
-     - 447 s
-     - 456 s
-     - 1,274 s
+   * - mutants (``make mutants``, 30 rows)
+     - 1,050 s, 3,511 s
      - not measured
    * - all (``.ci/run``)
-     - 2,011 s
-     - 4,221 s
-     - 7,621 s
+     - 2,662 s, 11,511 s
      - not measured
 
-The before column is one run of ``.ci/run`` on the eight-core machine, which
-used 8,520 s of processor time in all. The after column is one run of
-``.ci/run`` from a fresh clone with an empty ``ccache`` folder. The two-core
-column was measured stage by stage with ``taskset -c 0,1 make -j2 <stage>``
-on the tree before these changes, whose lint, elaboration and proofs are the
-same apart from the port comparison, which takes about a second. Other jobs
-kept the machine at a load of 10 to 22 during every measurement after the
-before column, so those wall-clock times are upper bounds, and the processor
-time is the better guide. On two idle cores a stage takes at least half its
-processor time.
+The first column is one run of ``.ci/run`` in a fresh clone of the merged
+tree fd80501 on the eight-core machine, beside a layout and a full-size
+synthesis. The second is one run of ``taskset -c 6,7 bash .ci/run`` in a
+fresh clone of tree 67b1bf7, which builds the testbench once, with an empty
+``ccache`` folder, while other jobs kept the machine at a load of about 28.
+At that load a stage got well under one core per job, so its wall-clock
+time says little, and the proof that needs 835 s of processor time ran out
+of its wall-clock limit with far less. Processor time is the figure to
+compare.
 
-The test stage now builds two LSU libraries, the coverage bench, five
-top-level benches and eight unit benches, and runs 241 tests. Of its 5,517 s
-of processor time, the tests themselves report 1,442 s, so the C++ builds
-take the larger part. Before, ``make coverage`` built its bench and ran its
-106 tests again, which took 588 s of processor time for the runs alone, and
-``make test`` ran the same tests on the library bench for another 374 s.
-
-The two-core target of 60 minutes is not met. The run after the changes
-took 7,621 s of processor time against 8,520 s before, so it needs at least
-64 minutes on two cores with the 14 mutant rows of today, and the 16 rows of
-``sfl_lq``, ``sfl_dcache``, ``sfl_mshr`` and ``sfl_amo`` come on top (the
-14 rows took 1,274 s). The largest remaining item is the testbench compile,
-which is repeated for each of the five top-level benches because
-``NUM_HARTS`` and ``IDEAL`` are parameters of the testbench top.
+The test stage of fd80501 built two LSU libraries, five top-level benches and
+eight unit benches. Each top-level bench compiled the testbench classes on
+its own, at about 776 s each (see Build and run times), so sharing the
+testbench takes about 3,100 s off the 6,706 s of that stage. Lint,
+elaboration and the proofs are unchanged, and the mutant rows verilate and
+compile as before. With 11,511 s less about 3,100 s, the run needs about
+8,400 s of processor time, which is at least 70 minutes on two cores. That
+estimate is not a measurement. The largest remaining items are the twelve
+mutant rows with a top-level test, each of which spends about 63 s in
+Verilator on its own LSU library, and the four-LSU test runs.
 
 Translation and atomics tests
 -----------------------------
