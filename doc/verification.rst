@@ -640,6 +640,55 @@ and of the self-checks on the behavioral LSU.
        5 cycles before to 6 cycles after the older load's writeback in each
        model). No round named a retired load, so the race of an older
        load's result meeting the snoop was not reproduced on this RTL.
+   * - ``snoop_sc_after_refusal``, ``_seed2``, ``_seed3``
+     - One LSU. An LR reserves a line, either owned in M beforehand or
+       filled by the LR's own ReadUnique, and its SC waits for its store
+       data. The L2 snoops the line right after the LR's result or right
+       after the fill, behind 0 to 3 snoops of other owned lines that
+       shorten its hold budget. The SC's data is then released 0 to 35
+       cycles after the snoop, so that the SC's lookup reaches the
+       coherence port before the reservation's refusal, between the refusal
+       and the forced lookup, and after it. Every snoop of a round must be
+       answered within the bound, and the core model checks the SC result
+       against the reservation. Reports the largest answer and the SC
+       results by the number of snoops ahead.
+     - HB-4
+     - fails on seed 1 (``dv/known_failing.txt``). In round 243 of 288 (a
+       line filled by the LR, two snoops ahead, SC data released 25 cycles
+       after the snoop) SnpToInvalid of line 0x3c0021f, presented in cycle
+       51,311, is answered after 41 cycles and the SC succeeds;
+       ``a_snoop_bound`` stops the run. The rounds before it answered
+       within 40 cycles, 40 in the three rounds just before (SC data 22 to
+       24 cycles after the snoop).
+   * - ``snoop_three_sb_lines``, ``_seed2``, ``_seed3``
+     - One LSU. Each round stores all eight words of three lines, taking
+       turns between the lines or one line after another, into owned or
+       cold lines, and snoops the three lines 0 to 27 cycles after the
+       first commit (owned) or after the three fills (cold), in TSO and
+       RVWMO. With two other snoops held, each budget is 16 cycles, so a
+       line whose entries keep it busy for longer is looked up forced.
+       All three snoops must be open at once in at least half of the
+       rounds, and each must be answered within the bound.
+     - HB-5
+     - passes on seed 1: all three snoops were open at once in 56 of 56
+       rounds, worst answer 24 cycles over 168 snoops (RVWMO, cold lines,
+       alternating entries, snoops 2 cycles after the fills)
+   * - ``snoop_forced_set_eviction``, ``_seed2``, ``_seed3``
+     - One LSU with two ways enabled. An LR reserves a line, and a dirty
+       line of the same set waits to leave. The L2 snoops the reserved line
+       behind three snoops of other owned lines, so that its budget (12
+       cycles) can run out while the reservation still resists it. From 6
+       cycles before to 34 cycles after the snoop, the dirty line leaves
+       either as the victim of a load miss to a third line of the set, or
+       through a flush of way 0 that holds it. The flush rounds use set 0,
+       which the flush reaches first, with the reserved line in way 1. Every
+       snoop must be answered within the bound, and the victim must leave
+       in at least half of the rounds.
+     - HB-2
+     - passes on seed 1 with the flush rounds spread over sets 41 to 81 (82
+       rounds, the victim left in 76), worst answer 33 cycles (victim
+       eviction 16 cycles after the snoop). The flush rounds in set 0 have
+       not been run yet.
 
 Litmus tests
 ------------

@@ -9,6 +9,7 @@ typedef class sfl_tb_bound_tests;
 typedef class sfl_tb_fwd_tests;
 typedef class sfl_tb_pressure_tests;
 typedef class sfl_tb_snoop_tests;
+typedef class sfl_tb_hold_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -131,6 +132,11 @@ class sfl_tb_tests;
         sfl_tb_snoop_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_snoop();
+      end
+      "snoop_sc_after_refusal", "snoop_three_sb_lines", "snoop_forced_set_eviction": begin
+        sfl_tb_hold_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_holds();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1150,3 +1156,4 @@ endclass
 `include "sfl_tb_tests_fwd.svh"
 `include "sfl_tb_tests_pressure.svh"
 `include "sfl_tb_tests_snoop.svh"
+`include "sfl_tb_tests_holds.svh"
