@@ -8,8 +8,9 @@ MODEL_CFLAGS := -O2 -mcx16
 MODEL_TIMEOUT ?= 300
 
 # Size of each run: model, then its constants as NAME=VALUE. The pipeline
-# runs keep one snoop outstanding, because with two each one explores about
-# two million states and does not finish within the limit on a shared machine.
+# runs keep one snoop outstanding, and the TSO run holds a snoop at the
+# reservation for one cycle. Larger forms did not finish within the limit on
+# a shared machine.
 MODEL_RUN_l2_messages_3x1 := sfl_l2_messages L1_COUNT=3 LINE_COUNT=1 WB_DEPTH=1 TRACKER_DEPTH=1 ERROR_RESPONSES=true
 MODEL_RUN_l2_messages_2x2 := sfl_l2_messages L1_COUNT=2 LINE_COUNT=2 WB_DEPTH=1 TRACKER_DEPTH=1 ERROR_RESPONSES=false
 MODEL_RUN_l1_pipeline_tso := sfl_l1_pipeline SB_MODE=TSO SNOOP_LIMIT=1 RESERVATION_RELEASE=1
