@@ -653,13 +653,14 @@ and of the self-checks on the behavioral LSU.
        against the reservation. Reports the largest answer and the SC
        results by the number of snoops ahead.
      - HB-4
-     - fails on seed 1 (``dv/known_failing.txt``). In round 243 of 288 (a
-       line filled by the LR, two snoops ahead, SC data released 25 cycles
-       after the snoop) SnpToInvalid of line 0x3c0021f, presented in cycle
-       51,311, is answered after 41 cycles and the SC succeeds;
-       ``a_snoop_bound`` stops the run. The rounds before it answered
-       within 40 cycles, 40 in the three rounds just before (SC data 22 to
-       24 cycles after the snoop).
+     - fails on seeds 1, 2 and 3 (``dv/known_failing.txt``), each in the
+       same round. On seed 1, in round 243 of 288 (a line filled by the LR,
+       two snoops ahead, SC data released 25 cycles after the snoop),
+       SnpToInvalid of line 0x3c0021f, presented in cycle 51,311, is
+       answered after 41 cycles and the SC succeeds, and ``a_snoop_bound``
+       stops the run. The rounds before it answered within 40 cycles, with
+       40 in the three rounds just before (SC data 22 to 24 cycles after the
+       snoop).
    * - ``snoop_three_sb_lines``, ``_seed2``, ``_seed3``
      - One LSU. Each round stores all eight words of three lines, taking
        turns between the lines or one line after another, into owned or
@@ -670,9 +671,10 @@ and of the self-checks on the behavioral LSU.
        All three snoops must be open at once in at least half of the
        rounds, and each must be answered within the bound.
      - HB-5
-     - passes on seed 1: all three snoops were open at once in 56 of 56
-       rounds, worst answer 24 cycles over 168 snoops (RVWMO, cold lines,
-       alternating entries, snoops 2 cycles after the fills)
+     - passes on seeds 1, 2 and 3: all three snoops were open at once in 56
+       of 56 rounds of each seed, worst answer 24, 24 and 22 cycles over 168
+       snoops each (seed 1: RVWMO, cold lines, alternating entries, snoops 2
+       cycles after the fills)
    * - ``snoop_forced_set_eviction``, ``_seed2``, ``_seed3``
      - One LSU with two ways enabled. An LR reserves a line, and a dirty
        line of the same set waits to leave. The L2 snoops the reserved line
@@ -685,10 +687,10 @@ and of the self-checks on the behavioral LSU.
        snoop must be answered within the bound, and the victim must leave
        in at least half of the rounds.
      - HB-2
-     - passes on seed 1 with the flush rounds spread over sets 41 to 81 (82
-       rounds, the victim left in 76), worst answer 33 cycles (victim
-       eviction 16 cycles after the snoop). The flush rounds in set 0 have
-       not been run yet.
+     - passes on seeds 1, 2 and 3 (82 rounds each, the victim left in 76);
+       worst answer 34 cycles on each seed (seeds 1 and 3: SnpToInvalid
+       with the flush started 23 cycles after it, seed 2: SnpToShared with
+       the victim's miss 19 cycles after it)
 
 Litmus tests
 ------------
@@ -745,13 +747,23 @@ test with 2,500 iterations per form and mode, outside CI. The
 check the tests and the axiom check rather than the LSU.
 
 The outcome counts of each test, form and mode are printed on ``LITMUS``
-lines. The table below collects those of the runs made so far on the RTL,
-with ``make test`` on seed 1 and 150 iterations per form and mode (the CI
-default has since been cut to 75 to keep the run time down), and for
-``litmus_2p2w`` and ``litmus_corr`` 75 iterations. SB relaxes where both
-models allow it and never with fences. ``litmus_lb`` and ``litmus_iriw`` were
-also run with 75 iterations per form and mode and never relaxed. In every
-block the axiom check found no violation.
+lines, with the number of runs, how often the relaxed outcome was seen and
+whether the mode forbids it.
+
+Long runs
+~~~~~~~~~
+
+On the shared build machine one iteration of one form and mode took about
+2.3 s of wall time on the four-LSU bench (``litmus_mp_atomic`` with 75
+iterations per mode took 337 s, of which the simulator got 57 s of processor
+time). At that rate the 2,500 iterations of ``make litmus`` would take about
+28 hours for the twelve tests on two cores, so the full target was not run.
+The runs below use the same settings as ``make litmus`` with fewer
+iterations (``make test ONLY="litmus_mp litmus_sb" LITMUS_LONG=1
+LITMUS_ITERATIONS=300``, seed 1, on two cores). ``litmus_mp_atomic`` was run
+with the CI default of 75 iterations. The other tests were not run in this
+form, and no test reached the thousands of runs per mode that the
+verification plan asks for.
 
 .. list-table:: Litmus outcomes on the four-LSU bench (seed 1)
    :header-rows: 1
@@ -759,141 +771,11 @@ block the axiom check found no violation.
    * - test
      - form
      - mode
-     - outcomes (flag, data)
-     - relaxed
-   * - ``litmus_mp``
-     - plain
-     - RVWMO
-     - 0,0: 108; 0,1: 34; 1,1: 8
-     - 0 (allowed)
-   * - ``litmus_mp``
-     - fence
-     - RVWMO
-     - 0,0: 43; 0,1: 102; 1,1: 5
-     - 0 (forbidden)
-   * - ``litmus_mp``
-     - plain
-     - TSO
-     - 0,0: 89; 0,1: 50; 1,1: 11
-     - 0 (forbidden)
-   * - ``litmus_mp``
-     - fence
-     - TSO
-     - 0,0: 45; 0,1: 94; 1,1: 11
-     - 0 (forbidden)
-   * - ``litmus_sb``
-     - plain
-     - RVWMO
-     - 0,0: 82; 0,1: 27; 1,0: 30; 1,1: 11
-     - 82 (allowed)
-   * - ``litmus_sb``
-     - fence
-     - RVWMO
-     - 0,1: 33; 1,0: 20; 1,1: 97
-     - 0 (forbidden)
-   * - ``litmus_sb``
-     - plain
-     - TSO
-     - 0,0: 87; 0,1: 22; 1,0: 32; 1,1: 9
-     - 87 (allowed)
-   * - ``litmus_sb``
-     - fence
-     - TSO
-     - 0,1: 27; 1,0: 24; 1,1: 99
-     - 0 (forbidden)
-   * - ``litmus_2p2w``
-     - plain
-     - RVWMO
-     - x,y 1,2: 14; 2,1: 28; 2,2: 33
-     - 0 (allowed)
-   * - ``litmus_2p2w``
-     - fence
-     - RVWMO
-     - x,y 1,2: 7; 2,1: 11; 2,2: 57
-     - 0 (forbidden)
-   * - ``litmus_2p2w``
-     - plain
-     - TSO
-     - x,y 1,2: 28; 2,1: 15; 2,2: 32
-     - 0 (forbidden)
-   * - ``litmus_2p2w``
-     - fence
-     - TSO
-     - x,y 1,2: 11; 2,1: 7; 2,2: 57
-     - 0 (forbidden)
-   * - ``litmus_corr``
-     - plain
-     - RVWMO
-     - 0,0: 55; 1,1: 20
-     - 0 (forbidden)
-   * - ``litmus_corr``
-     - fence
-     - RVWMO
-     - 0,0: 51; 1,1: 24
-     - 0 (forbidden)
-   * - ``litmus_corr``
-     - plain
-     - TSO
-     - 0,0: 54; 1,1: 21
-     - 0 (forbidden)
-   * - ``litmus_corr``
-     - fence
-     - TSO
-     - 0,0: 58; 1,1: 17
-     - 0 (forbidden)
-
-In these runs the reader started within 12 cycles of the writer, like the
-writer, and saw the new flag in only 5 to 11 of 150 iterations, so the window
-in which MP could relax was reached rarely. The readers now start up to 40
-cycles later. That change was checked on the behavioral LSU only.
-
-The atomic forms were run on the RTL with ``make test`` on seed 1 and 75
-iterations per mode. None relaxed, each took 30 to 42 s of wall
-time after the four-LSU build, and the axiom check found no violation in any
-block.
-
-.. list-table:: Atomic litmus outcomes on the four-LSU bench (seed 1)
-   :header-rows: 1
-
-   * - test
-     - mode
+     - runs
      - outcomes
-   * - ``litmus_mp_atomic``
-     - RVWMO
-     - flag,data 0,1: 4; 1,1: 71
-   * - ``litmus_mp_atomic``
-     - TSO
-     - flag,data 0,0: 69; 0,1: 2; 1,1: 4
-   * - ``litmus_sb_atomic``
-     - RVWMO
-     - 0,1: 41; 1,0: 15; 1,1: 19
-   * - ``litmus_sb_atomic``
-     - TSO
-     - 0,1: 73; 1,1: 2
-   * - ``litmus_lb_atomic``
-     - RVWMO
-     - 0,0: 60; 0,1: 8; 1,0: 7
-   * - ``litmus_lb_atomic``
-     - TSO
-     - 0,0: 5; 1,0: 70
-   * - ``litmus_iriw_atomic``
-     - RVWMO
-     - 01,01: 1; 11,11: 74
-   * - ``litmus_iriw_atomic``
-     - TSO
-     - 11,11: 75
-   * - ``litmus_2p2w_atomic``
-     - RVWMO
-     - x,y 1,2: 63; 2,1: 1; 2,2: 11
-   * - ``litmus_2p2w_atomic``
-     - TSO
-     - x,y 1,2: 72; 2,2: 3
-   * - ``litmus_corr_atomic``
-     - RVWMO
-     - 0,0: 39; 1,1: 36
-   * - ``litmus_corr_atomic``
-     - TSO
-     - 0,0: 45; 1,1: 30
+     - relaxed (mode)
+LITMUS_ROWS
+LITMUS_SUMMARY
 
 Program replay
 --------------
