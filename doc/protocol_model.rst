@@ -466,7 +466,7 @@ The pipeline model leaves out these parts of the L1:
   fills;
 * reconfiguration other than disabling and enabling the one way, which
   stands for one pass of the flush engine;
-* the L2's snoop data beats, and a fourth outstanding snoop;
+* the L2's snoop data beats, and a second outstanding snoop;
 * an other agent that keeps a line in M (it writes back at once).
 
 In the TSO run the reservation holds a snoop for one cycle, so a snoop that
@@ -482,8 +482,8 @@ hold in it has its own limit and the snoop wait is checked against
 ``SNOOP_BUDGET`` as a whole, but there is no shared budget that the holds
 draw on, no force flag, no line lock of an AMO, SC or LR, and no store
 buffer busy line beyond the draining entry. The forced lookup, the word
-write that may still send it back, and the snoop counted against the
-budget of another are checked only in simulation (``a_snoop_bound``,
+write that may still send it back, and the budget cut short by other held
+snoops are checked only in simulation (``a_snoop_bound``,
 ``a_forced_refused_once`` and the tests that sweep them).
 
 The deadlock check finds states that cannot reach quiescence once new work

@@ -43,7 +43,7 @@ LSU_TESTS += xl_sv39_pages xl_sv48_pages xl_permissions xl_split_fault xl_pmp_pm
              dr10_remap sr5_sfence_split_superpage sr6_speculative_dirty \
              amo_ops amo_lrsc amo_cbo amo_prefetch amo_random dr12_lrsc_way_disable
 LSU_TESTS += amo_snoop_lock
-# Forced snoop lookups from the hold budget review
+# Forced snoop lookups beside an SC, three store buffer lines and an eviction
 LSU_TESTS += snoop_sc_after_refusal snoop_three_sb_lines snoop_forced_set_eviction
 TESTS += $(LSU_TESTS) $(LSU4_TESTS) $(LSU_MIN_TESTS)
 $(foreach t,$(LSU_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))

@@ -28,7 +28,7 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
   // Helpers
   // -------------------------------------------------------------------------
 
-  // Take a line that no earlier round used, in a given set
+  // Take an unused line
   function logic [41:0] fresh_line(int set = -1);
     logic [41:0] line = next_line;
     if (set >= 0) begin
@@ -39,14 +39,14 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
     return line;
   endfunction
 
-  // Let a store or SC with held data send it from a given cycle on
+  // Release held store data
   function void release_data(int h, sfl_tb_op op, longint unsigned at);
     sfl_tb_op current = live(h, op);
     op.data_ready_cycle = at;
     if (current != null) current.data_ready_cycle = at;
   endfunction
 
-  // Snoop lines that the hart owns, so that they stay held beside the snoop under test
+  // Snoop other owned lines
   function void send_ahead(logic [41:0] lines[$], int unsigned count, string category);
     for (int i = 0; i < int'(count) && i < lines.size(); i++)
       void'(env.l2.inject(0, lines[i], i % 2 == 0 ? SNP_TO_INVALID : SNP_TO_SHARED, category));
@@ -59,7 +59,7 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
     return count;
   endfunction
 
-  // Check every answer of a round against the bound and keep the largest
+  // Check the round's answers
   function int unsigned check_round(int unsigned first, longint unsigned since, string label);
     int unsigned largest = 0;
     for (int i = first; i < env.l2.waits.size(); i++) begin
@@ -83,7 +83,7 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
              worst.wait_cycles, BOUND, timed, rounds, describe_wait(worst), worst_case);
   endfunction
 
-  // Wait for the hart to go idle and for a line's snoop to be answered
+  // Wait for the round to end
   task settle(int unsigned first, logic [41:0] line, longint unsigned since, string label);
     longint unsigned begin_cycle = sfl_tb_log::cycle;
     while (hart_busy(0) || answered_since(first, line, since) == 0) begin
@@ -130,19 +130,19 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
           string result;
           rounds++;
 
-          // Own the lines that will be snooped ahead, and in the warm rounds the reserved line as well
+          // Own the lines to snoop
           for (int i = 0; i < int'(ahead); i++) others.push_back(fresh_line());
           if (cold == 0) others.push_back(line);
           if (others.size() != 0) warm_lines(0, others, 1);
           if (cold == 0) void'(others.pop_back());
 
-          // Take the reservation and keep the SC waiting for its data
+          // Reserve the line and hold the SC data
           lr = add_lr(list, va, SIZE_D);
           sc = list.add(MOP_SC, va, SIZE_D, sfl_tb_random::word(), 0, hold);
           start_list(0, list);
           begin_cycle = sfl_tb_log::cycle;
 
-          // Snoop the line right after its fill, or right after the LR's result on an owned line
+          // Snoop after the fill or the LR result
           while (inject_cycle == 0) begin
             tick();
             if (env.stopped) return;
@@ -163,7 +163,7 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
           settle(first, line, inject_cycle, label);
           if (env.stopped) return;
 
-          // Keep the largest answer and the SC's result against the snoop
+          // Record the answers and the SC result
           largest = check_round(first, inject_cycle, label);
           sc_done = retired_op(0, sc);
           result = sc_done == null ? "SC missing" : sc_done.seen == 0 ? "SC success" : "SC failure";
@@ -227,11 +227,13 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
         repeat (3) lines.push_back(fresh_line());
         if (owned) warm_lines(0, lines, 1);
 
-        // Fill the buffer with entries of the three lines, taking turns or one line after another
+        // Fill the store buffer
         if (interleaved) begin
-          for (int w = 0; w < 8; w++) foreach (lines[l]) void'(list.store({16'h0, lines[l], 3'(w), 3'b000}, SIZE_D, 0, 0));
+          for (int w = 0; w < 8; w++)
+            foreach (lines[l]) void'(list.store({16'h0, lines[l], 3'(w), 3'b000}, SIZE_D, 0, 0));
         end else begin
-          foreach (lines[l]) for (int w = 0; w < 8; w++) void'(list.store({16'h0, lines[l], 3'(w), 3'b000}, SIZE_D, 0, 0));
+          foreach (lines[l])
+            for (int w = 0; w < 8; w++) void'(list.store({16'h0, lines[l], 3'(w), 3'b000}, SIZE_D, 0, 0));
         end
         committed_before = env.cores[0].committed_stores;
         start_list(0, list);
@@ -241,14 +243,15 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
                           interleaved ? string'("alternating") : string'("one line after another"), delay,
                           owned ? string'("the first commit") : string'("the three fills"));
 
-        // Snoop the three lines a set delay after the first commit or after the last of the fills
+        // Snoop the three lines
         do begin
           tick();
           if (env.stopped) return;
           if (ready_cycle == 0) begin
             bit filled = 1;
             foreach (lines[l])
-              if (!env.l2.fill_done_cycle.exists(lines[l]) || env.l2.fill_done_cycle[lines[l]] <= begin_cycle) filled = 0;
+              if (!env.l2.fill_done_cycle.exists(lines[l]) || env.l2.fill_done_cycle[lines[l]] <= begin_cycle)
+                filled = 0;
             if (owned ? env.cores[0].committed_stores != committed_before : filled) ready_cycle = sfl_tb_log::cycle;
           end
           if (ready_cycle != 0 && sfl_tb_log::cycle >= ready_cycle + longint'(delay)) begin
@@ -315,9 +318,8 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
         string label;
         rounds++;
 
-        // Put a dirty victim in the set, in way 0 for the flush, and own three lines of other sets. The flush
-        // walks the sets in order from its apply point, so its rounds all use set 0 to keep the victim's read
-        // at a fixed distance from the apply.
+        // Place the dirty victim and own three other lines. The flush rounds all use set 0, because the flush
+        // walks the sets in order from its apply point and set 0 keeps the victim's read next to the apply.
         line = fresh_line(set);
         victim = fresh_line(set);
         newcomer = fresh_line(set);
@@ -328,14 +330,14 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
         if (flush == 1) apply_ways(0, 8'h03);
         warm_lines(0, others, 1);
 
-        // Reserve the line, with a load of the set's third line waiting to miss in the victim rounds
+        // Reserve the line and queue the miss
         lr = add_lr(list, {16'h0, line, 3'(offset), 3'b000}, SIZE_D);
         if (flush == 0) miss = list.load({16'h0, newcomer, 6'h0}, SIZE_D, hold);
         if (flush == 1) write_cfg(0, with_ways(0, 8'h02));
         start_list(0, list);
         begin_cycle = sfl_tb_log::cycle;
 
-        // Snoop the reserved line behind three others, so that its budget runs out while the reservation holds it
+        // Snoop behind three others. Three held snoops cut the budget to 12 cycles, which the reservation outlasts.
         while (inject_cycle == 0) begin
           tick();
           if (env.stopped) return;
@@ -349,7 +351,7 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
           if (env.l2.inject(0, line, op, "reserved line")) inject_cycle = sfl_tb_log::cycle;
         end
 
-        // Start the eviction or the flush a set number of cycles from the snoop
+        // Start the eviction or the flush
         event_cycle = longint'(int'(inject_cycle) + offset);
         if (event_cycle < sfl_tb_log::cycle) event_cycle = sfl_tb_log::cycle;
         label = $sformatf("%s of set %0d %0d cycles from %s of the reserved line",
@@ -364,7 +366,7 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
         if (flush == 1) wait_apply(0, 5000);
         if (env.stopped) return;
 
-        // Count the rounds in which the victim left while the line stayed
+        // Count the evictions
         if (release_count(0, victim, begin_cycle) != 0) evicted++;
         if (release_count(0, line, flush_from) == 0) outside++;
         sfl_tb_log::info($sformatf("set eviction: %s: victim released %0d, reserved line released %0d, largest answer %0d",
