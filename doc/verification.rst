@@ -757,13 +757,16 @@ On the shared build machine one iteration of one form and mode took about
 2.3 s of wall time on the four-LSU bench (``litmus_mp_atomic`` with 75
 iterations per mode took 337 s, of which the simulator got 57 s of processor
 time). At that rate the 2,500 iterations of ``make litmus`` would take about
-28 hours for the twelve tests on two cores, so the full target was not run.
+29 hours for the twelve tests on two cores, so the full target was not run.
 The runs below use the same settings as ``make litmus`` with fewer
 iterations (``make test ONLY="litmus_mp litmus_sb" LITMUS_LONG=1
-LITMUS_ITERATIONS=300``, seed 1, on two cores). ``litmus_mp_atomic`` was run
-with the CI default of 75 iterations. The other tests were not run in this
-form, and no test reached the thousands of runs per mode that the
-verification plan asks for.
+LITMUS_ITERATIONS=300``, seed 1, on two cores, 3,088 s and 3,097 s).
+``litmus_sb_atomic`` and ``litmus_corr_atomic`` were run from the same
+binary with ``scripts/run_test.sh`` and ``+LITMUS_ITERATIONS=250`` (1,014 s
+and 963 s), and ``litmus_mp_atomic`` with the CI default of 75 iterations.
+``litmus_lb``, ``litmus_iriw``, ``litmus_2p2w`` and ``litmus_corr`` and
+their other atomic forms were not run in this form, and no test reached the
+thousands of runs per mode that the verification plan asks for.
 
 .. list-table:: Litmus outcomes on the four-LSU bench (seed 1)
    :header-rows: 1
@@ -773,9 +776,99 @@ verification plan asks for.
      - mode
      - runs
      - outcomes
-     - relaxed (mode)
-LITMUS_ROWS
-LITMUS_SUMMARY
+     - relaxed (allowed or forbidden)
+   * - ``litmus_mp``
+     - plain
+     - RVWMO
+     - 300
+     - flag=0 data=0: 107; flag=0 data=1: 71; flag=1 data=0: 50; flag=1 data=1: 72
+     - 50 (allowed)
+   * - ``litmus_mp``
+     - fence
+     - RVWMO
+     - 300
+     - flag=0 data=0: 87; flag=0 data=1: 189; flag=1 data=1: 24
+     - 0 (forbidden)
+   * - ``litmus_mp``
+     - plain
+     - TSO
+     - 300
+     - flag=0 data=0: 128; flag=0 data=1: 103; flag=1 data=1: 69
+     - 0 (forbidden)
+   * - ``litmus_mp``
+     - fence
+     - TSO
+     - 300
+     - flag=0 data=0: 69; flag=0 data=1: 213; flag=1 data=1: 18
+     - 0 (forbidden)
+   * - ``litmus_sb``
+     - plain
+     - RVWMO
+     - 300
+     - r0=0 r1=0: 181; r0=0 r1=1: 49; r0=1 r1=0: 50; r0=1 r1=1: 20
+     - 181 (allowed)
+   * - ``litmus_sb``
+     - fence
+     - RVWMO
+     - 300
+     - r0=1 r1=0: 289; r0=1 r1=1: 11
+     - 0 (forbidden)
+   * - ``litmus_sb``
+     - plain
+     - TSO
+     - 300
+     - r0=0 r1=0: 157; r0=0 r1=1: 47; r0=1 r1=0: 74; r0=1 r1=1: 22
+     - 157 (allowed)
+   * - ``litmus_sb``
+     - fence
+     - TSO
+     - 300
+     - r0=0 r1=1: 293; r0=1 r1=1: 7
+     - 0 (forbidden)
+   * - ``litmus_mp_atomic``
+     - atomic
+     - RVWMO
+     - 75
+     - flag=0 data=0: 62; flag=0 data=1: 12; flag=1 data=1: 1
+     - 0 (forbidden)
+   * - ``litmus_mp_atomic``
+     - atomic
+     - TSO
+     - 75
+     - flag=0 data=0: 74; flag=0 data=1: 1
+     - 0 (forbidden)
+   * - ``litmus_sb_atomic``
+     - atomic
+     - RVWMO
+     - 250
+     - r0=0 r1=1: 221; r0=1 r1=0: 8; r0=1 r1=1: 21
+     - 0 (forbidden)
+   * - ``litmus_sb_atomic``
+     - atomic
+     - TSO
+     - 250
+     - r0=0 r1=1: 240; r0=1 r1=1: 10
+     - 0 (forbidden)
+   * - ``litmus_corr_atomic``
+     - atomic
+     - RVWMO
+     - 250
+     - r0=0 r1=0: 145; r0=1 r1=1: 105
+     - 0 (forbidden)
+   * - ``litmus_corr_atomic``
+     - atomic
+     - TSO
+     - 250
+     - r0=0 r1=0: 130; r0=1 r1=1: 120
+     - 0 (forbidden)
+MP never relaxed in TSO, in any form, nor in the fenced and atomic forms
+under RVWMO. Plain MP under RVWMO relaxed in 50 of 300 runs. RVWMO allows
+that outcome without a fence, and the test counts it as allowed, but the
+requirement that MP never relax in either mode, read for the plain form,
+is not met under RVWMO. Plain SB relaxed in both modes (181 of 300 under
+RVWMO and 157 of 300 under TSO), which both modes allow, and never with a
+fence or AMOs. Every block passed the axiom check of its mode with no
+violation, and no forbidden outcome was seen.
 
 Program replay
 --------------
@@ -1726,6 +1819,19 @@ tests on the default build (the runs behind ``make test``).
      - ``snoop_two_sb_lines`` (seeds 1 and 2)
      - 40 cycles
      - 20 cycles
+   * - largest snoop answer with three store buffer lines held at once
+     - ``snoop_three_sb_lines`` (seeds 1 to 3)
+     - 40 cycles
+     - 24 cycles
+   * - largest snoop answer with an SC swept past a reservation refusal
+     - ``snoop_sc_after_refusal`` (seeds 1 to 3)
+     - 40 cycles
+     - 41 cycles on every seed (known failing)
+   * - largest snoop answer beside a victim eviction or way flush in its
+       set
+     - ``snoop_forced_set_eviction`` (seeds 1 to 3)
+     - 40 cycles
+     - 34 cycles
    * - SC failure rate of constrained LR/SC increment loops of four harts on
        one line that the others store to
      - ``lrsc_progress_mh``
@@ -2870,5 +2976,12 @@ The testbench has these limits:
   comes later is reported as an error.
 * A release that overtakes the line's snoop answer is reported as a protocol
   error, as the interface specification requires.
+* Whether a snoop lookup was forced, and when the coherence port performed
+  it, cannot be seen at the ports. The forced snoop tests sweep the cycle
+  of the event they aim at over every offset instead, and rely on
+  ``a_forced_refused_once`` and ``a_snoop_bound`` for what happens inside.
+* The litmus tests have not been run thousands of times per mode (see Long
+  runs). In ``litmus_mp_atomic`` the reader saw the new flag in only one of
+  150 iterations, so the window in which MP could relax is reached rarely.
 * The builds and runs are timed in "Build and run times" above. They were
   measured while other jobs loaded the machine.
