@@ -647,6 +647,57 @@ and of the self-checks on the behavioral LSU.
        5 cycles before to 6 cycles after the older load's writeback in each
        model). No round named a retired load, so the race of an older
        load's result meeting the snoop was not reproduced on this RTL.
+   * - ``snoop_sc_after_refusal``, ``_seed2``, ``_seed3``
+     - One LSU. An LR reserves a line, either owned in M beforehand or
+       filled by the LR's own ReadUnique, and its SC waits for its store
+       data. The L2 snoops the line right after the LR's result or right
+       after the fill, behind 0 to 3 snoops of other owned lines that
+       shorten its hold budget. The SC's data is then released 0 to 35
+       cycles after the snoop, so that the SC's lookup reaches the
+       coherence port before the reservation's refusal, between the refusal
+       and the forced lookup, and after it. Every snoop of a round must be
+       answered within the bound, and the core model checks the SC result
+       against the reservation. Reports the largest answer and the SC
+       results by the number of snoops ahead.
+     - HB-4
+     - fails on seeds 1, 2 and 3 (``dv/known_failing.txt``), each in the
+       same round. On seed 1, in round 243 of 288 (a line filled by the LR,
+       two snoops ahead, SC data released 25 cycles after the snoop),
+       SnpToInvalid of line 0x3c0021f, presented in cycle 51,311, is
+       answered after 41 cycles and the SC succeeds, and ``a_snoop_bound``
+       stops the run. The rounds before it answered within 40 cycles, with
+       40 in the three rounds just before (SC data 22 to 24 cycles after the
+       snoop).
+   * - ``snoop_three_sb_lines``, ``_seed2``, ``_seed3``
+     - One LSU. Each round stores all eight words of three lines, taking
+       turns between the lines or one line after another, into owned or
+       cold lines, and snoops the three lines 0 to 27 cycles after the
+       first commit (owned) or after the three fills (cold), in TSO and
+       RVWMO. With two other snoops held, each budget is 16 cycles, so a
+       line whose entries keep it busy for longer is looked up forced.
+       All three snoops must be open at once in at least half of the
+       rounds, and each must be answered within the bound.
+     - HB-5
+     - passes on seeds 1, 2 and 3: all three snoops were open at once in 56
+       of 56 rounds of each seed, worst answer 24, 24 and 22 cycles over 168
+       snoops each (seed 1: RVWMO, cold lines, alternating entries, snoops 2
+       cycles after the fills)
+   * - ``snoop_forced_set_eviction``, ``_seed2``, ``_seed3``
+     - One LSU with two ways enabled. An LR reserves a line, and a dirty
+       line of the same set waits to leave. The L2 snoops the reserved line
+       behind three snoops of other owned lines, so that its budget (12
+       cycles) can run out while the reservation still resists it. From 6
+       cycles before to 34 cycles after the snoop, the dirty line leaves
+       either as the victim of a load miss to a third line of the set, or
+       through a flush of way 0 that holds it. The flush rounds use set 0,
+       which the flush reaches first, with the reserved line in way 1. Every
+       snoop must be answered within the bound, and the victim must leave
+       in at least half of the rounds.
+     - HB-2
+     - passes on seeds 1, 2 and 3 (82 rounds each, the victim left in 76);
+       worst answer 34 cycles on each seed (seeds 1 and 3: SnpToInvalid
+       with the flush started 23 cycles after it, seed 2: SnpToShared with
+       the victim's miss 19 cycles after it)
 
 Litmus tests
 ------------
@@ -703,13 +754,26 @@ test with 2,500 iterations per form and mode, outside CI. The
 check the tests and the axiom check rather than the LSU.
 
 The outcome counts of each test, form and mode are printed on ``LITMUS``
-lines. The table below collects those of the runs made so far on the RTL,
-with ``make test`` on seed 1 and 150 iterations per form and mode (the CI
-default has since been cut to 75 to keep the run time down), and for
-``litmus_2p2w`` and ``litmus_corr`` 75 iterations. SB relaxes where both
-models allow it and never with fences. ``litmus_lb`` and ``litmus_iriw`` were
-also run with 75 iterations per form and mode and never relaxed. In every
-block the axiom check found no violation.
+lines, with the number of runs, how often the relaxed outcome was seen and
+whether the mode forbids it.
+
+Long runs
+~~~~~~~~~
+
+On the shared build machine one iteration of one form and mode took about
+2.3 s of wall time on the four-LSU bench (``litmus_mp_atomic`` with 75
+iterations per mode took 337 s, of which the simulator got 57 s of processor
+time). At that rate the 2,500 iterations of ``make litmus`` would take about
+29 hours for the twelve tests on two cores, so the full target was not run.
+The runs below use the same settings as ``make litmus`` with fewer
+iterations (``make test ONLY="litmus_mp litmus_sb" LITMUS_LONG=1
+LITMUS_ITERATIONS=300``, seed 1, on two cores, 3,088 s and 3,097 s).
+``litmus_sb_atomic`` and ``litmus_corr_atomic`` were run from the same
+binary with ``scripts/run_test.sh`` and ``+LITMUS_ITERATIONS=250`` (1,014 s
+and 963 s), and ``litmus_mp_atomic`` with the CI default of 75 iterations.
+``litmus_lb``, ``litmus_iriw``, ``litmus_2p2w`` and ``litmus_corr`` and
+their other atomic forms were not run in this form, and no test reached the
+thousands of runs per mode that the verification plan asks for.
 
 .. list-table:: Litmus outcomes on the four-LSU bench (seed 1)
    :header-rows: 1
@@ -717,141 +781,101 @@ block the axiom check found no violation.
    * - test
      - form
      - mode
-     - outcomes (flag, data)
-     - relaxed
-   * - ``litmus_mp``
-     - plain
-     - RVWMO
-     - 0,0: 108; 0,1: 34; 1,1: 8
-     - 0 (allowed)
-   * - ``litmus_mp``
-     - fence
-     - RVWMO
-     - 0,0: 43; 0,1: 102; 1,1: 5
-     - 0 (forbidden)
-   * - ``litmus_mp``
-     - plain
-     - TSO
-     - 0,0: 89; 0,1: 50; 1,1: 11
-     - 0 (forbidden)
-   * - ``litmus_mp``
-     - fence
-     - TSO
-     - 0,0: 45; 0,1: 94; 1,1: 11
-     - 0 (forbidden)
-   * - ``litmus_sb``
-     - plain
-     - RVWMO
-     - 0,0: 82; 0,1: 27; 1,0: 30; 1,1: 11
-     - 82 (allowed)
-   * - ``litmus_sb``
-     - fence
-     - RVWMO
-     - 0,1: 33; 1,0: 20; 1,1: 97
-     - 0 (forbidden)
-   * - ``litmus_sb``
-     - plain
-     - TSO
-     - 0,0: 87; 0,1: 22; 1,0: 32; 1,1: 9
-     - 87 (allowed)
-   * - ``litmus_sb``
-     - fence
-     - TSO
-     - 0,1: 27; 1,0: 24; 1,1: 99
-     - 0 (forbidden)
-   * - ``litmus_2p2w``
-     - plain
-     - RVWMO
-     - x,y 1,2: 14; 2,1: 28; 2,2: 33
-     - 0 (allowed)
-   * - ``litmus_2p2w``
-     - fence
-     - RVWMO
-     - x,y 1,2: 7; 2,1: 11; 2,2: 57
-     - 0 (forbidden)
-   * - ``litmus_2p2w``
-     - plain
-     - TSO
-     - x,y 1,2: 28; 2,1: 15; 2,2: 32
-     - 0 (forbidden)
-   * - ``litmus_2p2w``
-     - fence
-     - TSO
-     - x,y 1,2: 11; 2,1: 7; 2,2: 57
-     - 0 (forbidden)
-   * - ``litmus_corr``
-     - plain
-     - RVWMO
-     - 0,0: 55; 1,1: 20
-     - 0 (forbidden)
-   * - ``litmus_corr``
-     - fence
-     - RVWMO
-     - 0,0: 51; 1,1: 24
-     - 0 (forbidden)
-   * - ``litmus_corr``
-     - plain
-     - TSO
-     - 0,0: 54; 1,1: 21
-     - 0 (forbidden)
-   * - ``litmus_corr``
-     - fence
-     - TSO
-     - 0,0: 58; 1,1: 17
-     - 0 (forbidden)
-
-In these runs the reader started within 12 cycles of the writer, like the
-writer, and saw the new flag in only 5 to 11 of 150 iterations, so the window
-in which MP could relax was reached rarely. The readers now start up to 40
-cycles later. That change was checked on the behavioral LSU only.
-
-The atomic forms were run on the RTL with ``make test`` on seed 1 and 75
-iterations per mode. None relaxed, each took 30 to 42 s of wall
-time after the four-LSU build, and the axiom check found no violation in any
-block.
-
-.. list-table:: Atomic litmus outcomes on the four-LSU bench (seed 1)
-   :header-rows: 1
-
-   * - test
-     - mode
+     - runs
      - outcomes
+     - relaxed (allowed or forbidden)
+   * - ``litmus_mp``
+     - plain
+     - RVWMO
+     - 300
+     - flag=0 data=0: 107; flag=0 data=1: 71; flag=1 data=0: 50; flag=1 data=1: 72
+     - 50 (allowed)
+   * - ``litmus_mp``
+     - fence
+     - RVWMO
+     - 300
+     - flag=0 data=0: 87; flag=0 data=1: 189; flag=1 data=1: 24
+     - 0 (forbidden)
+   * - ``litmus_mp``
+     - plain
+     - TSO
+     - 300
+     - flag=0 data=0: 128; flag=0 data=1: 103; flag=1 data=1: 69
+     - 0 (forbidden)
+   * - ``litmus_mp``
+     - fence
+     - TSO
+     - 300
+     - flag=0 data=0: 69; flag=0 data=1: 213; flag=1 data=1: 18
+     - 0 (forbidden)
+   * - ``litmus_sb``
+     - plain
+     - RVWMO
+     - 300
+     - r0=0 r1=0: 181; r0=0 r1=1: 49; r0=1 r1=0: 50; r0=1 r1=1: 20
+     - 181 (allowed)
+   * - ``litmus_sb``
+     - fence
+     - RVWMO
+     - 300
+     - r0=1 r1=0: 289; r0=1 r1=1: 11
+     - 0 (forbidden)
+   * - ``litmus_sb``
+     - plain
+     - TSO
+     - 300
+     - r0=0 r1=0: 157; r0=0 r1=1: 47; r0=1 r1=0: 74; r0=1 r1=1: 22
+     - 157 (allowed)
+   * - ``litmus_sb``
+     - fence
+     - TSO
+     - 300
+     - r0=0 r1=1: 293; r0=1 r1=1: 7
+     - 0 (forbidden)
    * - ``litmus_mp_atomic``
+     - atomic
      - RVWMO
-     - flag,data 0,1: 4; 1,1: 71
+     - 75
+     - flag=0 data=0: 62; flag=0 data=1: 12; flag=1 data=1: 1
+     - 0 (forbidden)
    * - ``litmus_mp_atomic``
+     - atomic
      - TSO
-     - flag,data 0,0: 69; 0,1: 2; 1,1: 4
+     - 75
+     - flag=0 data=0: 74; flag=0 data=1: 1
+     - 0 (forbidden)
    * - ``litmus_sb_atomic``
+     - atomic
      - RVWMO
-     - 0,1: 41; 1,0: 15; 1,1: 19
+     - 250
+     - r0=0 r1=1: 221; r0=1 r1=0: 8; r0=1 r1=1: 21
+     - 0 (forbidden)
    * - ``litmus_sb_atomic``
+     - atomic
      - TSO
-     - 0,1: 73; 1,1: 2
-   * - ``litmus_lb_atomic``
-     - RVWMO
-     - 0,0: 60; 0,1: 8; 1,0: 7
-   * - ``litmus_lb_atomic``
-     - TSO
-     - 0,0: 5; 1,0: 70
-   * - ``litmus_iriw_atomic``
-     - RVWMO
-     - 01,01: 1; 11,11: 74
-   * - ``litmus_iriw_atomic``
-     - TSO
-     - 11,11: 75
-   * - ``litmus_2p2w_atomic``
-     - RVWMO
-     - x,y 1,2: 63; 2,1: 1; 2,2: 11
-   * - ``litmus_2p2w_atomic``
-     - TSO
-     - x,y 1,2: 72; 2,2: 3
+     - 250
+     - r0=0 r1=1: 240; r0=1 r1=1: 10
+     - 0 (forbidden)
    * - ``litmus_corr_atomic``
+     - atomic
      - RVWMO
-     - 0,0: 39; 1,1: 36
+     - 250
+     - r0=0 r1=0: 145; r0=1 r1=1: 105
+     - 0 (forbidden)
    * - ``litmus_corr_atomic``
+     - atomic
      - TSO
-     - 0,0: 45; 1,1: 30
+     - 250
+     - r0=0 r1=0: 130; r0=1 r1=1: 120
+     - 0 (forbidden)
+MP never relaxed in TSO, in any form, nor in the fenced and atomic forms
+under RVWMO. Plain MP under RVWMO relaxed in 50 of 300 runs. RVWMO allows
+that outcome without a fence, and the test counts it as allowed, but the
+requirement that MP never relax in either mode, read for the plain form,
+is not met under RVWMO. Plain SB relaxed in both modes (181 of 300 under
+RVWMO and 157 of 300 under TSO), which both modes allow, and never with a
+fence or AMOs. Every block passed the axiom check of its mode with no
+violation, and no forbidden outcome was seen.
 
 Program replay
 --------------
@@ -1803,6 +1827,19 @@ tests on the default build (the runs behind ``make test``).
      - ``snoop_two_sb_lines`` (seeds 1 and 2)
      - 40 cycles
      - 20 cycles
+   * - largest snoop answer with three store buffer lines held at once
+     - ``snoop_three_sb_lines`` (seeds 1 to 3)
+     - 40 cycles
+     - 24 cycles
+   * - largest snoop answer with an SC swept past a reservation refusal
+     - ``snoop_sc_after_refusal`` (seeds 1 to 3)
+     - 40 cycles
+     - 41 cycles on every seed (known failing)
+   * - largest snoop answer beside a victim eviction or way flush in its
+       set
+     - ``snoop_forced_set_eviction`` (seeds 1 to 3)
+     - 40 cycles
+     - 34 cycles
    * - SC failure rate of constrained LR/SC increment loops of four harts on
        one line that the others store to
      - ``lrsc_progress_mh``
@@ -3051,5 +3088,12 @@ The testbench has these limits:
   comes later is reported as an error.
 * A release that overtakes the line's snoop answer is reported as a protocol
   error, as the interface specification requires.
+* Whether a snoop lookup was forced, and when the coherence port performed
+  it, cannot be seen at the ports. The forced snoop tests sweep the cycle
+  of the event they aim at over every offset instead, and rely on
+  ``a_forced_refused_once`` and ``a_snoop_bound`` for what happens inside.
+* The litmus tests have not been run thousands of times per mode (see Long
+  runs). In ``litmus_mp_atomic`` the reader saw the new flag in only one of
+  150 iterations, so the window in which MP could relax is reached rarely.
 * The builds and runs are timed in "Build and run times" above. They were
   measured while other jobs loaded the machine.
