@@ -52,8 +52,12 @@ package sfl_pkg;
   localparam int unsigned RELEASE_CREDIT_W = $clog2(WB_TRACK_DEPTH + 1);
   localparam int unsigned WALK_ID_W = $clog2(WALK_SLOTS);
   localparam int unsigned SNOOP_ID_W = $clog2(SNOOP_MAX);
-  // Lines whose store buffer entry the coherence port follows for held snoops
-  localparam int unsigned SB_SNOOP_WAITS = 2;
+  // Lines whose store buffer entry the coherence port follows for held
+  // snoops, one per snoop slot, so every held snoop has its own
+  localparam int unsigned SB_SNOOP_WAITS = SNOOP_MAX;
+  // Kinds of word write that can send a forced snoop back: a partly written
+  // store buffer entry, a held merge and a locked AMO line
+  localparam int unsigned WRITE_KINDS = 3;
   localparam int unsigned SSID_W = $clog2(LFST_ENTRIES);
 
   // Cache geometry

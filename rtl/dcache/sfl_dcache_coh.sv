@@ -11,6 +11,7 @@ module sfl_dcache_coh
   input  logic        [COH_CLIENTS-1:0]               req_valid_i,
   output logic        [COH_CLIENTS-1:0]               req_ready_o,
   input  coh_req_t    [COH_CLIENTS-1:0]               req_i,
+  input  logic                                        snoop_urgent_i,
   output logic                                        rsp_valid_o,
   output coh_rsp_t                                    rsp_o,
   input  line_event_t                                 sb_busy_line_i,
@@ -22,6 +23,7 @@ module sfl_dcache_coh
   output logic        [SB_SNOOP_WAITS-1:0]            drain_stop_valid_o,
   output set_idx_t    [SB_SNOOP_WAITS-1:0]            drain_stop_set_o,
   output way_t        [SB_SNOOP_WAITS-1:0]            drain_stop_way_o,
+  output line_event_t [   WRITE_KINDS-1:0]            writing_o,
   input  way_mask_t                                   mshr_busy_ways_i,
   output logic                                        lookup_active_o,
   output set_idx_t                                    lookup_set_o,
@@ -61,6 +63,7 @@ module sfl_dcache_coh
   logic                                        read_free_next;
 
   // Arbitration
+  logic        [COH_CLIENTS-1:0]               request;
   logic        [COH_CLIENTS-1:0]               grant;
   logic                                        accept;
   logic                                        lookup_only;
@@ -91,6 +94,7 @@ module sfl_dcache_coh
   logic                                        amo_holds;
   logic                                        sb_passed;
   logic                                        sb_retry;
+  logic                                        merge_holds;
   logic                                        changes_state;
   logic                                        retry;
   logic                                        flush_blocked;
@@ -134,12 +138,21 @@ module sfl_dcache_coh
   line_data_t                                  data_q;
   line_event_t                                 line_lost_q;
 
+  // Serve only snoops while a snoop whose hold budget is spent waits
+  always_comb begin
+    request = req_valid_i;
+    if (snoop_urgent_i) begin
+      request = '0;
+      request[COH_CLIENT_SNOOP] = req_valid_i[COH_CLIENT_SNOOP];
+    end
+  end
+
   // Grant the lowest client number: snoop, victim, SB, flush, AMO
   always_comb begin
     grant          = '0;
     granted_client = COH_CLIENT_SNOOP;
     for (int client = COH_CLIENTS - 1; client >= 0; client--) begin
-      if (req_valid_i[client]) begin
+      if (request[client]) begin
         grant          = '0;
         grant[client]  = 1'b1;
         granted_client = coh_client_e'(client);
@@ -222,7 +235,7 @@ module sfl_dcache_coh
   assign sb_holds = sb_line_busy && !sb_passed && (!forced || sb_started);
   assign amo_holds = amo_busy_line_i.valid && (amo_busy_line_i.line == found_line)
                      && (client_q != COH_CLIENT_AMO) && (!forced || amo_lock_i);
-  assign busy = sb_holds || amo_holds || (merge_line_i.valid && (merge_line_i.line == found_line));
+  assign busy = sb_holds || amo_holds || merge_holds;
   assign changes_state = req_q.op inside {COH_SNOOP_SHARED, COH_SNOOP_INVALID, COH_EVICT};
   // Hold a flush of a way that a live MSHR will fill or upgrade, because the
   // fill would otherwise land in the way after the flush has passed it
@@ -278,13 +291,14 @@ module sfl_dcache_coh
   assign update_way_o = found_way;
   assign update_state_o = next_state;
 
-  // Follow a snoop that the SB busy line has sent back, one line per wait
-  // register. The entry that held it may finish, and once it has, later
-  // entries of the line are kept from the arrays until a snoop lookup of the
-  // line is served or the line leaves. A line that finds both registers in
-  // use waits under the busy line alone.
+  // Follow a snoop that the SB busy line or a held merge has sent back, one
+  // line per wait register. The entry that held it may finish, and once it
+  // has, later entries of the line are kept from the arrays until a snoop
+  // lookup of the line is served or the line leaves. There is a register for
+  // every snoop slot, so a refused snoop always finds one.
+  assign merge_holds = merge_line_i.valid && (merge_line_i.line == found_line);
   assign sb_retry = lookup_q && (client_q == COH_CLIENT_SNOOP) && found && changes_state
-                    && sb_holds;
+                    && (sb_holds || merge_holds);
 
   always_comb begin
     for (int w = 0; w < SB_SNOOP_WAITS; w++) begin
@@ -332,7 +346,7 @@ module sfl_dcache_coh
           wait_block_q[w]   <= wait_block[w];
         end else if (wait_take[w]) begin
           wait_valid_q[w]   <= 1'b1;
-          wait_started_q[w] <= sb_started;
+          wait_started_q[w] <= sb_started || merge_holds;
           wait_block_q[w]   <= 1'b0;
           wait_line_q[w]    <= found_line;
           wait_set_q[w]     <= set_q;
@@ -341,6 +355,13 @@ module sfl_dcache_coh
       end
     end
   end
+
+  // Report the lines with a word write under way. A forced snoop that one of
+  // them has sent back waits for it to end before its next lookup.
+  assign writing_o[0]       = sb_open_i;
+  assign writing_o[1]       = merge_line_i;
+  assign writing_o[2].valid = amo_busy_line_i.valid && amo_lock_i;
+  assign writing_o[2].line  = amo_busy_line_i.line;
 
   for (genvar w = 0; w < SB_SNOOP_WAITS; w++) begin : g_drain_stop
     assign drain_stop_valid_o[w] = wait_valid_q[w] && wait_block[w];
@@ -503,6 +524,9 @@ module sfl_dcache_coh
                   wait_valid_q[w] && wait_valid_q[v] |-> (wait_line_q[w] != wait_line_q[v]))
     end
   end
+  `SFL_ASSERT(a_wait_register_found, sb_retry |-> ((wait_match != '0) || (wait_take != '0)))
+  `SFL_ASSERT(a_urgent_snoop_only,
+              snoop_urgent_i |-> ((req_ready_o & ~(COH_CLIENTS'(1) << COH_CLIENT_SNOOP)) == '0))
   `SFL_ASSERT(a_forced_snoop_only, lookup_q && req_q.forced |-> (client_q == COH_CLIENT_SNOOP))
   `SFL_ASSERT(a_forced_held_by_write,
               lookup_q && forced && retry |-> (sb_started && sb_line_busy) || (amo_holds && amo_lock_i)

@@ -25,6 +25,8 @@ module sfl_mshr
   output logic                             snoop_req_valid_o,
   input  logic                             snoop_req_ready_i,
   output coh_req_t                         snoop_req_o,
+  output logic                             snoop_urgent_o,
+  input  line_event_t   [ WRITE_KINDS-1:0] writing_i,
   output logic                             victim_req_valid_o,
   input  logic                             victim_req_ready_i,
   output coh_req_t                         victim_req_o,
@@ -402,8 +404,10 @@ module sfl_mshr
     .done_clean_i      (done_clean),
     .done_id_i         (done_id),
     .line_write_i      (line_write_i),
+    .writing_i         (writing_i),
     .hold_valid_o      (hold_valid),
-    .hold_line_o       (hold_line)
+    .hold_line_o       (hold_line),
+    .urgent_o          (snoop_urgent_o)
   );
 
   // Settings that belong to other units

@@ -12,8 +12,10 @@ package sfl_mshr_pkg;
   localparam int unsigned SNOOP_BOUND = 40;
   localparam int unsigned SNOOP_HOLD_MAX = 24;
   // Each other snoop held in the L1 can take this many cycles of the
-  // coherence port ahead of a snoop, so its hold budget shrinks by as much
-  localparam int unsigned SNOOP_PORT_SHARE = 4;
+  // coherence port ahead of a snoop once its budget is spent (a forced lookup
+  // sent back and a lookup that reads the line), so the budget shrinks by as
+  // much
+  localparam int unsigned SNOOP_PORT_SHARE = 6;
   // A lookup is performed two cycles after its slot is picked, and the
   // request register can hold it one cycle more while the port finishes
   localparam int unsigned SNOOP_LOOKUP_LEAD = 2;

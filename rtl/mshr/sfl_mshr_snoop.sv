@@ -25,8 +25,10 @@ module sfl_mshr_snoop
   input  logic                             done_clean_i,
   input  mshr_id_t                         done_id_i,
   input  line_event_t [         BANKS-1:0] line_write_i,
+  input  line_event_t [   WRITE_KINDS-1:0] writing_i,
   output logic        [     SNOOP_MAX-1:0] hold_valid_o,
-  output line_addr_t  [     SNOOP_MAX-1:0] hold_line_o
+  output line_addr_t  [     SNOOP_MAX-1:0] hold_line_o,
+  output logic                             urgent_o
 );
 
   `include "sfl_assert.svh"
@@ -76,8 +78,12 @@ module sfl_mshr_snoop
   logic         [  SNOOP_MAX-1:0]                  track_match;
   logic         [  SNOOP_MAX-1:0]                  fill_match;
   logic         [  SNOOP_MAX-1:0]                  recent_match;
+  logic         [  SNOOP_MAX-1:0]                  write_match;
+  logic         [  SNOOP_MAX-1:0]                  returning;
   logic         [  SNOOP_MAX-1:0]                  eligible;
   logic         [  SNOOP_MAX-1:0]                  spent;
+  logic         [  SNOOP_MAX-1:0]                  spent_waiting;
+  logic         [  SNOOP_MAX-1:0][  SNOOP_MAX-1:0] behind_q;
   logic         [  SNOOP_MAX-1:0][      SlotW:0] others;
   slot_t                                           req_slot_q;
   logic         [  SNOOP_MAX-1:0]                  lookup_grant;
@@ -136,12 +142,50 @@ module sfl_mshr_snoop
     end
   end
 
-  // Check each waiting snoop against the tracker, fills and recent fills
+  // Keep the coherence port for snoops whose budget is spent, from that cycle
+  // until their lookups are served. Another client's request taken in the
+  // return cycles of a refusal would hold the read stage ahead of the forced
+  // lookup, or take an AMO line lock that the forced lookup then meets twice.
+  // A snoop still within its budget waits too, because holds can send its
+  // lookups back any number of times.
+  always_comb begin
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      spent_waiting[s] = spent[s] && (phase_q[s] inside {SNP_CHECK, SNP_LOOKUP});
+    end
+  end
+
+  assign urgent_o = spent_waiting != '0;
+
+  // Note the spent snoops that each snoop found waiting when it was accepted.
+  // It is not looked up before them, because their budgets did not count it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_q <= '0;
+    end else begin
+      for (int s = 0; s < SNOOP_MAX; s++) begin
+        if (accept && (free_slot == slot_t'(s))) begin
+          behind_q[s] <= spent_waiting;
+        end else begin
+          behind_q[s] <= behind_q[s] & spent_waiting;
+        end
+      end
+    end
+  end
+
+  // Check each waiting snoop against the tracker, fills and recent fills. A
+  // snoop whose lookup comes back with retry may be picked again in the same
+  // cycle.
   always_comb begin
     for (int s = 0; s < SNOOP_MAX; s++) begin
       track_match[s]  = 1'b0;
       fill_match[s]   = 1'b0;
       recent_match[s] = 1'b0;
+      write_match[s]  = 1'b0;
+      for (int kind = 0; kind < WRITE_KINDS; kind++) begin
+        if (writing_i[kind].valid && (writing_i[kind].line == line_q[s])) begin
+          write_match[s] = 1'b1;
+        end
+      end
       for (int t = 0; t < WB_TRACK_DEPTH; t++) begin
         if (track_valid_i[t] && (track_line_i[t] == line_q[s])) begin
           track_match[s] = 1'b1;
@@ -157,8 +201,11 @@ module sfl_mshr_snoop
           recent_match[s] = 1'b1;
         end
       end
-      eligible[s] = (phase_q[s] == SNP_CHECK) && !track_match[s] && !fill_match[s]
-                    && !(recent_match[s] && (held_q[s] < WindowHold) && !spent[s]);
+      returning[s] = lookup_done && coh_rsp_i.retry && (lookup_slot_q == slot_t'(s));
+      eligible[s] = ((phase_q[s] == SNP_CHECK) || returning[s]) && !track_match[s] && !fill_match[s]
+                    && !(recent_match[s] && (held_q[s] < WindowHold) && !spent[s])
+                    && !((forced_refused_q[s] || (returning[s] && forced_sent_q[s])) && write_match[s])
+                    && (spent[s] || !urgent_o) && ((behind_q[s] & spent_waiting) == '0);
     end
   end
 
@@ -312,11 +359,11 @@ module sfl_mshr_snoop
         phase_d[s] = SNP_RESP;
       end
     end
-    if (lookup_pick) begin
-      phase_d[lookup_slot] = SNP_LOOKUP;
-    end
     if (lookup_done) begin
       phase_d[lookup_slot_q] = coh_rsp_i.retry ? SNP_CHECK : SNP_RESP;
+    end
+    if (lookup_pick) begin
+      phase_d[lookup_slot] = SNP_LOOKUP;
     end
     if (out_finish) begin
       phase_d[out_slot_q] = SNP_FREE;
@@ -389,7 +436,11 @@ module sfl_mshr_snoop
     end
   end
 
-  // Note forced lookups and their refusals for the check below
+  // Note forced lookups and their refusals. A snoop whose forced lookup was
+  // sent back is looked up again only after the word write on its line has
+  // ended, and no new one can start by then: the coherence port takes no
+  // AMO or ownership request, and a wait register stops later store buffer
+  // entries of the line. The second forced lookup therefore always passes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forced_sent_q    <= '0;
@@ -481,6 +532,7 @@ module sfl_mshr_snoop
     `SFL_ASSERT(a_snoop_id_unique,
                 accept |-> !((phase_q[s] != SNP_FREE) && (id_q[s] == l2_snp_i.id)))
   end
+  `SFL_ASSERT(a_spent_first, lookup_pick && urgent_o |-> spent[lookup_slot])
   `SFL_ASSERT(a_at_most_four_snoops, l2_snp_valid_i |-> (free != '0))
   `SFL_ASSERT(a_response_stable,
               l2_snp_rsp_valid_o && !l2_snp_rsp_ready_i |=> l2_snp_rsp_valid_o && $stable

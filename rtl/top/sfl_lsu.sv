@@ -180,6 +180,8 @@ module sfl_lsu
   logic          [COH_CLIENTS-1:0]     coh_req_valid;
   logic          [COH_CLIENTS-1:0]     coh_req_ready;
   coh_req_t      [COH_CLIENTS-1:0]     coh_req;
+  logic                                snoop_urgent;
+  line_event_t   [WRITE_KINDS-1:0]     writing;
   logic                                coh_rsp_valid;
   coh_rsp_t                            coh_rsp;
 
@@ -458,6 +460,8 @@ module sfl_lsu
     .coh_req_valid_i (coh_req_valid),
     .coh_req_ready_o (coh_req_ready),
     .coh_req_i       (coh_req),
+    .snoop_urgent_i  (snoop_urgent),
+    .writing_o       (writing),
     .coh_rsp_valid_o (coh_rsp_valid),
     .coh_rsp_o       (coh_rsp),
     .line_lost_o     (line_lost),
@@ -490,6 +494,8 @@ module sfl_lsu
     .snoop_req_valid_o (coh_req_valid[COH_CLIENT_SNOOP]),
     .snoop_req_ready_i (coh_req_ready[COH_CLIENT_SNOOP]),
     .snoop_req_o       (coh_req[COH_CLIENT_SNOOP]),
+    .snoop_urgent_o    (snoop_urgent),
+    .writing_i         (writing),
     .victim_req_valid_o(coh_req_valid[COH_CLIENT_VICTIM]),
     .victim_req_ready_i(coh_req_ready[COH_CLIENT_VICTIM]),
     .victim_req_o      (coh_req[COH_CLIENT_VICTIM]),
