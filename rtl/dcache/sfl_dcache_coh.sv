@@ -138,12 +138,15 @@ module sfl_dcache_coh
   line_data_t                                  data_q;
   line_event_t                                 line_lost_q;
 
-  // Serve only snoops while a snoop whose hold budget is spent waits
+  // Serve only snoops and ownership checks while a snoop whose hold budget is
+  // spent waits. An ownership check is a lookup only, so the port takes the
+  // snoop right behind it, and the store buffer keeps draining.
   always_comb begin
     request = req_valid_i;
     if (snoop_urgent_i) begin
       request = '0;
       request[COH_CLIENT_SNOOP] = req_valid_i[COH_CLIENT_SNOOP];
+      request[COH_CLIENT_SB]    = req_valid_i[COH_CLIENT_SB];
     end
   end
 
@@ -525,8 +528,9 @@ module sfl_dcache_coh
     end
   end
   `SFL_ASSERT(a_wait_register_found, sb_retry |-> ((wait_match != '0) || (wait_take != '0)))
-  `SFL_ASSERT(a_urgent_snoop_only,
-              snoop_urgent_i |-> ((req_ready_o & ~(COH_CLIENTS'(1) << COH_CLIENT_SNOOP)) == '0))
+  `SFL_ASSERT(a_urgent_no_read,
+              snoop_urgent_i && accept |-> (granted_client inside {COH_CLIENT_SNOOP, COH_CLIENT_SB}))
+  `SFL_ASSERT(a_sb_lookup_only, req_valid_i[COH_CLIENT_SB] |-> (req_i[COH_CLIENT_SB].op == COH_OWN_CHECK))
   `SFL_ASSERT(a_forced_snoop_only, lookup_q && req_q.forced |-> (client_q == COH_CLIENT_SNOOP))
   `SFL_ASSERT(a_forced_held_by_write,
               lookup_q && forced && retry |-> (sb_started && sb_line_busy) || (amo_holds && amo_lock_i)

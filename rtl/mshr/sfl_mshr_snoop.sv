@@ -143,18 +143,24 @@ module sfl_mshr_snoop
   end
 
   // Keep the coherence port for snoops whose budget is spent, from that cycle
-  // until their lookups are served. Another client's request taken in the
-  // return cycles of a refusal would hold the read stage ahead of the forced
-  // lookup, or take an AMO line lock that the forced lookup then meets twice.
-  // A snoop still within its budget waits too, because holds can send its
-  // lookups back any number of times.
+  // until their lookups are served. A victim, flush or atomics request taken
+  // in the return cycles of a refusal would hold the read stage ahead of the
+  // forced lookup, or take an AMO line lock that the forced lookup then meets
+  // twice. A snoop still within its budget waits too, because holds can send
+  // its lookups back any number of times.
+  // The port is kept from the cycle before the budget is spent, so that a
+  // request it takes in that cycle cannot hold the read stage when the
+  // snoop is picked.
   always_comb begin
+    urgent_o = 1'b0;
     for (int s = 0; s < SNOOP_MAX; s++) begin
       spent_waiting[s] = spent[s] && (phase_q[s] inside {SNP_CHECK, SNP_LOOKUP});
+      if ((phase_q[s] inside {SNP_CHECK, SNP_LOOKUP})
+          && (spent[s] || ((32'(age_q[s]) + 1 + SNOOP_PORT_SHARE * 32'(others[s])) >= BudgetLast))) begin
+        urgent_o = 1'b1;
+      end
     end
   end
-
-  assign urgent_o = spent_waiting != '0;
 
   // Note the spent snoops that each snoop found waiting when it was accepted.
   // It is not looked up before them, because their budgets did not count it.
@@ -205,7 +211,7 @@ module sfl_mshr_snoop
       eligible[s] = ((phase_q[s] == SNP_CHECK) || returning[s]) && !track_match[s] && !fill_match[s]
                     && !(recent_match[s] && (held_q[s] < WindowHold) && !spent[s])
                     && !((forced_refused_q[s] || (returning[s] && forced_sent_q[s])) && write_match[s])
-                    && (spent[s] || !urgent_o) && ((behind_q[s] & spent_waiting) == '0);
+                    && (spent[s] || (spent_waiting == '0)) && ((behind_q[s] & spent_waiting) == '0);
     end
   end
 
@@ -532,7 +538,7 @@ module sfl_mshr_snoop
     `SFL_ASSERT(a_snoop_id_unique,
                 accept |-> !((phase_q[s] != SNP_FREE) && (id_q[s] == l2_snp_i.id)))
   end
-  `SFL_ASSERT(a_spent_first, lookup_pick && urgent_o |-> spent[lookup_slot])
+  `SFL_ASSERT(a_spent_first, lookup_pick && (spent_waiting != '0) |-> spent[lookup_slot])
   `SFL_ASSERT(a_at_most_four_snoops, l2_snp_valid_i |-> (free != '0))
   `SFL_ASSERT(a_response_stable,
               l2_snp_rsp_valid_o && !l2_snp_rsp_ready_i |=> l2_snp_rsp_valid_o && $stable
