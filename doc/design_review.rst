@@ -447,11 +447,16 @@ lands. The status column is updated whenever the test suite runs.
        cycles, and the table does not show whether a forced lookup can wait
        behind it.
      - medium
-     - None yet. The snoop client has the first priority at the port, and
-       ``a_snoop_bound`` checks the answer time in every test.
-     - ``cfg_flush_snoop_all``, ``snoop_stack_random_mh`` (a way flush runs
-       in it)
-     - open, listed in the README's known issues
+     - From the cycle before a snoop's budget is spent until its lookup is
+       served, the snoop unit raises ``snoop_urgent`` and the coherence port
+       grants only the snoop client and the store buffer's ownership checks,
+       which read no line (``a_urgent_no_read``). A request of another
+       client taken earlier leaves the read stage within the 3 cycles that
+       the table gives the forced lookup. The table charges 3 cycles because
+       a refused snoop is picked again in the cycle its answer returns.
+     - ``cfg_flush_snoop_all``, ``snoop_stack_random_mh`` (seeds 1 to 10,
+       a way flush runs in it)
+     - fixed; the listed tests pass (``make test``)
    * - HB-3
      - Review of the hold budget. The line lock was bounded at 12 cycles
        from read to write, while the worst-case table charges one repeat of
@@ -472,22 +477,74 @@ lands. The status column is updated whenever the test suite runs.
        and its repeat in cycle 31 can meet it again if the SC's word is not
        yet written, which would put the answer past 40.
      - high
-     - None yet. The specification claims one repeat at most.
-       ``a_forced_refused_once`` checks in every test that a forced lookup
-       is sent back at most once, and ``a_snoop_bound`` checks the answer
-       time, but the case has not been built as a directed test and no proof
-       covers it.
-     - ``amo_snoop_lock``, ``lrsc_progress_mh``, ``snoop_stack_random_mh``
-     - open, listed in the README's known issues
+     - The coherence port takes no AMO, LR or SC request while a snoop whose
+       budget is spent waits (``snoop_urgent``), so no lock starts between
+       the end of a budget and the forced lookup. ``snoop_stack_random_mh``
+       showed the case on every seed before the fix: an SC lookup taken in
+       cycle 24 held the read stage until cycle 27, the forced lookup in
+       cycle 29 met its lock, and the answer took 40 cycles.
+     - ``snoop_stack_random_mh`` (seeds 1 to 10), ``amo_snoop_lock``,
+       ``lrsc_progress_mh``, ``mh_atomics``
+     - fixed; the listed tests pass (``make test``)
    * - HB-5
      - Review of the hold budget. The coherence port follows the entries of
        two store buffer lines. A third snoop on a third line being written
        would wait under the busy line alone.
      - low
-     - None yet. The store buffer has at most one partly written entry
-       (``a_one_partial_entry``), and a forced snoop is held only by an
-       entry that has started writing. Without a wait register, though, a
-       later entry of the third line can start after the first one finishes
-       and send the forced snoop back again.
-     - ``snoop_two_sb_lines``, ``snoop_stack_random_mh``
+     - The port has a wait register for every snoop slot
+       (``SB_SNOOP_WAITS`` equals ``SNOOP_MAX``). A register is freed only
+       by a served snoop lookup of its line or by the loss of the line, so a
+       refused snoop always finds its line's register or a free one
+       (``a_wait_register_found``). A snoop sent back by a held merge takes
+       a register too.
+     - ``snoop_two_sb_lines`` (seeds 1 and 2), ``dr03_snoop_sb_nonhead``,
+       ``snoop_stack_random_mh`` (seeds 1 to 10)
+     - fixed; the listed tests pass (``make test``)
+   * - HB-6
+     - ``mh_random`` seed 5, hart 0, cycle 2,659: a forced SnpToInvalid
+       lookup met a store buffer entry that had written part of its line.
+       The entry's last word had been refused in cycle 2,658 by a load on
+       its macro and in cycle 2,659 by the lookup's own set, so the drain
+       presented nothing in cycle 2,660, and two fill beats into the same
+       way refused it in cycles 2,661 and 2,662. The repeat in cycle 2,663
+       found the entry still open and was sent back again
+       (``a_forced_refused_once``). The specification had claimed that the
+       entry finishes within 3 cycles.
+     - high
+     - A snoop whose forced lookup was sent back is picked again only when
+       the coherence port no longer reports a word write under way on its
+       line (``writing``: the open store buffer entry, the held merge, the
+       locked AMO line). No new write of the line can start before the
+       repeat, so the repeat always takes the line. The specification gives
+       each write's end cycle and the cycles that can lengthen it.
+     - ``mh_random_seed5``, ``mh_random``, ``dr03_snoop_sb_nonhead``,
+       ``lsu_snoop``, ``a_forced_refused_once`` in every test
+     - fixed; ``mh_random_seed5`` passes and has left the known failures
+   * - HB-7
+     - Review of the hold budget, after the fixes above. The budget charged 4
+       cycles for each other snoop held. After this snoop's budget is spent,
+       an older snoop can still take 6 cycles of the port (a forced lookup
+       sent back and a lookup that reads the line), and a snoop presented
+       after the budget was spent was not counted at all but could be looked
+       up in the return cycles of a refusal.
+     - medium
+     - Each other snoop held shortens the budget by 6 cycles. While a snoop
+       whose budget is spent waits, only snoops whose budgets are spent are
+       picked (``a_spent_first``), and a snoop accepted in that time is not
+       picked before the spent snoops it found waiting.
+     - ``snoop_stack_random_mh`` (seeds 1 to 10), ``snoop_bound_stack_mh``,
+       ``lrsc_progress_mh``
+     - fixed; the listed tests pass (``make test``)
+   * - HB-8
+     - Review of the hold budget, after the fixes above. The table assumes
+       that a store buffer entry met by a forced lookup writes its last word
+       2 cycles after the refusal. An entry with words in both rows of a
+       bank, more than one partial word left, or fill beats into its way
+       takes longer, and so does a coherence read whose way a fill writes.
+       A fill that the L2 sends after a snoop of the same line delays the
+       snoop's lookup outside the count.
+     - medium
+     - None in the RTL. The specification states each of these cycles as
+       outside the worked count, with two cycles of room under 40.
+     - ``a_snoop_bound`` in every test
      - open, listed in the README's known issues

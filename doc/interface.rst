@@ -1028,47 +1028,79 @@ answer time and shared by all four holds. A hold may send back only a lookup
 that the coherence port performs within the budget. Because every hold draws
 on the same budget, a hold that the snoop has already waited out is never
 charged again, and holds that meet on one line never add up. The budget is
-shortened by 4 cycles for every other snoop that the L1 holds (accepted and
-not yet answered), because each of them can take up to 4 cycles of the
-coherence port, or 2 of the response channel, ahead of this one. The L1
-counts these snoops in every cycle, and a budget once spent stays spent. So a
-snoop that meets three other snoops has a budget of 12 cycles.
+shortened by 6 cycles for every other snoop that the L1 holds (accepted and
+not yet answered), because after this snoop's budget is spent each of them
+can still take 6 cycles of the coherence port ahead of it: 2 for a forced
+lookup that a word write sends back and 4 for a lookup that reads the line.
+The budget is spent in the first cycle *c* of the answer time in which *c*
+plus 6 times the number of other snoops held in cycle *c* is at least 23, and
+it stays spent. A lookup that the coherence port takes in or after that cycle
+is forced, and the port performs it in the next cycle. So a snoop alone has
+its last lookup that a hold may send back in cycle 23, and a snoop that meets
+three other snoops has its last one in cycle 5.
+
+From the cycle before a snoop's budget is spent (counted with the snoops held
+in that cycle) until a lookup of that snoop is performed without being sent
+back, the coherence port takes no victim, way-flush or atomics request. Store
+buffer ownership checks, which read no line and lock none, still go. While
+any snoop whose budget is spent waits for its lookup, the L1 picks no snoop
+whose budget is not yet spent. A snoop that was picked
+before and waits in the request register is still taken, so at most one
+lookup of a snoop with budget left is performed in that time. A snoop that
+is accepted while another snoop's budget is spent and that snoop still waits
+for its lookup is looked up after it. No other request can then hold the
+read stage or take a line lock ahead of a forced lookup, and no snoop that
+the budget did not count goes ahead of one.
 
 Once the budget is spent, the snoop is looked up with a force flag. Every hold
 obeys the flag: the after-fill hold and the reservation let the snoop take
 the line, and the store buffer busy line no longer holds it for an entry that
 has not yet written a word. A forced snoop that takes the reserved line ends
 the reservation, and an SC that performs after that fails. Only a word write
-that is already under way can still send a forced lookup back:
+that is already under way can still send a forced lookup back. The table
+gives the cycle *E* in which each write is no longer under way, for a
+forced lookup sent back in cycle *L*.
 
 .. list-table:: Word writes that delay a forced lookup
    :header-rows: 1
 
    * - write under way
-     - how it ends
+     - no longer under way
    * - a store buffer entry of the line that has written some of its words
-     - the buffer takes priority over loads from the refused lookup on and
-       writes the entry's last word within 3 cycles. Later entries of the
-       line write only after the snoop has been served, so the wait is never
-       restarted.
-   * - an AMO or SC whose read of the line has been answered
-     - its word is written at most 3 cycles after the read's answer
-   * - an LR whose read of the line has been answered
-     - its reservation is set 2 cycles after the read's answer, and the
-       forced snoop then takes the line
+     - in the cycle after its last word is written, or after the merge write
+       of its last word when that word is partial. From the refused lookup on
+       the buffer takes priority over loads, and the last word is written by
+       cycle *L* + 2, so *E* is at most *L* + 3. One cycle is added for each
+       further row of words on one bank, for each partial word after the
+       first (the merge stage takes one partial word a cycle), and for each
+       cycle in which a fill beat or an earlier merge write takes the macro
+       of a word that is left.
+   * - an AMO or SC whose read of the line has been answered in cycle *A*
+     - *E* = *A* + 3, because the word is written in cycle *A* + 2. A forced
+       lookup meets the lock no earlier than cycle *A*, so *E* is at most
+       *L* + 3. One cycle is added for each fill beat written into the
+       line's way in cycle *A* + 2 or later.
+   * - an LR whose read of the line has been answered in cycle *A*
+     - *E* = *A* + 2, when its reservation is set, and the forced snoop then
+       takes the line
 
-An AMO or SC starts only when the store buffer is empty, so at most one of
-these writes meets a forced lookup, and a forced lookup is sent back at most
-once.
+A forced lookup that a write sends back is performed again in cycle *E* + 2,
+and not before cycle *L* + 3. No new word write of the line can start before
+it. The coherence port takes no atomics request while the snoop waits, the
+store buffer is empty while an AMO, LR or SC holds its line and takes no
+store before ``amo_done``, and after an entry of the line has held the snoop
+the store buffer writes no later entry of the line until a snoop of the line
+has been served or the line has left. So a forced lookup is sent back at
+most once, and the second one always takes the line.
 
-Two snoops can be held at once on two lines that store buffer entries are
-writing. The coherence port follows the entry of each such line separately,
-for up to two lines, so each snoop waits for the one entry of its own line
-only.
+Held snoops on several lines that store buffer entries are writing wait
+separately. The coherence port follows the entry of each such line in a wait
+register of its own, one for each snoop slot, so each snoop waits for the one
+entry of its own line only.
 
 The worst case puts every part at its limit. The last lookup that a hold may
-send back is performed in cycle 23, the forced lookup follows after the
-refusal has returned, and the write under way sends it back once.
+send back is performed in cycle 23, the forced lookup follows 3 cycles after
+it, and a write under way sends it back once and ends in cycle *L* + 3.
 
 .. list-table:: Worst-case answer time
    :header-rows: 1
@@ -1083,11 +1115,11 @@ refusal has returned, and the write under way sends it back once.
      - 24
      - 0 to 23
    * - return of the last refusal and the forced lookup
-     - 4
-     - 24 to 27
-   * - one repeat behind a word write under way
-     - 4
-     - 28 to 31
+     - 3
+     - 24 to 26
+   * - end of the write under way and the repeated lookup
+     - 5
+     - 27 to 31
    * - line read, answer and response register
      - 5
      - 32 to 36
@@ -1099,12 +1131,20 @@ refusal has returned, and the write under way sends it back once.
      - answer time 38
 
 Only the cycles in which the L2 holds off the snoop response channel are left
-out of this count. A snoop that finds the line with a WriteBack or Evict
-outstanding is answered I without data and meets no hold. A snoop to a line
-whose fill is being written waits for the fill before its lookup, and this
-wait is not a hold. The L2 presents a snoop only after the last beat of an
-earlier fill of its line, so this wait ends within the first 4 cycles of the
-budget.
+out of this count. The count holds for the write durations given above, and
+every cycle that a write under way needs beyond them moves the answer by one
+cycle. Each fill beat written into the way whose line the coherence port is
+reading also delays that read by one cycle. The bound of 40 leaves two such
+cycles.
+
+A snoop that finds the line with a WriteBack or Evict outstanding is answered
+I without data and meets no hold. A snoop to a line whose fill is being
+written waits for the fill before its lookup, from the cycle after the fill's
+first beat until the cycle after ``fill_done``, and this wait is not a hold.
+When the L2 sends the snoop after the fill, it presents the snoop only after
+the fill's last beat, so the wait ends within the first 4 cycles of the
+budget. When the L2 sends the fill after the snoop, the wait can fall at any
+point of the answer time and is not part of the count.
 
 After-fill hold
 ~~~~~~~~~~~~~~~
@@ -1253,15 +1293,18 @@ Line lock
 
 From the read of its line until its word is written, an AMO or a successful
 SC holds the line, at most 12 cycles within a snoop's hold budget. A forced
-snoop waits only for a word write under way, which ends at most 3 cycles after
+snoop waits only for a word write under way, which is written 2 cycles after
 the read's answer (see Snoop answer time). An LR holds its line in the same way
 from its read until its reservation is set. The read is the coherence port's
 lookup of the op's line, and the lock starts in that cycle. A snoop, eviction
 or way flush of the held line is retried at the coherence port and served
 after the write. No request from another client changes the line in between,
-so the read and the write are atomic. A snoop can meet the lock only after
-the read has been answered, when the write is already under way, so the lock
-delays a forced snoop by one repeat at most (see Snoop answer time).
+so the read and the write are atomic. A snoop can meet the lock no earlier
+than the cycle of the read's answer, when the write is already under way.
+While a snoop whose budget is spent waits for its lookup, the coherence port
+takes no AMO, LR or SC request, so no lock starts between the end of a
+snoop's budget and its forced lookup, and the lock delays a forced snoop by
+one repeat at most (see Snoop answer time).
 
 Reservation
 ~~~~~~~~~~~
@@ -1833,7 +1876,7 @@ Where requests meet
        40-cycle bound; the buffer takes priority over loads while the snoop
        waits, and later entries of the same line write only after the snoop
        has been answered
-   * - two snoops held at once on two lines that store buffer entries are
+   * - snoops held at once on several lines that store buffer entries are
        writing
      - each waits for the entry of its own line only and is answered within
        the 40-cycle bound

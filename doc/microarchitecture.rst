@@ -718,15 +718,17 @@ way first, then the pseudo-LRU way, among enabled ways that are not in
 ``victim_exclude`` and do not hold a busy line.
 
 A snoop waits for one SB entry of its line only. When the SB busy line sends a
-snoop back, the port notes the line in one of two wait registers, and the
-data cache follows the partly written entry from the words it accepts. Once
-the entry that held the snoop has written its last word (and its merge
-write), drain words of that set and way are refused until a snoop lookup of
-the line is served or the line leaves the cache, and the busy line no longer
-sends that snoop back. With two registers, two snoops held on two lines at
-once each wait for their own entry. A third line waits under the busy line
-alone. Without this, a line that the hart writes a few bytes at a time keeps a new entry on
-the busy line at every lookup, and the snoop misses its 40-cycle bound
+snoop back, the port notes the line in one of four wait registers, one per
+snoop slot, and the data cache follows the partly written entry from the
+words it accepts. Once the entry that held the snoop has written its last
+word (and its merge write), drain words of that set and way are refused
+until a snoop lookup of the line is served or the line leaves the cache, and
+the busy line no longer sends that snoop back. A register is freed only by a
+served snoop lookup of its line or by the loss of the line, so every valid
+register stands for a waiting snoop, and a refused snoop always finds its
+line's register or a free one (``a_wait_register_found``). Without this, a
+line that the hart writes a few bytes at a time keeps a new entry on the
+busy line at every lookup, and the snoop misses its 40-cycle bound
 (``replay_list_walk``).
 
 Atomics unit
@@ -851,11 +853,29 @@ line for ``bus_err``, behind a fill error of the same cycle.
 
 Each snoop slot counts its age from the snoop's presentation, pausing while
 the L2 holds off the snoop response channel, and marks its hold budget spent
-once the age plus 4 cycles for every other slot in use reaches 22. The mark
+once the age plus 6 cycles for every other slot in use reaches 22. The mark
 stays until the slot is freed. The request register carries the mark of its
 slot as ``forced`` in the cycle the coherence port takes it, so a lookup
 taken in cycle 23 of the answer time or later, less the share of the other
 snoops, is forced.
+
+While a slot with a spent budget, or one whose budget is spent in the next
+cycle, waits in the check or lookup phase, the snoop unit raises
+``snoop_urgent``. The coherence port then grants only the snoop client and
+the store buffer's ownership checks, which are lookups only. While a slot
+with a spent budget waits, the snoop unit picks only slots whose budgets are
+spent. Each slot also notes, when it is accepted, the spent slots that are
+waiting, and it is not picked until their lookups have been served. A
+refused snoop is picked again in the cycle its answer returns, so it is
+away from the port for two cycles. Without these rules an SC lookup that
+reads the line could take the port in those cycles and lock the line ahead
+of the forced lookup, which ``snoop_stack_random_mh`` showed as a 40-cycle
+answer.
+
+A snoop whose forced lookup is sent back is picked again only once
+``writing`` from the coherence port names no word write under way on its
+line: the open SB entry (``sb_open``), the held merge, or the locked AMO
+line.
 
 A fill without error that had waiting requesters opens an after-fill hold in
 the snoop unit, one per MSHR, and snoops to its line wait while it is open,

@@ -73,8 +73,12 @@ written in SystemVerilog for the ASAP7 PDK.
   upgrades and releases, a hold after each fill for the loads, store buffer
   entry or atomic that waited on it, and error handling for every L2 request
   type. Every snoop has one 24-cycle hold budget from its presentation,
-  shared by all holds, after which its lookup is forced past every hold but
-  a word write under way. Snoops are looked up and answered oldest first.
+  shared by all holds and shortened by 6 cycles for each other snoop held,
+  after which its lookup is forced past every hold but a word write under
+  way. Until a forced lookup is served the coherence port serves only
+  snoops whose budgets are spent, and a forced lookup sent back waits for
+  the write to end, so it is sent back at most once. Snoops are looked up
+  and answered oldest first.
 - RV64A AMOs, LR and SC at the SQ head, the LR holding its line from its
   read until its reservation takes over, with a 64-cycle reservation window
   that a kill of younger ops or a way flush does not break, CBO.CLEAN,
@@ -178,17 +182,6 @@ empty after a second refusal.
 ## Known issues
 
 Failing tests and missed figures (each listed in dv/known_failing.txt):
-- On seed 5 of mh_random, a_forced_refused_once fires in hart 0 at cycle
-  26,645: the coherence port sends a forced snoop lookup back a second
-  time, which the specification's worst case does not allow. No answer past
-  40 cycles was reported before the assertion stopped the run, and the cause
-  was not found. Design review rows HB-4 and HB-5 describe two ways a
-  second repeat can arise. The test passed before the hold budget, which
-  added the assertion.
-- The stacked four-LSU test (snoop_stack_random_mh) reaches an answer of
-  exactly 40 cycles on every seed. That meets the bound but is two cycles
-  past the worst case that the specification works out (38), so the worked
-  table leaves out a part of the wait.
 Not built or not run:
 - Timing misses at the slow corner. The full-size run of the tree before the
   registered SQ hand-off gave -995 ps. The reduced build after the hand-off
@@ -207,12 +200,7 @@ Not built or not run:
   was stopped in synthesis after more than three hours.
 - The worst-case snoop answer of the specification (cycle 38) is worked out
   by hand and checked in simulation only, by a_snoop_bound and by
-  a_forced_refused_once, which holds that a forced lookup is sent back at
-  most once. There is no formal proof of the bound. The review of the hold
-  budget left three cases open (design review rows HB-2, HB-4 and HB-5): a
-  forced lookup behind a victim or flush line in the read stage, an SC
-  lock taken between a reservation's refusal and the forced lookup, and a
-  forced snoop on a third store buffer line.
+  a_forced_refused_once. There is no formal proof of the bound.
 - Only the configuration controller, the atomics unit and the AGU have been
   laid out to the end (`make pnr`), from a tree before the snoop hold budget.
   The other units are not laid out. The store buffer (about
@@ -296,12 +284,13 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
 - A load killed in E4 still sends its miss, so it may allocate an MSHR and
   open an after-fill hold for requesters that no longer wait. When MSHRs
   are short, loads lose allocation to the store buffer's ownership miss.
-- The hold budget charges 4 cycles for each other snoop held, which covers
-  one pass of each through the coherence port. An older forced snoop that
-  is sent back by a word write under way takes a second pass that the
-  charge does not cover.
-- A fill of a snoop's line that the L2 sends after the snoop delays the
-  snoop's lookup until the fill is installed, outside the hold budget.
+- The worst-case snoop answer assumes that a store buffer entry met by a
+  forced lookup writes its last word 2 cycles after the refusal. An entry
+  with words left in both rows of a bank or more than one partial word
+  left, fill beats into its way or into the way that the coherence port is
+  reading, and a fill that the L2 sends after a snoop of the same line each
+  add cycles outside the worked count (design review row HB-8). Two such
+  cycles fit under 40, and more can put an answer past 40.
 - Multi-hart runs without byte values check `.W` AMOs and SCs only through
   the final values of mh_atomics.
 - Under TSO, when snoops keep taking lines from waiting entries, the store
