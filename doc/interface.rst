@@ -1000,8 +1000,9 @@ response is presented in cycle 6, and with data its two beats are presented in
 cycles 9 and 10.
 
 Held snoops are looked up and answered oldest first, by the cycle in which
-each was presented, so a snoop presented later never takes a cycle of the
-coherence port or a beat of the response channel ahead of an older one.
+each was presented. A snoop presented later takes the coherence port or the
+response channel ahead of an older one only in cycles in which the older one
+waits for a hold, for a fill or for the answer to its own lookup.
 
 Four holds can send the lookup back, so that the hart finishes using the line
 before the snoop takes it:
@@ -1044,9 +1045,9 @@ in that cycle) until a lookup of that snoop is performed without being sent
 back, the coherence port takes no victim, way-flush or atomics request. Store
 buffer ownership checks, which read no line and lock none, still go. While
 any snoop whose budget is spent waits for its lookup, the L1 picks no snoop
-whose budget is not yet spent. A snoop that was picked
-before and waits in the request register is still taken, so at most one
-lookup of a snoop with budget left is performed in that time. A snoop that
+whose budget is not yet spent. A snoop that was picked before and waits in
+the request register is still taken, so at most one lookup of a snoop with
+budget left is performed in that time. A snoop that
 is accepted while another snoop's budget is spent and that snoop still waits
 for its lookup is looked up after it. No other request can then hold the
 read stage or take a line lock ahead of a forced lookup, and no snoop that
