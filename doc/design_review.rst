@@ -477,9 +477,10 @@ lands. The status column is updated whenever the test suite runs.
        and its repeat in cycle 31 can meet it again if the SC's word is not
        yet written, which would put the answer past 40.
      - high
-     - The coherence port takes no AMO, LR or SC request while a snoop whose
-       budget is spent waits (``snoop_urgent``), so no lock starts between
-       the end of a budget and the forced lookup. ``snoop_stack_random_mh``
+     - The coherence port takes no AMO, LR or SC request from the cycle
+       before a snoop's budget is spent until its lookup is served
+       (``snoop_urgent``), so no lock starts between the end of a budget and
+       the forced lookup. ``snoop_stack_random_mh``
        showed the case on every seed before the fix: an SC lookup taken in
        cycle 24 held the read stage until cycle 27, the forced lookup in
        cycle 29 met its lock, and the answer took 40 cycles.

@@ -155,11 +155,11 @@ converter reads (doc/programs.rst).
 | 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 95.1% / 95.4% | `make test` (lsu_throughput) |
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
 | throughput with every line in way 0, sequential / random | none, stress case | 88.6% / 81.6% | `make test` (lsu_throughput_way0) |
-| largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 40 cycles (snoop_stack_random_mh, every seed; 36 in mh_atomics and mh_random) | `make test` |
-| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 35 / 35 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
-| largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 40 cycles on every seed, over about 1,900 to 2,100 snoops each | `make test` (snoop_stack_random_mh) |
-| SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 7 of 167 (4.2%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
-| largest snoop response during a way flush | 40 cycles | 18 cycles | `make test` (cfg_flush_snoop_all) |
+| largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 38 cycles (snoop_stack_random_mh, mh_atomics and lrsc_progress_mh; 29 in mh_random, 28 in mh_random seed 5) | `make test` |
+| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 36 / 36 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
+| largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,921 to 2,093 snoops each | `make test` (snoop_stack_random_mh) |
+| SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 6 of 166 (3.6%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
+| largest snoop response during a way flush | 40 cycles | 21 cycles | `make test` (cfg_flush_snoop_all) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
@@ -181,7 +181,8 @@ empty after a second refusal.
 
 ## Known issues
 
-Failing tests and missed figures (each listed in dv/known_failing.txt):
+Failing tests and missed figures: none (dv/known_failing.txt is empty).
+
 Not built or not run:
 - Timing misses at the slow corner. The full-size run of the tree before the
   registered SQ hand-off gave -995 ps. The reduced build after the hand-off
