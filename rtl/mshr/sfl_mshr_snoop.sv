@@ -142,15 +142,15 @@ module sfl_mshr_snoop
     end
   end
 
-  // Keep the coherence port for snoops whose budget is spent, from that cycle
-  // until their lookups are served. A victim, flush or atomics request taken
-  // in the return cycles of a refusal would hold the read stage ahead of the
-  // forced lookup, or take an AMO line lock that the forced lookup then meets
-  // twice. A snoop still within its budget waits too, because holds can send
-  // its lookups back any number of times.
-  // The port is kept from the cycle before the budget is spent, so that a
-  // request it takes in that cycle cannot hold the read stage when the
+  // Keep the coherence port for snoops from the cycle before a budget is
+  // spent until that snoop's lookup is served. A victim, flush or atomics
+  // request taken in those cycles would hold the read stage ahead of the
+  // forced lookup, or take an AMO line lock that the forced lookup then
+  // meets twice. The extra cycle covers a request taken just before the
   // snoop is picked.
+  //
+  // Pick only spent snoops while one waits, because holds can send the
+  // lookups of a snoop with budget left back any number of times.
   always_comb begin
     urgent_o = 1'b0;
     for (int s = 0; s < SNOOP_MAX; s++) begin
@@ -444,9 +444,9 @@ module sfl_mshr_snoop
 
   // Note forced lookups and their refusals. A snoop whose forced lookup was
   // sent back is looked up again only after the word write on its line has
-  // ended, and no new one can start by then: the coherence port takes no
-  // AMO or ownership request, and a wait register stops later store buffer
-  // entries of the line. The second forced lookup therefore always passes.
+  // ended. No new one can start by then, because the port takes no atomics
+  // request and a wait register stops later store buffer entries of the
+  // line, so the second forced lookup always passes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forced_sent_q    <= '0;
