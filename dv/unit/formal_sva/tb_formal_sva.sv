@@ -204,8 +204,8 @@ module tb_formal_sva;
   set_idx_t                           watch_set;
   way_t                               watch_way;
   logic                               ack_seen;
-  set_idx_t                           flush_set_queue[$];
-  way_t                               flush_way_queue[$];
+  set_idx_t                           flush_set_queue [$];
+  way_t                               flush_way_queue [$];
   int unsigned                        flush_answers;
   int unsigned                        apply_flushed;
   int unsigned                        apply_accepted;
@@ -316,13 +316,13 @@ module tb_formal_sva;
     flush_rsp       = '0;
     if (flush_set_queue.size() != 0 && $urandom_range(2) == 0) begin
       int unsigned pick;
-      pick                            = $urandom_range(flush_set_queue.size() - 1);
-      flush_rsp_valid                 = 1'b1;
-      flush_rsp.client                = COH_CLIENT_FLUSH;
-      flush_rsp.retry                 = ($urandom_range(7) == 0);
-      flush_rsp.line[SET_W-1:0]       = flush_set_queue[pick];
-      flush_rsp.way                   = flush_way_queue[pick];
-      flush_rsp.state                 = mesi_e'($urandom_range(3));
+      pick                      = $urandom_range(flush_set_queue.size() - 1);
+      flush_rsp_valid           = 1'b1;
+      flush_rsp.client          = COH_CLIENT_FLUSH;
+      flush_rsp.retry           = ($urandom_range(7) == 0);
+      flush_rsp.line[SET_W-1:0] = flush_set_queue[pick];
+      flush_rsp.way             = flush_way_queue[pick];
+      flush_rsp.state           = mesi_e'($urandom_range(3));
       flush_set_queue.delete(pick);
       flush_way_queue.delete(pick);
     end
@@ -516,38 +516,38 @@ module tb_formal_sva;
   localparam int unsigned SbSeqW = 8;
   localparam int unsigned SbRunCycles = 700;
 
-  logic                          sb_rst_n;
-  logic                          sb_loss_after_accept;
-  logic                          sb_run_reset = 1'b0;
-  mem_model_e                    sb_model;
-  logic                          sb_write_valid;
-  mop_type_e                     sb_write_type;
-  logic                          sb_write_close;
-  logic                          sb_write_line;
-  logic        [2:0]             sb_write_word;
-  byte_mask_t                    sb_write_mask;
-  logic                          sb_own_ready;
-  logic                          sb_rsp_valid;
-  coh_rsp_t                      sb_rsp;
-  miss_rsp_t                     sb_miss_rsp;
-  mshr_event_t                   sb_fill_done;
-  line_event_t [LOAD_PIPES-1:0]  sb_line_lost;
-  logic                          sb_drain_wait;
-  logic        [     BANKS-1:0]  sb_accept;
-  logic                          sb_watch_line;
-  logic        [2:0]             sb_watch_word;
-  logic        [2:0]             sb_watch_byte;
-  logic        [2:0]             sb_other_word;
-  logic        [2:0]             sb_other_byte;
-  logic        [1:0]             sb_miss_pending;
-  mshr_id_t    [1:0]             sb_miss_id;
-  int unsigned                   sb_run_cycle;
-  int unsigned                   sb_watch_writes[2];
-  int unsigned                   sb_cross_writes;
-  int unsigned                   sb_drained_runs;
-  int unsigned                   sb_lost_owned;
-  int unsigned                   sb_accept_age[2];
-  int unsigned                   sb_losses_after_accept;
+  logic                         sb_rst_n;
+  logic                         sb_loss_after_accept;
+  logic                         sb_run_reset = 1'b0;
+  mem_model_e                   sb_model;
+  logic                         sb_write_valid;
+  mop_type_e                    sb_write_type;
+  logic                         sb_write_close;
+  logic                         sb_write_line;
+  logic        [           2:0] sb_write_word;
+  byte_mask_t                   sb_write_mask;
+  logic                         sb_own_ready;
+  logic                         sb_rsp_valid;
+  coh_rsp_t                     sb_rsp;
+  miss_rsp_t                    sb_miss_rsp;
+  mshr_event_t                  sb_fill_done;
+  line_event_t [LOAD_PIPES-1:0] sb_line_lost;
+  logic                         sb_drain_wait;
+  logic        [     BANKS-1:0] sb_accept;
+  logic                         sb_watch_line;
+  logic        [           2:0] sb_watch_word;
+  logic        [           2:0] sb_watch_byte;
+  logic        [           2:0] sb_other_word;
+  logic        [           2:0] sb_other_byte;
+  logic        [           1:0] sb_miss_pending;
+  mshr_id_t    [           1:0] sb_miss_id;
+  int unsigned                  sb_run_cycle;
+  int unsigned                  sb_watch_writes        [2];
+  int unsigned                  sb_cross_writes;
+  int unsigned                  sb_drained_runs;
+  int unsigned                  sb_lost_owned;
+  int unsigned                  sb_accept_age          [2];
+  int unsigned                  sb_losses_after_accept;
 
   formal_sb_drain #(
     .SEQ_W(SbSeqW)
@@ -584,7 +584,8 @@ module tb_formal_sva;
     end else begin
       if (sb_fill_done.valid) begin
         for (int l = 0; l < 2; l++) begin
-          if (sb_miss_pending[l] && sb_miss_id[l] == sb_fill_done.mshr_id) sb_miss_pending[l] <= 1'b0;
+          if (sb_miss_pending[l] && sb_miss_id[l] == sb_fill_done.mshr_id)
+            sb_miss_pending[l] <= 1'b0;
         end
       end
       if (u_sb.miss_fire) begin
@@ -683,7 +684,7 @@ module tb_formal_sva;
         end
       end
       take = present && ($urandom_range(3) != 0) && (!u_sb.drain.in_order || chain) &&
-             (u_sb.drain.in_order || (r == 0) || finished);
+          (u_sb.drain.in_order || (r == 0) || finished);
       rank_ok[r] = take;
       if (present && !(take && finished)) chain = 1'b0;
     end
@@ -727,25 +728,25 @@ module tb_formal_sva;
   // ---------------------------------------------------------------------------
   // Atomics ownership harness
   // ---------------------------------------------------------------------------
-  logic                          amo_head_valid;
-  mop_type_e                     amo_head_type;
-  amo_op_e                       amo_head_op;
-  logic                          amo_head_line;
-  logic        [2:0]             amo_head_word;
-  xdata_t                        amo_head_data;
-  logic                          amo_coh_ready;
-  logic                          amo_rsp_valid;
-  coh_rsp_t                      amo_rsp;
-  logic                          amo_release_space;
-  miss_rsp_t                     amo_miss_rsp;
-  mshr_event_t                   amo_fill_done;
-  line_event_t [LOAD_PIPES-1:0]  amo_line_lost;
-  logic                          amo_word_ready;
-  logic                          amo_done_seen;
-  int unsigned                   amo_ask_wait;
-  int unsigned                   amo_word_wait;
-  int unsigned                   amo_writes;
-  int unsigned                   amo_sc_writes;
+  logic                         amo_head_valid;
+  mop_type_e                    amo_head_type;
+  amo_op_e                      amo_head_op;
+  logic                         amo_head_line;
+  logic        [           2:0] amo_head_word;
+  xdata_t                       amo_head_data;
+  logic                         amo_coh_ready;
+  logic                         amo_rsp_valid;
+  coh_rsp_t                     amo_rsp;
+  logic                         amo_release_space;
+  miss_rsp_t                    amo_miss_rsp;
+  mshr_event_t                  amo_fill_done;
+  line_event_t [LOAD_PIPES-1:0] amo_line_lost;
+  logic                         amo_word_ready;
+  logic                         amo_done_seen;
+  int unsigned                  amo_ask_wait;
+  int unsigned                  amo_word_wait;
+  int unsigned                  amo_writes;
+  int unsigned                  amo_sc_writes;
 
   formal_amo_own u_amo (
     .clk_i          (clk),
@@ -777,7 +778,9 @@ module tb_formal_sva;
   task automatic drive_amo();
     if (!amo_head_valid || amo_done_seen) begin
       amo_head_valid = ($urandom_range(2) == 0);
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: amo_head_type = MOP_AMO;
         1: amo_head_type = MOP_LR;
         default: amo_head_type = MOP_SC;
@@ -794,9 +797,9 @@ module tb_formal_sva;
     // does, so that the line lock keeps its bound
     amo_word_wait     = u_amo.word_wr.valid ? amo_word_wait + 1 : 0;
     if (amo_word_wait > 2) amo_word_ready = 1'b1;
-    amo_ask_wait      = u_amo.asked_q ? amo_ask_wait + 1 : 0;
-    amo_rsp_valid     = 1'b0;
-    amo_rsp           = '0;
+    amo_ask_wait  = u_amo.asked_q ? amo_ask_wait + 1 : 0;
+    amo_rsp_valid = 1'b0;
+    amo_rsp       = '0;
     if (u_amo.asked_q && ($urandom_range(1) == 0 || amo_ask_wait > 2)) begin
       amo_rsp_valid  = 1'b1;
       amo_rsp.client = COH_CLIENT_AMO;
@@ -821,6 +824,243 @@ module tb_formal_sva;
         amo_line_lost[p].valid = 1'b0;
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cache ownership harness
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CacheWays = 4;
+
+  mem_model_e                     cache_model;
+  tag_t                           cache_tag0;
+  tag_t                           cache_tag1;
+  logic         [COH_CLIENTS-1:0] cache_req_valid;
+  coh_op_e      [COH_CLIENTS-1:0] cache_req_op;
+  logic         [COH_CLIENTS-1:0] cache_req_line;
+  logic         [COH_CLIENTS-1:0] cache_req_forced;
+  logic         [            1:0] cache_victim_way;
+  drain_write_t                   cache_drain;
+  drain_word_t                    cache_amo_wr;
+  logic                           cache_lock_drop;
+  line_event_t                    cache_sb_busy;
+  line_event_t                    cache_reserve;
+  logic                           cache_fill_valid;
+  logic                           cache_fill_beat;
+  logic         [            1:0] cache_fill_way;
+  logic                           cache_install_valid;
+  logic                           cache_install_line;
+  logic         [            1:0] cache_install_way;
+  mesi_e                          cache_install_state;
+  logic                           cache_alloc_drop;
+  set_idx_t                       cache_victim_set;
+  way_mask_t                      cache_victim_exclude;
+  int unsigned                    cache_drain_writes;
+  int unsigned                    cache_amo_writes;
+  int unsigned                    cache_modified_takes;
+  int unsigned                    cache_written_lookups;
+  int unsigned                    cache_takes_after_write;
+
+  formal_cache_own #(
+    .NUM_WAYS(CacheWays)
+  ) u_cache (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .model_i           (cache_model),
+    .tag0_i            (cache_tag0),
+    .tag1_i            (cache_tag1),
+    .req_valid_i       (cache_req_valid),
+    .req_op_i          (cache_req_op),
+    .req_line_i        (cache_req_line),
+    .req_forced_i      (cache_req_forced),
+    .victim_way_i      (cache_victim_way),
+    .drain_i           (cache_drain),
+    .amo_wr_i          (cache_amo_wr),
+    .amo_lock_drop_i   (cache_lock_drop),
+    .sb_busy_line_i    (cache_sb_busy),
+    .amo_reserve_line_i(cache_reserve),
+    .fill_wr_valid_i   (cache_fill_valid),
+    .fill_wr_beat_i    (cache_fill_beat),
+    .fill_wr_way_i     (cache_fill_way),
+    .install_valid_i   (cache_install_valid),
+    .install_line_i    (cache_install_line),
+    .install_way_i     (cache_install_way),
+    .install_state_i   (cache_install_state),
+    .alloc_drop_i      (cache_alloc_drop),
+    .victim_set_i      (cache_victim_set),
+    .victim_exclude_i  (cache_victim_exclude)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && |u_cache.drain_taken) cache_drain_writes++;
+    if (rst_n && |u_cache.amo_taken) cache_amo_writes++;
+    if (rst_n && u_cache.answer_usable && u_cache.answer_takes && u_cache.rsp.state == MESI_M) begin
+      cache_modified_takes++;
+    end
+    if (rst_n && u_cache.answer_usable && u_cache.slot_written_before_q[u_cache.head_q]) begin
+      cache_written_lookups++;
+    end
+    if (rst_n && u_cache.answer_usable && u_cache.answer_takes && u_cache.slot_age_q[u_cache.head_q] <= 2'd1 &&
+        |u_cache.written_q) begin
+      cache_takes_after_write++;
+    end
+  end
+
+
+  // Draw the two lines and the mode
+  task automatic start_cache_run();
+    cache_model = mem_model_e'($urandom_range(1));
+    cache_tag0  = tag_t'({$urandom, $urandom});
+    cache_tag1  = tag_t'({$urandom, $urandom});
+    if (cache_tag1 == cache_tag0) cache_tag1 = ~cache_tag0;
+    cache_req_valid     = '0;
+    cache_amo_wr        = '0;
+    cache_drain         = '0;
+    cache_install_valid = 1'b0;
+  endtask
+
+  // Drive the coherence clients, the MSHR installs and the two writers
+  // within the harness's contracts
+  task automatic drive_cache();
+    logic victim_line;
+    logic found;
+
+    // Keep a refused request, or draw a new one
+    for (int c = 0; c < COH_CLIENTS; c++) begin
+      if (!(u_cache.req_valid_q[c] && !u_cache.req_ready_q[c])) begin
+        cache_req_valid[c]  = ($urandom_range(2) == 0);
+        cache_req_line[c]   = $urandom_range(1);
+        cache_req_forced[c] = ($urandom_range(3) == 0);
+        case (c)
+          COH_CLIENT_SNOOP:
+          cache_req_op[c] = ($urandom_range(1) == 0) ? COH_SNOOP_INVALID : COH_SNOOP_SHARED;
+          COH_CLIENT_SB: cache_req_op[c] = COH_OWN_CHECK;
+          COH_CLIENT_AMO: begin
+            case ($urandom_range(
+                3
+            ))
+              0, 1:    cache_req_op[c] = COH_ATOMIC;
+              2:       cache_req_op[c] = COH_LOOKUP;
+              default: cache_req_op[c] = COH_EVICT;
+            endcase
+          end
+          default: cache_req_op[c] = COH_EVICT;
+        endcase
+      end
+    end
+    cache_req_valid[COH_CLIENT_FLUSH] = 1'b0;
+    if (u_cache.lock_q) cache_req_valid[COH_CLIENT_AMO] = 1'b0;
+
+    // Allocate a line that is in no way into a way no MSHR holds
+    if (!(u_cache.req_valid_q[COH_CLIENT_VICTIM] && !u_cache.req_ready_q[COH_CLIENT_VICTIM])) begin
+      victim_line      = cache_req_line[COH_CLIENT_VICTIM];
+      cache_victim_way = 2'($urandom_range(CacheWays - 1));
+      if (u_cache.alloc_q[victim_line]) cache_req_valid[COH_CLIENT_VICTIM] = 1'b0;
+      for (int l = 0; l < 2; l++) begin
+        if (u_cache.alloc_q[l] && u_cache.alloc_way_q[l] == cache_victim_way) begin
+          cache_req_valid[COH_CLIENT_VICTIM] = 1'b0;
+        end
+      end
+      for (int w = 0; w < CacheWays; w++) begin
+        if (u_cache.tag_valid_q[w] && u_cache.tag_line_q[w] == victim_line && u_cache.live_q[w]) begin
+          cache_req_valid[COH_CLIENT_VICTIM] = 1'b0;
+        end
+      end
+    end
+
+    // Install a filled line in its way, or upgrade a line in place
+    cache_install_valid = 1'b0;
+    cache_install_line  = $urandom_range(1);
+    cache_install_state = mesi_e'($urandom_range(3, 1));
+    if ($urandom_range(3) == 0) begin
+      if (u_cache.alloc_q[cache_install_line]) begin
+        cache_install_valid = u_cache.alloc_done_q[cache_install_line];
+        cache_install_way   = u_cache.alloc_way_q[cache_install_line];
+      end else if (!(cache_req_valid[COH_CLIENT_VICTIM] && cache_req_line[COH_CLIENT_VICTIM] == cache_install_line)) begin
+        found = 1'b0;
+        for (int w = 0; w < CacheWays; w++) begin
+          if (!found && u_cache.tag_valid_q[w] && u_cache.tag_line_q[w] == cache_install_line &&
+              !(u_cache.alloc_q[!cache_install_line] && u_cache.alloc_way_q[!cache_install_line] == 2'(w))) begin
+            found             = 1'b1;
+            cache_install_way = 2'(w);
+          end
+        end
+        for (int w = 0; w < CacheWays; w++) begin
+          if (found && 2'(w) != cache_install_way && u_cache.tag_valid_q[w] &&
+              u_cache.tag_line_q[w] == cache_install_line && u_cache.live_q[w]) begin
+            found = 1'b0;
+          end
+        end
+        cache_install_valid = found && !u_cache.maybe_owned_q[cache_install_line];
+        cache_install_state = ($urandom_range(1) == 0) ? MESI_E : MESI_M;
+      end
+    end
+    // The snoop unit holds a snoop of a line that is being installed, so
+    // no lookup that changes the line's state meets its install
+    for (int s = 0; s < 8; s++) begin
+      if (cache_install_valid && u_cache.slot_valid_q[s] && u_cache.slot_age_q[s] == 2'd0 &&
+          u_cache.slot_op_q[s] inside {COH_SNOOP_SHARED, COH_SNOOP_INVALID, COH_EVICT} &&
+          ((u_cache.slot_has_line_q[s] && u_cache.slot_line_q[s] == cache_install_line) ||
+           (u_cache.slot_client_q[s] == COH_CLIENT_VICTIM && u_cache.slot_way_q[s] == cache_install_way))) begin
+        cache_install_valid = 1'b0;
+      end
+    end
+    cache_alloc_drop     = ($urandom_range(31) == 0);
+
+    // Offer drain words of the lines the store buffer owns
+    cache_drain          = '0;
+    cache_drain.in_order = (cache_model == MODEL_TSO);
+    cache_drain.urgent   = ($urandom_range(3) == 0);
+    for (int l = 0; l < 2; l++) begin
+      if (u_cache.sb_owned_q[l] && $urandom_range(1) == 0) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (!cache_drain.word[b].valid && $urandom_range(1) == 0) begin
+            cache_drain.word[b].valid = 1'b1;
+            cache_drain.word[b].line = l == 0 ? u_cache.line_addr[0] : u_cache.line_addr[1];
+            cache_drain.word[b].way = way_t'(u_cache.sb_way_q[l]);
+            cache_drain.word[b].word = {1'($urandom), 2'(b)};
+            cache_drain.word[b].rank = 2'(l);
+            cache_drain.word[b].last = ($urandom_range(1) == 0);
+            cache_drain.word[b].data = {$urandom, $urandom};
+            cache_drain.word[b].mask = ($urandom_range(3) == 0) ?
+                byte_mask_t'($urandom_range(254, 1)) : '1;
+          end
+        end
+      end
+    end
+
+    // Write the locked line once it is owned, and keep a refused write
+    if (!(u_cache.amo_wr_q.valid && !u_cache.amo_ready_q)) begin
+      cache_amo_wr = '0;
+      if (u_cache.lock_q && u_cache.amo_owned_q[u_cache.lock_line_q] && $urandom_range(
+              1
+          ) == 0) begin
+        cache_amo_wr.valid = 1'b1;
+        cache_amo_wr.line  = u_cache.line_addr[u_cache.lock_line_q];
+        cache_amo_wr.way   = way_t'(u_cache.amo_way_q[u_cache.lock_line_q]);
+        cache_amo_wr.word  = 3'($urandom);
+        cache_amo_wr.last  = 1'b1;
+        cache_amo_wr.data  = {$urandom, $urandom};
+        cache_amo_wr.mask  = '1;
+      end
+    end
+    cache_lock_drop     = !cache_amo_wr.valid && ($urandom_range(15) == 0);
+
+    // Name busy and reserved lines now and then, and write fill beats
+    cache_sb_busy.valid = ($urandom_range(3) == 0);
+    cache_sb_busy.line  = $urandom_range(1) == 0 ? u_cache.line_addr[0] : u_cache.line_addr[1];
+    cache_reserve.valid = ($urandom_range(7) == 0);
+    cache_reserve.line  = $urandom_range(1) == 0 ? u_cache.line_addr[0] : u_cache.line_addr[1];
+    cache_fill_valid    = 1'b0;
+    cache_fill_beat     = $urandom_range(1);
+    cache_fill_way      = 2'($urandom_range(CacheWays - 1));
+    for (int l = 0; l < 2; l++) begin
+      if (u_cache.alloc_q[l] && u_cache.alloc_done_q[l] && $urandom_range(3) == 0) begin
+        cache_fill_valid = 1'b1;
+        cache_fill_way   = u_cache.alloc_way_q[l];
+      end
+    end
+    cache_victim_set     = set_idx_t'($urandom);
+    cache_victim_exclude = way_mask_t'($urandom);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -870,21 +1110,24 @@ module tb_formal_sva;
     sq_kill_inclusive = 1'b0;
     sq_write_ready    = 1'b0;
     drive_bits();
-    replay_alloc_count  = '0;
-    replay_retire_count = '0;
-    replay_req          = '0;
-    replay_entry        = '0;
-    replay_sq_idx       = '0;
-    sb_rst_n            = 1'b0;
+    replay_alloc_count   = '0;
+    replay_retire_count  = '0;
+    replay_req           = '0;
+    replay_entry         = '0;
+    replay_sq_idx        = '0;
+    sb_rst_n             = 1'b0;
     sb_loss_after_accept = $test$plusargs("sb_loss_after_accept");
-    sb_write_valid      = 1'b0;
+    sb_write_valid       = 1'b0;
     start_sb_run();
     drive_sb();
-    sb_write_valid      = 1'b0;
-    amo_head_valid      = 1'b0;
+    sb_write_valid = 1'b0;
+    amo_head_valid = 1'b0;
     drive_amo();
-    amo_head_valid      = 1'b0;
-    rst_n               = 1'b0;
+    amo_head_valid = 1'b0;
+    start_cache_run();
+    drive_cache();
+    start_cache_run();
+    rst_n = 1'b0;
     $display("[%0d] reset", cycle);
     repeat (4) @(posedge clk);
     #1;
@@ -922,6 +1165,7 @@ module tb_formal_sva;
         sb_rst_n        = 1'b0;
         sb_write_valid  = 1'b0;
         amo_head_valid  = 1'b0;
+        start_cache_run();
         @(posedge clk);
         #1;
         rst_n    = 1'b1;
@@ -941,6 +1185,7 @@ module tb_formal_sva;
       drive_sq();
       drive_sb();
       drive_amo();
+      drive_cache();
 
       // Sample the acknowledge before the edge
       #6;
@@ -985,6 +1230,11 @@ module tb_formal_sva;
     end
     check_seen("amo word writes", amo_writes);
     check_seen("amo SC writes", amo_sc_writes);
+    check_seen("cache drain words written", cache_drain_writes);
+    check_seen("cache atomic words written", cache_amo_writes);
+    check_seen("cache modified lines taken", cache_modified_takes);
+    check_seen("cache lookups of written lines", cache_written_lookups);
+    check_seen("cache takes right after a write", cache_takes_after_write);
 
     if (failures == 0) begin
       $display("TEST PASSED");
