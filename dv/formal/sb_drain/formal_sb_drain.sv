@@ -2,31 +2,31 @@
 module formal_sb_drain
   import sfl_pkg::*;
 #(
-  parameter int unsigned SEQ_W = 5
+  parameter int unsigned SEQ_W = 4
 ) (
-  input logic                          clk_i,
-  input logic                          rst_ni,
-  input mem_model_e                    model_i,
-  input logic                          write_valid_i,
-  input mop_type_e                     write_type_i,
-  input logic                          write_close_i,
-  input logic                          write_line_i,
-  input logic       [WORD_OFF_W+2:WORD_OFF_W] write_word_i,
-  input byte_mask_t                    write_mask_i,
-  input logic                          own_req_ready_i,
-  input logic                          coh_rsp_valid_i,
-  input coh_rsp_t                      coh_rsp_i,
-  input miss_rsp_t                     own_miss_rsp_i,
-  input mshr_event_t                   fill_done_i,
-  input logic                          fill_error_i,
-  input line_event_t  [LOAD_PIPES-1:0] line_lost_i,
-  input logic                          drain_wait_i,
-  input logic         [     BANKS-1:0] drain_accept_i,
-  input logic                          watch_line_i,
-  input logic         [           2:0] watch_word_i,
-  input logic         [           2:0] watch_byte_i,
-  input logic         [           2:0] other_word_i,
-  input logic         [           2:0] other_byte_i
+  input logic                                  clk_i,
+  input logic                                  rst_ni,
+  input mem_model_e                            model_i,
+  input logic                                  write_valid_i,
+  input mop_type_e                             write_type_i,
+  input logic                                  write_close_i,
+  input logic                                  write_line_i,
+  input logic        [WORD_OFF_W+2:WORD_OFF_W] write_word_i,
+  input byte_mask_t                            write_mask_i,
+  input logic                                  own_req_ready_i,
+  input logic                                  coh_rsp_valid_i,
+  input coh_rsp_t                              coh_rsp_i,
+  input miss_rsp_t                             own_miss_rsp_i,
+  input mshr_event_t                           fill_done_i,
+  input logic                                  fill_error_i,
+  input line_event_t [         LOAD_PIPES-1:0] line_lost_i,
+  input logic                                  drain_wait_i,
+  input logic        [              BANKS-1:0] drain_accept_i,
+  input logic                                  watch_line_i,
+  input logic        [                    2:0] watch_word_i,
+  input logic        [                    2:0] watch_byte_i,
+  input logic        [                    2:0] other_word_i,
+  input logic        [                    2:0] other_byte_i
 );
 
   localparam int unsigned SeqW = SEQ_W;
@@ -42,9 +42,9 @@ module formal_sb_drain
 
   // Build the committed store. Only the watched bytes carry data, which is
   // the commit's sequence number.
-  seq_t      seq_q;
-  sb_write_t write;
-  lsu_cfg_t  active_cfg;
+  seq_t       seq_q;
+  sb_write_t  write;
+  lsu_cfg_t   active_cfg;
   line_addr_t watch_line;
   line_addr_t other_line;
   logic       covers_watch;
@@ -54,11 +54,11 @@ module formal_sb_drain
   assign other_line = line_of(!watch_line_i);
 
   always_comb begin
-    write             = '0;
-    write.mtype       = write_type_i;
+    write = '0;
+    write.mtype = write_type_i;
     write.epoch_close = write_close_i;
-    write.pa          = {line_of(write_line_i), write_word_i, 3'b000};
-    write.mask        = (write_type_i == MOP_STORE) ? write_mask_i : '0;
+    write.pa = {line_of(write_line_i), write_word_i, 3'b000};
+    write.mask = (write_type_i == MOP_STORE) ? write_mask_i : '0;
     covers_watch      = (write_type_i == MOP_STORE) && (write_line_i == watch_line_i) &&
                         (write_word_i == watch_word_i) && write_mask_i[watch_byte_i];
     covers_other      = (write_type_i == MOP_STORE) && (write_line_i != watch_line_i) &&
@@ -226,19 +226,19 @@ module formal_sb_drain
 
   // Follow the L1 state of the watched line through the ownership answers,
   // the SB's own fills and the losses
-  logic     check_fire;
-  logic     rsp_fire;
-  logic     miss_fire;
-  logic     lost_watch;
+  logic                  check_fire;
+  logic                  rsp_fire;
+  logic                  miss_fire;
+  logic                  lost_watch;
   logic     [Checks-1:0] check_watch_q;
   logic     [Checks-1:0] check_lost_q;
-  logic     [1:0] check_count_q;
-  logic     held_q;
-  logic     miss_pending_q;
-  mshr_id_t miss_id_q;
-  logic     rsp_watch;
-  logic     rsp_owned;
-  logic     fill_watch;
+  logic     [       1:0] check_count_q;
+  logic                  held_q;
+  logic                  miss_pending_q;
+  mshr_id_t              miss_id_q;
+  logic                  rsp_watch;
+  logic                  rsp_owned;
+  logic                  fill_watch;
 
   assign check_fire = own_req_valid && own_req_ready_i;
   assign rsp_fire   = coh_rsp_valid_i && (coh_rsp_i.client == COH_CLIENT_SB);
@@ -269,7 +269,7 @@ module formal_sb_drain
     end else begin
       logic [Checks-1:0] watch_next;
       logic [Checks-1:0] lost_next;
-      logic [1:0]        count_next;
+      logic [       1:0] count_next;
       watch_next = check_watch_q;
       lost_next  = check_lost_q | {Checks{lost_watch}};
       count_next = check_count_q;
@@ -339,9 +339,9 @@ module formal_sb_drain
   // Find a line loss in the cycle a word of that line is accepted or in the
   // cycle after. The L1 accepts no word of a line in the cycle its lookup
   // takes the line, which is the cycle before the loss is reported.
-  logic                         lost_at_accept;
-  logic       [BANKS-1:0]       accepted_q;
-  line_addr_t [BANKS-1:0]       accepted_line_q;
+  logic                   lost_at_accept;
+  logic       [BANKS-1:0] accepted_q;
+  line_addr_t [BANKS-1:0] accepted_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -387,12 +387,12 @@ module formal_sb_drain
       ((write_type_i != MOP_STORE) || (write_mask_i != '0));
 
   // The SB asserts that a refused write stays put
-  logic     write_held_q;
-  mop_type_e write_type_q;
-  logic     write_close_q;
-  logic     write_line_q;
-  logic [2:0] write_word_q;
-  byte_mask_t write_mask_q;
+  logic             write_held_q;
+  mop_type_e        write_type_q;
+  logic             write_close_q;
+  logic             write_line_q;
+  logic       [2:0] write_word_q;
+  byte_mask_t       write_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -457,6 +457,14 @@ module formal_sb_drain
   // Reach a watched byte written under each mode
   cover property (@(posedge clk_i) rst_ni && model_i == MODEL_TSO && watch_written);
   cover property (@(posedge clk_i) rst_ni && model_i == MODEL_RVWMO && watch_written);
+
+  // Reach a finished entry, a rewrite of one byte, both lines written, and
+  // the buffer drained after one and after both lines were written
+  cover property (@(posedge clk_i) rst_ni && release_evt.valid);
+  cover property (@(posedge clk_i) rst_ni && watch_written && (watch_written_q != '0));
+  cover property (@(posedge clk_i) rst_ni && model_i == MODEL_TSO && watch_written && (other_written_q != '0));
+  cover property (@(posedge clk_i) rst_ni && empty && (watch_written_q != '0));
+  cover property (@(posedge clk_i) rst_ni && empty && (watch_written_q != '0) && (other_written_q != '0));
 `else
   m_environment :
   assume property (@(posedge clk_i) disable iff (!rst_ni) environment_ok && write_stable && seq_room);

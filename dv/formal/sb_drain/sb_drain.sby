@@ -4,15 +4,17 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 10
+prove: depth 13
 cover: mode cover
-cover: depth 10
+cover: depth 13
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top formal_sb_drain sfl_pkg.sv sfl_sb_pkg.sv sfl_fifo.sv sfl_bit_pick.sv sfl_bit_pick_from.sv sfl_onehot_encode.sv sfl_sb_stage.sv sfl_sb_own.sv sfl_sb_drain.sv sfl_sb_fwd.sv sfl_sb.sv formal_sb_drain.sv
+# Prove at 2 entries, which reach a finished entry, a second write of one
+# byte, both lines written under TSO and a drained buffer within 13 steps
+read_slang -D FORMAL -D SFL_SB_DEPTH=2 --top formal_sb_drain sfl_pkg.sv sfl_sb_pkg.sv sfl_fifo.sv sfl_bit_pick.sv sfl_bit_pick_from.sv sfl_onehot_encode.sv sfl_sb_stage.sv sfl_sb_own.sv sfl_sb_drain.sv sfl_sb_fwd.sv sfl_sb.sv formal_sb_drain.sv
 prep -top formal_sb_drain
 
 [files]
