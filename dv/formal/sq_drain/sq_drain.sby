@@ -10,7 +10,9 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-prove_order: abc pdr
+# Turn off the anytime schedule that SymbiYosys asks for, because with one
+# property it only restarts the search
+prove_order: abc pdr -l
 prove_events: abc pdr
 cover: smtbmc yices
 
