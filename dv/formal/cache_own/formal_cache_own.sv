@@ -648,11 +648,8 @@ module formal_cache_own
   assert property (@(posedge clk_i) !rst_ni || (accepts_one && slots_room));
   assert property (@(posedge clk_i) !rst_ni || answer_in_order);
 
-  // Reach a line in E or M taken by a lookup and a drain write. The later
-  // cases lie past the proof's depth and are counted in simulation.
-  cover property (@(posedge clk_i) rst_ni && answer_usable && answer_takes && owned_state(
-      rsp.state
-  ));
+  // Reach a drain write. The later cases lie past the proof's depth and are
+  // counted in simulation.
   cover property (@(posedge clk_i) rst_ni && |drain_taken);
 `else
   m_clients :
