@@ -7,6 +7,9 @@ prove: mode bmc
 prove: depth 10
 cover: mode cover
 cover: depth 10
+# Write traces by simulation from the witness, because asking the solver for
+# every array value takes minutes
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
