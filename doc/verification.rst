@@ -2456,7 +2456,9 @@ queue, a grant after the longest wait, a pick across the wrap, replays on
 both load pipes, an accepted and a rejected apply, an apply acknowledged
 after a way flush, a wrapped store hand-off, a kill, watched bytes written
 under each mode, a drained store buffer, an owned line lost, an AMO and an
-SC write).
+SC write, drain and atomic words written into the data cache, a modified
+line taken by a snoop, a lookup of a written line, and a line taken right
+after a write).
 
 Every clocked harness starts in reset and may be reset again at any step. A cover
 task for each harness shows that the assumptions leave its corner case
@@ -2465,9 +2467,10 @@ proves a property for every reachable state, so its proofs have no depth. A
 proof that ends in a counterexample is FAIL and is listed, with its reason,
 in ``dv/formal/known_failing.txt``, which is empty today. An error, an
 unknown status or the wall-clock limit fails ``make formal`` whether or not
-the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), and 960
+the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), 1,800
 seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
-also carries the SQ's copy of its head entry.
+also carries the SQ's copy of its head entry, and 900 seconds for the store
+buffer and data cache tasks.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
@@ -2540,7 +2543,8 @@ also carries the SQ's copy of its head entry.
      - 16 steps
      - no counterexample, 154 s
    * - ``sb_drain_prove``
-     - ``sfl_sb`` (16 entries, the build size), stores and fences to two lines
+     - ``sfl_sb`` at 2 entries (``SFL_SB_DEPTH``), stores and fences to two
+       lines, both modes
      - Two watched bytes, one in each line, carry the commit's sequence
        number as data. Every value written into the data arrays for a
        watched byte was committed to it, and the values of one byte are
@@ -2551,10 +2555,24 @@ also carries the SQ's copy of its head entry.
        watched line is written only while the L1 holds the line: it answered
        the entry's ownership check with E or M, or the entry's own miss
        filled, and the line was not lost since.
-     - ``smtbmc boolector``
+     - ``smtbmc bitwuzla``
+     - 12 steps
+     - no counterexample, 99 s
+   * - ``cache_own_prove``
+     - ``sfl_dcache`` at 4 ways, two lines of one set, the data macros cut
+       out
+     - After the L1 has answered a SnpToInvalid or a SnpToShared without
+       retry, or a ``COH_EVICT`` that released the line, no lookup finds the
+       line in E or M and no drain or atomic word of it is written, until the
+       MSHRs install it again. No word of a line is written in the lookup
+       cycle of a snoop or eviction that takes it from E or M, nor in the
+       cycle after. A word is written only while the store buffer or the
+       atomics unit was last told that the line is in E or M, and a lookup
+       after the write finds the line in M. The port takes one request a
+       cycle and answers every client but the flush engine in order.
+     - ``smtbmc bitwuzla``
      - 10 steps
-     - not in ``make formal``: timed out after 900 s in step 9, which
-       checks the first writes
+     - no counterexample, 57 s
    * - ``amo_own_prove``
      - ``sfl_amo``, AMO, LR and SC on two lines
      - The unit writes a word only into the line that the L1 last answered
@@ -2584,15 +2602,19 @@ also carries the SQ's copy of its head entry.
      - proved, 4 and 4 s
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
        ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``,
-       ``sb_drain_cover``, ``amo_own_cover``
+       ``sb_drain_cover``, ``amo_own_cover``, ``cache_own_cover``
      - the harnesses above (FIFO depth 3, 5 ports, 6 and 8 entries)
      - The corner cases named above are reachable under the assumptions,
        among them a watched flush line answered during a way flush, both
-       watched bytes written under each mode, and an AMO and an SC write.
+       watched bytes written under each mode, a finished store buffer entry,
+       a byte written twice, both store buffer lines written under TSO, a
+       drained buffer, an AMO and an SC write, and a drain word written into
+       the data cache.
      - ``smtbmc``
-     - 12 steps, 14 for the store buffer and the atomics unit, 16 for the
-       configuration and 20 for the SQ
-     - reached, 7 to 84 s, 434 s for the store buffer
+     - 12 steps, 10 for the data cache, 13 for the store buffer, 14 for the
+       atomics unit, 16 for the configuration and 20 for the SQ
+     - reached, 7 to 84 s, 60 s of processor time for the data cache and
+       49 s for the store buffer (see below)
 
 The times of the SQ, FIFO, arbiter, age and bit-pick proofs are wall-clock
 seconds of one ``make formal BUILD=<folder> -j2`` run, which took 286
@@ -2603,6 +2625,10 @@ configuration, store buffer and atomics proofs come from a later
 ``make -j2 formal`` run at a load of 50 to 60. In that run
 ``sq_drain_prove`` ran into its 1,800-second limit, so that run failed, and
 ``sb_drain_prove``, still in the list then, ran into its 900-second limit.
+The times of ``sb_drain_prove`` and the data cache tasks are processor
+seconds of single runs on the eight-core machine at a load of 20 to 30,
+where each run got a fifth to a half of a core (``cache_own_prove`` took 57
+seconds of processor time in 348 seconds).
 
 The harnesses leave these cases out:
 
@@ -2612,7 +2638,14 @@ The harnesses leave these cases out:
   the SQ presents a replay. A kill starts at a live store and comes in a
   cycle without dispatch, address issue or store data. At 12 entries the same harness did not
   finish within 600 seconds (one of its four properties was proved), so that
-  size is not in ``make formal``.
+  size is not in ``make formal``. Attempts to cut its processor time did
+  not succeed, so the proof stays one task at 4 entries. At 3 entries the
+  harness keeps 450 of its 503 flops after ``opt``, and the LQ depth
+  parameter changes neither figure, so a smaller queue was not run. With
+  the hand-off order property alone in a task and plain ``abc pdr`` (no
+  anytime schedule), the proof had no result after 669 seconds of
+  processor time (frame 14). The other three properties alone had two
+  proved and one open after 125 seconds.
 * ``cfg_apply_prove`` keeps every way enabled. ``cfg_apply_ways`` lets the
   way mask change, but it is bounded. A way flush sweeps 128 sets, so within
   its depth no apply that flushes a way reaches its acknowledge, and the
@@ -2633,33 +2666,68 @@ The harnesses leave these cases out:
   only the selection, the LQ index and the SQ index of each replay, not its
   address, half or bus error.
 * The arbiter harness advances only while a grant is offered.
-* The store buffer proof has no result. The harness unrolls the full
-  16-entry buffer (``SB_DEPTH`` is a package constant), the first write of
-  a watched byte is reached in step 9 (``sb_drain_cover``), and the check of
-  that step did not finish within 900 seconds, so ``sb_drain_prove`` is
-  left out of ``make formal`` (you can run it with
-  ``make formal FORMAL_PROOFS=sb_drain/prove``). Its properties are checked
-  only in ``formal_sva``, whose seed-1 run wrote watched bytes 266 times
+* The store buffer proof runs at 2 entries, which the package takes from
+  ``SFL_SB_DEPTH``, so the buffer is never full of more than two lines and
+  the 12-entry urgency level is never reached. With 2 entries the cover
+  task reaches the first watched write in step 9, a second write of one
+  byte and both lines written under TSO in step 10, a finished entry in
+  step 11 and a buffer drained after writes to both lines in step 12. The
+  proof takes 12 steps (0 to 11), which hold the first finished entry and
+  every case of the order properties, and the cover task takes 13. A
+  13-step proof ran into a 1,500-second limit on the loaded machine in its
+  last step. The cover times come from a run with ``smtbmc boolector`` at
+  24 steps, before the cover of a buffer drained after one line was added
+  and the engine changed to bitwuzla. The cover task in its present form
+  has not been run to its end. The harness numbers its commits with 4 bits, which is more
+  than 13 steps can use. ``formal_sva`` runs the same harness at the
+  build's 16 entries, where its seed-1 run wrote watched bytes 255 times
   and checked 37 drained runs. The harness takes no CBO, fill error or
   load.
   It follows ownership through the answers that the store buffer sees at
   its ports, so it shows that the buffer writes only what the L1 reported
-  as held, not that the L1's own state agrees. Under RVWMO it checks the
+  as held. The data cache proof covers the other side. Under RVWMO it checks the
   order of each byte, not the order that fences and epochs impose across
   lines. The environment keeps at most one MSHR per line for the buffer's
   own misses, accepts whole ranks, under TSO only after whole finished
   earlier ranks, and reports no loss of the line that ``busy_line_o``
   names, nor of a line in the cycle in which a word of it is accepted or in
-the cycle after, as the interface specification states for the data cache
-(the cache asserts it with ``a_no_accept_in_lookup`` and
-``a_no_accept_of_lost_line``). ``formal_sva_sb_loss_at_accept`` aims the
-losses at the earliest legal cycle and passes.
+  the cycle after, as the interface specification states for the data cache
+  (the cache asserts it with ``a_no_accept_in_lookup`` and
+  ``a_no_accept_of_lost_line``). ``formal_sva_sb_loss_at_accept`` aims the
+  losses at the earliest legal cycle and passes.
 * The atomics proof takes no CBO, fill error or kill, and holds the store
   buffer empty. Like the store buffer proof it trusts the L1's answers.
-* The half of exclusive ownership that concerns the L1 itself, that no line
-  is held in M or E after the L1 has answered a SnpToInvalid for it or
-  released it, has no proof. ``sfl_dcache`` with its arrays is too large for
-  a proof of a few minutes, and its state array has no smaller size.
+* The data cache proof cuts the cache at its ports to the MSHRs, the store
+  buffer and the atomics unit. It runs ``sfl_dcache`` at 4 ways with the
+  data macros replaced by free outputs, and every request names one of two
+  lines of set 0 (tags chosen freely). The other sets keep their reset
+  state, and Yosys removes their state and tag flops before the proof
+  (``opt`` after ``flatten``). Set 0 is chosen because the set registers of
+  the coherence port then also keep their reset value. The load pipes and the flush engine stay idle, because the flush
+  client is the one answered out of order. The harness plays the MSHRs: an
+  allocation sends ``COH_EVICT`` by way with the new tag for a line that is
+  in no way, into a way no other allocation holds, fill beats go only into
+  an allocated way, and the install follows the eviction's answer in that
+  way, or upgrades the line in place when it was not installed in E or M
+  since it was last taken. No line is installed in the cycle in which a
+  snoop or eviction of it is looked up, because the snoop unit holds such a
+  snoop, and the cache asserts the rule (``a_install_not_coherence_line``).
+  The store buffer presents drain words, one entry per rank and a non-empty
+  mask, only for a line that its last ownership check found in E or M, in
+  that way, until ``line_lost`` names the line. The atomics unit writes only
+  under the line lock of its ``COH_ATOMIC`` once the answer was E or M.
+  Requests are held until taken. The busy lines, the reservation and the
+  forced flag of snoops are free. The proof does not show that the answers
+  of loads, the victim choice or the flush engine keep ownership.
+* The data cache proof is bounded at 10 steps. Within them the cover task
+  reaches the first drain word written (step 9), and a separate cover run
+  reached a line in E or M taken by a lookup in step 8. An atomic write, a
+  lookup of a written line and a take right after a write need more steps
+  (a cover run had reached none of them by step 9), so these cases are
+  checked only in ``formal_sva``. Its
+  seed-1 run wrote 1,765 drain and 230 atomic words, took 1,731 modified
+  lines, looked up 1,439 written lines and took 783 lines right after a
+  write.
 
 The age-order and replay harnesses share one queue environment
 (``dv/formal/common/formal_lq_queue.sv``). It holds the head and count

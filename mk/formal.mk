@@ -4,11 +4,11 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_SRC := dv/formal
 FORMAL_TIMEOUT ?= 480
 
-# The SQ hand-off order is proved apart from its drain events, because abc
-# pdr shares its time between the properties of one task and keeps
-# restarting the slow one. The order proof carries the head entry copy and
-# gets a longer limit.
-FORMAL_TIMEOUT_sq_drain_prove_order ?= 1200
+# The SQ hand-off proof carries the head entry copy beside the entries. abc
+# pdr needed about seven minutes for it alone, and did not finish within 16
+# minutes beside a synthesis run, so it gets a longer wall-clock limit than
+# the other proofs
+FORMAL_TIMEOUT_sq_drain_prove ?= 1800
 
 # The store buffer and data cache tasks unroll their units by bounded model
 # checking and need more than the default limit on a loaded machine
@@ -21,7 +21,7 @@ FORMAL_KNOWN_FAILING := $(FORMAL_SRC)/known_failing.txt
 # Each proof is <folder>/<task>, or <folder> for a proof without tasks. The
 # folder holds <folder>.sby and the harness. The SQ proof takes longest, so it
 # is listed first to overlap the others under -j2.
-FORMAL_PROOFS := sq_drain/prove_order sq_drain/prove_events sq_drain/cover \
+FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
                  cache_own/prove cache_own/cover sb_drain/prove sb_drain/cover \
                  amo_own/prove amo_own/cover \
                  fifo/depth2 fifo/depth3 fifo/depth4 fifo/cover \

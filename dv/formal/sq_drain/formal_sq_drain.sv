@@ -364,13 +364,9 @@ module formal_sq_drain
   assume property (@(posedge clk_i) !kill_q || disp_count_i == 0);
 
   // Check order, contents, exactly-once hand-off and the drain events
-  order_check :
   assert property (@(posedge clk_i) !rst_ni || write_in_order);
-  drain_check :
   assert property (@(posedge clk_i) !rst_ni || drain_in_order);
-  done_check :
   assert property (@(posedge clk_i) !rst_ni || done_known);
-  count_check :
   assert property (@(posedge clk_i) !rst_ni || 32'(live_count) <= SQ_DEPTH);
 
   // Reach a hand-off of a store dispatched into a killed slot
