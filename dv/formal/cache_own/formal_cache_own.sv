@@ -194,24 +194,20 @@ module formal_cache_own
   logic [Lines-1:0] written;
   logic [Lines-1:0] lost;
   logic [Lines-1:0] installed;
-  logic [Lines-1:0][1:0] written_way;
 
   always_comb begin
     drain_taken = '0;
     amo_taken   = '0;
     lost        = '0;
     installed   = '0;
-    written_way = '0;
     for (int l = 0; l < Lines; l++) begin
       for (int b = 0; b < BANKS; b++) begin
         if (drain_i.word[b].valid && drain_accept[b] && is_line(drain_i.word[b].line, l[0])) begin
           drain_taken[l] = 1'b1;
-          written_way[l] = 2'(drain_i.word[b].way);
         end
       end
       if (amo_wr_i.valid && amo_wr_ready && is_line(amo_wr_i.line, l[0])) begin
-        amo_taken[l]   = 1'b1;
-        written_way[l] = 2'(amo_wr_i.way);
+        amo_taken[l] = 1'b1;
       end
       for (int p = 0; p < LOAD_PIPES; p++) begin
         if (line_lost[p].valid && is_line(line_lost[p].line, l[0])) lost[l] = 1'b1;
@@ -542,8 +538,7 @@ module formal_cache_own
     end
   end
 
-  // Hold a refused request, a refused atomic write and the mode
-  logic                          held_q;
+  // Hold a refused request and a refused atomic write
   coh_req_t    [COH_CLIENTS-1:0] req_q;
   logic        [COH_CLIENTS-1:0] req_valid_q;
   logic        [COH_CLIENTS-1:0] req_ready_q;
