@@ -2557,7 +2557,7 @@ buffer and data cache tasks.
        filled, and the line was not lost since.
      - ``smtbmc bitwuzla``
      - 12 steps
-     - no counterexample, 99 s
+     - no counterexample, 106 s
    * - ``cache_own_prove``
      - ``sfl_dcache`` at 4 ways, two lines of one set, the data macros cut
        out
@@ -2614,7 +2614,7 @@ buffer and data cache tasks.
      - 12 steps, 10 for the data cache, 13 for the store buffer, 14 for the
        atomics unit, 16 for the configuration and 20 for the SQ
      - reached, 7 to 84 s, 60 s of processor time for the data cache and
-       49 s for the store buffer (see below)
+       49 s for the store buffer
 
 The times of the SQ, FIFO, arbiter, age and bit-pick proofs are wall-clock
 seconds of one ``make formal BUILD=<folder> -j2`` run, which took 286
@@ -2627,8 +2627,8 @@ configuration, store buffer and atomics proofs come from a later
 ``sb_drain_prove``, still in the list then, ran into its 900-second limit.
 The times of ``sb_drain_prove`` and the data cache tasks are processor
 seconds of single runs on the eight-core machine at a load of 20 to 30,
-where each run got a fifth to a half of a core (``cache_own_prove`` took 57
-seconds of processor time in 348 seconds).
+where each run got a fifth to a half of a core (``sb_drain_prove`` took 106
+seconds of processor time in 323 seconds, ``cache_own_prove`` 57 in 348).
 
 The harnesses leave these cases out:
 
@@ -2675,10 +2675,9 @@ The harnesses leave these cases out:
   proof takes 12 steps (0 to 11), which hold the first finished entry and
   every case of the order properties, and the cover task takes 13. A
   13-step proof ran into a 1,500-second limit on the loaded machine in its
-  last step. The cover times come from a run with ``smtbmc boolector`` at
-  24 steps, before the cover of a buffer drained after one line was added
-  and the engine changed to bitwuzla. The cover task in its present form
-  has not been run to its end. The harness numbers its commits with 4 bits, which is more
+  last step. A buffer drained after writes to one line is reached in step
+  11. The cover task uses boolector, which reached the covers in 49 seconds
+  of processor time at 24 steps, against 383 seconds for bitwuzla at 13. The harness numbers its commits with 4 bits, which is more
   than 13 steps can use. ``formal_sva`` runs the same harness at the
   build's 16 entries, where its seed-1 run wrote watched bytes 255 times
   and checked 37 drained runs. The harness takes no CBO, fill error or
