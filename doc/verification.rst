@@ -2614,7 +2614,7 @@ buffer and data cache tasks.
      - 12 steps, 10 for the data cache, 13 for the store buffer, 14 for the
        atomics unit, 16 for the configuration and 20 for the SQ
      - reached, 7 to 84 s, 60 s of processor time for the data cache and
-       49 s for the store buffer
+       56 s for the store buffer
 
 The times of the SQ, FIFO, arbiter, age and bit-pick proofs are wall-clock
 seconds of one ``make formal BUILD=<folder> -j2`` run, which took 286
@@ -2676,8 +2676,8 @@ The harnesses leave these cases out:
   every case of the order properties, and the cover task takes 13. A
   13-step proof ran into a 1,500-second limit on the loaded machine in its
   last step. A buffer drained after writes to one line is reached in step
-  11. The cover task uses boolector, which reached the covers in 49 seconds
-  of processor time at 24 steps, against 383 seconds for bitwuzla at 13. The harness numbers its commits with 4 bits, which is more
+  11. The cover task uses boolector, which reached every cover in 56
+  seconds of processor time, against 383 seconds for bitwuzla. The harness numbers its commits with 4 bits, which is more
   than 13 steps can use. ``formal_sva`` runs the same harness at the
   build's 16 entries, where its seed-1 run wrote watched bytes 255 times
   and checked 37 drained runs. The harness takes no CBO, fill error or

@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 13
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc boolector
 
 [script]
 # Prove at 2 entries, which reach a second write of one byte and both lines
