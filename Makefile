@@ -21,7 +21,8 @@ MACRO_SIM_LIST := rtl/common/macros/macros_sim.f
 BUILD_LISTS := $(sort $(wildcard rtl/builds/*.f))
 UNIT_LISTS := $(sort $(wildcard rtl/*/sfl_*.f))
 COMMON_TOPS := $(sort $(basename $(notdir $(wildcard rtl/common/sfl_*.sv))))
-ELAB_LISTS := rtl/builds/default.f rtl/builds/min.f
+# Elaborate every build that lint reads
+ELAB_LISTS = $(LINT_BUILD_LISTS)
 WAIVERS := lint/verilator_waivers.vlt
 
 # Verilator flags
@@ -61,7 +62,7 @@ help:
 	@echo "Targets:"
 	@echo "  lint     Verilator -Wall and slang on every build and unit file list"
 	@echo "  test     every test in dv/tests.mk (ONLY=<names> runs a subset)"
-	@echo "  elab     Yosys elaboration of the default and min builds with structural checks"
+	@echo "  elab     Yosys elaboration of every build in rtl/builds with structural checks"
 	@echo "  model    protocol models (mk/model.mk)"
 	@echo "  synth    synthesis and timing of the default build (SYNTH_TOP=<unit> for one unit)"
 	@echo "  programs RV64 programs and their memory traces (mk/programs.mk)"
@@ -223,15 +224,17 @@ endif
 MODEL_BENCHES := dv/tests/lsu dv/tests/lsu4 dv/tests/lsu_min
 MODEL_LIST := dv/tests/model/model.f
 MODEL_PARAMS := LQ_DEPTH SQ_DEPTH MSHR_COUNT NUM_WAYS
+MODEL_DEFINES := SFL_SB_DEPTH SFL_DTLB_ENTRIES
 MODEL_FLAGS := --cc --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
                --output-split-cfuncs 2000 -CFLAGS -DVL_TIME_CONTEXT --lib-create sfl_lsu_model $(WAIVERS)
 MODEL_FILES := sfl_lsu_model.o V$(TOP)__ALL.a
 empty :=
 space := $(empty) $(empty)
-model_flags = $(sort $(shell grep -hoE '^-G($(subst $(space),|,$(MODEL_PARAMS)))=[0-9]+' $(1)/tb.f 2>/dev/null) \
-                $(filter $(foreach p,$(MODEL_PARAMS),-G$(p)=%),$(2)))
+model_flags = $(sort $(shell grep -hoE '^(-G($(subst $(space),|,$(MODEL_PARAMS)))|\+define\+($(subst $(space),|,$(MODEL_DEFINES))))=[0-9]+' \
+                $(1)/tb.f 2>/dev/null) \
+                $(filter $(foreach p,$(MODEL_PARAMS),-G$(p)=%) $(foreach d,$(MODEL_DEFINES),+define+$(d)=%),$(2)))
 model_coverage = $(if $(filter $(1),$(COV_MODEL_BENCHES)),_cov)
-model_key = lsu_model$(subst $(space),,$(subst =,,$(subst -G,_,$(call model_flags,$(1),$(2)))))$(call model_coverage,$(1))
+model_key = lsu_model$(subst $(space),,$(subst =,,$(subst +define+SFL_,_,$(subst -G,_,$(call model_flags,$(1),$(2))))))$(call model_coverage,$(1))
 bench_model = $(if $(filter $(1),$(MODEL_BENCHES)),$(call model_key,$(1),$(2)))
 
 # The benches reach the library through a shell with the port list of the top
@@ -242,8 +245,8 @@ $(LIB_SHELL): rtl/top/$(TOP).sv dv/tests/model/shell.awk
 	@awk -f dv/tests/model/shell.awk rtl/top/$(TOP).sv > $@.tmp
 	@mv $@.tmp $@
 
-# One LSU library per parameter set, taken from the -G lines of the bench and
-# the test. A library with coverage also carries the bound cover points.
+# One LSU library per parameter set, taken from the -G and +define lines of the
+# bench and the test. A library with coverage also carries the bound cover points.
 # Verilator draws the wrapper hash at random on every run, so with
 # BENCH_OBJECTS set the library takes the hash of the main build's library,
 # whose wrapper the copied bench was compiled against.
