@@ -1,0 +1,2 @@
+-F ../sfl_lsu.f
++define+SFL_DTLB_ENTRIES=16
