@@ -1,0 +1,2 @@
+-F ../sfl_lsu.f
++define+SFL_SB_DEPTH=4
