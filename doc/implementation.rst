@@ -499,15 +499,29 @@ needs as much hold delay as the whole clock tree. In the first attempt at
 ``sfl_agu`` the hold repair at CTS found 684 such endpoints, down to -147
 ps, and stopped at its buffer limit after 1,318 buffers.
 
-Unit sizes and order
-~~~~~~~~~~~~~~~~~~~~
+Unit sizes
+~~~~~~~~~~
 
-The units are laid out smallest first. The sizes below come from unit runs of
+The sizes below come from unit runs of
 ``make synth SYNTH_TOP=<unit> SYNTH_BUILD=<build>`` on the RTL of this
 release. The LQ, SQ, MSHRs and cache are taken at the smallest sizes that
-the builds in ``rtl/builds`` support. The store buffer depth (16) and the
-DTLB size (48 entries) are package constants with no build list, so those
-two units can only be laid out at full size.
+the builds in ``rtl/builds`` support.
+
+The store buffer and the DTLB are still too large at their only supported
+sizes, so two build lists shrink them for layout alone. ``sb4.f`` sets
+``SFL_SB_DEPTH=4`` (16 entries in every other build) and ``dtlb16.f`` sets
+``SFL_DTLB_ENTRIES=16`` (48). These sizes are package constants rather than
+parameters of the top, so the lists set them as defines that ``sfl_pkg``
+reads. The store buffer depth must be a power of two, because its pointers
+wrap on their top bit. A depth of 8 was not synthesized. Between the runs at
+4 and 16 entries (37,370 and 159,459 cells) it would have about 77,000 cells,
+more than routes here. The ``sb4`` and ``dtlb16`` runs were made on tree
+``862ac12`` with the two lists added. Lint and elaboration read both
+lists like every other build, and the random tests ``lsu_sb4_random`` and
+``lsu_dtlb16_random`` run ``lsu_random`` at each size on the one-LSU bench
+(``make test SLOW=1``, or ``ONLY`` with their names). They are not part of
+CI. Both pass on seed 1. Verilator lint fails on ``sb4``, because two store
+buffer constants do not follow the depth (listed among the known issues).
 
 .. list-table:: Unit runs of ``make synth`` for layout
    :header-rows: 1
@@ -537,11 +551,21 @@ two units can only be laid out at full size.
      - 27,827
      - 3
      - +303 ps
+   * - ``sfl_sb``
+     - ``sb4``
+     - 37,370
+     - 0
+     - +770 ps
    * - ``sfl_sq``
      - ``sq12``
      - 41,396
      - 0
      - +371 ps
+   * - ``sfl_dtlb``
+     - ``dtlb16``
+     - 45,381
+     - 0
+     - +251 ps
    * - ``sfl_mshr``
      - ``mshr4``
      - 50,747
@@ -612,8 +636,13 @@ Each of the three runs passes ``scripts/pnr_check.sh``. The tree
 ``sfl_amo`` layout is of the atomics unit without its LR line lock and
 forced snoop terms. The first attempt at ``sfl_agu`` stopped in CTS at the
 hold repair's buffer limit (see above). An earlier ``sfl_cfg`` run, with the
-ports timed from the clock source (tree ``600281b``), also passed. A layout
-of ``sfl_mdp`` was started and had not finished when these results were
+ports timed from the clock source (tree ``600281b``), also passed.
+
+The layout of ``sfl_mdp`` (``make pnr PNR_TOP=sfl_mdp``, tree ``862ac12``)
+took 20 minutes from synthesis to the end of clock tree synthesis. After
+global routing the flow's estimate gave +50.6 ps of setup slack at WC.
+Detailed routing had about 4,000 violations left in its second iteration
+after 80 minutes, and the run had not finished when these results were
 written. The other units have not been laid out.
 
 Gate-level checks

@@ -112,7 +112,7 @@ make lint test elab coverage formal mutants
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build in rtl/builds and on each unit |
 | `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds, including the four-LSU tests (multi-hart, litmus, DR-01, SR-4) |
-| `make elab` | Yosys (read_slang) on the default and smallest builds, failing on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys (read_slang) on every build in rtl/builds, failing on latches, loops, undriven or multiply driven nets |
 | `make coverage` | line, branch and cover-point coverage of rtl/ over 115 top-level tests on the one-LSU and four-LSU benches, reusing the runs of `make test`, failing below 90% or on an unlisted cover point miss |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply (also with the way mask changing), the SQ to store buffer hand-off, atomics ownership, the bit picks, and the store buffer drain cover |
 | `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units.txt |
@@ -133,7 +133,10 @@ build folder. A mutant run verilates only its own LSU library and relinks the
 compiled bench of the main build with it. Every C++ compile goes through
 ccache when it is installed. Use `make -j N` to bound all jobs.
 The builds in rtl/builds cover LQ 16 and 64, SQ 12 and 48, MSHR 4 and 12,
-4 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4 ways).
+4 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4 ways). Two
+more exist for layout only: sb4 has a 4-entry store buffer and dtlb16 a
+16-entry DTLB. CI lints and elaborates them, and the random tests
+lsu_sb4_random and lsu_dtlb16_random run at those sizes with `SLOW=1`.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Rumur
 (Debian package rumur) for `make model`, the OpenROAD flow scripts for
@@ -215,13 +218,21 @@ Not built or not run:
   forced snoop on a third store buffer line.
 - Only the configuration controller, the atomics unit and the AGU have been
   laid out to the end (`make pnr`), from a tree before the snoop hold budget.
-  The other units are not laid out. The store buffer (about
-  160,000 cells in its unit run) and the DTLB (about 78,000) have no build
-  list that shrinks them, because their sizes are package constants. In
-  their unit runs the cache at 4 ways (-495 ps) and the DTLB (-42 ps) miss
-  setup at their ports, and the MSHRs at 4 entries keep only +3.5 ps. The
-  layout writes no GDS, so only the router's DRC count is checked, and one
-  flop's clock latency stands in for every neighbouring block.
+  The layout of `sfl_mdp` (tree 862ac12) had not finished detailed routing
+  after 80 minutes. The SQ, MSHRs, cache, LQ, DTLB and store buffer are not
+  laid out. The store buffer and the DTLB can only be laid out at sizes that
+  no supported build uses (the sb4 and dtlb16 lists, 37,370 and 45,381 cells
+  in their unit runs). In their unit runs the cache at 4 ways (-495 ps) and
+  the DTLB at 48 entries (-42 ps) miss setup at their ports, and the MSHRs
+  at 4 entries keep only +3.5 ps. The layout writes no GDS, so only the
+  router's DRC count is checked, and one flop's clock latency stands in for
+  every neighbouring block.
+- `make lint` fails on the sb4 build (Verilator, UNSIGNED in
+  rtl/sb/sfl_sb.sv). With 4 entries the slot index has 2 bits, so
+  `sb_idx_t'(AskWindow)` is 0 and under TSO only the oldest entry asks
+  again for a lost line. HighWater (12) likewise wraps to 4 in the 3-bit
+  count, so the drain turns urgent only when the buffer is full. Both
+  constants need to follow the depth. lsu_sb4_random passes on seed 1.
 - The gate-level checks run on the `sfl_cfg` netlist only, because the
   whole LSU's netlist is too large to simulate here. The reset check holds
   the valid and request inputs idle and drives X only on the data inputs.
