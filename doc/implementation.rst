@@ -641,9 +641,9 @@ ports timed from the clock source (tree ``600281b``), also passed.
 The layout of ``sfl_mdp`` (``make pnr PNR_TOP=sfl_mdp``, tree ``862ac12``)
 took 20 minutes from synthesis to the end of clock tree synthesis. After
 global routing the flow's estimate gave +50.6 ps of setup slack at WC.
-Detailed routing had about 4,000 violations left in its second iteration
-after 80 minutes, and the run had not finished when these results were
-written. The other units have not been laid out.
+Detailed routing left 10,955 violations after its first iteration and 1,952
+after its second, 90 minutes after it started, and the run had not finished
+when these results were written. The other units have not been laid out.
 
 Gate-level checks
 -----------------

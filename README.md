@@ -219,7 +219,7 @@ Not built or not run:
 - Only the configuration controller, the atomics unit and the AGU have been
   laid out to the end (`make pnr`), from a tree before the snoop hold budget.
   The layout of `sfl_mdp` (tree 862ac12) had not finished detailed routing
-  after 80 minutes. The SQ, MSHRs, cache, LQ, DTLB and store buffer are not
+  after two hours (1,952 violations left after its second iteration). The SQ, MSHRs, cache, LQ, DTLB and store buffer are not
   laid out. The store buffer and the DTLB can only be laid out at sizes that
   no supported build uses (the sb4 and dtlb16 lists, 37,370 and 45,381 cells
   in their unit runs). In their unit runs the cache at 4 ways (-495 ps) and
