@@ -549,3 +549,122 @@ lands. The status column is updated whenever the test suite runs.
        outside the worked count, with two cycles of room under 40.
      - ``a_snoop_bound`` in every test
      - open, listed in the README's known issues
+   * - HB-9
+     - Review of the revised hold budget. Snoop A to line X is held through
+       its budget, so its last lookup that a hold may send back is in cycle
+       23 and its forced lookup in cycle 26, as in the worst-case table.
+       Under TSO, store buffer entry E1 of X holds seven single-byte stores
+       in seven doublewords and waits behind an older entry of another line.
+       No rule keeps E1 from writing its first word after the budget is
+       spent, and it does so in cycle 25. The forced lookup in cycle 26
+       (*L*) meets E1 open with six partial words left. The merge stage
+       takes one a cycle and the lookup blocks the set in cycle 26, so the
+       last merge write is in cycle 33, *E* is 34, the repeat is in cycle
+       36, and the data beats are in cycles 42 and 43. The answer time is 43.
+       Fill beats that take the macros of the words left add one cycle each,
+       and with 12 MSHRs the L2 may send 24 beats back to back. HB-8 left
+       these cycles outside the count, and the two spare cycles under 40
+       cover neither case.
+     - high
+     - Proposed for the specification. From the cycle before a snoop's
+       budget is spent until its lookup is served, the data cache accepts no
+       first word of an entry of that snoop's line, so an entry met by a
+       forced lookup began while the snoop was held on its line and had
+       priority over loads from its first word. While a forced lookup waits
+       for a write under way, the words left of that write take their macros
+       ahead of fill beats. The table then charges the longest write (eight
+       partial words through the merge stage, and the two lookups of the set
+       that block it) instead of *L* + 3. With a budget of 23 cycles (spent
+       when *c* plus 6 per other snoop reaches 22) that write begins by
+       cycle 20, its last merge write is in cycle 30, the repeat is in cycle
+       33 and the last beat in cycle 40.
+     - ``snoop_late_entry`` (a late entry of eight partial words, and a fill
+       burst into its macros), ``a_snoop_bound`` in every test
+     - open; ``snoop_late_entry`` not yet run
+   * - HB-10
+     - Review of the revised hold budget. Snoop A alone is sent back by the
+       reservation at its lookup in cycle 21 and is away from the port in
+       cycles 21 and 22. The port takes the SC of the reserved line in cycle
+       21, which is before ``snoop_urgent`` rises in cycle 22. The SC's
+       lookup in cycle 22 starts the lock, its rows are read in cycles 23 and
+       24, and its answer is in cycle 26. A's forced lookup is taken in cycle
+       23 and meets the lock in cycle 24, so *L* is 24 and *E* is 29, that
+       is *L* + 5. The Line lock text says that a snoop meets the lock no
+       earlier than the read's answer, and the table of word writes gives
+       *E* at most *L* + 3. Both are false here. The repeat is still in cycle
+       31 and the answer time 38. When the budget is spent by a snoop
+       accepted in cycle *c*, the atomics request can be taken in cycle
+       *c* - 1 and *E* is *L* + 6.
+     - low
+     - Proposed for the specification. Bound the AMO and SC row by the cycle
+       *c* in which the budget is spent. The atomics request was taken by
+       cycle *c* - 2, or by *c* - 1 when a snoop accepted in cycle *c* spent
+       the budget (only for *c* up to 22), so *E* is at most *c* + 6, or
+       *c* + 7, and never past cycle 29. Replace the sentence in Line lock
+       to match.
+     - ``amo_snoop_lock``, ``a_snoop_bound`` in every test
+     - open
+   * - HB-11
+     - Review of the revised hold budget. An AMO at the SQ head targets line
+       X, which the L1 holds in S. The Line lock text starts the lock at the
+       port's lookup of the op's line and ends it when the word is written,
+       and the atomics unit sets the lock when the port takes
+       ``COH_ATOMIC``. Neither says that a lookup that finds S or I sets no
+       lock, so as written X is locked while the AMO's Upgrade is
+       outstanding. The L2 then sends SnpToInvalid of X for another hart's
+       ReadUnique and answers the Upgrade only after that snoop's response.
+       The lock sends the snoop back, its forced lookup waits for the AMO's
+       write, the write waits for the Upgrade, and ``snoop_urgent`` also
+       blocks the AMO's second lookup. The snoop and the hart hang. The same
+       holds for an LR, whose lock runs to its execute cycle. This also
+       contradicts the outcome given for SnpToInvalid to an S line with an
+       Upgrade outstanding.
+     - medium
+     - Proposed for the specification. A ``COH_ATOMIC`` lookup that finds the
+       line in S or I sets no lock. The lock of an AMO, LR or SC starts at
+       the lookup that finds the line in E or M, which is the read.
+     - ``amo_snoop_upgrade`` (a SnpToInvalid of the line while an AMO and
+       while an LR wait for their Upgrade)
+     - open; not yet run
+   * - HB-12
+     - Review of the revised hold budget. SnpToInvalid of X is accepted in
+       cycle 0 and ``rst_ni`` is low in cycles 5 to 7. The reset empties the
+       snoop slots, so no response for that snoop ever leaves the L1, while
+       the specification requires an answer within 40 cycles and asks the L2
+       only to treat the L1 as holding no line. An L2 built to those rules
+       waits for the response and keeps counting the snoop among its four.
+     - medium
+     - Proposed for the specification. A reset discards every accepted snoop
+       without a response. The L2 must count each snoop outstanding to the
+       L1 at its reset as answered I without data.
+     - ``reset_mid_snoop`` (reset with four snoops held, one of them forced,
+       and a snoop in the first cycle in which ``l2_snp_ready_o`` is high)
+     - open; not yet run
+   * - DA-1
+     - Review of the drain accept rule (no line state lookup, and every drain
+       word of the set refused in the ``line_lost`` cycle). These cases were
+       worked through the drain table: SnpToInvalid and SnpToShared of a line
+       whose entry is offered, with and without ``forced``; a victim
+       ``COH_EVICT``; a way flush, including a flush lookup that overlaps the
+       second row of an earlier line; a CBO eviction; two losses in
+       consecutive cycles in one set and in two sets; an ownership check of
+       the line looked up in cycle *L* - 1, so that the entry becomes owned
+       at the end of *L* and loses the line at the end of *L* + 1; a line
+       lost and owned again, which takes an L2 round trip and never ends
+       before *L* + 2; TSO ranks, where a refused rank 0 stops the later
+       ranks; and RVWMO entries of one epoch, where entries of other sets
+       are still accepted and the wait vector keeps one line in order. The
+       buffer learns of the loss in *L* + 1 and clears the owned bit at its
+       end. The offer presented in *L* + 2 is chosen in *L* + 1 with the bit
+       still set, and it is dropped whole at presentation, as are refused
+       words presented again, so *L* + 1 is the only cycle after the loss in
+       which a lost line is offered. The extra refusal of other lines of the
+       set costs a write under way one cycle per loss in its set, and while
+       a snoop waits only other snoops can cause one, within the 6 cycles
+       charged for each. No case failed.
+     - none
+     - None needed. The claim holds only because the drop is taken at
+       presentation from the owned bits of that cycle, not at the choice.
+     - ``a_accept_owned_line``, ``a_no_accept_of_lost_line`` and
+       ``a_no_loss_at_accept`` in every test; not run for this review
+     - no fault found
