@@ -560,7 +560,8 @@ lands. The status column is updated whenever the test suite runs.
        (*L*) meets E1 open with six partial words left. The merge stage
        takes one a cycle and the lookup blocks the set in cycle 26, so the
        last merge write is in cycle 33, *E* is 34, the repeat is in cycle
-       36, and the data beats are in cycles 42 and 43. The answer time is 43.
+       36, and the data beats are in cycles 42 and 43. The answer time is 43,
+       or 42 if a lookup that is sent back does not block the set.
        Fill beats that take the macros of the words left add one cycle each,
        and with 12 MSHRs the L2 may send 24 beats back to back. HB-8 left
        these cycles outside the count, and the two spare cycles under 40
