@@ -624,9 +624,11 @@ lands. The status column is updated whenever the test suite runs.
      - Proposed for the specification. A ``COH_ATOMIC`` lookup that finds the
        line in S or I sets no lock. The lock of an AMO, LR or SC starts at
        the lookup that finds the line in E or M, which is the read.
-     - ``amo_snoop_upgrade`` (a SnpToInvalid of the line while an AMO and
-       while an LR wait for their Upgrade)
-     - open; not yet run
+     - none yet; ``amo_snoop_lock`` and ``mh_atomics`` pass with the
+       released lock
+     - specification fixed (Line lock: a read that does not find E or M ends
+       the lock in its answer cycle). The atomics unit already clears its
+       lock in that cycle. No directed test of a snoop during the Upgrade
    * - HB-12
      - Review of the revised hold budget. SnpToInvalid of X is accepted in
        cycle 0 and ``rst_ni`` is low in cycles 5 to 7. The reset empties the
@@ -638,9 +640,11 @@ lands. The status column is updated whenever the test suite runs.
      - Proposed for the specification. A reset discards every accepted snoop
        without a response. The L2 must count each snoop outstanding to the
        L1 at its reset as answered I without data.
-     - ``reset_mid_snoop`` (reset with four snoops held, one of them forced,
-       and a snoop in the first cycle in which ``l2_snp_ready_o`` is high)
-     - open; not yet run
+     - none yet; the testbench's L2 model drops the open snoops of a hart at
+       its reset
+     - specification fixed (Reset: accepted snoops are discarded, and the L2
+       counts them as answered I without data). No directed test of a reset
+       with snoops held
    * - DA-1
      - Review of the drain accept rule (no line state lookup, and every drain
        word of the set refused in the ``line_lost`` cycle). These cases were

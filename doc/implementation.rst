@@ -678,8 +678,11 @@ more than routes here. The ``sb4`` and ``dtlb16`` runs were made on tree
 lists like every other build, and the random tests ``lsu_sb4_random`` and
 ``lsu_dtlb16_random`` run ``lsu_random`` at each size on the one-LSU bench
 (``make test SLOW=1``, or ``ONLY`` with their names). They are not part of
-CI. Both pass on seed 1. Verilator lint fails on ``sb4``, because two store
-buffer constants do not follow the depth (listed among the known issues).
+CI. Both pass on seed 1. The store buffer's high-water mark and its TSO ask
+window follow the depth (a quarter of the entries below full, and a quarter
+of the entries), so at 4 entries the drain turns urgent at 3 entries and
+only the oldest entry asks again for a lost line. The ``sb4`` cell count
+above was taken before that change.
 
 .. list-table:: Unit runs of ``make synth`` for layout
    :header-rows: 1

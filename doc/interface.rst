@@ -1297,7 +1297,10 @@ SC holds the line, at most 12 cycles within a snoop's hold budget. A forced
 snoop waits only for a word write under way, which is written 2 cycles after
 the read's answer (see Snoop answer time). An LR holds its line in the same way
 from its read until its reservation is set. The read is the coherence port's
-lookup of the op's line, and the lock starts in that cycle. A snoop, eviction
+lookup of the op's line, and the lock starts in that cycle. A read that does
+not find the line in E or M ends the lock in the cycle of its answer, and the
+op asks for ownership through an MSHR and reads the line again, so no lock is
+held while an Upgrade or ReadUnique is outstanding. A snoop, eviction
 or way flush of the held line is retried at the coherence port and served
 after the write. No request from another client changes the line in between,
 so the read and the write are atomic. A snoop can meet the lock no earlier
@@ -1697,7 +1700,8 @@ and sets the active and shadow configuration to the reset values above. While
 valid output is high. From the second cycle after reset the LSU accepts
 transfers, and the first load sees an empty cache and misses. The reset does
 not rely on RAM contents. The L2 must treat the L1 as holding no line after
-a reset.
+a reset. Snoops that the L1 accepted before the reset are discarded without a
+response, and the L2 must count each of them as answered I without data.
 
 Load ordering
 -------------

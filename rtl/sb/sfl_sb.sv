@@ -37,8 +37,10 @@ module sfl_sb
   `include "sfl_assert.svh"
 
   localparam int unsigned STORE_PIPE = LOAD_PIPES;
-  localparam int unsigned HighWater = 12;
-  localparam int unsigned AskWindow = 4;
+  // Scale the high-water mark (12) and the TSO ask window (4) with the
+  // depth, so that a reduced build keeps their share of the entries
+  localparam int unsigned HighWater = SB_DEPTH - SB_DEPTH / 4;
+  localparam int unsigned AskWindow = SB_DEPTH / 4;
   localparam int unsigned StarveLimit = 4;
   localparam int unsigned StarveW = $clog2(StarveLimit + 1);
 

@@ -221,12 +221,6 @@ Not built or not run:
   at 4 entries keep only +3.5 ps. The layout writes no GDS, so only the
   router's DRC count is checked, and one flop's clock latency stands in for
   every neighbouring block.
-- `make lint` fails on the sb4 build (Verilator, UNSIGNED in
-  rtl/sb/sfl_sb.sv). With 4 entries the slot index has 2 bits, so
-  `sb_idx_t'(AskWindow)` is 0 and under TSO only the oldest entry asks
-  again for a lost line. HighWater (12) likewise wraps to 4 in the 3-bit
-  count, so the drain turns urgent only when the buffer is full. Both
-  constants need to follow the depth. lsu_sb4_random passes on seed 1.
 - The gate-level checks run on the `sfl_cfg` netlist only, because the
   whole LSU's netlist is too large to simulate here. The reset check holds
   the valid and request inputs idle and drives X only on the data inputs.
