@@ -22,7 +22,10 @@ module formal_snoop_mshr
   input mesi_e             port_state_i,
   input logic        [1:0] port_line_i,
   input way_t              port_way_i,
-  input logic              line_fill_i
+  input logic              line_fill_i,
+  input logic        [1:0] write_start_i,
+  input logic        [1:0] write_line_i,
+  input logic        [2:0] write_end_i
 );
 
   localparam int unsigned Lines = 4;
@@ -63,6 +66,8 @@ module formal_snoop_mshr
   logic                                 snoop_req_valid;
   logic                                 snoop_req_ready;
   coh_req_t                             snoop_req;
+  logic                                 snoop_urgent;
+  line_event_t   [     WRITE_KINDS-1:0] writing;
   logic                                 victim_req_valid;
   logic                                 victim_req_ready;
   coh_req_t                             victim_req;
@@ -115,6 +120,8 @@ module formal_snoop_mshr
     .snoop_req_valid_o (snoop_req_valid),
     .snoop_req_ready_i (snoop_req_ready),
     .snoop_req_o       (snoop_req),
+    .snoop_urgent_o    (snoop_urgent),
+    .writing_i         (writing),
     .victim_req_valid_o(victim_req_valid),
     .victim_req_ready_i(victim_req_ready),
     .victim_req_o      (victim_req),
@@ -181,31 +188,81 @@ module formal_snoop_mshr
   // Take one request a cycle, the snoop client first (Data cache and
   // coherence port). A line that returns data holds the read stage, so the
   // port takes nothing in the next three cycles, which is the 4-cycle share
-  // that Snoop answer time charges for each snoop.
+  // that Snoop answer time charges for each snoop. While snoop_urgent is high
+  // only the snoop client and store buffer ownership checks are taken (Snoop
+  // answer time).
   logic [1:0] port_block_q;
   logic       port_free;
   logic       take_snoop;
   logic       take_victim;
   logic       take_other;
   logic       port_take;
+  logic       other_atomic;
+  logic       other_allowed;
+  logic       store_writing;
 
   assign port_free = (port_block_q == '0);
+  assign other_atomic = !(port_other_client_i inside {COH_CLIENT_SB, COH_CLIENT_FLUSH});
+
+  // Hold atomics back until the store buffer is empty (Atomics and
+  // cache-block operations)
+  assign other_allowed = (port_other_client_i == COH_CLIENT_SB) ||
+                         (!snoop_urgent && !(other_atomic && store_writing));
   assign take_snoop = port_free && snoop_req_valid;
-  assign take_victim = port_free && !snoop_req_valid && victim_req_valid;
-  assign take_other       = OTHER_CLIENTS && port_free && !snoop_req_valid && !victim_req_valid &&
-                            port_other_i;
+  assign take_victim = port_free && !snoop_req_valid && victim_req_valid && !snoop_urgent;
+  assign take_other = OTHER_CLIENTS && port_free && !snoop_req_valid &&
+                      !(victim_req_valid && !snoop_urgent) && port_other_i && other_allowed;
   assign port_take = take_snoop || take_victim || take_other;
   assign snoop_req_ready = take_snoop;
   assign victim_req_ready = take_victim;
 
-  // Send forced lookups of a line back at most once while snoops of the line
-  // are outstanding, because only a word write under way can refuse one, and
-  // that write ends before the repeat (Snoop answer time). A write cannot
-  // start again on a line that a served snoop has taken or left shared.
+  // Word writes under way
+  localparam int unsigned WriteEntry = 0;
+  localparam int unsigned WriteMerge = 1;
+  localparam int unsigned WriteAtomic = 2;
+  localparam int unsigned LeftW = 3;
+
+  logic [WRITE_KINDS-1:0]            write_valid_q;
+  logic [WRITE_KINDS-1:0][      1:0] write_line_q;
+  logic [WRITE_KINDS-1:0][LeftW-1:0] write_left_q;
+  logic [WRITE_KINDS-1:0]            write_ending;
+  logic [      Lines-1:0]            line_writing;
+  logic [      Lines-1:0]            line_writing_next;
+
+  assign store_writing = write_valid_q[WriteEntry] || write_valid_q[WriteMerge];
+
+  // End a store write when told, or when its deadline runs out. An AMO ends
+  // on its own count, and an LR one cycle earlier (Snoop answer time).
+  always_comb begin
+    for (int k = 0; k < WRITE_KINDS; k++) begin
+      if (k == WriteAtomic) begin
+        write_ending[k] = (write_left_q[k] == LeftW'(1)) ||
+                          (write_end_i[k] && (write_left_q[k] == LeftW'(2)));
+      end else begin
+        write_ending[k] = write_end_i[k] || (write_left_q[k] == LeftW'(1));
+      end
+    end
+  end
+
+  always_comb begin
+    line_writing      = '0;
+    line_writing_next = '0;
+    for (int k = 0; k < WRITE_KINDS; k++) begin
+      writing[k].valid = write_valid_q[k];
+      writing[k].line  = line_of(write_line_q[k]);
+      if (write_valid_q[k]) line_writing[write_line_q[k]] = 1'b1;
+      if (write_valid_q[k] && !write_ending[k]) line_writing_next[write_line_q[k]] = 1'b1;
+    end
+  end
+
+  // Send a forced lookup back only while a word write of its line is still
+  // under way in the lookup cycle, and at most once while snoops of the line
+  // are outstanding (Snoop answer time)
   logic [Lines-1:0] forced_refused_q;
+  logic [Lines-1:0] write_blocked_q;
   logic [Lines-1:0] line_pending;
   logic [      1:0] snoop_pick;
-  logic             forced_repeat;
+  logic             forced_refuse;
 
   always_comb begin
     line_pending = '0;
@@ -215,7 +272,7 @@ module formal_snoop_mshr
   end
 
   assign snoop_pick    = pick_of(snoop_req.line);
-  assign forced_repeat = snoop_req.forced && forced_refused_q[snoop_pick];
+  assign forced_refuse = line_writing_next[snoop_pick] && !forced_refused_q[snoop_pick];
 
   // Answers carry no line data, because the snoop answer time does not
   // depend on it
@@ -245,10 +302,13 @@ module formal_snoop_mshr
   answer_t answer;
   logic    answer_data;
   logic    present;
+  logic    owned;
 
   assign present = port_hit_i && (port_state_i != MESI_I) && !(take_snoop && snoop_gone);
+  assign owned   = present && (port_state_i inside {MESI_E, MESI_M});
 
-  // Build the answer, sending back only a present line
+  // Build the answer, sending back only a present line. A store write under
+  // way refuses every snoop of its line that is not forced (Holds).
   always_comb begin
     answer       = '0;
     answer.hit   = present;
@@ -258,8 +318,9 @@ module formal_snoop_mshr
     answer_data  = 1'b0;
     if (take_snoop) begin
       answer.client = COH_CLIENT_SNOOP;
-      answer.line = snoop_req.line;
-      answer.retry = port_retry_i && present && !forced_repeat;
+      answer.line   = snoop_req.line;
+      if (snoop_req.forced) answer.retry = present && forced_refuse;
+      else answer.retry = present && (port_retry_i || line_writing[snoop_pick]);
       answer_data   = !answer.retry && present &&
                       ((snoop_state == MESI_M) ||
                        (snoop_state == MESI_E && snoop_req.op == COH_SNOOP_INVALID));
@@ -267,12 +328,44 @@ module formal_snoop_mshr
       answer.client = COH_CLIENT_VICTIM;
       answer.line   = victim_req.line;
     end else if (take_other) begin
-      answer.client = (port_other_client_i inside {COH_CLIENT_SB, COH_CLIENT_FLUSH}) ?
-                      port_other_client_i : COH_CLIENT_AMO;
-      answer.retry = port_retry_i && present;
-      answer_data = !answer.retry && present;
+      answer.client = other_atomic ? COH_CLIENT_AMO : port_other_client_i;
+      if (port_other_client_i != COH_CLIENT_SB) begin
+        answer.retry = present && (port_retry_i || line_writing[port_line_i]);
+        answer_data  = !answer.retry && present;
+      end
     end
   end
+
+  // Lock the line of an AMO, LR or SC from its read, which is the lookup
+  // after the take, until its word is written (Line lock)
+  logic atomic_lock;
+
+  assign atomic_lock = take_other && other_atomic && !answer.retry && owned;
+
+  // Start a store write only on a line held in E or M with no atomic op
+  // under way, and none on a line whose forced lookup a write has sent back
+  // until a snoop of it is served (Snoop answer time)
+  logic [1:0] write_start;
+  logic       refused_now;
+
+  assign refused_now = take_snoop && snoop_req.forced && answer.retry &&
+                       (snoop_pick == write_line_i);
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      write_start[k] = write_start_i[k] && !write_valid_q[k] &&
+                       !write_valid_q[WriteAtomic] && !atomic_lock &&
+                       !line_gone_q[write_line_i] && !line_shared_q[write_line_i] &&
+                       !write_blocked_q[write_line_i] && !refused_now;
+    end
+  end
+
+  // Bring a line back only while no snoop of it is outstanding. A fill that
+  // the L2 sends after a snoop of its line puts that snoop outside the
+  // answer time count (Snoop answer time).
+  logic line_back;
+
+  assign line_back = line_fill_i && !line_pending[port_line_i];
 
   // Answer in the cycle after the lookup, or two cycles after the second row
   // when the line returns data (Data cache and coherence port)
@@ -300,8 +393,12 @@ module formal_snoop_mshr
       stage_q          <= '0;
       port_block_q     <= '0;
       forced_refused_q <= '0;
+      write_blocked_q  <= '0;
       line_gone_q      <= '0;
       line_shared_q    <= '0;
+      write_valid_q    <= '0;
+      write_line_q     <= '0;
+      write_left_q     <= '0;
     end else begin
       for (int s = 0; s < AnswerStages - 1; s++) begin
         stage_valid_q[s] <= stage_valid_q[s+1];
@@ -315,9 +412,46 @@ module formal_snoop_mshr
       end
       if (port_take && answer_data) port_block_q <= 2'd3;
       else if (!port_free) port_block_q <= port_block_q - 2'd1;
+
+      // Track word writes
+      for (int k = 0; k < WRITE_KINDS; k++) begin
+        if (write_left_q[k] != '0) write_left_q[k] <= write_left_q[k] - LeftW'(1);
+        if (write_ending[k]) begin
+          write_valid_q[k] <= 1'b0;
+          write_left_q[k]  <= '0;
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (write_start[k]) begin
+          write_valid_q[k] <= 1'b1;
+          write_line_q[k]  <= write_line_i;
+        end
+      end
+
+      // Write the AMO word 2 cycles after the read's answer, which comes 4
+      // cycles after the take with data (Snoop answer time)
+      if (atomic_lock) begin
+        write_valid_q[WriteAtomic] <= 1'b1;
+        write_line_q[WriteAtomic]  <= port_line_i;
+        write_left_q[WriteAtomic]  <= LeftW'(6);
+      end
+
+      // Finish a store write by the third cycle after the refused lookup
+      // (Snoop answer time)
       forced_refused_q <= forced_refused_q & line_pending;
-      if (take_snoop && snoop_req.forced && answer.retry) forced_refused_q[snoop_pick] <= 1'b1;
-      if (line_fill_i) begin
+      if (take_snoop && snoop_req.forced && answer.retry) begin
+        forced_refused_q[snoop_pick] <= 1'b1;
+        write_blocked_q[snoop_pick]  <= 1'b1;
+        for (int k = 0; k < 2; k++) begin
+          if (write_valid_q[k] && !write_ending[k] && (write_line_q[k] == snoop_pick) &&
+              (write_left_q[k] == '0)) begin
+            write_left_q[k] <= LeftW'(3);
+          end
+        end
+      end
+      if (take_snoop && !answer.retry) write_blocked_q[snoop_pick] <= 1'b0;
+
+      if (line_back) begin
         line_gone_q[port_line_i]   <= 1'b0;
         line_shared_q[port_line_i] <= 1'b0;
       end

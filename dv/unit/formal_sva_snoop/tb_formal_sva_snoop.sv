@@ -31,6 +31,7 @@ module tb_formal_sva_snoop;
   int unsigned snoop_rate;
   int unsigned retry_rate;
   int unsigned ready_rate;
+  int unsigned write_rate;
 
   // Pick a new traffic mix
   task automatic start_phase();
@@ -38,10 +39,12 @@ module tb_formal_sva_snoop;
       snoop_rate = 60;
       retry_rate = $urandom_range(70, 100);
       ready_rate = $urandom_range(60, 100);
+      write_rate = $urandom_range(20, 60);
     end else begin
       snoop_rate = $urandom_range(2, 40);
       retry_rate = $urandom_range(0, 95);
       ready_rate = $urandom_range(30, 100);
+      write_rate = $urandom_range(0, 30);
     end
   endtask
 
@@ -58,6 +61,8 @@ module tb_formal_sva_snoop;
   int unsigned data_answers   [Harnesses];
   int unsigned holdoff_cycles [Harnesses];
   int unsigned longest_answer [Harnesses];
+  int unsigned urgent_cycles  [Harnesses];
+  int unsigned atomic_locks   [Harnesses];
 
   for (genvar g = 0; g < Harnesses; g++) begin : g_harness
     logic              snoop_start;
@@ -73,6 +78,9 @@ module tb_formal_sva_snoop;
     logic        [1:0] port_line;
     way_t              port_way;
     logic              line_fill;
+    logic        [1:0] write_start;
+    logic        [1:0] write_line;
+    logic        [2:0] write_end;
 
     formal_snoop_mshr #(
       .MSHR_COUNT   (4),
@@ -93,7 +101,10 @@ module tb_formal_sva_snoop;
       .port_state_i       (port_state),
       .port_line_i        (port_line),
       .port_way_i         (port_way),
-      .line_fill_i        (line_fill)
+      .line_fill_i        (line_fill),
+      .write_start_i      (write_start),
+      .write_line_i       (write_line),
+      .write_end_i        (write_end)
     );
 
     // Drive every choice between clock edges
@@ -111,6 +122,9 @@ module tb_formal_sva_snoop;
       port_line         = 2'($urandom);
       port_way          = way_t'($urandom_range(3));
       line_fill         = chance(5);
+      write_start       = {chance(write_rate), chance(write_rate)};
+      write_line        = 2'($urandom);
+      write_end         = {chance(50), chance(20), chance(10)};
     end
 
     // Count the cases that the assertions must have met
@@ -130,6 +144,8 @@ module tb_formal_sva_snoop;
           data_answers[g]++;
         end
         if (u_harness.holdoff) holdoff_cycles[g]++;
+        if (u_harness.snoop_urgent) urgent_cycles[g]++;
+        if (u_harness.atomic_lock) atomic_locks[g]++;
       end
     end
   end
@@ -191,6 +207,8 @@ module tb_formal_sva_snoop;
       check_seen($sformatf("%s: forced lookups served", name), forced_served[g]);
       check_seen($sformatf("%s: answers with data", name), data_answers[g]);
       check_seen($sformatf("%s: response cycles held off", name), holdoff_cycles[g]);
+      check_seen($sformatf("%s: urgent cycles", name), urgent_cycles[g]);
+      if (g == 0) check_seen($sformatf("%s: atomic line locks", name), atomic_locks[g]);
       $display("[%0d] %s: longest answer time %0d cycles", cycle, name, longest_answer[g]);
     end
 
