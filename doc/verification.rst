@@ -2631,30 +2631,31 @@ task have 600 seconds each.
      - proved, 4 and 4 s
    * - ``snoop_bound_shared``, ``snoop_bound_alone``
      - ``sfl_mshr``, 4 MSHRs, 4 ways, no misses, four lines in two sets;
-       the coherence port is a model in the harness, shared with the other
-       clients or kept to the MSHRs
+       the coherence port and the word writes under way are a model in the
+       harness, with the port shared with the other clients or kept to the
+       MSHRs
      - Every snoop accepted on the L2 snoop port is answered within the
        specification's 40 cycles, counted from its presentation to the
        acceptance of its last transfer, less the later cycles in which the
        L2 holds off the snoop response channel.
      - ``smtbmc bitwuzla``
      - 50 steps, checked from step 42
-     - counterexample in step 44 in both, listed as known failing; 419 and
-       350 s
+     - counterexample in step 44 in both, listed as known failing; 371 and
+       218 s
    * - ``snoop_bound_handshake``
      - the same, with the port shared
      - Every snoop is accepted in the cycle in which it is presented, and
        every response names an outstanding snoop.
      - ``smtbmc bitwuzla``
      - 16 steps
-     - no counterexample, 136 s
+     - no counterexample, 51 s
    * - ``snoop_bound_cover``
      - the same, with the port shared
      - A forced lookup is sent back, and a snoop is answered after 30 cycles
        or more.
      - ``smtbmc bitwuzla``
      - 36 steps
-     - reached in steps 14 and 33, 113 s
+     - reached in steps 8 and 33, 84 s
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
        ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``,
        ``sb_drain_cover``, ``amo_own_cover``
@@ -2735,8 +2736,9 @@ losses at the earliest legal cycle and passes.
   a proof of a few minutes, and its state array has no smaller size.
 
 The snoop bound proofs cut the snoop path at the coherence port. The harness
-(``dv/formal/snoop_bound``) drives ``sfl_mshr`` on its L2 snoop channel and
-answers its coherence port requests from a model of the port. It makes no
+(``dv/formal/snoop_bound``) drives ``sfl_mshr`` on its L2 snoop channel,
+answers its coherence port requests from a model of the port, and drives
+``writing_i`` from its own model of the word writes under way. It makes no
 miss, so no fill, WriteBack or after-fill hold takes part. Every line starts
 in any state, as it would after fills before the first snoop, and keeps what
 each served snoop leaves (I after SnpToInvalid, at most S after SnpToShared)
@@ -2753,9 +2755,12 @@ harness takes from the specification are these:
    * - A snoop is presented only under a snoop ID with none outstanding, so
        at most four are outstanding.
      - interface specification, Coherent L2 port
-   * - A non-forced lookup of a present line may be sent back in any cycle.
-       A forced lookup is sent back at most once while snoops of its line
-       are outstanding, and only when the line is present.
+   * - A non-forced lookup of a present line may be sent back in any cycle,
+       and is always sent back while a word write of its line is under way.
+     - interface specification, Snoop answer time (Holds)
+   * - A forced lookup of a present line is sent back only while a word
+       write of its line is still under way in its lookup cycle, and at most
+       once while snoops of its line are outstanding.
      - interface specification, Snoop answer time
    * - The port takes one request a cycle, the snoop client first. A request
        is answered in the cycle after its lookup, or two cycles after its
@@ -2764,12 +2769,36 @@ harness takes from the specification are these:
    * - After a request that returns data the port takes nothing for three
        cycles, the 4 cycles of the port that each other snoop is charged.
      - interface specification, Snoop answer time
-   * - A snoop lookup returns data for M, and for E under SnpToInvalid.
-     - interface specification, Coherent L2 port
+   * - While ``snoop_urgent_o`` is high the port takes no victim, way-flush
+       or atomics request. Store buffer ownership checks are still taken.
+     - interface specification, Snoop answer time
+   * - A snoop lookup returns data for M, and for E under SnpToInvalid. An
+       ownership check returns no data and does not hold the read stage.
+     - interface specification, Coherent L2 port, and microarchitecture,
+       Data cache and coherence port
    * - In ``snoop_bound_shared`` another client (store buffer, way flush or
        atomics unit) may take the port in any cycle in which the snoop and
-       victim clients do not request it, and may return data.
+       victim clients do not request it. A way-flush or atomics lookup may
+       return data.
      - microarchitecture, Data cache and coherence port
+   * - A partly written store buffer entry and a held merge start at will on
+       a line that no served snoop has left in S or I, and end at will. Once
+       one of them has sent a forced lookup back in lookup cycle *L*, it ends
+       by cycle *L* + 3, and no new write of the line starts until a snoop
+       of the line has been served.
+     - interface specification, Snoop answer time (Word writes that delay a
+       forced lookup)
+   * - An atomics lookup of a line in E or M locks it from its lookup. The
+       word write is under way until cycle *A* + 3, where *A* is the cycle
+       of the lookup's answer, or *A* + 2 for an LR, at the harness's choice.
+     - interface specification, Line lock and Snoop answer time
+   * - The atomics unit takes the port only while no store write is under
+       way, and no store write starts while a line is locked.
+     - interface specification, Atomics and cache-block operations
+   * - A line that a snoop has left comes back only while no snoop of it is
+       outstanding, because a fill that the L2 sends after a snoop of its
+       line puts that snoop outside the count.
+     - interface specification, Snoop answer time
    * - The L2 may hold off the snoop response channel in any cycle.
      - interface specification, Snoop answer time
 
@@ -2784,6 +2813,12 @@ in cycle 0 is left out, so the harness does not leave it out. The port cannot te
 apart two snoops of one line, so a forced lookup of a line is sent back at
 most once while any snoop of that line is outstanding.
 
+A store write in the harness ends by cycle *L* + 3 with none of the added
+cycles that the specification allows for further rows of words, further
+partial words and fill beats, and no fill beat delays a line read. The bound
+of 40 leaves two cycles for these, so they are not the cause of the
+counterexamples below.
+
 The bound is first reachable in step 43, so the proofs check it from step 42
 only (``skip``) and unroll the earlier steps. With 50 steps a snoop presented
 in cycles 2 to 8 after reset is followed to its bound, and the other snoops
@@ -2797,18 +2832,48 @@ harness's answers against what the MSHRs expect. The coherence port's own side o
 contract, that it sends a forced lookup back at most once, has no proof.
 
 Both bound proofs end in a counterexample at step 44, so the specification's
-bound does not hold for ``sfl_mshr`` under these rules. In each trace an
-older snoop's forced lookup is sent back once, and while that answer is on its
-way the snoop unit gives the port to two snoops presented after it, a few
-cycles before its forced lookup. Their lookups return data, so each holds
-the port for four cycles and the response channel for two beats ahead of the
-older snoop, whose last beat then comes in cycle 41 or later. The
-specification requires that a snoop presented later never takes a cycle of
-the coherence port or a beat of the response channel ahead of an older one
-(Snoop answer time). The two cases are listed with their cycles in
-``dv/formal/known_failing.txt``. The times in the table come from one
-``make -j2 formal`` run of the four snoop bound tasks beside other jobs on
-the eight-core machine.
+bound does not hold for ``sfl_mshr`` under these rules. The cycles below are
+answer-time cycles of the older snoop.
+
+.. list-table:: Snoop bound counterexamples
+   :header-rows: 1
+
+   * - task
+     - inputs
+     - expected
+     - seen
+   * - ``snoop_bound_alone``, step 44
+     - SnpToInvalid of line 0 presented in cycle 2 is sent back by holds
+       until cycle 23. Its forced lookup in cycle 26 is sent back by a held
+       merge of the line, which ends in cycle 29. SnpToInvalid of an E line,
+       presented in cycle 22, is looked up in cycle 30 with data.
+     - repeat lookup in cycle 31, last beat by cycle 40
+     - repeat lookup in cycle 34, beats in cycles 40 and 41
+   * - ``snoop_bound_shared``, step 44
+     - SnpToShared of line 2 presented in cycle 2 is sent back by holds
+       until cycle 21, and a way flush reads a line in cycles 22 to 24. Its
+       forced lookup in cycle 26 is sent back by a store buffer entry and a
+       held merge of the line, which end in cycle 29. SnpToInvalid of an M
+       line, presented in cycle 21, is looked up in cycle 30 with data.
+     - repeat lookup in cycle 31, last beat by cycle 40
+     - repeat lookup in cycle 34, beats in cycles 40 and 41
+
+In both traces the later snoop is accepted in the cycle in which, counted
+with it, the older snoop's budget would be spent (cycle 22 and cycle 21).
+The MSHRs mark the older budget spent one or two cycles later (as seen on
+``snoop_urgent_o``) and let the later snoop take the port while the older
+snoop waits for the write. Its lookup with data holds the port for 4 cycles,
+which moves the older snoop's repeat past cycle *E* + 2. The specification
+does not say whether a snoop is held in the cycle in which it is accepted.
+If it is, the budget was spent in that cycle, the later snoop must be looked
+up after the older one, and ``sfl_mshr`` is at fault. If it is not, the
+budget rule charges a snoop that arrives within the last 6 cycles of the
+budget less than the 6 cycles it can take, and the specification is at
+fault. The point must be settled in the specification before either is
+fixed, and both tasks are listed as known failing in
+``dv/formal/known_failing.txt``. The times in the table come
+from one ``make -j2 formal`` run of the four snoop bound tasks beside other
+jobs on the eight-core machine.
 
 The age-order and replay harnesses share one queue environment
 (``dv/formal/common/formal_lq_queue.sv``). It holds the head and count
