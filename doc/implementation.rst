@@ -210,6 +210,62 @@ pick of up to four words into its own state and out through the drain port,
 the busy line and the ownership requests into the other units. No timing
 exception was added and the clock was not relaxed.
 
+Full-size run after the registered hand-off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on the default build of tree ``11c9f94`` (before the snoop
+changes and the drain accept change of this release) took 7,200 s of
+synthesis on two cores of the shared machine. It gave 921,011 cells and 62
+macros, -277.1 ps of setup slack at WC with 830 of 87,636 endpoints
+violating, +973.6 ps at BC, and +7.1 ps and +1.1 ps of hold slack before
+clock tree synthesis.
+
+.. list-table:: Setup slack by unit, WC, tree ``11c9f94`` (``make synth``)
+   :header-rows: 1
+
+   * - unit
+     - setup slack, WC
+     - violating endpoints
+     - worst path
+   * - ``u_sb``
+     - -277.1 ps
+     - 642 of 11,707
+     - drain ``all_taken_q`` through the cache's drain accept to ``wait_q``
+   * - ``u_dcache``
+     - -100.9 ps
+     - 45 of 12,850
+     - drain ``all_taken_q`` to the drain tracking register
+   * - ``u_amo``
+     - -41.3 ps
+     - 143 of 505
+     - drain ``all_taken_q`` through the word write accept to the result
+   * - ``u_lq``
+     - +193.4 ps
+     - 0 of 25,187
+     - ``kill_i`` to the replay output register
+   * - ``u_mshr``
+     - +331.4 ps
+     - 0 of 8,346
+     - store buffer control to the fill's install register
+   * - ``u_sq``
+     - +503.4 ps
+     - 0 of 18,124
+     - ``kill_i`` to the head copy
+   * - ``u_agu``, ``u_dtlb``, top, ``u_mdp``, ``u_cfg``
+     - +578.9 ps or more
+     - 0
+     -
+
+Every failing path starts at the store buffer drain's ``all_taken_q``
+register, which fans out through about 600 ps of buffers, and then passes
+the cache's line state lookup of the drain word (about 700 ps) before the
+accept. The 64-entry LQ meets timing at this size. The drain accept change
+of this release takes the line state lookup off the accept, and the atomics
+unit loads its result off the accept. A second full-size run, on tree
+``397f7ed`` with those changes and without the snoop changes, was started in
+the same way; its result is given in the README if it finished before this
+release was cut.
+
 Timing fixes and unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

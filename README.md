@@ -166,18 +166,20 @@ converter reads (doc/programs.rst).
 | largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 36 / 36 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
 | largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,921 to 2,093 snoops each | `make test` (snoop_stack_random_mh) |
 | SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 6 of 166 (3.6%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
+| largest snoop response in the hold budget review cases: SC lookup swept past a reservation refusal / three store buffer lines held / forced lookup beside an eviction in its set, three seeds each | 40 cycles | 38 / 26 / 19 cycles | `make test` (snoop_sc_after_refusal, snoop_three_sb_lines, snoop_forced_set_eviction) |
 | largest snoop response during a way flush | 40 cycles | 21 cycles | `make test` (cfg_flush_snoop_all) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.0% / 98.7% after exclusions; 5 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | 24 of 24 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership, the apply with the way mask changing to 16 steps, and cover checks; the store buffer's nothing-lost proof does not finish (known issues) | `make formal` |
-| setup slack at 384 MHz, slow corner | no negative slack | -995 ps at full size before the registered SQ hand-off (every failing path starts at the SQ head); -817 ps on the reduced build after it; -1,934 ps before the earlier fixes | `make synth`, `make synth SYNTH_BUILD=min` |
+| formal proofs | all proved | 29 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. The two snoop bound proofs (50 steps) end in a counterexample with an answer of 41 cycles (known issues) | `make formal` |
+| setup slack at 384 MHz, slow corner | no negative slack | -277.1 ps at full size, 830 of 87,636 endpoints, every failing path from the store buffer drain's `all_taken_q` through the cache's drain accept (tree 11c9f94, before the drain accept change); +973.6 ps at the fast corner; earlier: -995 ps (before the registered SQ hand-off) and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
 | gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (tree f7c05ca) | `make gate-test` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 2,662 s on eight cores and 11,511 s of processor time (tree fd80501); about 8,400 s of processor time estimated for tree 67b1bf7, which compiles the testbench once, not measured to the end (known issues) | `.ci/run` |
-| protocol models | no error or deadlock | 4 runs pass (not rerun in the latest change) | `make model` |
+| protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 2 to 284 s each; the two pipeline runs keep one snoop outstanding (doc/protocol_model.rst) | `make model` |
+| litmus tests, forbidden outcomes | none | none seen: MP and SB 300 iterations per form and mode, SB and CoRR with AMOs 250, MP with AMOs 75 (doc/verification.rst); not run at the 2,500 iterations of `make litmus` | `make litmus` (fewer iterations) |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
 loads and the drain share 4 of the 32 data macros. It has no target, because
@@ -189,49 +191,91 @@ empty after a second refusal.
 
 ## Known issues
 
-Failing tests and missed figures: none (dv/known_failing.txt is empty).
+Failing tests and missed figures (tests in dv/known_failing.txt, proofs in
+dv/formal/known_failing.txt):
+- amo_smoke: the SC that waits behind a full store buffer during a mode
+  switch fails since the forced snoop path changed, and the two checks that
+  follow it fail with it. The L2 model injects snoops to the test's own
+  lines in that step. Whether a forced snoop took the reserved line, which
+  the specification allows, was not traced.
+- dtlb_smoke: an 8-byte load at 0x805fffff, whose first byte lies in a page
+  that the test does not map, takes a load page fault that the reference
+  model does not expect. The privileged architecture requires the fault, so
+  the model is the likely culprit (not confirmed). The stimulus reached this
+  address only after the drain accept change altered the traffic.
+- The snoop bound proofs (snoop_bound_alone, snoop_bound_shared) find an
+  answer of 41 cycles at step 44. A snoop accepted in the cycle in which,
+  counted with it, an older snoop's budget is spent is looked up ahead of
+  the older snoop, whose repeat after a write under way then comes 3 cycles
+  late. The specification does not say whether a snoop counts as held in
+  its acceptance cycle, and neither the RTL nor the budget rule has been
+  changed. The harness models the coherence port from the specification
+  (doc/verification.rst). No simulation has shown an answer past 38.
+- Timing misses at the slow corner: -277.1 ps at full size (see below).
 
 Not built or not run:
-- Timing misses at the slow corner. The full-size run of the tree before the
-  registered SQ hand-off gave -995 ps. The reduced build after the hand-off
-  gave -817 ps, with the worst paths from `kill_i` through the MSHR
-  allocation answer into the store buffer's combining match and from the
-  drain's `all_taken_q` register to its urgency register. Since then the
-  allocator grants the store buffer's ownership miss first, the E4 miss
-  request no longer sees the kill of its own cycle, the cache reads the way
-  valid bits of E2 from a register, and the urgency register no longer sees
-  the drain accept. None of these changes has been synthesized at the
-  reduced or full size. In the unit run of the store buffer alone the
-  drain accept to urgency path gained 693 ps (`make synth
-  SYNTH_TOP=sfl_sb`, +402.6 ps worst slack). The `all_taken_q` select, the
-  owned test and the repeat extension of the drain output each take about
-  300 ps and are left. A full-size run of the tree before these changes
-  was stopped in synthesis after more than three hours.
+- Timing at the slow corner. The full-size run of tree 11c9f94 gave
+  -277.1 ps with 830 failing endpoints, all on paths from the store buffer
+  drain's `all_taken_q` register (about 600 ps of fan-out buffers) through
+  the cache's line state lookup of the drain word (about 700 ps) into the
+  drain accept, the store buffer's wait register, the drain tracking
+  register and the atomics result. The cache no longer looks up the line
+  state before it accepts a drain word (it refuses the words of a set in
+  the cycle of that set's loss report instead), and the atomics unit loads
+  its result off the accept. In the unit runs this took the cache at 4 ways
+  from -510.1 ps to -259.3 ps, the rest on paths from `e3_i` to output
+  ports that fit when `e3_i` comes from the DTLB's register (`make synth
+  SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`). A second full-size run with
+  these changes (tree 397f7ed, without the snoop changes) had not finished
+  when this release was cut. The snoop unit's new path from the snoop ages
+  through `snoop_urgent` to the coherence port's grant has not been
+  synthesized. The `kill_i` path into the store buffer's combining match
+  met timing at full size (u_lq +193.4 ps, u_mshr +331.4 ps).
 - The worst-case snoop answer of the specification (cycle 38) is worked out
-  by hand and checked in simulation only, by a_snoop_bound and by
-  a_forced_refused_once. There is no formal proof of the bound.
+  by hand and checked in simulation by a_snoop_bound and
+  a_forced_refused_once. The bounded proof of the MSHR side fails (above),
+  and the coherence port's side (a forced lookup is sent back at most once,
+  and a write under way ends in the cycles given) has no proof. A review
+  of the revised budget found two more open cases: a store buffer entry of
+  the snoop's line that starts writing after the budget is spent, with
+  several partial words, or fill beats into its macros, can take an answer
+  to 43 cycles (design review row HB-9), and the line lock's end cycle that
+  the table gives does not hold when an SC's read is taken just before the
+  budget is spent (HB-10, the bound still holds).
 - Only the configuration controller, the atomics unit and the AGU have been
   laid out to the end (`make pnr`), from a tree before the snoop hold budget.
-  The layout of `sfl_mdp` (tree 862ac12) had not finished detailed routing
-  after two hours (1,952 violations left after its second iteration). The SQ, MSHRs, cache, LQ, DTLB and store buffer are not
-  laid out. The store buffer and the DTLB can only be laid out at sizes that
+  The layout of `sfl_mdp` (tree 862ac12) was stopped in detailed routing
+  after 2 hours 20 minutes on three cores, with 1,760 violations left in its
+  third iteration. The SQ, MSHRs, cache, LQ, DTLB and store buffer are not
+  laid out. The store buffer and the DTLB can be laid out only at sizes that
   no supported build uses (the sb4 and dtlb16 lists, 37,370 and 45,381 cells
-  in their unit runs). In their unit runs the cache at 4 ways (-495 ps) and
-  the DTLB at 48 entries (-42 ps) miss setup at their ports, and the MSHRs
-  at 4 entries keep only +3.5 ps. The layout writes no GDS, so only the
-  router's DRC count is checked, and one flop's clock latency stands in for
-  every neighbouring block.
+  in their unit runs with +769.6 and +251.1 ps of setup slack). The layout
+  writes no GDS, so only the router's DRC count is checked, and one flop's
+  clock latency stands in for every neighbouring block.
 - The gate-level checks run on the `sfl_cfg` netlist only, because the
   whole LSU's netlist is too large to simulate here. The reset check holds
   the valid and request inputs idle and drives X only on the data inputs.
 - Formal: the store buffer proof that every committed byte is written
-  exactly once and in order (sb_drain, bounded at 10 steps) does not finish
-  within 900 s, so only its cover task runs in `make formal`, and the same
-  properties run in simulation (formal_sva). The cache half of exclusive
-  ownership (no line in M or E after a SnpToInvalid answer or a release) has
-  no proof, because the cache has no size small enough. The configuration
+  exactly once and in order runs at 2 entries and 12 steps, so the
+  high-water level is never reached. The cache ownership proof is bounded at
+  10 steps with two lines of one set, no loads and an idle flush engine; an
+  atomic write, a lookup of a written line and a take right after a write
+  need about 14 steps and are checked only in formal_sva. The SQ hand-off
+  proof still takes about 1,100 s of processor time. The configuration
   apply proof with the way mask changing is bounded at 16 steps, which no
-  flushing apply reaches.
+  flushing apply reaches. The RTL's own assertions are not part of any
+  proof, because read_slang defines SYNTHESIS and the assertion macros then
+  expand to nothing.
+- Protocol models: both pipeline runs keep one snoop outstanding, and the
+  TSO run holds a snoop at the reservation for one cycle, so a snoop
+  waiting behind another (PIPE-3) and the hold budget with its force flag
+  are not model-checked.
+- Litmus: `make litmus` has not been run at its 2,500 iterations per form
+  and mode, because one iteration took about 2.3 s on the loaded machine.
+  Plain MP (no fence) relaxes under RVWMO (50 of 300 runs), which RVWMO
+  allows. MP never relaxed under TSO or with fences or AMOs under RVWMO,
+  which is how the requirement that MP never relaxes is read here. Plain SB
+  relaxes under both modes, which both models allow.
 - Cover points: five are listed as misses in dv/coverage/cover_misses.txt
   with their reasons (the full first corner case in one apply, an SC in the
   last cycles of its reservation window, whether it succeeds there, and a
