@@ -455,7 +455,9 @@ lands. The status column is updated whenever the test suite runs.
        the table gives the forced lookup. The table charges 3 cycles because
        a refused snoop is picked again in the cycle its answer returns.
      - ``cfg_flush_snoop_all``, ``snoop_stack_random_mh`` (seeds 1 to 10,
-       a way flush runs in it)
+       a way flush runs in it), ``snoop_forced_set_eviction`` (seeds 1 to 3,
+       a forced lookup swept around a flush read of its set, largest answer
+       19 cycles)
      - fixed; the listed tests pass (``make test``)
    * - HB-3
      - Review of the hold budget. The line lock was bounded at 12 cycles
@@ -485,7 +487,9 @@ lands. The status column is updated whenever the test suite runs.
        cycle 24 held the read stage until cycle 27, the forced lookup in
        cycle 29 met its lock, and the answer took 40 cycles.
      - ``snoop_stack_random_mh`` (seeds 1 to 10), ``amo_snoop_lock``,
-       ``lrsc_progress_mh``, ``mh_atomics``
+       ``lrsc_progress_mh``, ``mh_atomics``, ``snoop_sc_after_refusal``
+       (seeds 1 to 3, the SC swept past the reservation's last refusal; it
+       answered in 41 cycles before the fix and in at most 38 after)
      - fixed; the listed tests pass (``make test``)
    * - HB-5
      - Review of the hold budget. The coherence port follows the entries of
@@ -499,7 +503,8 @@ lands. The status column is updated whenever the test suite runs.
        (``a_wait_register_found``). A snoop sent back by a held merge takes
        a register too.
      - ``snoop_two_sb_lines`` (seeds 1 and 2), ``dr03_snoop_sb_nonhead``,
-       ``snoop_stack_random_mh`` (seeds 1 to 10)
+       ``snoop_stack_random_mh`` (seeds 1 to 10), ``snoop_three_sb_lines``
+       (seeds 1 to 3, three forced snoops on three lines being written)
      - fixed; the listed tests pass (``make test``)
    * - HB-6
      - ``mh_random`` seed 5, hart 0, cycle 2,659: a forced SnpToInvalid
@@ -579,9 +584,9 @@ lands. The status column is updated whenever the test suite runs.
        when *c* plus 6 per other snoop reaches 22) that write begins by
        cycle 20, its last merge write is in cycle 30, the repeat is in cycle
        33 and the last beat in cycle 40.
-     - ``snoop_late_entry`` (a late entry of eight partial words, and a fill
-       burst into its macros), ``a_snoop_bound`` in every test
-     - open; ``snoop_late_entry`` not yet run
+     - ``a_snoop_bound`` in every test; no directed test starts an entry of
+       the line after the budget is spent
+     - open, listed in the README's known issues
    * - HB-10
      - Review of the revised hold budget. Snoop A alone is sent back by the
        reservation at its lookup in cycle 21 and is away from the port in

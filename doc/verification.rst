@@ -660,14 +660,12 @@ and of the self-checks on the behavioral LSU.
        against the reservation. Reports the largest answer and the SC
        results by the number of snoops ahead.
      - HB-4
-     - fails on seeds 1, 2 and 3 (``dv/known_failing.txt``), each in the
-       same round. On seed 1, in round 243 of 288 (a line filled by the LR,
-       two snoops ahead, SC data released 25 cycles after the snoop),
-       SnpToInvalid of line 0x3c0021f, presented in cycle 51,311, is
-       answered after 41 cycles and the SC succeeds, and ``a_snoop_bound``
-       stops the run. The rounds before it answered within 40 cycles, with
-       40 in the three rounds just before (SC data 22 to 24 cycles after the
-       snoop).
+     - passes on seeds 1, 2 and 3, largest answer 38 cycles on each. Before
+       the forced snoop path was changed, all three seeds failed in the same
+       round: on seed 1, in round 243 of 288 (a line filled by the LR, two
+       snoops ahead, SC data released 25 cycles after the snoop),
+       SnpToInvalid of line 0x3c0021f was answered after 41 cycles and
+       ``a_snoop_bound`` stopped the run.
    * - ``snoop_three_sb_lines``, ``_seed2``, ``_seed3``
      - One LSU. Each round stores all eight words of three lines, taking
        turns between the lines or one line after another, into owned or
@@ -679,8 +677,9 @@ and of the self-checks on the behavioral LSU.
        rounds, and each must be answered within the bound.
      - HB-5
      - passes on seeds 1, 2 and 3: all three snoops were open at once in 56
-       of 56 rounds of each seed, worst answer 24, 24 and 22 cycles over 168
-       snoops each (seed 1: RVWMO, cold lines, alternating entries, snoops 2
+       of 56 rounds of each seed, worst answer 26, 26 and 22 cycles over 168
+       snoops each on the merged tree (24, 24 and 22 before the forced snoop
+       path changed) (seed 1: RVWMO, cold lines, alternating entries, snoops 2
        cycles after the fills)
    * - ``snoop_forced_set_eviction``, ``_seed2``, ``_seed3``
      - One LSU with two ways enabled. An LR reserves a line, and a dirty
@@ -695,9 +694,8 @@ and of the self-checks on the behavioral LSU.
        in at least half of the rounds.
      - HB-2
      - passes on seeds 1, 2 and 3 (82 rounds each, the victim left in 76);
-       worst answer 34 cycles on each seed (seeds 1 and 3: SnpToInvalid
-       with the flush started 23 cycles after it, seed 2: SnpToShared with
-       the victim's miss 19 cycles after it)
+       worst answer 19 cycles on each seed on the merged tree (34 before
+       the coherence port kept its read stage for spent snoops)
 
 Litmus tests
 ------------
@@ -1830,16 +1828,16 @@ tests on the default build (the runs behind ``make test``).
    * - largest snoop answer with three store buffer lines held at once
      - ``snoop_three_sb_lines`` (seeds 1 to 3)
      - 40 cycles
-     - 24 cycles
+     - 26 cycles
    * - largest snoop answer with an SC swept past a reservation refusal
      - ``snoop_sc_after_refusal`` (seeds 1 to 3)
      - 40 cycles
-     - 41 cycles on every seed (known failing)
+     - 38 cycles on every seed
    * - largest snoop answer beside a victim eviction or way flush in its
        set
      - ``snoop_forced_set_eviction`` (seeds 1 to 3)
      - 40 cycles
-     - 34 cycles
+     - 19 cycles
    * - SC failure rate of constrained LR/SC increment loops of four harts on
        one line that the others store to
      - ``lrsc_progress_mh``
