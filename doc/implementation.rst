@@ -263,8 +263,7 @@ accept. The 64-entry LQ meets timing at this size. The drain accept change
 of this release takes the line state lookup off the accept, and the atomics
 unit loads its result off the accept. A second full-size run, on tree
 ``397f7ed`` with those changes and without the snoop changes, was started in
-the same way; its result is given in the README if it finished before this
-release was cut.
+the same way and had not finished when this release was cut.
 
 Timing fixes and unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
