@@ -21,8 +21,10 @@ MACRO_SIM_LIST := rtl/common/macros/macros_sim.f
 BUILD_LISTS := $(sort $(wildcard rtl/builds/*.f))
 UNIT_LISTS := $(sort $(wildcard rtl/*/sfl_*.f))
 COMMON_TOPS := $(sort $(basename $(notdir $(wildcard rtl/common/sfl_*.sv))))
-# Elaborate every build that lint reads
-ELAB_LISTS = $(LINT_BUILD_LISTS)
+# Elaborate the default and the smallest build. The other builds differ from
+# these only in sizes that the two runs already take to each end, and the
+# layout builds are elaborated by every synthesis run of them.
+ELAB_LISTS := rtl/builds/default.f rtl/builds/min.f
 WAIVERS := lint/verilator_waivers.vlt
 
 # Verilator flags
@@ -62,7 +64,7 @@ help:
 	@echo "Targets:"
 	@echo "  lint     Verilator -Wall and slang on every build and unit file list"
 	@echo "  test     every test in dv/tests.mk (ONLY=<names> runs a subset)"
-	@echo "  elab     Yosys elaboration of every build in rtl/builds with structural checks"
+	@echo "  elab     Yosys elaboration of the default and smallest builds with structural checks"
 	@echo "  model    protocol models (mk/model.mk)"
 	@echo "  synth    synthesis and timing of the default build (SYNTH_TOP=<unit> for one unit)"
 	@echo "  programs RV64 programs and their memory traces (mk/programs.mk)"

@@ -729,8 +729,8 @@ reads. The store buffer depth must be a power of two, because its pointers
 wrap on their top bit. A depth of 8 was not synthesized. Between the runs at
 4 and 16 entries (37,370 and 159,459 cells) it would have about 77,000 cells,
 more than routes here. The ``sb4`` and ``dtlb16`` runs were made on tree
-``862ac12`` with the two lists added. Lint and elaboration read both
-lists like every other build, and the random tests ``lsu_sb4_random`` and
+``862ac12`` with the two lists added. Lint reads both lists like every
+other build, synthesis elaborates them, and the random tests ``lsu_sb4_random`` and
 ``lsu_dtlb16_random`` run ``lsu_random`` at each size on the one-LSU bench
 (``make test SLOW=1``, or ``ONLY`` with their names). They are not part of
 CI. Both pass on seed 1. The store buffer's high-water mark and its TSO ask

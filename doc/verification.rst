@@ -1110,49 +1110,51 @@ in parallel under ``make -j``.
 
    * - stage (target)
      - tree fd80501, eight cores
-     - testbench built once, two cores
+     - tree 093ebe6, seven cores
    * - lint (``make lint``)
      - 92 s, 331 s
-     - 1,390 s, 359 s
+     - 104 s, 458 s
    * - test (``make test``)
      - 1,507 s, 6,706 s
-     - not measured to the end
+     - 1,153 s, 6,098 s (303 tests)
    * - elab (``make elab``, beside the others)
      - 107 s, 114 s
-     - 934 s, 118 s
+     - 675 s, 549 s (eight builds)
    * - formal (``make formal``, beside the others)
-     - 1,148 s, 835 s
-     - 2,416 s, 358 s, failed: ``sq_drain_prove`` reached its wall-clock limit of 1,800 s
+     - 1,148 s, 835 s (24 tasks)
+     - 1,989 s, 1,529 s (31 tasks)
    * - coverage (``make coverage``)
      - 13 s, 14 s
-     - not measured
+     - 36 s, 46 s
    * - mutants (``make mutants``, 30 rows)
      - 1,050 s, 3,511 s
-     - not measured
+     - 650 s, 4,051 s
    * - all (``.ci/run``)
      - 2,662 s, 11,511 s
-     - not measured
+     - 1,989 s, 12,731 s
 
-The first column is one run of ``.ci/run`` in a fresh clone of the merged
-tree fd80501 on the eight-core machine, beside a layout and a full-size
-synthesis. The second is one run of ``taskset -c 6,7 bash .ci/run`` in a
-fresh clone of tree 67b1bf7, which builds the testbench once, with an empty
-``ccache`` folder, while other jobs kept the machine at a load of about 28.
-At that load a stage got well under one core per job, so its wall-clock
-time says little, and the proof that needs 835 s of processor time ran out
-of its wall-clock limit with far less. Processor time is the figure to
-compare.
+The first column is one run of ``.ci/run`` in a fresh clone of tree fd80501
+on the eight-core machine, beside a layout and a full-size synthesis. The
+second is one run of ``taskset -c 1-7 bash .ci/run`` (seven cores) in a
+fresh clone of tree 093ebe6 with an empty home and ``ccache`` folder, beside
+a full-size synthesis on the eighth core. In that run the five rows of the
+store buffer's mutants whose lines a late change had moved were reported as
+line-gone, so the mutant stage failed. The rows were pointed to their new
+lines, and ``make mutants MUTANT_UNITS=sfl_sb`` then killed six of the seven
+rows and M014 survived as waived. Elaboration has since gone back to the
+default and smallest builds, which took 114 s of processor time before.
 
-The test stage of fd80501 built two LSU libraries, five top-level benches and
-eight unit benches. Each top-level bench compiled the testbench classes on
-its own, at about 776 s each (see Build and run times), so sharing the
-testbench takes about 3,100 s off the 6,706 s of that stage. Lint,
-elaboration and the proofs are unchanged, and the mutant rows verilate and
-compile as before. With 11,511 s less about 3,100 s, the run needs about
-8,400 s of processor time, which is at least 70 minutes on two cores. That
-estimate is not a measurement. The largest remaining items are the twelve
-mutant rows with a top-level test, each of which spends about 63 s in
-Verilator on its own LSU library, and the four-LSU test runs.
+The testbench is now compiled once instead of once per top-level bench, which
+took about 3,100 s off the test stage, but the suite grew by the snoop tests
+of this release (about 700 s), seven proof tasks were added (about 700 s),
+and the mutant rows took 540 s more. Two cores need at least half of the
+processor time, so about 103 minutes for the present tree. That misses the
+aim of 75 minutes and is close to the 120-minute limit of one CI run. No run
+on two cores was made on this tree. The largest items left are the test runs
+(3,797 s, of which the litmus and four-LSU tests take most), the testbench
+and LSU library builds (about 1,200 s), the twelve mutant rows with a
+top-level test, each of which spends about 63 s in Verilator on its own LSU
+library, and the SQ hand-off proof (about 1,100 s).
 
 Translation and atomics tests
 -----------------------------

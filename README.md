@@ -116,7 +116,7 @@ make lint test elab coverage formal mutants
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build in rtl/builds and on each unit |
 | `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds, including the four-LSU tests (multi-hart, litmus, DR-01, SR-4) |
-| `make elab` | Yosys (read_slang) on every build in rtl/builds, failing on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys (read_slang) on the default and smallest builds, failing on latches, loops, undriven or multiply driven nets |
 | `make coverage` | line, branch and cover-point coverage of rtl/ over 115 top-level tests on the one-LSU and four-LSU benches, reusing the runs of `make test`, failing below 90% or on an unlisted cover point miss |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply (also with the way mask changing), the SQ to store buffer hand-off, atomics ownership, the bit picks, and the store buffer drain cover |
 | `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units.txt |
@@ -143,7 +143,7 @@ when it is installed. Use `make -j N` to bound all jobs.
 The builds in rtl/builds cover LQ 16 and 64, SQ 12 and 48, MSHR 4 and 12,
 4 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4 ways). Two
 more exist for layout only: sb4 has a 4-entry store buffer and dtlb16 a
-16-entry DTLB. CI lints and elaborates them, and the random tests
+16-entry DTLB. CI lints them, and the random tests
 lsu_sb4_random and lsu_dtlb16_random run at those sizes with `SLOW=1`.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Rumur
@@ -177,7 +177,7 @@ converter reads (doc/programs.rst).
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
 | gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (tree f7c05ca) | `make gate-test` |
-| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 2,662 s on eight cores and 11,511 s of processor time (tree fd80501); about 8,400 s of processor time estimated for tree 67b1bf7, which compiles the testbench once, not measured to the end (known issues) | `.ci/run` |
+| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,989 s on seven cores and 12,731 s of processor time (tree 093ebe6, beside a synthesis on the eighth core), so at least 103 minutes on two cores; no two-core run of this tree | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 2 to 284 s each; the two pipeline runs keep one snoop outstanding (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen: MP and SB 300 iterations per form and mode, SB and CoRR with AMOs 250, MP with AMOs 75 (doc/verification.rst); not run at the 2,500 iterations of `make litmus` | `make litmus` (fewer iterations) |
 
@@ -291,23 +291,18 @@ Not built or not run:
 - Coverage counts Verilator's line blocks and branches only, with no
   expression or toggle coverage, over the one-LSU and four-LSU benches at
   the default parameters.
-- `.ci/run` is not shown to meet its time aims (30 minutes on eight cores,
-  75 on two). The merged tree fd80501 took 2,662 s on the eight-core machine
-  and 11,511 s of processor time: lint 331 s, test 6,706 s, elaboration
-  114 s, proofs 835 s, coverage 14 s and mutants 3,511 s, so two cores need
-  at least 96 minutes. The testbench is now compiled once instead of once
-  for each of the five top-level benches, which takes about 3,100 s of
-  processor time off the test stage (776 s per testbench build), so the run
-  should need about 8,400 s, at least 70 minutes on two cores. That figure
-  is an estimate. The one two-core run of the new tree (67b1bf7,
-  `taskset -c 6,7 bash .ci/run` on the shared machine at a load of about
-  28) gave lint
-  1,390 s (359 s of processor time) and elaboration 934 s (118 s), and its
-  proofs failed because the SQ hand-off proof (sq_drain_prove) reached its
-  wall-clock limit of 1,800 s after far less processor time than it needs. Its other stages
-  were not measured. The SQ hand-off proof takes most of the proof time,
-  and the twelve mutant rows with a top-level test spend about 63 s each
-  verilating their own LSU library.
+- `.ci/run` misses its two-core aim. On tree 093ebe6 it took 1,989 s on
+  seven cores (`taskset -c 1-7`, with a synthesis on the eighth) and
+  12,731 s of processor time: lint 458 s, test 6,098 s, elaboration 549 s,
+  proofs 1,529 s, coverage 46 s and mutants 4,051 s. Two cores need at
+  least half of that, about 103 minutes against the aim of 75 and close to
+  the 120-minute limit. The testbench is now compiled once, which took about
+  3,100 s off the test stage, but the new snoop tests, seven new proof tasks
+  and the mutant rows added about as much. That run's mutant stage failed on
+  five store buffer rows whose lines a late change had moved; they were
+  pointed to their new lines and `make mutants MUTANT_UNITS=sfl_sb` passed.
+  Elaboration then went back to the default and smallest builds. The final
+  tree was not run through `.ci/run` again.
 - The program replay never snoops the line of a live LR or reservation,
   because a replayed trace cannot retry a failed SC, so the LR/SC line of
   atomic_lrsc sees almost no snoops (2 to 4 per seed).
