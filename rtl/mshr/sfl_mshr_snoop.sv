@@ -82,6 +82,7 @@ module sfl_mshr_snoop
   logic         [  SNOOP_MAX-1:0]                  returning;
   logic         [  SNOOP_MAX-1:0]                  eligible;
   logic         [  SNOOP_MAX-1:0]                  spent;
+  logic         [  SNOOP_MAX-1:0]                  spent_next;
   logic         [  SNOOP_MAX-1:0]                  spent_waiting;
   logic         [  SNOOP_MAX-1:0][  SNOOP_MAX-1:0] behind_q;
   logic         [  SNOOP_MAX-1:0][      SlotW:0] others;
@@ -131,14 +132,16 @@ module sfl_mshr_snoop
   // after this point carries the force flag, which every hold obeys.
   always_comb begin
     for (int s = 0; s < SNOOP_MAX; s++) begin
+      int unsigned used;
       others[s] = '0;
       for (int t = 0; t < SNOOP_MAX; t++) begin
         if ((t != s) && (phase_q[t] != SNP_FREE)) begin
           others[s] = others[s] + 1'b1;
         end
       end
-      spent[s] = spent_q[s]
-                 || ((32'(age_q[s]) + SNOOP_PORT_SHARE * 32'(others[s])) >= BudgetLast);
+      used          = 32'(age_q[s]) + SNOOP_PORT_SHARE * 32'(others[s]);
+      spent[s]      = spent_q[s] || (used >= BudgetLast);
+      spent_next[s] = spent[s] || ((used + 1) >= BudgetLast);
     end
   end
 
@@ -155,8 +158,7 @@ module sfl_mshr_snoop
     urgent_o = 1'b0;
     for (int s = 0; s < SNOOP_MAX; s++) begin
       spent_waiting[s] = spent[s] && (phase_q[s] inside {SNP_CHECK, SNP_LOOKUP});
-      if ((phase_q[s] inside {SNP_CHECK, SNP_LOOKUP})
-          && (spent[s] || ((32'(age_q[s]) + 1 + SNOOP_PORT_SHARE * 32'(others[s])) >= BudgetLast))) begin
+      if ((phase_q[s] inside {SNP_CHECK, SNP_LOOKUP}) && spent_next[s]) begin
         urgent_o = 1'b1;
       end
     end
