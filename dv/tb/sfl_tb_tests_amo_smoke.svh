@@ -53,6 +53,11 @@
   l2_req_op_e      smoke_requests[logic [41:0]][$];
   int              smoke_retire_after = -1;
 
+  // SC whose line the L2 snoops are watched for
+  int              smoke_watch_rob = -1;
+  logic     [41:0] smoke_watch_line;
+  bit              smoke_watch_open;
+
   task smoke_step();
     virtual sfl_lsu_if vif = harts[0];
     @(negedge vif.clk);
@@ -93,6 +98,7 @@
       int key = int'(vif.amo_done.rob);
       if (smoke_results.exists(key)) sfl_tb_log::error($sformatf("amo smoke: second result for rob %0d", key));
       smoke_results[key] = '{vif.amo_done.data, vif.amo_done.fault, sfl_tb_log::cycle};
+      if (key == smoke_watch_rob) smoke_watch_open = env.l2.snoop_outstanding(0, smoke_watch_line);
     end
     for (int p = 0; p < 2; p++) begin
       if (vif.ld_wb_valid[p] === 1'b1) smoke_results[int'(vif.ld_wb[p].rob)] = '{vif.ld_wb[p].data, vif.ld_wb[p].fault,
@@ -274,6 +280,60 @@
     end
   endtask
 
+  // Check an SC against the L2 snoops of its line since its LR's result. A
+  // snoop that takes the line ends the reservation, and once the 64-cycle
+  // window has closed nothing holds it back (interface specification,
+  // Reservation). So a snoop of the line answered before the SC's result
+  // means the SC fails, no snoop of the line answered or open by then means
+  // it succeeds, and a snoop still open at the result allows either.
+  function bit smoke_sc_judge(smoke_op_t sc, smoke_result_t result, int unsigned first_answer, string label);
+    logic [41:0] line = sc.va[47:6];
+    logic [63:0] old_value;
+    logic [63:0] updated;
+    bit open = smoke_watch_open;
+    longint unsigned taken = 0;
+    smoke_watch_rob = -1;
+    for (int i = int'(first_answer); i < env.l2.answers.size(); i++) begin
+      if (env.l2.answers[i].hart != 0 || env.l2.answers[i].line != line) continue;
+      if (env.l2.answers[i].cycle < result.cycle) begin
+        if (taken == 0) taken = env.l2.answers[i].cycle;
+      end else if (env.l2.answers[i].cycle == result.cycle) begin
+        open = 1;
+      end
+    end
+
+    // Check the outcome, and enter a success in the shadow. The next read of
+    // the word shows that a failed SC left memory unchanged.
+    smoke_checks++;
+    smoke_apply(sc, old_value, updated);
+    if (result.fault.valid) begin
+      sfl_tb_log::error($sformatf("amo smoke: %s faulted with cause %0d", label, result.fault.cause));
+      return 0;
+    end
+    if (result.data > 1) begin
+      sfl_tb_log::error($sformatf("amo smoke: %s returned %h, neither success nor failure", label, result.data));
+      return 0;
+    end
+    if (result.data == 0) begin
+      if (taken != 0)
+        sfl_tb_log::error($sformatf("amo smoke: %s succeeded after a snoop took line %h in cycle %0d", label, line,
+                                    taken));
+      smoke_memory[sc.va[47:3]] = updated;
+      sfl_tb_log::info($sformatf("amo smoke: %s succeeded in cycle %0d", label, result.cycle));
+      return 1;
+    end
+    if (taken == 0 && !open)
+      sfl_tb_log::error($sformatf("amo smoke: %s failed in cycle %0d with no snoop of line %h", label, result.cycle,
+                                  line));
+    else if (taken != 0)
+      sfl_tb_log::info($sformatf("amo smoke: %s failed in cycle %0d, a snoop took line %h in cycle %0d", label,
+                                 result.cycle, line, taken));
+    else
+      sfl_tb_log::info($sformatf("amo smoke: %s failed in cycle %0d with a snoop of line %h open", label,
+                                 result.cycle, line));
+    return 0;
+  endfunction
+
   // Wait for the answer to a snoop injected in a given cycle and check its bound
   task smoke_snoop_answer(logic [41:0] line, longint unsigned injected, output longint unsigned answered);
     answered = 0;
@@ -315,15 +375,21 @@
   endtask
 
   // A mode switch while an SC waits behind a full store buffer and snoops
-  // meet filling MSHRs
+  // meet filling MSHRs. The snoops reach every line the hart holds, the
+  // reserved one too, and the window has closed long before the SC performs,
+  // so the SC may fail. A failed SC is retried under the same snoops.
   task smoke_mode_switch_sc(logic [63:0] x);
+    localparam int unsigned RetryLimit = 16;
     logic [41:0] lines[$];
     smoke_op_t sc;
-    logic [63:0] old_value;
-    logic [63:0] updated;
+    smoke_result_t result;
     longint unsigned acknowledged;
+    int unsigned first_answer;
+    int unsigned attempts;
+    bit succeeded;
     sfl_tb_log::info("amo smoke: mode switch while an SC waits behind a full store buffer");
     smoke_checked(smoke_make(MOP_LR, AMO_SWAP, SIZE_D, x), "LR.D before the stores");
+    first_answer = env.l2.answers.size();
     env.l2.knobs.latency = 150;
     for (int k = 0; k < 18; k++) begin
       logic [41:0] line = 42'h240_0000 + 42'(k * 3 + 1);
@@ -331,24 +397,47 @@
       smoke_checked(smoke_make(MOP_STORE, AMO_SWAP, SIZE_D, {16'h0, line, 6'h0}, {32'h5707_e000, 32'(k)}),
                     "store filling the buffer");
     end
+
+    // Commit the SC, then switch to TSO under snoops
     sc = smoke_make(MOP_SC, AMO_SWAP, SIZE_D, x, 64'h5c5c_0001);
-    smoke_apply(sc, old_value, updated);
     smoke_dispatch(sc);
     smoke_issue_op(sc);
     smoke_commit(sc);
     smoke_retire_after = int'(sc.rob);
+    smoke_watch_rob = int'(sc.rob);
+    smoke_watch_line = x[47:6];
+    smoke_watch_open = 0;
     env.l2.line_pool = lines;
     env.l2.knobs.snoop_pct = 15;
     env.l2.knobs.snoop_filling_weight = 8;
     smoke_configure(REG_MODEL, 32'd1, acknowledged);
-    env.l2.knobs.snoop_pct = 0;
     env.l2.knobs.latency = 30;
     smoke_wait(sc);
-    smoke_expect("SC.D behind a full store buffer", smoke_results[int'(sc.rob)].data, 64'd0);
-    smoke_memory[x[47:3]] = updated;
-    if (acknowledged != 0 && acknowledged <= smoke_results[int'(sc.rob)].cycle)
+    result = smoke_results.exists(int'(sc.rob)) ? smoke_results[int'(sc.rob)] : '{default: '0};
+    succeeded = smoke_sc_judge(sc, result, first_answer, "SC.D behind a full store buffer");
+    if (acknowledged != 0 && acknowledged <= result.cycle)
       sfl_tb_log::error("amo smoke: the mode switch applied before the waiting SC finished");
     smoke_retire_all();
+
+    // Retry the LR and SC until the SC succeeds
+    attempts = 0;
+    while (!succeeded && attempts < RetryLimit) begin
+      attempts++;
+      smoke_checked(smoke_make(MOP_LR, AMO_SWAP, SIZE_D, x), "LR.D of the retry");
+      first_answer = env.l2.answers.size();
+      sc = smoke_make(MOP_SC, AMO_SWAP, SIZE_D, x, 64'h5c5c_0001);
+      smoke_watch_rob = int'(rob_idx_t'(smoke_rob_next));
+      smoke_watch_line = x[47:6];
+      smoke_watch_open = 0;
+      smoke_single(sc, result);
+      succeeded = smoke_sc_judge(sc, result, first_answer, $sformatf("SC.D of retry %0d", attempts));
+    end
+    smoke_checks++;
+    if (!succeeded)
+      sfl_tb_log::error($sformatf("amo smoke: the SC retry loop did not finish in %0d tries", RetryLimit));
+    else if (attempts != 0)
+      sfl_tb_log::info($sformatf("amo smoke: the SC retry loop finished on retry %0d", attempts));
+    env.l2.knobs.snoop_pct = 0;
 
     // The switch back clears the reservation of an LR under TSO
     smoke_checked(smoke_make(MOP_LR, AMO_SWAP, SIZE_D, x), "LR.D under TSO");

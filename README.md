@@ -193,11 +193,6 @@ empty after a second refusal.
 
 Failing tests and missed figures (tests in dv/known_failing.txt, proofs in
 dv/formal/known_failing.txt):
-- amo_smoke: the SC that waits behind a full store buffer during a mode
-  switch fails since the forced snoop path changed, and the two checks that
-  follow it fail with it. The L2 model injects snoops to the test's own
-  lines in that step. Whether a forced snoop took the reserved line, which
-  the specification allows, was not traced.
 - dtlb_smoke: an 8-byte load at 0x805fffff, whose first byte lies in a page
   that the test does not map, takes a load page fault that the reference
   model does not expect. The privileged architecture requires the fault, so
