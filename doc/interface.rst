@@ -1336,7 +1336,9 @@ refused snoop is never held twice. An SC that
 starts after the reservation has let a held snoop go fails. Victim selection
 skips the reserved line, and a way flush of it waits, until the window closes
 or a held snoop has been served. After the window no request waits for the
-reservation.
+reservation, but the reservation stays valid until one of the events below
+clears it. An SC that performs late therefore succeeds when no such event has
+come, and fails when a snoop has taken the line in the meantime.
 
 A way flush never holds up an AMO, LR or SC. An SC that was accepted on the
 dispatch port before the apply is older than the change and runs under the old
