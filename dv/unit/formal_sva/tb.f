@@ -1,3 +1,4 @@
++incdir+../common
 -F ../../../rtl/common/common.f
 -F ../../../rtl/common/macros/macros_sim.f
 ../../../rtl/sfl_pkg.sv

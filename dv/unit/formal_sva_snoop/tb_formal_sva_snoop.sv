@@ -153,14 +153,7 @@ module tb_formal_sva_snoop;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  task automatic check_seen(input string name, input int unsigned count);
-    if (count == 0) begin
-      failures++;
-      $display("[%0d] %s: never seen, so the assertions were not exercised", cycle, name);
-    end else begin
-      $display("[%0d] %s: %0d", cycle, name, count);
-    end
-  endtask
+  `include "sfl_unit_check_seen.svh"
 
   initial begin
     int unsigned seed;
