@@ -629,11 +629,14 @@ lands. The status column is updated whenever the test suite runs.
      - Proposed for the specification. A ``COH_ATOMIC`` lookup that finds the
        line in S or I sets no lock. The lock of an AMO, LR or SC starts at
        the lookup that finds the line in E or M, which is the read.
-     - none yet; ``amo_snoop_lock`` and ``mh_atomics`` pass with the
-       released lock
+     - ``snoop_upgrade_amo`` and ``snoop_upgrade_lr`` (seeds 1 to 3 each,
+       SnpToInvalid presented 0 to 27 cycles after the Upgrade reaches the
+       L2, in both modes); ``amo_snoop_lock`` and ``mh_atomics``
      - specification fixed (Line lock: a read that does not find E or M ends
-       the lock in its answer cycle). The atomics unit already clears its
-       lock in that cycle. No directed test of a snoop during the Upgrade
+       the lock in its answer cycle). ``snoop_upgrade_amo`` and
+       ``snoop_upgrade_lr`` pass on seeds 1 to 3. In all 56 rounds of each
+       run the snoop met the waiting Upgrade, was answered I without data
+       within 6 cycles, and the op read the other hart's value
    * - HB-12
      - Review of the revised hold budget. SnpToInvalid of X is accepted in
        cycle 0 and ``rst_ni`` is low in cycles 5 to 7. The reset empties the
@@ -645,11 +648,15 @@ lands. The status column is updated whenever the test suite runs.
      - Proposed for the specification. A reset discards every accepted snoop
        without a response. The L2 must count each snoop outstanding to the
        L1 at its reset as answered I without data.
-     - none yet; the testbench's L2 model drops the open snoops of a hart at
-       its reset
+     - ``reset_held_snoops`` (seeds 1 to 3, 24 resets each with snoops
+       held by a reservation or open behind store buffer traffic); the
+       testbench's L2 model drops the open snoops of a hart in its first
+       reset cycle and counts each as answered I without data
      - specification fixed (Reset: accepted snoops are discarded, and the L2
-       counts them as answered I without data). No directed test of a reset
-       with snoops held
+       counts them as answered I without data). ``reset_held_snoops``
+       passes on seeds 1 to 3. The resets found 80, 76 and 76 snoops open
+       (20, 23 and 24 of them for 11 cycles or more), and no snoop response
+       left the L1 in or after a reset
    * - DA-1
      - Review of the drain accept rule (no line state lookup, and every drain
        word of the set refused in the ``line_lost`` cycle). These cases were

@@ -186,6 +186,7 @@ class sfl_tb_l2;
   int unsigned max_snoop_response;
   int unsigned snoop_budget = 40;
   int unsigned snoops_refused;
+  int unsigned snoops_discarded;
   longint unsigned last_request_cycle;
 
   function new(sfl_tb_ports port_list, bit loopback, sfl_tb_memory image, sfl_tb_refmodel model);
@@ -246,7 +247,12 @@ class sfl_tb_l2;
         pending[i].state = TXN_DONE;
       end
     end
+    // Count every snoop the L1 accepted as answered I without data, because its reset discards them
     foreach (port.snoop_open[id]) begin
+      snoops_discarded++;
+      sfl_tb_log::debug($sformatf("l2 %0d: %s of line %h (id %0d) presented in cycle %0d discarded by the reset", hart,
+                                  port.snoop_open[id].snoop.op.name(), port.snoop_open[id].snoop.addr, id,
+                                  port.snoop_open[id].presented));
       if (port.snoop_open[id].txn.snoops_open != 0) port.snoop_open[id].txn.snoops_open--;
     end
     foreach (port.snoop_queue[i]) begin
@@ -567,7 +573,9 @@ class sfl_tb_l2;
 
   function void sample_port(sfl_tb_l2_port port);
     virtual sfl_lsu_if vif = port.vif;
+    // Forget the hart's lines and snoops in the first reset cycle, also when a test drives the reset itself
     if (!vif.rst_n) begin
+      if (port.reset_cycle + 1 != sfl_tb_log::cycle) hart_reset(port.hart);
       port.reset_cycle = sfl_tb_log::cycle;
       return;
     end
