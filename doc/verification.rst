@@ -47,14 +47,19 @@ the models in a fixed order, which keeps a run deterministic for a seed.
        Latency (30 cycles by default), backpressure on the request and snoop
        response channels (bounded runs of stalls) and error responses are
        settable. The snoop injector picks lines that the L1 holds, is
-       filling, is writing back, or does not hold.
+       filling, is writing back, or does not hold. In the first cycle in
+       which an L1 is in reset, the directory forgets every line of that L1
+       and counts each snoop the L1 had accepted as answered I without data,
+       as the Reset section of the interface specification requires.
    * - ``sfl_tb_walker``
      - Sv39 and Sv48 walker over sparse memory, with page mapping per ASID,
        A and D updates in memory and fills in any order after a settable
        latency. It also drives the translation inputs (satp mode, ASID,
        privilege, SUM, MXR, PMP, PMA and SFENCE.VMA) and holds the translation
        reference that gives each op its physical address, fault and ``tval``
-       at dispatch. In coherent mode the page tables live in the L2 memory,
+       at dispatch. Each part of a split access is translated on its own. A
+       test that turns translation on without this reference fails at its
+       first dispatch. In coherent mode the page tables live in the L2 memory,
        and before a walk reads a PTE line that an L1 holds, the walker takes
        it back with SnpToInvalid, as a walker behind the L2 would.
    * - ``sfl_tb_memory``
@@ -696,6 +701,51 @@ and of the self-checks on the behavioral LSU.
      - passes on seeds 1, 2 and 3 (82 rounds each, the victim left in 76);
        worst answer 19 cycles on each seed on the merged tree (34 before
        the coherence port kept its read stage for spent snoops)
+   * - ``snoop_upgrade_amo``, ``_seed2``, ``_seed3``
+     - One LSU, in TSO and then RVWMO, or the other way round by seed. Each
+       round reads a fresh line in E and lets a SnpToShared leave it in S.
+       An AMO.D on one of its words (every operation, with and without aq
+       and rl) and a load of that word follow. The AMO at the SQ head sends
+       an Upgrade. From 0 to 27 cycles after the Upgrade reaches the L2, the
+       L2 presents SnpToInvalid of the line and answers the Upgrade only
+       after the snoop's response, as it would for another hart's
+       ReadUnique. It places that hart's new value in the word when the
+       snoop takes the line, so the Upgrade is answered with data. The
+       Upgrade must still be waiting when the snoop is presented, and the
+       snoop must be answered I without data within the bound and before the
+       AMO's result. The AMO must return the other hart's value, and the load
+       must return the AMO's result.
+     - HB-11
+     - passes on seeds 1, 2 and 3: the snoop met the waiting Upgrade in 56
+       of 56 rounds of each seed, worst answer 6 cycles, no value error
+   * - ``snoop_upgrade_lr``, ``_seed2``, ``_seed3``
+     - As ``snoop_upgrade_amo``, with an LR and an SC of the word in place of
+       the AMO. The LR must return the other hart's value, the SC must
+       succeed because no event clears the reservation, and the load must
+       return the SC's value.
+     - HB-11
+     - passes on seeds 1, 2 and 3: the snoop met the waiting Upgrade in 56
+       of 56 rounds of each seed, worst answer 6 cycles, every SC
+       succeeded
+   * - ``reset_held_snoops``, ``_seed2``, ``_seed3``
+     - One LSU, 24 rounds on four fresh lines owned in M. In even rounds an
+       LR reserves the first line while its SC waits for data, and the L2
+       snoops the four lines after the LR's result, so that the reservation
+       holds the first snoop. In odd rounds 24 stores to the four lines go
+       through the store buffer, and the L2 snoops the lines after the first
+       commit and again whenever every snoop has been answered. ``rst_ni``
+       goes low 4 to 17 cycles after the snoops (even rounds) or once a
+       snoop has been open that long (odd rounds), for 1 to 8 cycles. No
+       snoop response may leave the L1 during the reset or in the 100 cycles
+       after it, in which no snoop is presented. The L2 model must count
+       every snoop that was open as discarded and record none of the hart's
+       lines. Loads and stores of the four lines are presented from the
+       first cycle after the reset, and random traffic with snoops follows.
+       At least 3 resets must find a snoop open for 11 cycles or more.
+     - HB-12
+     - passes on seeds 1, 2 and 3: 80, 76 and 76 snoops were open at the
+       resets (20, 23 and 24 of them for 11 cycles or more, in 11, 13 and
+       13 resets), all counted as discarded, and no stale response
 
 Litmus tests
 ------------
@@ -1200,6 +1250,21 @@ cycle and operation where each first went wrong.
        Exactly 36 ops must trap.
      - DR-11
      - passes
+   * - ``dtlb_smoke``, ``_seed2``, ``_seed3``
+     - S mode with ASID 1 over 40 4 KiB leaves and a global 2 MiB leaf, all
+       with A and D clear, mapped one to one. Random loads, stores and
+       FENCEs with kills, including line and page crossings and loads a few
+       bytes below a recent store, so some accesses reach the unmapped pages
+       next to the regions. Seven split and single accesses at the edges of
+       the mapped pages follow, and exactly six of them must trap with the
+       fault and ``tval`` of their first faulting part. Every page touched
+       must have A set and none D without A.
+     - SR-6
+     - passes on seeds 1, 2 and 3, six page-edge accesses trapping on each.
+       Seed 1 failed before the walker became the core model's translation
+       reference in this test: an 8-byte load at 0x805fffff took the page
+       fault (cause 13, ``tval`` 0x805fffff) of its first part, which the
+       RTL reports as specified, while the model expected none
    * - ``xl_pmp_pma``
      - M mode under Bare: uncached, read-only and non-atomic PMA regions, a
        locked read-only NAPOT region, an unlocked one and an address above
@@ -3178,6 +3243,13 @@ The testbench has these limits:
   checks its own outcome instead.
 * The walker model answers every request. An access fault from the walker is
   only produced for pages a test lists, and no test lists one.
+* The core model keeps one physical address per access. A split access whose
+  two pages map to frames that are not adjacent stops the run with an error,
+  so the translation tests place page crossings on adjacent frames only, and
+  ``xl_sv39_pages`` and ``xl_sv48_pages`` leave them out.
+* The interface specification does not say which part's fault a split access
+  reports when both parts fault. The translation reference expects the fault
+  of the first part.
 * Single-hart tests other than the reconfiguration, store buffer and
   throughput tests run in the reset mode (RVWMO), and ``dr02_snoop_stage``
   switches to TSO once with the queues empty. The

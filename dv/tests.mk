@@ -331,8 +331,11 @@ ARGS_xl_accessed_on_fault := +TEST=xl_accessed_on_fault
 $(foreach t,snoop_sc_after_refusal snoop_three_sb_lines snoop_forced_set_eviction,$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
 
 # SnpToInvalid of an S line while an AMO or LR at the SQ head waits for its
-# Upgrade, and a reset with snoops held, each on seeds 1 to 3
+# Upgrade, and a reset with snoops held, each on seeds 1 to 3. The Sv39 random
+# traffic of dtlb_smoke, whose split accesses reach unmapped pages, runs on
+# seeds 2 and 3 as well.
 REVIEW_TESTS := snoop_upgrade_amo snoop_upgrade_lr reset_held_snoops
 TESTS += $(REVIEW_TESTS)
 $(foreach t,$(REVIEW_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 $(foreach t,$(REVIEW_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
+$(foreach s,2 3,$(eval $(call seeded_test,dtlb_smoke,$(s))))

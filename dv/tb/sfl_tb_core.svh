@@ -677,6 +677,9 @@ class sfl_tb_core;
       return;
     end
     if (translator != null) translator.expect_access(op);
+    else if (vif.xlate_cfg.mode != SATP_BARE && vif.xlate_cfg.priv != PRIV_M)
+      sfl_tb_log::error($sformatf("core %0d: %s dispatched under translation, but the core model has no translation reference",
+                                  hart, op.describe()));
     if (op.mtype == MOP_PREFETCH) op.expect_fault = '0;
   endfunction
 

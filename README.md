@@ -198,11 +198,6 @@ dv/formal/known_failing.txt):
   follow it fail with it. The L2 model injects snoops to the test's own
   lines in that step. Whether a forced snoop took the reserved line, which
   the specification allows, was not traced.
-- dtlb_smoke: an 8-byte load at 0x805fffff, whose first byte lies in a page
-  that the test does not map, takes a load page fault that the reference
-  model does not expect. The privileged architecture requires the fault, so
-  the model is the likely culprit (not confirmed). The stimulus reached this
-  address only after the drain accept change altered the traffic.
 - The snoop bound proofs (snoop_bound_alone, snoop_bound_shared) find an
   answer of 41 cycles at step 44. A snoop accepted in the cycle in which,
   counted with it, an older snoop's budget is spent is looked up ahead of
