@@ -290,10 +290,10 @@ class sfl_tb_review_tests extends sfl_tb_hold_tests;
       held += held_at_reset;
       if (held_at_reset != 0) held_rounds++;
 
-      // Reset, and check that no response leaves the L1 in reset
+      // Reset, and check that no response leaves the L1 in reset. The L2 model drops the open
+      // snoops itself in the first reset cycle, so the test does not call its reset hook first.
       sfl_tb_log::info($sformatf("reset: %s: %0d snoops open (%0d for 11 cycles or more), reset for %0d cycles", label,
                                  at_reset, held_at_reset, reset_cycles));
-      env.l2.hart_reset(0);
       env.cores[0].restart();
       env.refmodel.resync(0, env.l2_memory);
       env.step_reset(0, 1'b0);
