@@ -387,7 +387,9 @@ A load value is sign or zero extended to 64 bits by ``size`` and
 ``is_unsigned``. The fault field uses the privileged specification's cause
 codes. ``tval`` is the virtual address of the faulting part, so the second part
 of a split access reports its own address (the first byte of the next 8-byte
-word). A faulting load writes back no data.
+word). The second part executes only after the first has performed, so when
+both parts would fault, the first part's fault is reported, whatever the
+cause of either. A faulting load writes back no data.
 
 .. list-table:: Latency
    :header-rows: 1

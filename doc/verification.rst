@@ -3247,9 +3247,9 @@ The testbench has these limits:
   two pages map to frames that are not adjacent stops the run with an error,
   so the translation tests place page crossings on adjacent frames only, and
   ``xl_sv39_pages`` and ``xl_sv48_pages`` leave them out.
-* The interface specification does not say which part's fault a split access
-  reports when both parts fault. The translation reference expects the fault
-  of the first part.
+* When both parts of a split access would fault, the specification reports
+  the first part's fault, and the translation reference expects it. No test
+  gives both parts faults of different causes.
 * Single-hart tests other than the reconfiguration, store buffer and
   throughput tests run in the reset mode (RVWMO), and ``dr02_snoop_stage``
   switches to TSO once with the queues empty. The
