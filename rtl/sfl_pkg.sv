@@ -58,6 +58,9 @@ package sfl_pkg;
   // Kinds of word write that can send a forced snoop back: a partly written
   // store buffer entry, a held merge and a locked AMO line
   localparam int unsigned WRITE_KINDS = 3;
+  localparam int unsigned WRITE_SB_ENTRY = 0;
+  localparam int unsigned WRITE_MERGE = 1;
+  localparam int unsigned WRITE_ATOMIC = 2;
   localparam int unsigned SSID_W = $clog2(LFST_ENTRIES);
 
   // Cache geometry

@@ -361,10 +361,10 @@ module sfl_dcache_coh
 
   // Report the lines with a word write under way. A forced snoop that one of
   // them has sent back waits for it to end before its next lookup.
-  assign writing_o[0]       = sb_open_i;
-  assign writing_o[1]       = merge_line_i;
-  assign writing_o[2].valid = amo_busy_line_i.valid && amo_lock_i;
-  assign writing_o[2].line  = amo_busy_line_i.line;
+  assign writing_o[WRITE_SB_ENTRY]     = sb_open_i;
+  assign writing_o[WRITE_MERGE]        = merge_line_i;
+  assign writing_o[WRITE_ATOMIC].valid = amo_busy_line_i.valid && amo_lock_i;
+  assign writing_o[WRITE_ATOMIC].line  = amo_busy_line_i.line;
 
   for (genvar w = 0; w < SB_SNOOP_WAITS; w++) begin : g_drain_stop
     assign drain_stop_valid_o[w] = wait_valid_q[w] && wait_block[w];
