@@ -41,6 +41,8 @@ module sfl_dcache
   output logic          [COH_CLIENTS-1:0]                coh_req_ready_o,
   input  coh_req_t      [COH_CLIENTS-1:0]                coh_req_i,
   input  logic                                           snoop_urgent_i,
+  input  line_event_t   [  SNOOP_MAX-1:0]                snoop_wait_i,
+  input  line_event_t   [  SNOOP_MAX-1:0]                snoop_stop_i,
   output line_event_t   [WRITE_KINDS-1:0]                writing_o,
   output logic                                           coh_rsp_valid_o,
   output coh_rsp_t                                       coh_rsp_o,
@@ -128,6 +130,8 @@ module sfl_dcache
   set_idx_t    [SB_SNOOP_WAITS-1:0]           drain_stop_set;
   way_t        [SB_SNOOP_WAITS-1:0]           drain_stop_way;
   logic        [         BANKS-1:0]           drain_stopped;
+  logic        [         BANKS-1:0]           drain_new_stopped;
+  logic                                       snoop_on_busy_line;
 
   // Open the ready outputs one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,6 +212,23 @@ module sfl_dcache
       end
     end
 
+    // Refuse the words of an entry that has not begun writing in the set of
+    // a snoop whose budget is about to be spent. The open entry is always
+    // rank 0, so its words still go. The set alone is compared, which stops
+    // a few more entries than needed but keeps the line compare off the
+    // accept.
+    always_comb begin
+      drain_new_stopped[bank] = 1'b0;
+      for (int s = 0; s < SNOOP_MAX; s++) begin
+        if (snoop_stop_i[s].valid && (drain_set[bank] == snoop_stop_i[s].line[SET_W-1:0])) begin
+          drain_new_stopped[bank] = 1'b1;
+        end
+      end
+      if ((array_wr.word[bank].rank == '0) && sb_open_q.valid) begin
+        drain_new_stopped[bank] = 1'b0;
+      end
+    end
+
     // Hold drains off the set of a lost line for one more cycle, because the
     // SB learns of the loss only from line_lost and may still offer the line.
     // This stands in for a look at the line state, which is too slow for the
@@ -217,16 +238,28 @@ module sfl_dcache
 
     assign drain_blocked[bank] = (coh_lookup_active && (drain_set[bank] == coh_lookup_set))
                                  || drain_lost[bank]
-                                 || (drain_stopped[bank] && !amo_wr_i.valid);
+                                 || ((drain_stopped[bank] || drain_new_stopped[bank])
+                                     && !amo_wr_i.valid);
+  end
+
+  // Find a held snoop on the line of the busy SB entry
+  always_comb begin
+    snoop_on_busy_line = 1'b0;
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      if (snoop_wait_i[s].valid && (snoop_wait_i[s].line == sb_busy_line_i.line)) begin
+        snoop_on_busy_line = 1'b1;
+      end
+    end
   end
 
   // Give the drain priority over loads once a coherence request has found
-  // the line of the partly written SB entry, until that entry is finished
+  // the set of the busy SB entry or a snoop waits on its line, until that
+  // entry is finished
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_hold_q <= 1'b0;
     end else begin
-      drain_hold_q <= sb_busy_line_i.valid && (drain_hold_q || (coh_lookup_active
+      drain_hold_q <= sb_busy_line_i.valid && (drain_hold_q || snoop_on_busy_line || (coh_lookup_active
                       && (sb_busy_line_i.line[SET_W-1:0] == coh_lookup_set)));
     end
   end

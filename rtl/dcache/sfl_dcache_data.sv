@@ -42,26 +42,27 @@ module sfl_dcache_data
   logic       [     BANKS-1:0]                               merge_take;
   logic       [           3:0]                               rank_ok;
   logic       [           3:0]                               rank_whole;
-  bank_idx_t                                                 merge_bank;
+  logic       [           3:0]                               rank_partial;
   logic       [  NUM_WAYS-1:0]                               fill_on_way;
   logic       [  NUM_WAYS-1:0]                               coh_on_way;
 
-  // Merge stage of a partial drain
+  // Merge stage of a partial drain, one word per bank, all of one entry
   logic       [   WayIdxW-1:0]                               merge_way_index;
-  logic                                                      merge_valid_q;
+  logic       [     BANKS-1:0]                               merge_valid_q;
   logic                                                      merge_first_q;
   line_addr_t                                                merge_line_q;
   way_t                                                      merge_way_q;
-  bank_idx_t                                                 merge_bank_q;
-  bank_row_t                                                 merge_row_q;
-  byte_mask_t                                                merge_mask_q;
-  xdata_t                                                    merge_data_q;
-  xdata_t                                                    merge_held_q;
-  xdata_t                                                    merge_bit_mask;
-  xdata_t                                                    merge_read;
-  xdata_t                                                    merged;
-  logic                                                      merge_go;
+  bank_row_t  [     BANKS-1:0]                               merge_row_q;
+  byte_mask_t [     BANKS-1:0]                               merge_mask_q;
+  xdata_t     [     BANKS-1:0]                               merge_data_q;
+  xdata_t     [     BANKS-1:0]                               merge_held_q;
+  xdata_t     [     BANKS-1:0]                               merge_bit_mask;
+  xdata_t     [     BANKS-1:0]                               merged;
+  logic       [     BANKS-1:0]                               merge_go;
+  logic                                                      merge_free;
   logic                                                      merge_take_any;
+  line_addr_t                                                merge_take_line;
+  way_t                                                      merge_take_way;
 
   // Macro ownership
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 fixed;
@@ -101,14 +102,19 @@ module sfl_dcache_data
     end
   end
 
-  // Write the held merge once its macro is free of fills and coherence reads.
+  // Write each held merge once its macro is free of fills and coherence reads.
   // Loads on that macro are replayed until then, because the entry has left
-  // the SB and the macro still holds the old word.
-  assign merge_go = merge_valid_q && !fixed[merge_bank_q][merge_way_index];
+  // the SB and the macro still holds the old word. New partial words take the
+  // stage only once every held merge goes.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_merge_go
+    assign merge_go[bank] = merge_valid_q[bank] && !fixed[bank][merge_way_index];
+  end
+
+  assign merge_free = (merge_valid_q & ~merge_go) == '0;
 
   // Find the offered words whose macro is free. A word on the macro of a held
-  // merge waits, because the merge would overwrite it. One partial word a
-  // cycle is read for merging, and only when the merge stage frees up.
+  // merge waits, because the merge would overwrite it. The partial words of
+  // one entry are read for merging together, one per bank.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain_bank
     logic [WayIdxW-1:0] way_index;
 
@@ -117,21 +123,25 @@ module sfl_dcache_data
     assign drain_partial[bank] = drain_i.word[bank].valid && !drain_full[bank];
     assign drain_free[bank] = drain_i.word[bank].valid && !drain_blocked_i[bank]
                               && active_i && !fixed[bank][way_index]
-                              && !(merge_valid_q && (merge_bank_q == bank_idx_t'(bank))
-                                   && (merge_way_q == drain_i.word[bank].way))
+                              && !(merge_valid_q[bank] && (merge_way_q == drain_i.word[bank].way))
                               && (urgent || !load_on[bank][way_index]);
   end
 
-  // Let the partial word of the lowest rank have the merge stage. A later
+  // Let the partial words of the lowest rank have the merge stage. A later
   // rank must never take it from rank 0, because under TSO rank 0 would then
   // wait for itself.
   always_comb begin
-    merge_pick = '0;
-    for (int rank = 3; rank >= 0; rank--) begin
-      for (int bank = BANKS - 1; bank >= 0; bank--) begin
-        if (drain_partial[bank] && (drain_i.word[bank].rank == 2'(rank))) begin
-          merge_pick = '0;
-          merge_pick[bank] = 1'b1;
+    rank_partial = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (drain_partial[bank]) begin
+        rank_partial[drain_i.word[bank].rank] = 1'b1;
+      end
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      merge_pick[bank] = drain_partial[bank];
+      for (int rank = 0; rank < 4; rank++) begin
+        if (rank_partial[rank] && (2'(rank) < drain_i.word[bank].rank)) begin
+          merge_pick[bank] = 1'b0;
         end
       end
     end
@@ -146,8 +156,7 @@ module sfl_dcache_data
     rank_whole = '1;
     for (int bank = 0; bank < BANKS; bank++) begin
       if (drain_i.word[bank].valid) begin
-        if (!(drain_free[bank] && (drain_full[bank] || (merge_pick[bank]
-                                   && (!merge_valid_q || merge_go))))) begin
+        if (!(drain_free[bank] && (drain_full[bank] || (merge_pick[bank] && merge_free)))) begin
           rank_whole[drain_i.word[bank].rank] = 1'b0;
         end
         if (!drain_i.word[bank].last) begin
@@ -162,81 +171,88 @@ module sfl_dcache_data
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_accept
-    assign merge_take[bank] = drain_partial[bank] && merge_pick[bank]
-                              && (!merge_valid_q || merge_go);
+    assign merge_take[bank] = drain_partial[bank] && merge_pick[bank] && merge_free;
     assign drain_accept_o[bank] = drain_free[bank] && rank_ok[drain_i.word[bank].rank]
                                   && (drain_full[bank] || merge_take[bank]);
   end
 
   assign merge_take_any = (merge_take & drain_accept_o) != '0;
 
+  // Name the line and way of the words taken for merging, one entry
   always_comb begin
-    merge_bank = '0;
+    merge_take_line = '0;
+    merge_take_way  = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (merge_pick[bank]) begin
-        merge_bank = bank_idx_t'(bank);
+      if (merge_take[bank] && drain_accept_o[bank]) begin
+        merge_take_line = drain_i.word[bank].line;
+        merge_take_way  = drain_i.word[bank].way;
       end
     end
   end
 
-  // Merge the store bytes into the word read in the cycle before
-  for (genvar byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin : g_merge_mask
-    assign merge_bit_mask[byte_index*8+:8] = {8{merge_mask_q[byte_index]}};
+  // Merge the store bytes into the words read in the cycle before
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_merge
+    for (genvar byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin : g_merge_mask
+      assign merge_bit_mask[bank][byte_index*8+:8] = {8{merge_mask_q[bank][byte_index]}};
+    end
+    assign merged[bank] = merge_first_q
+        ? ((rdata_o[bank][merge_way_q] & ~merge_bit_mask[bank])
+           | (merge_data_q[bank] & merge_bit_mask[bank]))
+        : merge_held_q[bank];
   end
-  assign merge_read = rdata_o[merge_bank_q][merge_way_q];
-  assign merged = merge_first_q ? ((merge_read & ~merge_bit_mask) | (merge_data_q & merge_bit_mask))
-                                : merge_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_valid_q <= 1'b0;
+      merge_valid_q <= '0;
       merge_first_q <= 1'b0;
       merge_line_q  <= '0;
       merge_way_q   <= '0;
-      merge_bank_q  <= '0;
       merge_row_q   <= '0;
       merge_mask_q  <= '0;
-    end else if (merge_take_any) begin
-      merge_valid_q <= 1'b1;
-      merge_first_q <= 1'b1;
-      merge_line_q  <= drain_i.word[merge_bank].line;
-      merge_way_q   <= drain_i.word[merge_bank].way;
-      merge_bank_q  <= merge_bank;
-      merge_row_q   <= {drain_i.word[merge_bank].line[SET_W-1:0],
-                        drain_i.word[merge_bank].word[WordIdxW-1]};
-      merge_mask_q  <= drain_i.word[merge_bank].mask;
-    end else if (merge_go) begin
-      merge_valid_q <= 1'b0;
-      merge_first_q <= 1'b0;
     end else begin
-      merge_first_q <= 1'b0;
+      merge_first_q <= merge_take_any;
+      if (merge_take_any) begin
+        merge_line_q <= merge_take_line;
+        merge_way_q  <= merge_take_way;
+      end
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (merge_take_any) begin
+          merge_valid_q[bank] <= merge_take[bank] && drain_accept_o[bank];
+        end else if (merge_go[bank]) begin
+          merge_valid_q[bank] <= 1'b0;
+        end
+        if (merge_take[bank] && drain_accept_o[bank]) begin
+          merge_row_q[bank]  <= {drain_i.word[bank].line[SET_W-1:0], drain_i.word[bank].word[WordIdxW-1]};
+          merge_mask_q[bank] <= drain_i.word[bank].mask;
+        end
+      end
     end
   end
 
-  // Hold the store data, and the merged word while the write waits
+  // Hold the store data, and the merged words while their writes wait
   always_ff @(posedge clk_i) begin
-    if (merge_take_any) begin
-      merge_data_q <= drain_i.word[merge_bank].data;
-    end
-    if (merge_valid_q && !merge_go) begin
-      merge_held_q <= merged;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (merge_take[bank] && drain_accept_o[bank]) begin
+        merge_data_q[bank] <= drain_i.word[bank].data;
+      end
+      if (merge_valid_q[bank] && !merge_go[bank]) begin
+        merge_held_q[bank] <= merged[bank];
+      end
     end
   end
 
-  assign merge_line_o.valid = merge_valid_q;
+  assign merge_line_o.valid = merge_valid_q != '0;
   assign merge_line_o.line  = merge_line_q;
   assign merge_way_o        = merge_way_q;
 
   // Mark the macros taken by requesters above the loads
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_taken_bank
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_taken_way
-      assign merge_here[bank][way] = merge_go && (merge_bank_q == bank_idx_t'(bank))
-                                     && (merge_way_q == way_t'(way));
+      assign merge_here[bank][way] = merge_go[bank] && (merge_way_q == way_t'(way));
       assign drain_here[bank][way] = drain_accept_o[bank]
                                      && (drain_i.word[bank].way == way_t'(way));
       assign taken[bank][way] = fixed[bank][way] || drain_here[bank][way]
-                                || (merge_valid_q && (merge_bank_q == bank_idx_t'(bank))
-                                    && (merge_way_q == way_t'(way)));
+                                || (merge_valid_q[bank] && (merge_way_q == way_t'(way)));
     end
   end
 
@@ -277,7 +293,7 @@ module sfl_dcache_data
         end else if (coh_on_way[way]) begin
           address = coh_row_i;
         end else if (merge_here[bank][way]) begin
-          address = merge_row_q;
+          address = merge_row_q[bank];
         end else if (drain_here[bank][way]) begin
           address = {drain_i.word[bank].line[SET_W-1:0], drain_i.word[bank].word[WordIdxW-1]};
         end else if (load_here[bank][way][0]) begin
@@ -291,7 +307,7 @@ module sfl_dcache_data
         if (fill_on_way[way]) begin
           write_data = fill_i.data[bank*XLEN+:XLEN];
         end else if (merge_here[bank][way]) begin
-          write_data = merged;
+          write_data = merged[bank];
         end else begin
           write_data = drain_i.word[bank].data;
         end
@@ -330,22 +346,31 @@ module sfl_dcache_data
     `SFL_ASSERT(a_drain_word_in_bank, drain_i.word[bank].valid
                 |-> (drain_i.word[bank].word[BANK_W-1:0] == bank_idx_t'(bank)))
   end
-  `SFL_ASSERT(a_drain_spares_loads, !urgent && !fill_valid_i && !coh_read_go_o && !merge_valid_q
+  `SFL_ASSERT(a_drain_spares_loads, !urgent && !fill_valid_i && !coh_read_go_o && (merge_valid_q == '0)
                                     |-> ((load_conflict_o & ~load_lost_load) == '0))
   `SFL_ASSERT(a_coh_way_in_range, coh_read_i |-> (32'(coh_way_i) < NUM_WAYS))
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_0, load_way_i[0])
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_1, load_way_i[1])
-  `SFL_ASSERT_ONEHOT0(a_one_merge_take, merge_take & drain_accept_o)
-
-  // Check the merge stage. The SB offers only words with a byte to write, and
-  // a full word never takes the stage.
-  `SFL_ASSERT(a_merge_take_partial,
-              merge_take_any |-> (drain_i.word[merge_bank].mask != '0)
-                                 && (drain_i.word[merge_bank].mask != '1))
-  `SFL_ASSERT(a_merge_mask_partial, merge_valid_q |-> (merge_mask_q != '0) && (merge_mask_q != '1))
-  `SFL_ASSERT(a_merge_loaded_by_take, $rose(merge_valid_q) |-> $past(merge_take_any))
-  `SFL_ASSERT(a_merge_take_loads, merge_take_any |=> merge_valid_q && merge_first_q)
-  `SFL_ASSERT(a_merge_first_valid, merge_first_q |-> merge_valid_q)
+  // Check the merge stage. The SB offers only words with a byte to write, a
+  // full word never takes the stage, and the words merged together belong
+  // to one entry.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_merge_checks
+    `SFL_ASSERT(a_merge_take_partial,
+                merge_take[bank] && drain_accept_o[bank] |-> (drain_i.word[bank].mask != '0)
+                                                             && (drain_i.word[bank].mask != '1))
+    `SFL_ASSERT(a_merge_mask_partial,
+                merge_valid_q[bank] |-> (merge_mask_q[bank] != '0) && (merge_mask_q[bank] != '1))
+    `SFL_ASSERT(a_merge_loaded_by_take, $rose(merge_valid_q[bank]) |-> $past(merge_take_any))
+    `SFL_ASSERT(a_merge_take_loads, merge_take[bank] && drain_accept_o[bank] |=> merge_valid_q[bank]
+                                                                              && merge_first_q)
+    for (genvar other = 0; other < BANKS; other++) begin : g_pairs
+      `SFL_ASSERT(a_merge_one_entry,
+                  merge_take[bank] && drain_accept_o[bank] && merge_take[other] && drain_accept_o[other]
+                  |-> (drain_i.word[bank].line == drain_i.word[other].line)
+                      && (drain_i.word[bank].rank == drain_i.word[other].rank))
+    end
+  end
+  `SFL_ASSERT(a_merge_first_valid, merge_first_q |-> (merge_valid_q != '0))
   `SFL_ASSERT_KNOWN(a_drain_accept_known, drain_accept_o)
 
 endmodule

@@ -26,6 +26,8 @@ module sfl_mshr
   input  logic                             snoop_req_ready_i,
   output coh_req_t                         snoop_req_o,
   output logic                             snoop_urgent_o,
+  output line_event_t   [   SNOOP_MAX-1:0] snoop_wait_o,
+  output line_event_t   [   SNOOP_MAX-1:0] snoop_stop_o,
   input  line_event_t   [ WRITE_KINDS-1:0] writing_i,
   output logic                             victim_req_valid_o,
   input  logic                             victim_req_ready_i,
@@ -407,6 +409,8 @@ module sfl_mshr
     .writing_i         (writing_i),
     .hold_valid_o      (hold_valid),
     .hold_line_o       (hold_line),
+    .wait_line_o       (snoop_wait_o),
+    .stop_line_o       (snoop_stop_o),
     .urgent_o          (snoop_urgent_o)
   );
 

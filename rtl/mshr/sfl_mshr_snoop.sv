@@ -28,6 +28,8 @@ module sfl_mshr_snoop
   input  line_event_t [   WRITE_KINDS-1:0] writing_i,
   output logic        [     SNOOP_MAX-1:0] hold_valid_o,
   output line_addr_t  [     SNOOP_MAX-1:0] hold_line_o,
+  output line_event_t [     SNOOP_MAX-1:0] wait_line_o,
+  output line_event_t [     SNOOP_MAX-1:0] stop_line_o,
   output logic                             urgent_o
 );
 
@@ -83,7 +85,11 @@ module sfl_mshr_snoop
   logic         [  SNOOP_MAX-1:0]                  eligible;
   logic         [  SNOOP_MAX-1:0]                  spent;
   logic         [  SNOOP_MAX-1:0]                  spent_next;
+  logic         [  SNOOP_MAX-1:0]                  spent_with_new;
+  logic         [  SNOOP_MAX-1:0]                  stop_soon;
+  logic         [  SNOOP_MAX-1:0]                  stop_q;
   logic         [  SNOOP_MAX-1:0]                  spent_waiting;
+  logic         [  SNOOP_MAX-1:0]                  waiting;
   logic         [  SNOOP_MAX-1:0][  SNOOP_MAX-1:0] behind_q;
   logic         [  SNOOP_MAX-1:0][      SlotW:0] others;
   slot_t                                           req_slot_q;
@@ -139,9 +145,12 @@ module sfl_mshr_snoop
           others[s] = others[s] + 1'b1;
         end
       end
-      used          = 32'(age_q[s]) + SNOOP_PORT_SHARE * 32'(others[s]);
-      spent[s]      = spent_q[s] || (used >= BudgetLast);
-      spent_next[s] = spent[s] || ((used + 1) >= BudgetLast);
+      used              = 32'(age_q[s]) + SNOOP_PORT_SHARE * 32'(others[s]);
+      spent[s]          = spent_q[s] || (used >= BudgetLast);
+      spent_next[s]     = spent[s] || ((used + 1) >= BudgetLast);
+      spent_with_new[s] = spent[s] || ((used + 1 + SNOOP_PORT_SHARE) >= BudgetLast);
+      stop_soon[s]      = spent_next[s]
+                          || ((used + 2 + (accept ? SNOOP_PORT_SHARE : 0)) >= BudgetLast);
     end
   end
 
@@ -157,22 +166,49 @@ module sfl_mshr_snoop
   always_comb begin
     urgent_o = 1'b0;
     for (int s = 0; s < SNOOP_MAX; s++) begin
-      spent_waiting[s] = spent[s] && (phase_q[s] inside {SNP_CHECK, SNP_LOOKUP});
-      if ((phase_q[s] inside {SNP_CHECK, SNP_LOOKUP}) && spent_next[s]) begin
+      waiting[s]       = phase_q[s] inside {SNP_CHECK, SNP_LOOKUP};
+      spent_waiting[s] = spent[s] && waiting[s];
+      if (waiting[s] && spent_next[s]) begin
         urgent_o = 1'b1;
       end
     end
   end
 
-  // Note the spent snoops that each snoop found waiting when it was accepted.
-  // It is not looked up before them, because their budgets did not count it.
+  // Stop new store buffer entries of a snoop's line from the cycle before its
+  // budget is spent until its lookup is served. The flag is worked out a
+  // cycle ahead, assuming the age advances and a snoop is accepted, so that
+  // the drain accept sees a register. It may rise a few cycles early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= '0;
+    end else begin
+      for (int s = 0; s < SNOOP_MAX; s++) begin
+        stop_q[s] <= stop_soon[s] && !(accept && (free_slot == slot_t'(s)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      wait_line_o[s].valid = waiting[s];
+      wait_line_o[s].line  = line_q[s];
+      stop_line_o[s].valid = waiting[s] && stop_q[s];
+      stop_line_o[s].line  = line_q[s];
+    end
+  end
+
+  // Place a new snoop behind every waiting snoop whose budget is spent by the
+  // new one's first held cycle. A snoop counts as held only from the cycle
+  // after its acceptance, so those budgets never had its port share. The
+  // count with the new snoop is taken from registers, which keeps the snoop
+  // input out of the budget and the force flag.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       behind_q <= '0;
     end else begin
       for (int s = 0; s < SNOOP_MAX; s++) begin
         if (accept && (free_slot == slot_t'(s))) begin
-          behind_q[s] <= spent_waiting;
+          behind_q[s] <= spent_waiting | (spent_with_new & waiting);
         end else begin
           behind_q[s] <= behind_q[s] & spent_waiting;
         end
@@ -539,6 +575,9 @@ module sfl_mshr_snoop
     `SFL_ASSERT(a_snoop_bound, (phase_q[s] != SNP_FREE) |-> (32'(age_q[s]) < SNOOP_BOUND))
     `SFL_ASSERT(a_snoop_id_unique,
                 accept |-> !((phase_q[s] != SNP_FREE) && (id_q[s] == l2_snp_i.id)))
+  end
+  for (genvar s = 0; s < SNOOP_MAX; s++) begin : g_stop_checks
+    `SFL_ASSERT(a_stop_covers_urgent, waiting[s] && spent_next[s] |-> stop_q[s])
   end
   `SFL_ASSERT(a_spent_first, lookup_pick && (spent_waiting != '0) |-> spent[lookup_slot])
   `SFL_ASSERT(a_at_most_four_snoops, l2_snp_valid_i |-> (free != '0))

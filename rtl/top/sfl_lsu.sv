@@ -181,6 +181,8 @@ module sfl_lsu
   logic          [COH_CLIENTS-1:0]     coh_req_ready;
   coh_req_t      [COH_CLIENTS-1:0]     coh_req;
   logic                                snoop_urgent;
+  line_event_t   [SNOOP_MAX-1:0]       snoop_wait;
+  line_event_t   [SNOOP_MAX-1:0]       snoop_stop;
   line_event_t   [WRITE_KINDS-1:0]     writing;
   logic                                coh_rsp_valid;
   coh_rsp_t                            coh_rsp;
@@ -461,6 +463,8 @@ module sfl_lsu
     .coh_req_ready_o (coh_req_ready),
     .coh_req_i       (coh_req),
     .snoop_urgent_i  (snoop_urgent),
+    .snoop_wait_i    (snoop_wait),
+    .snoop_stop_i    (snoop_stop),
     .writing_o       (writing),
     .coh_rsp_valid_o (coh_rsp_valid),
     .coh_rsp_o       (coh_rsp),
@@ -495,6 +499,8 @@ module sfl_lsu
     .snoop_req_ready_i (coh_req_ready[COH_CLIENT_SNOOP]),
     .snoop_req_o       (coh_req[COH_CLIENT_SNOOP]),
     .snoop_urgent_o    (snoop_urgent),
+    .snoop_wait_o      (snoop_wait),
+    .snoop_stop_o      (snoop_stop),
     .writing_i         (writing),
     .victim_req_valid_o(coh_req_valid[COH_CLIENT_VICTIM]),
     .victim_req_ready_i(coh_req_ready[COH_CLIENT_VICTIM]),

@@ -67,6 +67,8 @@ module formal_snoop_mshr
   logic                                 snoop_req_ready;
   coh_req_t                             snoop_req;
   logic                                 snoop_urgent;
+  line_event_t   [       SNOOP_MAX-1:0] snoop_wait;
+  line_event_t   [       SNOOP_MAX-1:0] snoop_stop;
   line_event_t   [     WRITE_KINDS-1:0] writing;
   logic                                 victim_req_valid;
   logic                                 victim_req_ready;
@@ -121,6 +123,8 @@ module formal_snoop_mshr
     .snoop_req_ready_i (snoop_req_ready),
     .snoop_req_o       (snoop_req),
     .snoop_urgent_o    (snoop_urgent),
+    .snoop_wait_o      (snoop_wait),
+    .snoop_stop_o      (snoop_stop),
     .writing_i         (writing),
     .victim_req_valid_o(victim_req_valid),
     .victim_req_ready_i(victim_req_ready),
@@ -217,9 +221,6 @@ module formal_snoop_mshr
   assign victim_req_ready = take_victim;
 
   // Word writes under way
-  localparam int unsigned WriteEntry = 0;
-  localparam int unsigned WriteMerge = 1;
-  localparam int unsigned WriteAtomic = 2;
   localparam int unsigned LeftW = 3;
 
   logic [WRITE_KINDS-1:0]            write_valid_q;
@@ -229,13 +230,13 @@ module formal_snoop_mshr
   logic [      Lines-1:0]            line_writing;
   logic [      Lines-1:0]            line_writing_next;
 
-  assign store_writing = write_valid_q[WriteEntry] || write_valid_q[WriteMerge];
+  assign store_writing = write_valid_q[WRITE_SB_ENTRY] || write_valid_q[WRITE_MERGE];
 
   // End a store write when told, or when its deadline runs out. An AMO ends
   // on its own count, and an LR one cycle earlier (Snoop answer time).
   always_comb begin
     for (int k = 0; k < WRITE_KINDS; k++) begin
-      if (k == WriteAtomic) begin
+      if (k == WRITE_ATOMIC) begin
         write_ending[k] = (write_left_q[k] == LeftW'(1)) ||
                           (write_end_i[k] && (write_left_q[k] == LeftW'(2)));
       end else begin
@@ -343,10 +344,19 @@ module formal_snoop_mshr
   assign atomic_lock = take_other && other_atomic && !answer.retry && owned;
 
   // Start a store write only on a line held in E or M with no atomic op
-  // under way, and none on a line whose forced lookup a write has sent back
-  // until a snoop of it is served (Snoop answer time)
+  // under way, none in the set of a snoop whose budget is about to be spent,
+  // and none on a line whose forced lookup a write has sent back until a
+  // snoop of it is served (Snoop answer time)
   logic [1:0] write_start;
   logic       refused_now;
+  logic [1:0] set_stopped;
+
+  always_comb begin
+    set_stopped = '0;
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      if (snoop_stop[i].valid) set_stopped[snoop_stop[i].line[0]] = 1'b1;
+    end
+  end
 
   assign refused_now = take_snoop && snoop_req.forced && answer.retry &&
                        (snoop_pick == write_line_i);
@@ -354,9 +364,10 @@ module formal_snoop_mshr
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       write_start[k] = write_start_i[k] && !write_valid_q[k] &&
-                       !write_valid_q[WriteAtomic] && !atomic_lock &&
+                       !write_valid_q[WRITE_ATOMIC] && !atomic_lock &&
                        !line_gone_q[write_line_i] && !line_shared_q[write_line_i] &&
-                       !write_blocked_q[write_line_i] && !refused_now;
+                       !write_blocked_q[write_line_i] && !refused_now &&
+                       !set_stopped[write_line_i[0]];
     end
   end
 
@@ -431,9 +442,9 @@ module formal_snoop_mshr
       // Write the AMO word 2 cycles after the read's answer, which comes 4
       // cycles after the take with data (Snoop answer time)
       if (atomic_lock) begin
-        write_valid_q[WriteAtomic] <= 1'b1;
-        write_line_q[WriteAtomic]  <= port_line_i;
-        write_left_q[WriteAtomic]  <= LeftW'(6);
+        write_valid_q[WRITE_ATOMIC] <= 1'b1;
+        write_line_q[WRITE_ATOMIC]  <= port_line_i;
+        write_left_q[WRITE_ATOMIC]  <= LeftW'(6);
       end
 
       // Finish a store write by the third cycle after the refused lookup
@@ -504,6 +515,10 @@ module formal_snoop_mshr
   end
 
   assign rsp_unknown = l2_snp_rsp_valid && !pending_q[l2_snp_rsp.id];
+
+  // The drain priority that the held snoops give is not modelled
+  logic unused_wait;
+  assign unused_wait = ^snoop_wait;
 
 `ifdef FORMAL
   logic started_q = 1'b0;
