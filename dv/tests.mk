@@ -46,8 +46,10 @@ LSU_TESTS += xl_sv39_pages xl_sv48_pages xl_permissions xl_split_fault xl_pmp_pm
              dr10_remap sr5_sfence_split_superpage sr6_speculative_dirty \
              amo_ops amo_lrsc amo_cbo amo_prefetch amo_random dr12_lrsc_way_disable
 LSU_TESTS += amo_snoop_lock
-# Forced snoop lookups beside an SC, three store buffer lines and an eviction
+# Forced snoop lookups beside an SC, three store buffer lines and an eviction,
+# and an entry of partial words that starts around the end of the budget
 LSU_TESTS += snoop_sc_after_refusal snoop_three_sb_lines snoop_forced_set_eviction
+LSU_TESTS += snoop_late_partial_entry
 TESTS += $(LSU_TESTS) $(LSU4_TESTS) $(LSU_MIN_TESTS)
 $(foreach t,$(LSU_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(LSU4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
@@ -328,4 +330,4 @@ TOP_xl_accessed_on_fault := sfl_tb_top
 ARGS_xl_accessed_on_fault := +TEST=xl_accessed_on_fault
 
 # The forced snoop lookups on two more seeds each
-$(foreach t,snoop_sc_after_refusal snoop_three_sb_lines snoop_forced_set_eviction,$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
+$(foreach t,snoop_sc_after_refusal snoop_three_sb_lines snoop_forced_set_eviction snoop_late_partial_entry,$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))

@@ -133,7 +133,8 @@ class sfl_tb_tests;
         extension.ideal = ideal;
         extension.run_snoop();
       end
-      "snoop_sc_after_refusal", "snoop_three_sb_lines", "snoop_forced_set_eviction": begin
+      "snoop_sc_after_refusal", "snoop_three_sb_lines", "snoop_forced_set_eviction",
+      "snoop_late_partial_entry": begin
         sfl_tb_hold_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_holds();

@@ -17,6 +17,7 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
       "snoop_sc_after_refusal": sc_after_refusal();
       "snoop_three_sb_lines": three_sb_lines();
       "snoop_forced_set_eviction": forced_set_eviction();
+      "snoop_late_partial_entry": late_partial_entry();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -380,6 +381,95 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
     if (evicted < rounds / 2)
       sfl_tb_log::error($sformatf("set eviction: the victim left the L1 in only %0d of %0d rounds", evicted, rounds));
     report("forced lookup beside an eviction in its set");
+    finish_run();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Entry of partial words that starts around the end of a snoop's budget
+  // -------------------------------------------------------------------------
+
+  task late_partial_entry();
+    int unsigned largest_by[string];
+    new_env();
+    env.cores[0].knobs.commit_idle_pct = 0;
+    env.cores[0].knobs.dispatch_idle_pct = 0;
+    env.cores[0].knobs.issue_delay_max = 2;
+    env.l2.knobs.snp_rsp_stall_pct = seed % 2 == 1 ? 0 : 10;
+    start();
+    cfg_init();
+    for (int pass = 0; pass < 2; pass++) begin
+      mem_model_e model = (pass + int'(seed)) % 2 == 0 ? MODEL_TSO : MODEL_RVWMO;
+      apply_model(0, model);
+      for (int ahead = 0; ahead <= 3; ahead++) begin
+        for (int delay = 0; delay <= 40; delay++) begin
+          logic [41:0] line = fresh_line();
+          logic [41:0] blocker = fresh_line();
+          logic [41:0] owned[$];
+          int unsigned words = 5 + (delay + ahead + int'(seed)) % 4;
+          l2_snp_op_e op = (delay + int'(seed)) % 2 == 0 ? SNP_TO_INVALID : SNP_TO_SHARED;
+          sfl_tb_list_stimulus list = new();
+          sfl_tb_op store_fence;
+          int unsigned first = env.l2.waits.size();
+          int unsigned reads_before;
+          int unsigned largest;
+          int unsigned sent_ahead = 0;
+          longint unsigned begin_cycle;
+          longint unsigned request_cycle = 0;
+          longint unsigned inject_cycle = 0;
+          string key = $sformatf("%s, %0d snoops ahead", model.name(), ahead);
+          string label;
+          rounds++;
+
+          // Own the snooped line and the lines of the snoops ahead
+          owned.push_back(line);
+          for (int i = 0; i < ahead; i++) owned.push_back(fresh_line());
+          warm_lines(0, owned, 1);
+
+          // Queue the partial words behind a store to a cold line and a store fence
+          void'(list.store({16'h0, blocker, 6'h0}, SIZE_D, 0, 0));
+          store_fence = list.add(MOP_FENCE, '0, SIZE_D);
+          store_fence.fence_pred = '{i: 1'b0, o: 1'b0, r: 1'b0, w: 1'b1};
+          store_fence.fence_succ = '{i: 1'b0, o: 1'b0, r: 1'b0, w: 1'b1};
+          for (int w = 0; w < int'(words); w++)
+            void'(list.store({16'h0, line, 3'(w), 3'((w * 3 + delay) % 8)}, SIZE_B, 0, 0));
+          reads_before = env.l2.reads_of_line.exists(blocker) ? env.l2.reads_of_line[blocker] : 0;
+          start_list(0, list);
+          begin_cycle = sfl_tb_log::cycle;
+          label = $sformatf("%s, %0d snoops ahead, %0d partial words, %s %0d cycles after the blocking ReadUnique",
+                            model.name(), ahead, words, op.name(), delay);
+
+          // Snoop the lines ahead, then the line, timed from the blocking store's request
+          do begin
+            tick();
+            if (env.stopped) return;
+            if (request_cycle == 0 && env.l2.reads_of_line.exists(blocker)
+                && env.l2.reads_of_line[blocker] > reads_before)
+              request_cycle = sfl_tb_log::cycle;
+            if (request_cycle != 0 && inject_cycle == 0 && sfl_tb_log::cycle >= request_cycle + longint'(delay)) begin
+              if (sent_ahead < ahead) begin
+                if (env.l2.inject(0, owned[sent_ahead + 1], SNP_TO_INVALID, "ahead of the partial entry"))
+                  sent_ahead++;
+              end else if (env.l2.inject(0, line, op, "line of the partial entry")) begin
+                inject_cycle = sfl_tb_log::cycle;
+              end
+            end
+            if (sfl_tb_log::cycle - begin_cycle > 4000) begin
+              sfl_tb_log::error($sformatf("late partial entry: %s: the round did not finish within 4000 cycles", label));
+              env.watchdog("a round of the late partial entry did not finish");
+              return;
+            end
+          end while (inject_cycle == 0 || hart_busy(0) || answered_since(first, line, inject_cycle) == 0);
+
+          // Record the answers
+          largest = check_round(first, inject_cycle - longint'(ahead) - 1, label);
+          if (!largest_by.exists(key) || largest > largest_by[key]) largest_by[key] = largest;
+          sfl_tb_log::info($sformatf("late partial entry: %s: largest answer %0d", label, largest));
+          quiet();
+        end
+      end
+    end
+    foreach (largest_by[k]) sfl_tb_log::info($sformatf("late partial entry: %s: largest answer %0d", k, largest_by[k]));
+    report("entry of partial words started around the end of the budget");
     finish_run();
   endtask
 endclass
