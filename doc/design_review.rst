@@ -550,10 +550,16 @@ lands. The status column is updated whenever the test suite runs.
        A fill that the L2 sends after a snoop of the same line delays the
        snoop's lookup outside the count.
      - medium
-     - None in the RTL. The specification states each of these cycles as
-       outside the worked count, with two cycles of room under 40.
-     - ``a_snoop_bound`` in every test
-     - open, listed in the README's known issues
+     - The entry's part is settled with HB-9: new entries of the snoop's set
+       are stopped, and the partial words of an offer are merged together,
+       so an entry writes in two offers and the table charges its
+       refusals. Fill beats and coherence reads in the entry's way, and
+       fills that the L2 sends after a snoop of the same line, stay outside
+       the count, because the L1 writes every fill beat in the cycle after
+       it arrives and has no buffer to put a beat behind a store word.
+     - ``a_snoop_bound`` in every test, ``snoop_late_partial_entry``
+     - open for fill beats and coherence reads, listed in the README's
+       known issues
    * - HB-9
      - Review of the revised hold budget. Snoop A to line X is held through
        its budget, so its last lookup that a hold may send back is in cycle
@@ -572,21 +578,26 @@ lands. The status column is updated whenever the test suite runs.
        these cycles outside the count, and the two spare cycles under 40
        cover neither case.
      - high
-     - Proposed for the specification. From the cycle before a snoop's
-       budget is spent until its lookup is served, the data cache accepts no
-       first word of an entry of that snoop's line, so an entry met by a
-       forced lookup began while the snoop was held on its line and had
-       priority over loads from its first word. While a forced lookup waits
-       for a write under way, the words left of that write take their macros
-       ahead of fill beats. The table then charges the longest write (eight
-       partial words through the merge stage, and the two lookups of the set
-       that block it) instead of *L* + 3. With a budget of 23 cycles (spent
-       when *c* plus 6 per other snoop reaches 22) that write begins by
-       cycle 20, its last merge write is in cycle 30, the repeat is in cycle
-       33 and the last beat in cycle 40.
-     - ``a_snoop_bound`` in every test; no directed test starts an entry of
-       the line after the budget is spent
-     - open, listed in the README's known issues
+     - From the cycle before a snoop's budget is spent until its lookup is
+       served, the data cache accepts no word of an entry that has not begun
+       writing in the snoop's set (``snoop_stop``, a register in the snoop
+       unit, compared by set only to keep the drain accept short). While a
+       snoop waits, the busy entry of its line takes the macros ahead of
+       loads (``snoop_wait`` into the drain hold register). The merge stage
+       takes the partial words of an offer together, one per bank, instead
+       of one a cycle, so an entry of eight partial words writes in two
+       offers and ends 4 cycles after its first word. The budget stays at
+       24 cycles. An entry met by a forced lookup began by cycle 21, ends
+       by cycle 25 unless its words are refused, and each refusal costs up
+       to 3 cycles, so with the snoop's own two lookups of the set *E* is at
+       most 31 and the last beat is in cycle 40. Fill beats cannot be put
+       behind the words left without a fill beat buffer (HB-8), and
+       ownership checks of other lines in the set can refuse the words too.
+     - ``snoop_late_partial_entry`` (three seeds, both modes, zero to three
+       snoops ahead, an entry of five to eight partial words started from
+       before to after the budget end), ``a_snoop_bound`` in every test
+     - partly fixed; open for fill beats, coherence reads and ownership
+       checks in the entry's way or set
    * - HB-10
      - Review of the revised hold budget. Snoop A alone is sent back by the
        reservation at its lookup in cycle 21 and is away from the port in
@@ -602,14 +613,16 @@ lands. The status column is updated whenever the test suite runs.
        accepted in cycle *c*, the atomics request can be taken in cycle
        *c* - 1 and *E* is *L* + 6.
      - low
-     - Proposed for the specification. Bound the AMO and SC row by the cycle
-       *c* in which the budget is spent. The atomics request was taken by
-       cycle *c* - 2, or by *c* - 1 when a snoop accepted in cycle *c* spent
-       the budget (only for *c* up to 22), so *E* is at most *c* + 6, or
-       *c* + 7, and never past cycle 29. Replace the sentence in Line lock
-       to match.
+     - Specification changed. The AMO and SC row of the word writes is
+       bounded by the cycle *c* in which the budget is spent. The atomics
+       request was taken by cycle *c* - 2, or by *c* - 1 when a snoop
+       accepted in cycle *c* - 1 spent the budget (only for *c* up to 22,
+       see HB-13), so *E* is at most *c* + 6, or *c* + 7, and never past
+       cycle 29. The Line lock text says that a forced snoop can meet the
+       lock before the read's answer. No RTL change.
      - ``amo_snoop_lock``, ``a_snoop_bound`` in every test
-     - open
+     - specification fixed; no directed test takes the SC request in the
+       cycle before the port closes
    * - HB-11
      - Review of the revised hold budget. An AMO at the SQ head targets line
        X, which the L1 holds in S. The Line lock text starts the lock at the
@@ -650,6 +663,33 @@ lands. The status column is updated whenever the test suite runs.
      - specification fixed (Reset: accepted snoops are discarded, and the L2
        counts them as answered I without data). No directed test of a reset
        with snoops held
+   * - HB-13
+     - Bounded proof of the snoop bound at step 44 (``snoop_bound_alone``).
+       SnpToInvalid A of line 0 is sent back by holds until its lookup in
+       cycle 23 of its answer time. SnpToInvalid B of an E line is presented
+       in A's cycle 22. The specification did not say whether a snoop counts
+       as held in the cycle in which it is accepted. The MSHRs counted B
+       from cycle 23, so A's budget was spent in 23 with or without B, and
+       B was not placed behind A. A's forced lookup in cycle 26 was sent back
+       by a held merge that ended in cycle 29. B, whose budget the other held
+       snoops had spent, was looked up with data in cycle 30 and held the
+       read stage, so A's repeat came in cycle 34 and its last beat in 41.
+       ``snoop_bound_shared`` found the same with a way flush beside it.
+     - high
+     - A snoop counts as held from the cycle after its acceptance. Counting
+       it in its acceptance cycle would carry the snoop input, which
+       arrives late from the L2, through the budget compare into
+       ``snoop_urgent`` and the coherence grant. A new snoop is placed
+       instead behind every waiting snoop whose budget is spent by its
+       first held cycle, worked out from registers with one more snoop
+       added. Those budgets counted it for one cycle at most, so it never
+       takes the port ahead of them. The specification states both rules.
+     - ``snoop_bound_alone`` and ``snoop_bound_shared`` (50 steps),
+       ``formal_sva_snoop``, ``formal_sva_snoop_stacked``,
+       ``snoop_stack_random_mh`` (ten seeds), ``snoop_bound_stack``,
+       ``snoop_bound_stack_mh``
+     - fixed in the RTL; both proofs hold through step 44 and are
+       undecided at 50 steps (time-out, known failing)
    * - DA-1
      - Review of the drain accept rule (no line state lookup, and every drain
        word of the set refused in the ``line_lost`` cycle). These cases were

@@ -1035,7 +1035,10 @@ can still take 6 cycles of the coherence port ahead of it: 2 for a forced
 lookup that a word write sends back and 4 for a lookup that reads the line.
 The budget is spent in the first cycle *c* of the answer time in which *c*
 plus 6 times the number of other snoops held in cycle *c* is at least 23, and
-it stays spent. A lookup that the coherence port takes in or after that cycle
+it stays spent. A snoop counts as held from the cycle after the one in which
+it is accepted until the cycle in which the L2 accepts its response's last
+transfer, so the count of a cycle never depends on the snoop input of that
+cycle. A lookup that the coherence port takes in or after that cycle
 is forced, and the port performs it in the next cycle. So a snoop alone has
 its last lookup that a hold may send back in cycle 23, and a snoop that meets
 three other snoops has its last one in cycle 5.
@@ -1047,11 +1050,23 @@ buffer ownership checks, which read no line and lock none, still go. While
 any snoop whose budget is spent waits for its lookup, the L1 picks no snoop
 whose budget is not yet spent. A snoop that was picked before and waits in
 the request register is still taken, so at most one lookup of a snoop with
-budget left is performed in that time. A snoop that
-is accepted while another snoop's budget is spent and that snoop still waits
-for its lookup is looked up after it. No other request can then hold the
-read stage or take a line lock ahead of a forced lookup, and no snoop that
-the budget did not count goes ahead of one.
+budget left is performed in that time. A snoop accepted in cycle *a* is
+looked up after every snoop whose budget is spent by cycle *a* + 1, its
+first cycle held, for as long as that snoop waits for its lookup. Those
+budgets counted the new snoop for one cycle at most, so it must not take the
+port ahead of them. No other request can then hold the read stage or take a
+line lock ahead of a forced lookup, and no snoop that the budget did not
+count goes ahead of one.
+
+Store buffer entries obey the budget too. From the cycle before a snoop's
+budget is spent (counted as above) until a lookup of that snoop is performed
+without being sent back, the data cache accepts no word of a store buffer
+entry that has not yet written a word, when the entry's line is in the set
+of the snoop's line. The entry that has written some of its words goes on.
+The stop begins one cycle early when the L2 held off the snoop response
+channel or a snoop was answered in the cycle before. While a snoop waits for
+its lookup, the store buffer entry of its line that is offered or partly
+written takes the data macros ahead of loads from the next cycle on.
 
 Once the budget is spent, the snoop is looked up with a force flag. Every hold
 obeys the flag: the after-fill hold and the reservation let the snoop take
@@ -1069,18 +1084,26 @@ forced lookup sent back in cycle *L*.
      - no longer under way
    * - a store buffer entry of the line that has written some of its words
      - in the cycle after its last word is written, or after the merge write
-       of its last word when that word is partial. From the refused lookup on
-       the buffer takes priority over loads, and the last word is written by
-       cycle *L* + 2, so *E* is at most *L* + 3. One cycle is added for each
-       further row of words on one bank, for each partial word after the
-       first (the merge stage takes one partial word a cycle), and for each
-       cycle in which a fill beat or an earlier merge write takes the macro
-       of a word that is left.
+       of its last words when they are partial. The entry wrote its first
+       word by cycle 21, because no entry in the snoop's set starts from the
+       cycle before the budget is spent, and it takes the macros ahead of
+       loads while the snoop waits. The partial words of one offer are
+       merged together, so the entry writes in two offers, and it ends by
+       cycle 25 unless a word that is left is refused. Each such refusal
+       adds up to 3 cycles, because the buffer presents nothing in the
+       cycle after a second refusal. A word is refused by a lookup of its
+       set, a line loss in its set, or a fill beat or coherence read in its
+       way. The forced lookup meets the entry only after one refusal, and
+       its own lookup is the second, so *E* is at most 31.
    * - an AMO or SC whose read of the line has been answered in cycle *A*
-     - *E* = *A* + 3, because the word is written in cycle *A* + 2. A forced
-       lookup meets the lock no earlier than cycle *A*, so *E* is at most
-       *L* + 3. One cycle is added for each fill beat written into the
-       line's way in cycle *A* + 2 or later.
+     - *E* = *A* + 3, because the word is written in cycle *A* + 2. The
+       port takes no atomics request from the cycle before the budget is
+       spent in cycle *c*, so the op's request was taken by cycle *c* - 2,
+       or by *c* - 1 when a snoop accepted in cycle *c* - 1 spent the
+       budget, which happens only for *c* up to 22. Its read is answered
+       5 cycles after the take, so *E* is at most *c* + 6, or *c* + 7, and
+       never later than cycle 29. One cycle is added for each fill beat
+       written into the line's way in cycle *A* + 2 or later.
    * - an LR whose read of the line has been answered in cycle *A*
      - *E* = *A* + 2, when its reservation is set, and the forced snoop then
        takes the line
@@ -1101,7 +1124,7 @@ entry of its own line only.
 
 The worst case puts every part at its limit. The last lookup that a hold may
 send back is performed in cycle 23, the forced lookup follows 3 cycles after
-it, and a write under way sends it back once and ends in cycle *L* + 3.
+it, and a store buffer entry sends it back once and ends in cycle 31.
 
 .. list-table:: Worst-case answer time
    :header-rows: 1
@@ -1119,24 +1142,25 @@ it, and a write under way sends it back once and ends in cycle *L* + 3.
      - 3
      - 24 to 26
    * - end of the write under way and the repeated lookup
-     - 5
-     - 27 to 31
+     - 7
+     - 27 to 33
    * - line read, answer and response register
      - 5
-     - 32 to 36
+     - 34 to 38
    * - both data beats
      - 2
-     - 37 and 38
+     - 39 and 40
    * - total
-     - 39
-     - answer time 38
+     - 41
+     - answer time 40
 
 Only the cycles in which the L2 holds off the snoop response channel are left
 out of this count. The count holds for the write durations given above, and
 every cycle that a write under way needs beyond them moves the answer by one
 cycle. Each fill beat written into the way whose line the coherence port is
-reading also delays that read by one cycle. The bound of 40 leaves two such
-cycles.
+reading also delays that read by one cycle. The bound of 40 leaves no room
+for these cycles. An AMO or SC write ends by cycle 29 and answers by cycle
+38.
 
 A snoop that finds the line with a WriteBack or Evict outstanding is answered
 I without data and meets no hold. A snoop to a line whose fill is being
@@ -1303,8 +1327,10 @@ op asks for ownership through an MSHR and reads the line again, so no lock is
 held while an Upgrade or ReadUnique is outstanding. A snoop, eviction
 or way flush of the held line is retried at the coherence port and served
 after the write. No request from another client changes the line in between,
-so the read and the write are atomic. A snoop can meet the lock no earlier
-than the cycle of the read's answer, when the write is already under way.
+so the read and the write are atomic. A forced snoop can meet the lock
+before the read's answer when the op's request was taken just before the
+port closed for the snoop, and the lock then ends by cycle 29 of the snoop's
+answer time (see Snoop answer time).
 While a snoop whose budget is spent waits for its lookup, the coherence port
 takes no AMO, LR or SC request, so no lock starts between the end of a
 snoop's budget and its forced lookup, and the lock delays a forced snoop by

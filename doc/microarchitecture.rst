@@ -567,10 +567,13 @@ accepts a rank in the cycle it is presented, and under TSO only when every
 word of the ranks before it is accepted and those entries are finished, so at
 most one entry is ever partly written. That entry's line, or else the line of
 the rank 0 entry while it is presented, is ``busy_line``, which the coherence
-port uses to retry snoops and evictions. A word with a partial byte
-mask is read into the single merge stage, one a cycle, and written back once
-its macro is free. An entry presented in a cycle takes no more stores in that
-cycle.
+port uses to retry snoops and evictions. The words of the lowest presented
+rank that have a partial byte mask are read into the merge stage together,
+one per bank, and each is written back once its macro is free. New partial
+words enter the stage only in a cycle in which every held merge is written,
+so the stage always holds words of one entry, and an entry of partial words
+writes in two offers, one per row. An entry presented in a cycle takes no
+more stores in that cycle.
 
 The SB raises ``urgent`` from a register when 12 or more entries were live
 in the cycle or allocated in it, or after four offers in a row were refused
@@ -860,7 +863,9 @@ line for ``bus_err``, behind a fill error of the same cycle.
 
 Each snoop slot counts its age from the snoop's presentation, pausing while
 the L2 holds off the snoop response channel, and marks its hold budget spent
-once the age plus 6 cycles for every other slot in use reaches 22. The mark
+once the age plus 6 cycles for every other slot in use reaches 22. A slot
+counts as in use from the cycle after its acceptance, so the snoop input
+does not reach the budget, the ``forced`` flag or ``snoop_urgent``. The mark
 stays until the slot is freed. The request register carries the mark of its
 slot as ``forced`` in the cycle the coherence port takes it, so a lookup
 taken in cycle 23 of the answer time or later, less the share of the other
@@ -871,8 +876,13 @@ cycle, waits in the check or lookup phase, the snoop unit raises
 ``snoop_urgent``. The coherence port then grants only the snoop client and
 the store buffer's ownership checks, which are lookups only. While a slot
 with a spent budget waits, the snoop unit picks only slots whose budgets are
-spent. Each slot also notes, when it is accepted, the spent slots that are
-waiting, and it is not picked until their lookups have been served. A
+spent. Each slot also notes, when it is accepted, the waiting slots whose
+budgets are spent in that cycle or, counted with the new slot, in the next
+one, and it is not picked until their lookups have been served. The second
+group is worked out from the age and slot count registers with one more
+slot added, and the bound proofs found the case without it: a snoop
+accepted in the last cycle before an older budget ran out took the port
+while the older one waited for a write. A
 refused snoop is picked again in the cycle its answer returns, so it is
 away from the port for two cycles. Without these rules an SC lookup that
 reads the line could take the port in those cycles and lock the line ahead
@@ -883,6 +893,17 @@ A snoop whose forced lookup is sent back is picked again only once
 ``writing`` from the coherence port names no word write under way on its
 line: the open SB entry (``sb_open``), the held merge, or the locked AMO
 line.
+
+The snoop unit reports every waiting slot's line on ``snoop_wait`` and, from
+the cycle before its budget is spent until its lookup is served, on
+``snoop_stop``. The stop flag is a register loaded a cycle ahead from the
+age and slot count as if the age advanced and a snoop were accepted, so it
+can rise one cycle early. The data cache refuses every drain word of a set
+on ``snoop_stop`` except those of rank 0 while an entry is open, which keeps
+new entries from starting after the budget is spent. It compares the set
+only, because a line compare would lengthen the drain accept. While a line
+on ``snoop_wait`` is the SB's busy line, the drain hold register gives the
+drain priority over loads from the next cycle on.
 
 A fill without error that had waiting requesters opens an after-fill hold in
 the snoop unit, one per MSHR, and snoops to its line wait while it is open,

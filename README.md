@@ -203,14 +203,16 @@ dv/formal/known_failing.txt):
   model does not expect. The privileged architecture requires the fault, so
   the model is the likely culprit (not confirmed). The stimulus reached this
   address only after the drain accept change altered the traffic.
-- The snoop bound proofs (snoop_bound_alone, snoop_bound_shared) find an
-  answer of 41 cycles at step 44. A snoop accepted in the cycle in which,
-  counted with it, an older snoop's budget is spent is looked up ahead of
-  the older snoop, whose repeat after a write under way then comes 3 cycles
-  late. The specification does not say whether a snoop counts as held in
-  its acceptance cycle, and neither the RTL nor the budget rule has been
-  changed. The harness models the coherence port from the specification
-  (doc/verification.rst). No simulation has shown an answer past 38.
+- The snoop bound proofs (snoop_bound_alone, snoop_bound_shared) are
+  undecided at 50 steps and end in a time-out, which fails `make formal`.
+  Their counterexample at step 44 (a snoop accepted in the cycle before an
+  older snoop's budget ran out went ahead of it) is fixed: a snoop counts
+  as held from the cycle after its acceptance and is placed behind every
+  budget that it spends in its first held cycle. Steps 42 to 44 hold, and
+  step 45 did not finish in 40 minutes on a loaded machine. The harness
+  models the coherence port from the specification (doc/verification.rst)
+  and ends a store write under way by the third cycle after the refused
+  lookup, which is shorter than the specification's store buffer row.
 - Timing misses at the slow corner: -277.1 ps at full size (see below).
 
 Not built or not run:
@@ -231,17 +233,17 @@ Not built or not run:
   through `snoop_urgent` to the coherence port's grant has not been
   synthesized. The `kill_i` path into the store buffer's combining match
   met timing at full size (u_lq +193.4 ps, u_mshr +331.4 ps).
-- The worst-case snoop answer of the specification (cycle 38) is worked out
+- The worst-case snoop answer of the specification (cycle 40) is worked out
   by hand and checked in simulation by a_snoop_bound and
-  a_forced_refused_once. The bounded proof of the MSHR side fails (above),
-  and the coherence port's side (a forced lookup is sent back at most once,
-  and a write under way ends in the cycles given) has no proof. A review
-  of the revised budget found two more open cases: a store buffer entry of
-  the snoop's line that starts writing after the budget is spent, with
-  several partial words, or fill beats into its macros, can take an answer
-  to 43 cycles (design review row HB-9), and the line lock's end cycle that
-  the table gives does not hold when an SC's read is taken just before the
-  budget is spent (HB-10, the bound still holds).
+  a_forced_refused_once. The bounded proof of the MSHR side is undecided
+  (above), and the coherence port's side (a forced lookup is sent back at
+  most once, and a write under way ends in the cycles given) has no proof.
+  The table leaves no room: a fill beat or coherence read in the way of a
+  store buffer entry that a forced lookup waits for, or an ownership check
+  of another line in the entry's set, moves the answer past 40 (design
+  review rows HB-8 and HB-9). New entries no longer start in a snoop's set
+  once its budget is nearly spent, and an entry's partial words are merged
+  together, so an entry of several partial words no longer does.
 - Only the configuration controller, the atomics unit and the AGU have been
   laid out to the end (`make pnr`), from a tree before the snoop hold budget.
   The layout of `sfl_mdp` (tree 862ac12) was stopped in detailed routing
