@@ -596,8 +596,9 @@ lands. The status column is updated whenever the test suite runs.
      - ``snoop_late_partial_entry`` (three seeds, both modes, zero to three
        snoops ahead, an entry of five to eight partial words started from
        before to after the budget end), ``a_snoop_bound`` in every test
-     - partly fixed; open for fill beats, coherence reads and ownership
-       checks in the entry's way or set
+     - partly fixed; ``snoop_late_partial_entry`` passes with a largest
+       answer of 21 cycles on seed 1. Open for fill beats, coherence reads
+       and ownership checks in the entry's way or set
    * - HB-10
      - Review of the revised hold budget. Snoop A alone is sent back by the
        reservation at its lookup in cycle 21 and is away from the port in
@@ -689,7 +690,9 @@ lands. The status column is updated whenever the test suite runs.
        ``snoop_stack_random_mh`` (ten seeds), ``snoop_bound_stack``,
        ``snoop_bound_stack_mh``
      - fixed in the RTL; both proofs hold through step 44 and are
-       undecided at 50 steps (time-out, known failing)
+       undecided at 50 steps (time-out, known failing). The listed tests
+       pass, with largest answers of 38 (``snoop_stack_random_mh``, every
+       seed), 37 (``snoop_bound_stack``) and 36 (``snoop_bound_stack_mh``)
    * - DA-1
      - Review of the drain accept rule (no line state lookup, and every drain
        word of the set refused in the ``line_lost`` cycle). These cases were

@@ -75,7 +75,8 @@ written in SystemVerilog for the ASAP7 PDK.
   type. Every snoop has one 24-cycle hold budget from its presentation,
   shared by all holds and shortened by 6 cycles for each other snoop held,
   after which its lookup is forced past every hold but a word write under
-  way. Until a forced lookup is served the coherence port serves only
+  way. No new store buffer entry starts in the snoop's set from the cycle
+  before its budget ends. Until a forced lookup is served the coherence port serves only
   snoops whose budgets are spent, and a forced lookup sent back waits for
   the write to end, so it is sent back at most once. Snoops are looked up
   and answered oldest first.
@@ -163,16 +164,17 @@ converter reads (doc/programs.rst).
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
 | throughput with every line in way 0, sequential / random | none, stress case | 88.6% / 81.6% | `make test` (lsu_throughput_way0) |
 | largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 38 cycles (snoop_stack_random_mh, mh_atomics and lrsc_progress_mh; 29 in mh_random, 28 in mh_random seed 5) | `make test` |
-| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 36 / 36 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
+| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 37 / 36 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
 | largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,921 to 2,093 snoops each | `make test` (snoop_stack_random_mh) |
 | SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 6 of 166 (3.6%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
 | largest snoop response in the hold budget review cases: SC lookup swept past a reservation refusal / three store buffer lines held / forced lookup beside an eviction in its set, three seeds each | 40 cycles | 38 / 26 / 19 cycles | `make test` (snoop_sc_after_refusal, snoop_three_sb_lines, snoop_forced_set_eviction) |
+| largest snoop response with a store buffer entry of five to eight partial words started around the end of the snoop's budget, both modes, seed 1 | 40 cycles | 21 cycles over 820 snoops | `make test` (snoop_late_partial_entry) |
 | largest snoop response during a way flush | 40 cycles | 21 cycles | `make test` (cfg_flush_snoop_all) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.0% / 98.7% after exclusions; 5 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | 29 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. The two snoop bound proofs (50 steps) end in a counterexample with an answer of 41 cycles (known issues) | `make formal` |
+| formal proofs | all proved | 29 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. The two snoop bound proofs (50 steps) are undecided: steps 42 to 44 hold, and step 45 did not finish (known issues) | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -277.1 ps at full size, 830 of 87,636 endpoints, every failing path from the store buffer drain's `all_taken_q` through the cache's drain accept (tree 11c9f94, before the drain accept change); +973.6 ps at the fast corner; earlier: -995 ps (before the registered SQ hand-off) and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
