@@ -597,7 +597,7 @@ lands. The status column is updated whenever the test suite runs.
        snoops ahead, an entry of five to eight partial words started from
        before to after the budget end), ``a_snoop_bound`` in every test
      - partly fixed; ``snoop_late_partial_entry`` passes with a largest
-       answer of 21 cycles on seed 1. Open for fill beats, coherence reads
+       answer of 21 cycles on seeds 1 to 3. Open for fill beats, coherence reads
        and ownership checks in the entry's way or set
    * - HB-10
      - Review of the revised hold budget. Snoop A alone is sent back by the

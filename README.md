@@ -168,7 +168,7 @@ converter reads (doc/programs.rst).
 | largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,921 to 2,093 snoops each | `make test` (snoop_stack_random_mh) |
 | SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 6 of 166 (3.6%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
 | largest snoop response in the hold budget review cases: SC lookup swept past a reservation refusal / three store buffer lines held / forced lookup beside an eviction in its set, three seeds each | 40 cycles | 38 / 26 / 19 cycles | `make test` (snoop_sc_after_refusal, snoop_three_sb_lines, snoop_forced_set_eviction) |
-| largest snoop response with a store buffer entry of five to eight partial words started around the end of the snoop's budget, both modes, seed 1 | 40 cycles | 21 cycles over 820 snoops | `make test` (snoop_late_partial_entry) |
+| largest snoop response with a store buffer entry of five to eight partial words started around the end of the snoop's budget, both modes, three seeds | 40 cycles | 21 cycles on every seed, over 820 snoops each | `make test` (snoop_late_partial_entry) |
 | largest snoop response during a way flush | 40 cycles | 21 cycles | `make test` (cfg_flush_snoop_all) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
