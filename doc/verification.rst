@@ -1286,6 +1286,17 @@ cycle and operation where each first went wrong.
        Reference model section.
      - DR-12
      - passes (21 SCs succeed, 27 fail)
+   * - ``amo_sc_window_edge``, ``_seed2``, ``_seed3``
+     - LR/SC pairs on lines owned in M, with the SC's address released so
+       that its result falls at a chosen age of the reservation window,
+       measured from the LR's result. Eight SCs are aimed at ages 58 to 65
+       with nothing else on the line and must succeed. Five more are aimed
+       at ages 59 to 63 after a SnpToInvalid of the reserved line, sent 16
+       cycles into the window, has been held and answered, and must fail.
+       At least one SC of each kind must land in the last four cycles of
+       the window.
+     - DR-12
+     - RESULT_SC
    * - ``amo_snoop_lock``
      - 64 rounds on four lines owned in M. Each round runs an AMO (every
        operation, .D and .W) or an LR/SC pair on one word and injects
@@ -1510,6 +1521,17 @@ core model in the acknowledge cycle.
      - passes: the SC waited behind 5 to 11 open reads in each of 6 rounds
        and succeeded, and the switch was acknowledged 161 to 322 cycles
        after the request
+   * - ``cfg_switch_sc_snoop_sb_full``, ``_seed2``, ``_seed3``
+     - The first corner case inside one apply. Each of four rounds runs an
+       LR, 4 or 20 stores to missing lines, an SC and 20 younger stores to
+       missing lines, with the L2 at 60 cycles. Once the SC is committed and
+       waits, the model switch is requested, and while it is pending the
+       line of the youngest older store, whose ReadUnique is open, is
+       snooped. The younger stores fill the store buffer after the SC. The
+       SC must return before the acknowledge and succeed, no older op may be
+       in flight at the acknowledge, and the snoop must be answered within
+       its bound.
+     - RESULT_APPLY
    * - ``dr12_flush_during_upgrade``
      - A line made shared in way 0, a store to it that sends an Upgrade, and
        way 0 disabled while the Upgrade is open (L2 at 120 to 260 cycles).

@@ -329,3 +329,11 @@ ARGS_xl_accessed_on_fault := +TEST=xl_accessed_on_fault
 
 # The forced snoop lookups on two more seeds each
 $(foreach t,snoop_sc_after_refusal snoop_three_sb_lines snoop_forced_set_eviction,$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
+
+# An SC in the last cycles of the reservation window, alone and after a held
+# snoop, and a mode switch behind a waiting SC with a snoop on an open read and
+# the store buffer full, each on seeds 1 to 3
+CORNER_TESTS := amo_sc_window_edge cfg_switch_sc_snoop_sb_full
+TESTS += $(CORNER_TESTS)
+$(foreach t,$(CORNER_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(CORNER_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))

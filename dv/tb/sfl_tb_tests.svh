@@ -10,6 +10,7 @@ typedef class sfl_tb_fwd_tests;
 typedef class sfl_tb_pressure_tests;
 typedef class sfl_tb_snoop_tests;
 typedef class sfl_tb_hold_tests;
+typedef class sfl_tb_corner_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -137,6 +138,11 @@ class sfl_tb_tests;
         sfl_tb_hold_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_holds();
+      end
+      "amo_sc_window_edge", "cfg_switch_sc_snoop_sb_full": begin
+        sfl_tb_corner_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_corner();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1157,3 +1163,4 @@ endclass
 `include "sfl_tb_tests_pressure.svh"
 `include "sfl_tb_tests_snoop.svh"
 `include "sfl_tb_tests_holds.svh"
+`include "sfl_tb_tests_corner.svh"
