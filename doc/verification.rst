@@ -1290,13 +1290,15 @@ cycle and operation where each first went wrong.
      - LR/SC pairs on lines owned in M, with the SC's address released so
        that its result falls at a chosen age of the reservation window,
        measured from the LR's result. Eight SCs are aimed at ages 58 to 65
-       with nothing else on the line and must succeed. Five more are aimed
-       at ages 59 to 63 after a SnpToInvalid of the reserved line, sent 16
-       cycles into the window, has been held and answered, and must fail.
-       At least one SC of each kind must land in the last four cycles of
-       the window.
+       with nothing else on the line and must succeed. Six more follow a
+       SnpToInvalid of the reserved line, sent 16 cycles into the window,
+       which must be answered before the SC, and must fail. The first of
+       them measures the shorter latency of a failing SC, and the other five
+       are aimed at ages 59 to 63. At least one SC of each kind must land in
+       the last four cycles of the window.
      - DR-12
-     - RESULT_SC
+     - passes on seeds 1 to 3: 3 or 4 SCs succeeded and 4 failed in the
+       last four cycles of the window (about 2,900 cycles)
    * - ``amo_snoop_lock``
      - 64 rounds on four lines owned in M. Each round runs an AMO (every
        operation, .D and .W) or an LR/SC pair on one word and injects
@@ -2464,12 +2466,12 @@ the earlier run. The points that no test reached are listed in
      - ``xl_walks``, ``xl_pmp_pma``, ``xl_sv39_pages``, ``xl_sv48_pages`` and 1 more
    * - ``c_sc_in_last_window_cycles``
      - An SC result in the last four cycles of the 64-cycle reservation window (``sfl_amo``)
-     - 0
-     - none (listed as a miss)
+     - 7
+     - ``amo_sc_window_edge``
    * - ``c_sc_succeeds_in_last_window_cycles``
      - The same, with the SC successful
-     - 0
-     - none (listed as a miss)
+     - 3
+     - ``amo_sc_window_edge``
    * - ``c_sc_just_after_window``
      - An SC result in the four cycles after the window
      - 10

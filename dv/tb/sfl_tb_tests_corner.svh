@@ -171,7 +171,7 @@ class sfl_tb_corner_tests extends sfl_tb_cfg_tests;
       // Write the new model ahead of the traffic
       value.model = value.model == MODEL_TSO ? MODEL_RVWMO : MODEL_TSO;
       write_cfg(0, value);
-      env.l2.knobs.latency = 60;
+      env.l2.knobs.latency = 150;
 
       // Run an LR, stores to missing lines, the SC and more stores behind it
       void'(add_lr(list, atomic_addr, SIZE_D, 0, 0, 0));
@@ -201,18 +201,21 @@ class sfl_tb_corner_tests extends sfl_tb_cfg_tests;
       start_apply(0);
       ticks(2);
 
-      // Snoop an older store's line while its ReadUnique is open
+      // Snoop an older store's line once its ReadUnique is open, while the apply is pending
       found = 0;
-      foreach (env.l2.pending[i]) begin
-        sfl_tb_l2_txn txn = env.l2.pending[i];
-        if (!found && !txn.injected && txn.hart == 0 && txn.state == TXN_WAITING && txn.line >= older_base &&
-            txn.line < older_base + 42'(older_count)) begin
-          snoop_line = txn.line;
-          found = 1;
+      while (!found && env.cfg_apply[0]) begin
+        foreach (env.l2.pending[i]) begin
+          sfl_tb_l2_txn txn = env.l2.pending[i];
+          if (!found && !txn.injected && txn.hart == 0 && txn.state == TXN_WAITING && txn.line >= older_base &&
+              txn.line < older_base + 42'(older_count)) begin
+            snoop_line = txn.line;
+            found = 1;
+          end
         end
+        if (!found) tick();
       end
       if (!found) begin
-        sfl_tb_log::error($sformatf("round %0d: no older store's read is open when the apply started", round));
+        sfl_tb_log::error($sformatf("round %0d: no older store's read was open while the apply was pending", round));
         snoop_line = older_base;
       end
       while (!env.l2.inject(0, snoop_line, SNP_TO_INVALID, "filling") && env.cfg_apply[0]) tick();
