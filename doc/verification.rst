@@ -1525,15 +1525,17 @@ core model in the acknowledge cycle.
        after the request
    * - ``cfg_switch_sc_snoop_sb_full``, ``_seed2``, ``_seed3``
      - The first corner case inside one apply. Each of four rounds runs an
-       LR, 4 or 20 stores to missing lines, an SC and 20 younger stores to
-       missing lines, with the L2 at 60 cycles. Once the SC is committed and
-       waits, the model switch is requested, and while it is pending the
-       line of the youngest older store, whose ReadUnique is open, is
-       snooped. The younger stores fill the store buffer after the SC. The
+       LR, 4 stores to missing lines, an SC and 20 younger stores to missing
+       lines, with the L2 at 150 cycles. The model switch is requested 4, 8,
+       12 or 16 cycles after the SC is committed, and while it is pending
+       the line of an older store whose ReadUnique is open is snooped. The
+       younger stores fill the store buffer after the SC. The
        SC must return before the acknowledge and succeed, no older op may be
        in flight at the acknowledge, and the snoop must be answered within
        its bound.
-     - RESULT_APPLY
+     - passes on seeds 1 to 3: every SC succeeded before the acknowledge,
+       and the switch was acknowledged 666 to 679 cycles after the request
+       (about 4,000 cycles)
    * - ``dr12_flush_during_upgrade``
      - A line made shared in way 0, a store to it that sends an Upgrade, and
        way 0 disabled while the Upgrade is open (L2 at 120 to 260 cycles).
@@ -2434,8 +2436,8 @@ the earlier run. The points that no test reached are listed in
      - none (listed as a miss)
    * - ``c_apply_sc_snoop_sb_full``
      - An apply acknowledged that started while an SC waited, and during which a snoop hit a waiting read and the store buffer refused a store
-     - 0
-     - none (listed as a miss)
+     - 4
+     - ``cfg_switch_sc_snoop_sb_full``
    * - ``c_apply_sc_snoop_sb_full_same_cycle``
      - All four of these in one cycle
      - 0

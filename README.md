@@ -171,7 +171,7 @@ converter reads (doc/programs.rst).
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
-| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.0% / 98.7% after exclusions; 5 points listed as misses with their reasons | `make coverage` |
+| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.0% / 98.7% after exclusions; 2 points listed as misses with their reasons | `make coverage` |
 | formal proofs | all proved | 29 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. The two snoop bound proofs (50 steps) end in a counterexample with an answer of 41 cycles (known issues) | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -277.1 ps at full size, 830 of 87,636 endpoints, every failing path from the store buffer drain's `all_taken_q` through the cache's drain accept (tree 11c9f94, before the drain accept change); +973.6 ps at the fast corner; earlier: -995 ps (before the registered SQ hand-off) and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
@@ -276,10 +276,13 @@ Not built or not run:
   allows. MP never relaxed under TSO or with fences or AMOs under RVWMO,
   which is how the requirement that MP never relaxes is read here. Plain SB
   relaxes under both modes, which both models allow.
-- Cover points: five are listed as misses in dv/coverage/cover_misses.txt
-  with their reasons (the full first corner case in one apply, an SC in the
-  last cycles of its reservation window, whether it succeeds there, and a
-  snoop between the two beats of a fill).
+- Cover points: two are listed as misses in dv/coverage/cover_misses.txt
+  with their reasons. The first corner case with all four events in one
+  cycle cannot occur under the specification, because an SC performs only
+  with the store buffer empty and no younger store is committed before its
+  result. A snoop between the two beats of a fill needs an L2 that sends the
+  fill before the answer of an earlier snoop to the line, which the L2 model
+  does not do.
 - Mutants: the rows of every unit run in CI. M024 and M027 (sfl_mshr) are
   proved equivalent with eqy, and two rows are waived without a proof. M014
   (sfl_sb) survives because a load in the one cycle after a store drop can
