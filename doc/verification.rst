@@ -1351,6 +1351,19 @@ cycle and operation where each first went wrong.
        Reference model section.
      - DR-12
      - passes (21 SCs succeed, 27 fail)
+   * - ``amo_sc_window_edge``, ``_seed2``, ``_seed3``
+     - LR/SC pairs on lines owned in M, with the SC's address released so
+       that its result falls at a chosen age of the reservation window,
+       measured from the LR's result. Eight SCs are aimed at ages 58 to 65
+       with nothing else on the line and must succeed. Six more follow a
+       SnpToInvalid of the reserved line, sent 16 cycles into the window,
+       which must be answered before the SC, and must fail. The first of
+       them measures the shorter latency of a failing SC, and the other five
+       are aimed at ages 59 to 63. At least one SC of each kind must land in
+       the last four cycles of the window.
+     - DR-12
+     - passes on seeds 1 to 3: 3 or 4 SCs succeeded and 4 failed in the
+       last four cycles of the window (about 2,900 cycles)
    * - ``amo_snoop_lock``
      - 64 rounds on four lines owned in M. Each round runs an AMO (every
        operation, .D and .W) or an LR/SC pair on one word and injects
@@ -1575,6 +1588,19 @@ core model in the acknowledge cycle.
      - passes: the SC waited behind 5 to 11 open reads in each of 6 rounds
        and succeeded, and the switch was acknowledged 161 to 322 cycles
        after the request
+   * - ``cfg_switch_sc_snoop_sb_full``, ``_seed2``, ``_seed3``
+     - The first corner case inside one apply. Each of four rounds runs an
+       LR, 4 stores to missing lines, an SC and 20 younger stores to missing
+       lines, with the L2 at 150 cycles. The model switch is requested 4, 8,
+       12 or 16 cycles after the SC is committed, and while it is pending
+       the line of an older store whose ReadUnique is open is snooped. The
+       younger stores fill the store buffer after the SC. The
+       SC must return before the acknowledge and succeed, no older op may be
+       in flight at the acknowledge, and the snoop must be answered within
+       its bound.
+     - passes on seeds 1 to 3: every SC succeeded before the acknowledge,
+       and the switch was acknowledged 666 to 679 cycles after the request
+       (about 4,000 cycles)
    * - ``dr12_flush_during_upgrade``
      - A line made shared in way 0, a store to it that sends an Upgrade, and
        way 0 disabled while the Upgrade is open (L2 at 120 to 260 cycles).
@@ -2475,8 +2501,8 @@ the earlier run. The points that no test reached are listed in
      - none (listed as a miss)
    * - ``c_apply_sc_snoop_sb_full``
      - An apply acknowledged that started while an SC waited, and during which a snoop hit a waiting read and the store buffer refused a store
-     - 0
-     - none (listed as a miss)
+     - 4
+     - ``cfg_switch_sc_snoop_sb_full``
    * - ``c_apply_sc_snoop_sb_full_same_cycle``
      - All four of these in one cycle
      - 0
@@ -2507,12 +2533,12 @@ the earlier run. The points that no test reached are listed in
      - ``xl_walks``, ``xl_pmp_pma``, ``xl_sv39_pages``, ``xl_sv48_pages`` and 1 more
    * - ``c_sc_in_last_window_cycles``
      - An SC result in the last four cycles of the 64-cycle reservation window (``sfl_amo``)
-     - 0
-     - none (listed as a miss)
+     - 7
+     - ``amo_sc_window_edge``
    * - ``c_sc_succeeds_in_last_window_cycles``
      - The same, with the SC successful
-     - 0
-     - none (listed as a miss)
+     - 3
+     - ``amo_sc_window_edge``
    * - ``c_sc_just_after_window``
      - An SC result in the four cycles after the window
      - 10

@@ -341,3 +341,11 @@ TESTS += $(REVIEW_TESTS)
 $(foreach t,$(REVIEW_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 $(foreach t,$(REVIEW_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
 $(foreach s,2 3,$(eval $(call seeded_test,dtlb_smoke,$(s))))
+
+# An SC in the last cycles of the reservation window, alone and after a held
+# snoop, and a mode switch behind a waiting SC with a snoop on an open read and
+# the store buffer full, each on seeds 1 to 3
+CORNER_TESTS := amo_sc_window_edge cfg_switch_sc_snoop_sb_full
+TESTS += $(CORNER_TESTS)
+$(foreach t,$(CORNER_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(CORNER_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))

@@ -11,6 +11,7 @@ typedef class sfl_tb_pressure_tests;
 typedef class sfl_tb_snoop_tests;
 typedef class sfl_tb_hold_tests;
 typedef class sfl_tb_review_tests;
+typedef class sfl_tb_corner_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -144,6 +145,11 @@ class sfl_tb_tests;
         sfl_tb_review_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_review();
+      end
+      "amo_sc_window_edge", "cfg_switch_sc_snoop_sb_full": begin
+        sfl_tb_corner_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_corner();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1165,3 +1171,4 @@ endclass
 `include "sfl_tb_tests_snoop.svh"
 `include "sfl_tb_tests_holds.svh"
 `include "sfl_tb_tests_review.svh"
+`include "sfl_tb_tests_corner.svh"
