@@ -41,11 +41,26 @@ fi
 # Run with random initial state and a fixed seed
 echo "test: $name running, seed $seed"
 rc=0
-timeout "$timeout_s" "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
-  "$@" > "$log" 2>&1 || rc=$?
+stopped=0
+if [ "${STOP_AT_FIRST_ERROR:-}" = yes ]; then
+  # End the run at its first error line. The output is line-buffered so that
+  # grep sees the line at once, and its exit closes the pipe on the binary.
+  first_error='^(ERROR|WATCHDOG|TEST FAILED|%Error|%Fatal)'
+  timeout "$timeout_s" stdbuf -oL -eL "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +seed="$seed" "$@" 2>&1 | tee "$log" | grep -qE "$first_error"
+  rc=${PIPESTATUS[0]}
+  grep -qE "$first_error" "$log" && stopped=1
+else
+  timeout "$timeout_s" "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
+    "$@" > "$log" 2>&1 || rc=$?
+fi
 
 if [ "$rc" -eq 124 ]; then
   record TIMEOUT "wall-clock limit of ${timeout_s} s, see $log"
+elif [ "$stopped" -eq 1 ] && grep -q "WATCHDOG" "$log"; then
+  record FAIL "cycle watchdog fired, see $log"
+elif [ "$stopped" -eq 1 ]; then
+  record FAIL "stopped at the first error, see $log"
 elif grep -q "WATCHDOG" "$log"; then
   record FAIL "cycle watchdog fired, see $log"
 elif [ "$rc" -ne 0 ]; then
