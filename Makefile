@@ -243,7 +243,7 @@ space := $(empty) $(empty)
 model_flags = $(sort $(shell grep -hoE '^(-G($(subst $(space),|,$(MODEL_PARAMS)))|\+define\+($(subst $(space),|,$(MODEL_DEFINES))))=[0-9]+' \
                 $(1)/tb.f 2>/dev/null) \
                 $(filter $(foreach p,$(MODEL_PARAMS),-G$(p)=%) $(foreach d,$(MODEL_DEFINES),+define+$(d)=%),$(2)))
-model_coverage = $(if $(filter $(1),$(COV_MODEL_BENCHES)),_cov)
+model_coverage = $(if $(filter no,$(COVERAGE)),,$(if $(filter $(1),$(COV_MODEL_BENCHES)),_cov))
 model_key = lsu_model$(subst $(space),,$(subst =,,$(subst +define+SFL_,_,$(subst -G,_,$(call model_flags,$(1),$(2))))))$(call model_coverage,$(1))
 bench_model = $(if $(filter $(1),$(MODEL_BENCHES)),$(call model_key,$(1),$(2)))
 SHARED_MODEL := $(call bench_model,$(SHARED_BENCH),)
@@ -261,8 +261,10 @@ $(LIB_SHELL): rtl/top/$(TOP).sv dv/tests/model/shell.awk
 # Verilator draws the wrapper hash at random on every run, and the bench
 # objects check it, so every library takes the hash of the library that the
 # bench was compiled against: with BENCH_OBJECTS set, the main build's library
-# of the same name, and otherwise the shared bench's library.
-model_hash_source = $(if $(BENCH_OBJECTS),$(BENCH_OBJECTS)/sim/$(1),$(if $(filter-out $(SHARED_MODEL),$(1)),$(SIM_DIR)/$(SHARED_MODEL)))
+# of the same name or its coverage form, and otherwise the shared bench's
+# library. COVERAGE=no builds the libraries without coverage points, for runs
+# whose coverage is never read (the mutant rows).
+model_hash_source = $(if $(BENCH_OBJECTS),$(firstword $(wildcard $(BENCH_OBJECTS)/sim/$(1) $(BENCH_OBJECTS)/sim/$(1)_cov)),$(if $(filter-out $(SHARED_MODEL),$(1)),$(SIM_DIR)/$(SHARED_MODEL)))
 define sim_model
 $(SIM_DIR)/$(1)/build.status: $(if $(BENCH_OBJECTS),,$(if $(call model_hash_source,$(1)),$(SIM_DIR)/$(SHARED_MODEL)/build.status)) FORCE | tools
 	@mkdir -p $(SIM_DIR)/$(1)

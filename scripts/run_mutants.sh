@@ -81,10 +81,18 @@ copy_tree() {
 # Run tests in a tree copy with its build folder inside. Every copy then
 # gives the compiler the same paths, so ccache serves what a row left alone.
 # A top-level bench is taken compiled from the main build and relinked with
-# the row's own LSU library, so only the library is verilated again.
+# the row's own LSU library, so only the library is verilated again. The
+# library carries no coverage points, because a row reads no coverage, and
+# the test stops at its first error.
+#
+# The library is compiled at -O0, which takes about 30% less processor time
+# than -O1 and doubles the run time of a test of a few seconds. The unit
+# benches keep -O1, because the LQ unit test runs for most of a minute.
 run_in_tree() {
-  local tree=$1 tests=$2 log=$3
-  make -C "$tree" test ONLY="$tests" BUILD=build BENCH_OBJECTS="$build" SIM_JOBS=2 > "$log" 2>&1
+  local tree=$1 tests=$2 log=$3 opt=-O1
+  [ -d "$root/dv/unit/$tests" ] || opt=-O0
+  STOP_AT_FIRST_ERROR=yes make -C "$tree" test ONLY="$tests" BUILD=build BENCH_OBJECTS="$build" \
+    COVERAGE=no SIM_OPT=$opt SIM_JOBS=2 > "$log" 2>&1
 }
 
 test_result() {
@@ -133,6 +141,9 @@ for test_name in "${tests[@]}"; do
   if [ "$result" != PASS ]; then
     echo "mutants: FAILED, $test_name does not pass without a mutant ($result), see $out/baseline.log" >&2
     baseline_failed=1
+  elif grep -qE '^(ERROR|WATCHDOG|TEST FAILED|%Error|%Fatal)' "$build/tests/$test_name.log"; then
+    echo "mutants: FAILED, $test_name prints an error line when it passes, so a row cannot stop at its first error" >&2
+    baseline_failed=1
   fi
 done
 [ "$baseline_failed" -eq 0 ] || exit 1
@@ -172,7 +183,16 @@ run_one() {
   echo "mutants: $id $unit $file:$line $(cat "$dir/outcome") in $(( $(date +%s) - start )) s"
 }
 
+# Start the rows of unit benches first, because they build in seconds
+ordered=()
 for row in "${rows[@]}"; do
+  [ -d "dv/unit/$(cut -f8 <<< "$row")" ] && ordered+=("$row")
+done
+for row in "${rows[@]}"; do
+  [ -d "dv/unit/$(cut -f8 <<< "$row")" ] || ordered+=("$row")
+done
+
+for row in "${ordered[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
