@@ -206,7 +206,7 @@ SIM_DIR := $(BUILD)/sim
 test_bench = $(or $(BENCH_$(1)),$(firstword $(wildcard dv/unit/$(1) dv/tests/$(1))),dv/unit/$(1))
 test_top = $(or $(TOP_$(1)),tb_$(notdir $(call test_bench,$(1))))
 binary_bench = $(if $(filter $(call test_bench,$(1)),$(SHAPED_BENCHES)),$(SHARED_BENCH),$(call test_bench,$(1)))
-test_binary_key = $(if $(VFLAGS_$(1)),$(1),$(notdir $(call binary_bench,$(1))))
+test_binary_key = $(if $(VFLAGS_$(1)),$(1),$(notdir $(call binary_bench,$(1)))$(if $(call test_plain,$(1)),_plain))
 test_seed = $(or $(SEED_$(1)),1)
 test_timeout = $(or $(TIMEOUT_$(1)),600)
 
@@ -232,6 +232,12 @@ RELINKED_BENCHES := dv/tests/lsu_min
 MODEL_BENCHES := $(SHARED_BENCH) $(RELINKED_BENCHES)
 $(foreach b,$(SHAPED_BENCHES),$(eval BENCH_ARGS_$(b) := $(shell cat $(b)/plusargs)))
 $(foreach b,$(RELINKED_BENCHES),$(eval BENCH_ARGS_$(b) := $(patsubst -G%,+%,$(shell grep -hoE '^-G[A-Z_]+=[0-9]+' $(b)/tb.f))))
+# A test whose coverage is never read (a seed case, a four-LSU or behavioral
+# LSU test, a throughput run) runs on a relinked copy of the shared bench
+# with a library that has no coverage points. The points cost about 60% of
+# the run time of a top-level test.
+test_plain = $(and $(filter $(SHARED_BENCH),$(call binary_bench,$(1))),$(if $(filter $(1),$(COV_TESTS)),,1))
+
 MODEL_LIST := dv/tests/model/model.f
 MODEL_PARAMS := LQ_DEPTH SQ_DEPTH MSHR_COUNT NUM_WAYS
 MODEL_DEFINES := SFL_SB_DEPTH SFL_DTLB_ENTRIES
@@ -244,8 +250,8 @@ model_flags = $(sort $(shell grep -hoE '^(-G($(subst $(space),|,$(MODEL_PARAMS))
                 $(1)/tb.f 2>/dev/null) \
                 $(filter $(foreach p,$(MODEL_PARAMS),-G$(p)=%) $(foreach d,$(MODEL_DEFINES),+define+$(d)=%),$(2)))
 model_coverage = $(if $(filter no,$(COVERAGE)),,$(if $(filter $(1),$(COV_MODEL_BENCHES)),_cov))
-model_key = lsu_model$(subst $(space),,$(subst =,,$(subst +define+SFL_,_,$(subst -G,_,$(call model_flags,$(1),$(2))))))$(call model_coverage,$(1))
-bench_model = $(if $(filter $(1),$(MODEL_BENCHES)),$(call model_key,$(1),$(2)))
+model_key = lsu_model$(subst $(space),,$(subst =,,$(subst +define+SFL_,_,$(subst -G,_,$(call model_flags,$(1),$(2))))))$(if $(3),,$(call model_coverage,$(1)))
+bench_model = $(if $(filter $(1),$(MODEL_BENCHES)),$(call model_key,$(1),$(2),$(3)))
 SHARED_MODEL := $(call bench_model,$(SHARED_BENCH),)
 
 # The benches reach the library through a shell with the port list of the top
@@ -334,7 +340,7 @@ endef
 # Run one test. A test on a bench whose library has coverage writes its own
 # data file for make coverage.
 test_binary = $(SIM_DIR)/$(call test_binary_key,$(1))/V$(call test_top,$(1))
-test_coverage = $(call model_coverage,$(call test_bench,$(1)))
+test_coverage = $(if $(call test_plain,$(1)),,$(call model_coverage,$(call test_bench,$(1))))
 library_args = $(if $(call bench_model,$(call binary_bench,$(1)),),$(patsubst -G%,+%,$(filter -G%,$(VFLAGS_$(1)))))
 run_one_test = $(if $(call test_coverage,$(1)),mkdir -p $(COV_DIR)/data && rm -f $(call cov_data,$(1)) && ) \
   scripts/run_test.sh $(1) $(call test_binary,$(1)) $(SIM_DIR)/$(call test_binary_key,$(1))/build.status \
@@ -357,7 +363,7 @@ endef
 RULE_TESTS := $(sort $(RUN_TESTS) $(COV_TESTS))
 BINARY_KEYS := $(sort $(foreach t,$(RULE_TESTS),$(call test_binary_key,$(t))))
 $(foreach t,$(RULE_TESTS),$(eval BINARY_OF_$(call test_binary_key,$(t)) := $(t)))
-$(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call binary_bench,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))))))
+$(foreach k,$(BINARY_KEYS),$(eval MODEL_OF_$(k) := $(call bench_model,$(call binary_bench,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))),$(call test_plain,$(BINARY_OF_$(k))))))
 MODEL_KEYS := $(sort $(foreach k,$(BINARY_KEYS),$(MODEL_OF_$(k))))
 $(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_$(k)) := $(k))))
 
@@ -368,7 +374,7 @@ $(foreach k,$(BINARY_KEYS),$(if $(MODEL_OF_$(k)),$(eval MODEL_SOURCE_$(MODEL_OF_
 RUN_KEYS := $(sort $(foreach t,$(RUN_TESTS),$(call test_binary_key,$(t))))
 MODEL_STATUS := $(foreach m,$(sort $(foreach k,$(RUN_KEYS),$(MODEL_OF_$(k)))),$(SIM_DIR)/$(m)/build.status)
 BINARY_STATUS := $(foreach k,$(RUN_KEYS),$(SIM_DIR)/$(k)/build.status)
-$(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(call binary_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m)))),$(VFLAGS_$(BINARY_OF_$(MODEL_SOURCE_$(m))))),$(call model_coverage,$(call binary_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m))))))))
+$(foreach m,$(MODEL_KEYS),$(eval $(call sim_model,$(m),$(call model_flags,$(call binary_bench,$(BINARY_OF_$(MODEL_SOURCE_$(m)))),$(VFLAGS_$(BINARY_OF_$(MODEL_SOURCE_$(m))))),$(filter %_cov,$(m)))))
 $(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call binary_bench,$(BINARY_OF_$(k))),$(call test_top,$(BINARY_OF_$(k))),$(VFLAGS_$(BINARY_OF_$(k))),$(MODEL_OF_$(k)))))
 $(foreach t,$(RULE_TESTS),$(eval $(call sim_test,$(t))))
 $(foreach t,$(COV_TESTS),$(eval $(call cov_reuse,$(t))))

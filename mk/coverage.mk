@@ -8,10 +8,11 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_TARGET := 90
 
 # The LSU library at the default parameters carries the coverage points, and
-# every one-LSU and four-LSU test writes its own data file. make coverage
-# then merges the runs of make test instead of running the tests again. The
-# bench itself takes a coverage flag and its own main only to write the file,
-# which it does only when the test names one.
+# every test of COV_TESTS writes its own data file. make coverage then merges
+# the runs of make test instead of running the tests again. The bench itself
+# takes a coverage flag and its own main only to write the file, which it does
+# only when the test names one. The other tests of the shared bench run on a
+# copy linked with a library without coverage points.
 COV_MODEL_BENCHES := dv/tests/lsu dv/tests/lsu4
 COV_LIB_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
 COV_LIB_FILES := $(COV_MONITOR)
