@@ -117,7 +117,7 @@ make lint test elab coverage formal mutants
 | `make lint` | Verilator -Wall and slang on every build in rtl/builds and on each unit |
 | `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds, including the four-LSU tests (multi-hart, litmus, DR-01, SR-4) |
 | `make elab` | Yosys (read_slang) on the default and smallest builds, failing on latches, loops, undriven or multiply driven nets |
-| `make coverage` | line, branch and cover-point coverage of rtl/ over 115 top-level tests on the one-LSU and four-LSU benches, reusing the runs of `make test`, failing below 90% or on an unlisted cover point miss |
+| `make coverage` | line, branch and cover-point coverage of rtl/ over the seed-1 tests of the one-LSU bench, reusing the runs of `make test`, failing below 90% or on an unlisted cover point miss |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply (also with the way mask changing), the SQ to store buffer hand-off, atomics ownership, the bit picks, and the store buffer drain cover |
 | `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units.txt |
 | `make litmus` | the litmus tests with 2,500 iterations per form and mode (outside CI) |
@@ -177,7 +177,7 @@ converter reads (doc/programs.rst).
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
 | gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (tree f7c05ca) | `make gate-test` |
-| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,989 s on seven cores and 12,731 s of processor time (tree 093ebe6, beside a synthesis on the eighth core), so at least 103 minutes on two cores; no two-core run of this tree | `.ci/run` |
+| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,989 s on seven cores and 12,731 s of processor time (tree 093ebe6, beside a synthesis on the eighth core), so at least 106 minutes on two cores; no full run of the final tree and no two-core run (known issues) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 2 to 284 s each; the two pipeline runs keep one snoop outstanding (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen: MP and SB 300 iterations per form and mode, SB and CoRR with AMOs 250, MP with AMOs 75 (doc/verification.rst); not run at the 2,500 iterations of `make litmus` | `make litmus` (fewer iterations) |
 
@@ -289,20 +289,31 @@ Not built or not run:
   `make mutants` counts any failing run of the catching test as a kill,
   not only the testbench's checks and cycle watchdog.
 - Coverage counts Verilator's line blocks and branches only, with no
-  expression or toggle coverage, over the one-LSU and four-LSU benches at
-  the default parameters.
-- `.ci/run` misses its two-core aim. On tree 093ebe6 it took 1,989 s on
-  seven cores (`taskset -c 1-7`, with a synthesis on the eighth) and
+  expression or toggle coverage, over the seed-1 tests of the one-LSU bench
+  at the default parameters. The four-LSU tests, the seed cases and the
+  throughput runs are built without coverage points and add nothing to it.
+- `.ci/run` has not been timed on two cores, and no full run of the final
+  tree has finished. The last full run (tree 093ebe6, seven cores) took
   12,731 s of processor time: lint 458 s, test 6,098 s, elaboration 549 s,
-  proofs 1,529 s, coverage 46 s and mutants 4,051 s. Two cores need at
-  least half of that, about 103 minutes against the aim of 75 and close to
-  the 120-minute limit. The testbench is now compiled once, which took about
-  3,100 s off the test stage, but the new snoop tests, seven new proof tasks
-  and the mutant rows added about as much. That run's mutant stage failed on
-  five store buffer rows whose lines a late change had moved; they were
-  pointed to their new lines and `make mutants MUTANT_UNITS=sfl_sb` passed.
-  Elaboration then went back to the default and smallest builds. The final
-  tree was not run through `.ci/run` again.
+  proofs 1,529 s, coverage 46 s and mutants 4,051 s. Two cores would need
+  at least 106 minutes for that, against the aim of 75. Elaboration has
+  since gone down to the default and smallest builds (114 s), and three
+  changes cut the rest. The stages run under one make with a job slot per
+  core, so the SQ hand-off proof (about 1,100 s on one core) runs beside the
+  tests and no stage loads the machine past its cores. A mutant row builds
+  its LSU library without coverage points and at -O0, which takes 176 s of
+  compiler time against 247 s at -O1 (plus 58 s of Verilator), and its test
+  stops at its first error line. The tests whose coverage is not read (the
+  four-LSU and behavioral LSU tests, the seed cases and the throughput runs,
+  about 2,800 s of simulation in the last full run) run on a library without
+  coverage points, which ran lsu_random in 9.6 s of processor time against
+  15.2 s with them. These figures were taken on cores shared with other
+  jobs.
+- The proofs have wall-clock limits. On a machine loaded past its cores
+  they can end in a time-out that a lightly loaded machine would not see.
+  In a run of tree 29d851c on four cores shared with about four times their
+  load, the SQ hand-off proof reached its 1,800 s limit after abc had spent
+  103 s in it.
 - The program replay never snoops the line of a live LR or reservation,
   because a replayed trace cannot retry a failed SC, so the LR/SC line of
   atomic_lrsc sees almost no snoops (2 to 4 per seed).
