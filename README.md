@@ -303,7 +303,9 @@ Not built or not run:
   tests and no stage loads the machine past its cores. A mutant row builds
   its LSU library without coverage points and at -O0, which takes 176 s of
   compiler time against 247 s at -O1 (plus 58 s of Verilator), and its test
-  stops at its first error line. The tests whose coverage is not read (the
+  stops at its first error line. A unit bench row takes the unchanged
+  objects from ccache, so a row of the mdp bench compiled 9 of its 202 files
+  and took 125 s of processor time against 683 s for a cold build. The tests whose coverage is not read (the
   four-LSU and behavioral LSU tests, the seed cases and the throughput runs,
   about 2,800 s of simulation in the last full run) run on a library without
   coverage points, which ran lsu_random in 9.6 s of processor time against
