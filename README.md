@@ -295,22 +295,22 @@ Not built or not run:
 - `.ci/run` has not been timed on two cores, and no full run of the final
   tree has finished. The last full run (tree 093ebe6, seven cores) took
   12,731 s of processor time: lint 458 s, test 6,098 s, elaboration 549 s,
-  proofs 1,529 s, coverage 46 s and mutants 4,051 s. Two cores would need
-  at least 106 minutes for that, against the aim of 75. Elaboration has
-  since gone down to the default and smallest builds (114 s), and three
-  changes cut the rest. The stages run under one make with a job slot per
-  core, so the SQ hand-off proof (about 1,100 s on one core) runs beside the
-  tests and no stage loads the machine past its cores. A mutant row builds
-  its LSU library without coverage points and at -O0, which takes 176 s of
-  compiler time against 247 s at -O1 (plus 58 s of Verilator), and its test
-  stops at its first error line. A unit bench row takes the unchanged
-  objects from ccache, so a row of the mdp bench compiled 9 of its 202 files
-  and took 125 s of processor time against 683 s for a cold build. The tests whose coverage is not read (the
-  four-LSU and behavioral LSU tests, the seed cases and the throughput runs,
-  about 2,800 s of simulation in the last full run) run on a library without
-  coverage points, which ran lsu_random in 9.6 s of processor time against
-  15.2 s with them. These figures were taken on cores shared with other
-  jobs.
+  proofs 1,529 s, coverage 46 s and mutants 4,051 s. Two cores would need at
+  least 106 minutes for that, against the aim of 75. Elaboration has since
+  gone down to the default and smallest builds (114 s), and three changes
+  cut the rest. The stages run under one make with a job slot per core, so
+  the SQ hand-off proof (about 1,100 s on one core) runs beside the tests
+  and no stage loads the machine past its cores. A mutant row builds its LSU
+  library without coverage points and at -O0, which takes 176 s of compiler
+  time against 247 s at -O1 (plus 58 s of Verilator), and its test stops at
+  its first error line. A unit bench row takes the unchanged objects from
+  ccache, so a row of the mdp bench compiled 9 of its 202 files and took 125
+  s of processor time against 683 s for a cold build. The tests whose
+  coverage is not read (the four-LSU and behavioral LSU tests, the seed
+  cases and the throughput runs, about 2,800 s of simulation in the last
+  full run) run on a library without coverage points, which ran lsu_random
+  in 9.6 s of processor time against 15.2 s with them. These figures were
+  taken on cores shared with other jobs.
 - The proofs have wall-clock limits. On a machine loaded past its cores
   they can end in a time-out that a lightly loaded machine would not see.
   In a run of tree 29d851c on four cores shared with about four times their
