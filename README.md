@@ -315,7 +315,10 @@ Not built or not run:
   they can end in a time-out that a lightly loaded machine would not see.
   In a run of tree 29d851c on four cores shared with about four times their
   load, the SQ hand-off proof reached its 1,800 s limit after abc had spent
-  103 s in it.
+  103 s in it, and the two snoop bound proofs reached their 600 s limits, so
+  `make formal` failed there with 28 of 31 tasks passing. Lint took 468 s and
+  elaboration 114 s of processor time in that run, which did not finish
+  before the tree was handed over.
 - The program replay never snoops the line of a live LR or reservation,
   because a replayed trace cannot retry a failed SC, so the LR/SC line of
   atomic_lrsc sees almost no snoops (2 to 4 per seed).
