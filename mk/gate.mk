@@ -3,15 +3,21 @@
 IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_TOP ?= sfl_cfg
-GATE_TEST ?= cfg_smoke
 GATE_SEED ?= 1
-GATE_DIR := $(abspath $(BUILD)/gate)
+GATE_DIR := $(abspath $(BUILD)/gate/$(GATE_TOP))
 GATE_NETLIST ?= $(BUILD)/synth/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
 GATE_PLATFORM := $(FLOW_HOME)/platforms/asap7
 GATE_LIBERTY := $(sort $(wildcard $(GATE_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*))
 GATE_CELL_MODELS := $(sort $(wildcard $(GATE_PLATFORM)/verilog/stdcell/asap7sc7p5t_*.v))
-GATE_SHIM := dv/gate/$(GATE_TOP).sv
-GATE_UNIT_LIST := $(notdir $(patsubst %/,%,$(dir $(wildcard rtl/*/$(GATE_TOP).f))))/$(GATE_TOP).f
+GATE_SOURCE := $(firstword $(wildcard rtl/*/$(GATE_TOP).sv))
+GATE_SHELL := $(GATE_DIR)/$(GATE_TOP).sv
+GATE_RESET_BENCH := dv/gate/tb_reset_$(GATE_TOP).sv
+GATE_UNIT_LIST := $(notdir $(patsubst %/,%,$(dir $(GATE_SOURCE))))/$(GATE_TOP).f
+
+# Top-level test of each unit with a gate-level check
+gate_test_sfl_cfg := cfg_smoke
+gate_test_sfl_amo := amo_ops
+GATE_TEST ?= $(gate_test_$(GATE_TOP))
 
 .PHONY: gate gate-test gate-reset gate-tools
 gate: gate-reset gate-test
@@ -25,8 +31,10 @@ gate-tools:
 	  echo "gate: FAILED, Icarus Verilog 13 or later is needed, found $$version" >&2; exit 1; \
 	fi
 	@[ -s $(GATE_NETLIST) ] || { echo "gate: FAILED, no netlist $(GATE_NETLIST), run make synth SYNTH_TOP=$(GATE_TOP) first" >&2; exit 1; }
-	@[ -f $(GATE_SHIM) ] || { echo "gate: FAILED, $(GATE_SHIM) is missing, so $(GATE_TOP) has no gate-level stand-in" >&2; exit 1; }
+	@[ -n "$(GATE_SOURCE)" ] || { echo "gate: FAILED, no rtl/<unit>/$(GATE_TOP).sv" >&2; exit 1; }
 	@[ -f rtl/$(GATE_UNIT_LIST) ] || { echo "gate: FAILED, no file list for $(GATE_TOP) in rtl/" >&2; exit 1; }
+	@[ -f $(GATE_RESET_BENCH) ] || { echo "gate: FAILED, $(GATE_RESET_BENCH) is missing, so $(GATE_TOP) has no reset bench" >&2; exit 1; }
+	@[ -n "$(GATE_TEST)" ] || { echo "gate: FAILED, $(GATE_TOP) has no top-level test, name one with GATE_TEST=<test>" >&2; exit 1; }
 	@[ -n "$(GATE_LIBERTY)" ] || { echo "gate: FAILED, no ASAP7 Liberty files in $(GATE_PLATFORM)" >&2; exit 1; }
 	@[ -n "$(GATE_CELL_MODELS)" ] || { echo "gate: FAILED, no ASAP7 cell models in $(GATE_PLATFORM)" >&2; exit 1; }
 
@@ -39,15 +47,15 @@ $(GATE_DIR)/netlist.v: gate-tools FORCE
 
 # Starting from X in Icarus, every control output must be known after reset
 gate-reset: $(GATE_DIR)/netlist.v
-	@echo "gate: Icarus on the netlist with the ASAP7 cell models, log $(GATE_DIR)/reset.log"
-	@$(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
+	@echo "gate: Icarus on the $(GATE_TOP) netlist with the ASAP7 cell models, log $(GATE_DIR)/reset.log"
+	@$(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_reset_$(GATE_TOP) $(GATE_RESET_BENCH) \
 	  $(GATE_DIR)/netlist.v $(GATE_CELL_MODELS) > $(GATE_DIR)/reset_build.log 2>&1 || \
 	  { grep -v "sorry: ifnone" $(GATE_DIR)/reset_build.log | head -20; \
 	    echo "gate: FAILED, Icarus did not build the reset bench" >&2; exit 1; }
 	@$(VVP) -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1 || true
 	@grep "^gate:" $(GATE_DIR)/reset.log | head -40
 	@grep -qx "TEST PASSED" $(GATE_DIR)/reset.log || { echo "gate: FAILED, reset from X" >&2; exit 1; }
-	@echo "gate: reset from X passed"
+	@echo "gate: reset from X passed on the $(GATE_TOP) netlist"
 
 # The Liberty functions give Verilator the cell models, because it does not
 # read the user-defined primitives of the PDK's own models
@@ -56,6 +64,14 @@ $(GATE_DIR)/cells.v: gate-tools
 	@echo "gate: cell models from the ASAP7 Liberty files"
 	@$(YOSYS) -q -p "read_liberty -ignore_miss_func $(GATE_LIBERTY); write_verilog -noattr $@" \
 	  > $(GATE_DIR)/cells.log 2>&1 || { cat $(GATE_DIR)/cells.log; echo "gate: FAILED, no cell models" >&2; exit 1; }
+
+# Give the netlist the parameters and ports of the unit
+$(GATE_SHELL): gate-tools FORCE
+	@mkdir -p $(GATE_DIR)
+	@echo "gate: shell of $(GATE_TOP)_netlist from $(GATE_SOURCE)"
+	@awk -v module=$(GATE_TOP) -v inner=$(GATE_TOP)_netlist -v instance=u_netlist -v fixed=1 \
+	  -f dv/tests/model/shell.awk $(GATE_SOURCE) > $@.tmp
+	@mv $@.tmp $@
 
 # Every unit but the one under test comes from its RTL
 $(GATE_DIR)/rtl.f: gate-tools FORCE
@@ -68,12 +84,12 @@ $(GATE_DIR)/rtl.f: gate-tools FORCE
 	@grep -q "$(GATE_TOP)" $@ && { echo "gate: FAILED, $(GATE_TOP) is still in the RTL list" >&2; exit 1; } || true
 
 # A top-level test on the one-LSU bench, with the unit as a netlist
-gate-test: $(GATE_DIR)/netlist.v $(GATE_DIR)/cells.v $(GATE_DIR)/rtl.f
+gate-test: $(GATE_DIR)/netlist.v $(GATE_DIR)/cells.v $(GATE_DIR)/rtl.f $(GATE_SHELL)
 	@mkdir -p $(GATE_DIR)/sim
 	@echo "gate: Verilator bench with the $(GATE_TOP) netlist, log $(GATE_DIR)/sim/build.log"
 	@rm -f $(GATE_DIR)/sim/build.status
 	@if $(VERILATOR) $(SIM_FLAGS) -Wno-lint -Wno-style -Mdir $(GATE_DIR)/sim -o Vsfl_tb_top --top sfl_tb_top \
-	    -F $(MACRO_SIM_LIST) -f $(GATE_DIR)/rtl.f $(GATE_DIR)/cells.v $(GATE_DIR)/netlist.v -F dv/gate/gate.f \
+	    -F $(MACRO_SIM_LIST) -f $(GATE_DIR)/rtl.f $(GATE_DIR)/cells.v $(GATE_DIR)/netlist.v -F dv/gate/gate.f $(GATE_SHELL) \
 	    > $(GATE_DIR)/sim/build.log 2>&1 && \
 	  $(MAKE) --no-print-directory $(sim_jobs) -C $(GATE_DIR)/sim -f Vsfl_tb_top.mk $(SIM_MAKE_FLAGS) \
 	    >> $(GATE_DIR)/sim/build.log 2>&1; then \

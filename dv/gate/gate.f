@@ -4,4 +4,3 @@
 ../tb/sfl_tb_pkg.sv
 ../tb/sfl_tb_ideal_lsu.sv
 ../tb/sfl_tb_top.sv
-sfl_cfg.sv

@@ -1,7 +1,7 @@
 // Reset from X of the configuration controller netlist
 `timescale 1ns / 1ps
 
-module tb_gate_reset;
+module tb_reset_sfl_cfg;
 
   localparam int RESET_CYCLES = 5;
   localparam int CHECK_CYCLES = 32;
