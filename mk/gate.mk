@@ -70,7 +70,8 @@ $(GATE_SHELL): gate-tools FORCE
 	@mkdir -p $(GATE_DIR)
 	@echo "gate: shell of $(GATE_TOP)_netlist from $(GATE_SOURCE)"
 	@awk -v module=$(GATE_TOP) -v inner=$(GATE_TOP)_netlist -v instance=u_netlist -v fixed=1 \
-	  -f dv/tests/model/shell.awk $(GATE_SOURCE) > $@.tmp
+	  -f dv/tests/model/shell.awk $(GATE_SOURCE) > $@.tmp || \
+	  { echo "gate: FAILED, no shell of $(GATE_TOP) from $(GATE_SOURCE)" >&2; exit 1; }
 	@mv $@.tmp $@
 
 # Every unit but the one under test comes from its RTL
