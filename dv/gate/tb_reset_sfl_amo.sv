@@ -100,16 +100,16 @@ module tb_reset_sfl_amo;
     end
 
     // Report the data outputs, which their valids qualify
-    $display("gate: amo_done_o has %0d unknown bits while amo_done_valid_o is %b",
-             unknown_bits(dut.amo_done_o, $bits(dut.amo_done_o)), dut.amo_done_valid_o);
-    $display("gate: coh_req_o has %0d unknown bits while coh_req_valid_o is %b",
-             unknown_bits(dut.coh_req_o, $bits(dut.coh_req_o)), dut.coh_req_valid_o);
-    $display("gate: miss_req_o has %0d unknown bits while miss_valid_o is %b",
-             unknown_bits(dut.miss_req_o, $bits(dut.miss_req_o)), dut.miss_valid_o);
-    $display("gate: word_wr_o has %0d unknown bits while its valid is %b",
-             unknown_bits(dut.word_wr_o, $bits(dut.word_wr_o)), word_wr_valid);
-    $display("gate: busy_line_o has %0d unknown bits while its valid is %b",
-             unknown_bits(dut.busy_line_o, $bits(dut.busy_line_o)), busy_line_valid);
+    $display("gate: amo_done_o has %0d unknown bits while amo_done_valid_o is %b", unknown_bits(
+             dut.amo_done_o, $bits(dut.amo_done_o)), dut.amo_done_valid_o);
+    $display("gate: coh_req_o has %0d unknown bits while coh_req_valid_o is %b", unknown_bits(
+             dut.coh_req_o, $bits(dut.coh_req_o)), dut.coh_req_valid_o);
+    $display("gate: miss_req_o has %0d unknown bits while miss_valid_o is %b", unknown_bits(
+             dut.miss_req_o, $bits(dut.miss_req_o)), dut.miss_valid_o);
+    $display("gate: word_wr_o has %0d unknown bits while its valid is %b", unknown_bits(
+             dut.word_wr_o, $bits(dut.word_wr_o)), word_wr_valid);
+    $display("gate: busy_line_o has %0d unknown bits while its valid is %b", unknown_bits(
+             dut.busy_line_o, $bits(dut.busy_line_o)), busy_line_valid);
 
     if (unknown_cycles == 0) begin
       $display("gate: every control output known for %0d cycles after reset", CHECK_CYCLES);
