@@ -89,7 +89,7 @@ gate-test: $(GATE_DIR)/netlist.v $(GATE_DIR)/cells.v $(GATE_DIR)/rtl.f $(GATE_SH
 	@mkdir -p $(GATE_DIR)/sim
 	@echo "gate: Verilator bench with the $(GATE_TOP) netlist, log $(GATE_DIR)/sim/build.log"
 	@rm -f $(GATE_DIR)/sim/build.status
-	@if $(VERILATOR) $(SIM_FLAGS) -Wno-lint -Wno-style -Mdir $(GATE_DIR)/sim -o Vsfl_tb_top --top sfl_tb_top \
+	@if $(VERILATOR) $(SIM_FLAGS) --main -Wno-lint -Wno-style -Mdir $(GATE_DIR)/sim -o Vsfl_tb_top --top sfl_tb_top \
 	    -F $(MACRO_SIM_LIST) -f $(GATE_DIR)/rtl.f $(GATE_DIR)/cells.v $(GATE_DIR)/netlist.v -F dv/gate/gate.f $(GATE_SHELL) \
 	    > $(GATE_DIR)/sim/build.log 2>&1 && \
 	  $(MAKE) --no-print-directory $(sim_jobs) -C $(GATE_DIR)/sim -f Vsfl_tb_top.mk $(SIM_MAKE_FLAGS) \
