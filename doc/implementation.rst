@@ -864,21 +864,25 @@ when these results were written. The other units have not been laid out.
 Gate-level checks
 -----------------
 
-The gate-level checks run on the synthesized netlist of one unit, the
-configuration controller (``sfl_cfg``) of the default build. The netlist of
-the whole LSU (about 880,000 cells at full size and 498,222 in the smallest
-build) is too large to simulate here in reasonable time. Synthesize the unit
-first and then run both checks:
+The gate-level checks run on the synthesized netlist of one unit of the
+default build, named by ``GATE_TOP``. The netlist of the whole LSU (about
+880,000 cells at full size and 498,222 in the smallest build) is too large to
+simulate here in reasonable time. Synthesize the unit first and then run both
+checks:
 
 .. code-block:: sh
 
    make synth SYNTH_TOP=sfl_cfg
    make gate
 
+   make synth SYNTH_TOP=sfl_amo
+   make gate GATE_TOP=sfl_amo
+
 ``make gate-reset`` and ``make gate-test`` run one check each. Both read
-``$(BUILD)/synth/results/asap7/sfl_cfg/base/1_2_yosys.v`` unless you set
-``GATE_NETLIST``, and both fail when the netlist, Icarus Verilog 13, Yosys
-or Verilator is missing. They are not part of CI.
+``$(BUILD)/synth/results/asap7/<unit>/base/1_2_yosys.v`` unless you set
+``GATE_NETLIST``. Note that ``make synth`` empties ``$(BUILD)/synth``, so
+only the unit synthesized last has its netlist there. Each unit has its own
+work folder, ``$(BUILD)/gate/<unit>``. The targets are not part of CI.
 
 .. list-table:: Gate-level checks
    :header-rows: 1
@@ -888,38 +892,83 @@ or Verilator is missing. They are not part of CI.
      - pass condition
    * - ``make gate-reset``
      - Icarus Verilog with the PDK's own ASAP7 cell models, bench
-       ``dv/gate/tb_gate_reset.sv``
+       ``dv/gate/tb_reset_<unit>.sv``
      - Every flop and the reset start at X. After five cycles of reset,
        every control output is known in each of the 32 cycles that follow.
    * - ``make gate-test``
      - Verilator on the one-LSU bench, with the netlist in place of the
        unit's RTL and every other unit as RTL
-     - the top-level test ``cfg_smoke`` passes (seed 1)
+     - the unit's top-level test passes on seed 1 (``GATE_SEED``)
 
-In the reset check the valid, request and count inputs are held idle and
-every data input (``cfg_req_i``, ``coh_rsp_i``) is held at X, so an X that
-leaks from a data bus into control is caught. The control outputs are
-``cfg_req_ready_o``, ``cfg_rsp_valid_o``, ``apply_ack_o``,
-``apply_status_o``, ``active_cfg_o``, ``dispatch_stop_o``,
-``flush_req_valid_o`` and ``flush_pending_o``. The data outputs
-``cfg_rsp_rdata_o`` and ``flush_req_o`` are reported with their unknown bit
-count but do not fail the check.
+.. list-table:: Units with gate-level checks
+   :header-rows: 1
+
+   * - ``GATE_TOP``
+     - control outputs checked after reset
+     - inputs held at X in the reset check
+     - top-level test
+   * - ``sfl_cfg``
+     - ``cfg_req_ready_o``, ``cfg_rsp_valid_o``, ``apply_ack_o``,
+       ``apply_status_o``, ``active_cfg_o``, ``dispatch_stop_o``,
+       ``flush_req_valid_o``, ``flush_pending_o``
+     - ``cfg_req_i``, ``coh_rsp_i``
+     - ``cfg_smoke``
+   * - ``sfl_amo``
+     - ``head_done_o``, ``amo_done_valid_o``, ``coh_req_valid_o``,
+       ``miss_valid_o``, ``cbo_done_o``, ``lock_o`` and the valid bits of
+       ``word_wr_o`` and ``busy_line_o``
+     - ``kill_i``, ``head_i``, ``coh_rsp_i``, ``cbo_i``
+     - ``amo_ops``
+
+In the reset check every valid, ready, event and count input is held idle
+and the data inputs in the table are held at X, so an X that leaks from a
+data bus into control is caught. The ``sfl_amo`` bench holds
+``active_cfg_i`` at zero. The data outputs are reported with their
+unknown bit count but do not fail the check. Pick another top-level test
+with ``GATE_TEST``. A unit without a reset bench or a listed test cannot be
+checked, and both targets fail for it.
 
 Verilator does not read the user-defined primitives of the PDK's cell
 models, so ``make gate-test`` builds its cell models from the functions in
 the ASAP7 Liberty files with Yosys. The netlist module is renamed
-``sfl_cfg_netlist``, and ``dv/gate/sfl_cfg.sv`` stands in for the unit with
-its parameters and ports. It stops the build when the parameters are not
-those of the default build. The netlist carries no assertions, so the unit's
-own assertions do not run in this test.
+``<unit>_netlist``, and a shell with the unit's own name, parameters and
+ports instantiates it. The shell is generated on every run into
+``$(BUILD)/gate/<unit>/<unit>.sv`` from the unit's RTL by
+``dv/tests/model/shell.awk``, the same script that writes the benches'
+shell of the LSU library. It stops the simulation at time zero when it is
+given parameters other than the RTL defaults, because those are built into
+the netlist. The netlist carries no assertions, so the unit's own
+assertions do not run in this test.
 
-.. list-table:: Gate-level results, ``sfl_cfg`` netlist of the default build (1,235 cells), tree ``f7c05ca``
+Every check fails when the netlist, the unit's RTL, its reset bench or test,
+Icarus Verilog 13, Yosys, Verilator or the ASAP7 cell models or Liberty
+files are missing.
+
+.. list-table:: Gate-level results on the RTL of tree ``065b464``
    :header-rows: 1
 
-   * - target
-     - result
-   * - ``make gate-reset``
+   * - unit and netlist
+     - ``make gate-reset``
+     - ``make gate-test``
+   * - ``sfl_cfg``, 1,236 cells
      - passed, every control output known in all 32 cycles after reset,
        and no unknown bit on the two data outputs
-   * - ``make gate-test``
-     - ``cfg_smoke`` passed on seed 1
+     - not finished. The rebuild with ``--main`` was still compiling when
+       these results were written, so ``cfg_smoke`` did not run on this tree.
+   * - ``sfl_amo``, 5,479 cells
+     - passed, every control output known in all 32 cycles after reset.
+       ``miss_req_o`` has 42 and ``word_wr_o`` 109 unknown bits, while their
+       valid bits are 0.
+     - not run to the end. The bench took about 10 minutes to verilate,
+       and its C++ compile was stopped after 13 of 472 files because it
+       could not finish in the time left on a shared machine.
+
+The scripts of these runs differ from ``065b464`` only in the generated
+shell, the ``GATE_TOP`` variable and the new reset bench. Both netlists
+come from ``make synth SYNTH_TOP=<unit>`` on the default build, with a
+worst setup slack at WC of +1,405 ps (``sfl_cfg``) and +744 ps
+(``sfl_amo``). The ``sfl_amo`` unit was synthesized with
+``BUILD=build/amo`` and read through ``GATE_NETLIST``. An earlier run of both ``sfl_cfg`` checks, with the
+hand-written shell, passed on tree ``f7c05ca``. The first ``make gate-test``
+on this tree did not link, because the shared simulation flags no longer
+carry Verilator's ``--main``. The target now passes it itself.
