@@ -963,12 +963,12 @@ files are missing.
        and its C++ compile was stopped after 13 of 472 files because it
        could not finish in the time left on a shared machine.
 
-The scripts of these runs differ from ``065b464`` only in the generated
-shell, the ``GATE_TOP`` variable and the new reset bench. Both netlists
-come from ``make synth SYNTH_TOP=<unit>`` on the default build, with a
-worst setup slack at WC of +1,405 ps (``sfl_cfg``) and +744 ps
-(``sfl_amo``). The ``sfl_amo`` unit was synthesized with
-``BUILD=build/amo`` and read through ``GATE_NETLIST``. An earlier run of both ``sfl_cfg`` checks, with the
-hand-written shell, passed on tree ``f7c05ca``. The first ``make gate-test``
+The runs were made on scripts newer than ``065b464`` but with its RTL.
+Both netlists come from ``make synth SYNTH_TOP=<unit>`` on the default
+build, with a worst setup slack at WC of +1,405 ps (``sfl_cfg``) and +744
+ps (``sfl_amo``). The ``sfl_amo`` unit was synthesized with
+``BUILD=build/amo`` and read through ``GATE_NETLIST``. An earlier run of
+both ``sfl_cfg`` checks, with the hand-written shell, passed on tree
+``f7c05ca``. The first ``make gate-test``
 on this tree did not link, because the shared simulation flags no longer
 carry Verilator's ``--main``. The target now passes it itself.
