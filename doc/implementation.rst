@@ -969,6 +969,6 @@ build, with a worst setup slack at WC of +1,405 ps (``sfl_cfg``) and +744
 ps (``sfl_amo``). The ``sfl_amo`` unit was synthesized with
 ``BUILD=build/amo`` and read through ``GATE_NETLIST``. An earlier run of
 both ``sfl_cfg`` checks, with the hand-written shell, passed on tree
-``f7c05ca``. The first ``make gate-test``
-on this tree did not link, because the shared simulation flags no longer
-carry Verilator's ``--main``. The target now passes it itself.
+``f7c05ca``. The first ``make gate-test`` on this tree did not link,
+because the shared simulation flags no longer carry Verilator's
+``--main``. The target now passes it itself.
