@@ -953,8 +953,7 @@ files are missing.
    * - ``sfl_cfg``, 1,236 cells
      - passed, every control output known in all 32 cycles after reset,
        and no unknown bit on the two data outputs
-     - not finished. The rebuild with ``--main`` was still compiling when
-       these results were written, so ``cfg_smoke`` did not run on this tree.
+     - ``cfg_smoke`` passed on seed 1
    * - ``sfl_amo``, 5,479 cells
      - passed, every control output known in all 32 cycles after reset.
        ``miss_req_o`` has 42 and ``word_wr_o`` 109 unknown bits, while their
