@@ -32,7 +32,8 @@ FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
                  bit_pick/bits12 bit_pick/bits16
 
 # No snoop can pass its bound before step 43, so the snoop bound proofs
-# check from step 42 on and only unroll the earlier steps
+# check from step 42 on and only unroll the earlier steps. They stop at 45
+# steps, because step 45 did not finish within 40 minutes.
 FORMAL_PROOFS += snoop_bound/shared snoop_bound/alone snoop_bound/handshake snoop_bound/cover
 FORMAL_TIMEOUT_snoop_bound_shared ?= 600
 FORMAL_TIMEOUT_snoop_bound_alone ?= 600

@@ -6,10 +6,10 @@ cover
 
 [options]
 shared: mode bmc
-shared: depth 44
+shared: depth 45
 shared: skip 42
 alone: mode bmc
-alone: depth 44
+alone: depth 45
 alone: skip 42
 handshake: mode bmc
 handshake: depth 16
