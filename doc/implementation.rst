@@ -823,13 +823,13 @@ Layout results
      - run time
      - tree
    * - ``sfl_cfg``, default
-     - 1,479
-     - 1,525, all routed
+     - 1,478
+     - 1,524, all routed
      - 0
-     - +1,253 ps / +1,559 ps
-     - +44.0 ps / +28.0 ps
-     - 7 min
-     - ``4c48892``
+     - +1,228 ps / +1,551 ps
+     - +45.1 ps / +28.5 ps
+     - 34 min
+     - RTL of ``065b464``
    * - ``sfl_amo``, default
      - 6,706
      - 7,613, all routed
@@ -847,8 +847,10 @@ Layout results
      - 86 min
      - ``4c48892``
 
-Each of the three runs passes ``scripts/pnr_check.sh``. The tree
-``4c48892`` has the RTL of the units before the snoop hold budget, so the
+Each of the three runs passes ``scripts/pnr_check.sh``. The ``sfl_cfg`` run
+took 34 minutes because its detailed routing shared the machine with other
+jobs (7 minutes on tree ``4c48892``). The tree ``4c48892`` has the RTL of
+the other two units before the snoop hold budget, so the
 ``sfl_amo`` layout is of the atomics unit without its LR line lock and
 forced snoop terms. The first attempt at ``sfl_agu`` stopped in CTS at the
 hold repair's buffer limit (see above). An earlier ``sfl_cfg`` run, with the

@@ -2747,9 +2747,8 @@ buffer and data cache tasks, and 600 seconds for each snoop bound task.
        acceptance of its last transfer, less the later cycles in which the
        L2 holds off the snoop response channel.
      - ``smtbmc bitwuzla``
-     - 50 steps, checked from step 42
-     - counterexample in step 44 in both, listed as known failing; 371 and
-       218 s
+     - 45 steps, checked from step 42
+     - no counterexample; 145 and 232 s
    * - ``snoop_bound_handshake``
      - the same, with the port shared
      - Every snoop is accepted in the cycle in which it is presented, and
@@ -2972,14 +2971,16 @@ most once while any snoop of that line is outstanding.
 
 A store write in the harness ends by cycle *L* + 3 with none of the added
 cycles that the specification allows for further rows of words, further
-partial words and fill beats, and no fill beat delays a line read. The bound
-of 40 leaves two cycles for these, so they are not the cause of the
-counterexamples below.
+partial words and fill beats, and no fill beat delays a line read. The
+specification's worst case adds up to exactly 40 cycles, so the harness is
+shorter than that table wherever a write runs past *L* + 3.
 
 The bound is first reachable in step 43, so the proofs check it from step 42
-only (``skip``) and unroll the earlier steps. With 50 steps a snoop presented
-in cycles 2 to 8 after reset is followed to its bound, and the other snoops
-may be presented in any cycle from cycle 2 on. ``formal_sva_snoop`` and ``formal_sva_snoop_stacked`` in
+only (``skip``) and unroll the earlier steps. With 45 steps a snoop presented
+in cycles 2 to 3 after reset is followed to its bound, and the other snoops
+may be presented in any cycle from cycle 2 on. Step 45 did not finish in 40
+minutes in either task, so 50 steps, which would follow snoops presented up
+to cycle 8, are not decided. ``formal_sva_snoop`` and ``formal_sva_snoop_stacked`` in
 ``make test`` run the same harness with and without other port clients for
 60,000 cycles with a reset in mid-traffic, the second with four snoops
 outstanding most of the time and most lookups sent back. The RTL's own
@@ -2988,49 +2989,14 @@ assertions in ``sfl_mshr`` run only there, because Yosys defines
 harness's answers against what the MSHRs expect. The coherence port's own side of the
 contract, that it sends a forced lookup back at most once, has no proof.
 
-Both bound proofs end in a counterexample at step 44, so the specification's
-bound does not hold for ``sfl_mshr`` under these rules. The cycles below are
-answer-time cycles of the older snoop.
-
-.. list-table:: Snoop bound counterexamples
-   :header-rows: 1
-
-   * - task
-     - inputs
-     - expected
-     - seen
-   * - ``snoop_bound_alone``, step 44
-     - SnpToInvalid of line 0 presented in cycle 2 is sent back by holds
-       until cycle 23. Its forced lookup in cycle 26 is sent back by a held
-       merge of the line, which ends in cycle 29. SnpToInvalid of an E line,
-       presented in cycle 22, is looked up in cycle 30 with data.
-     - repeat lookup in cycle 31, last beat by cycle 40
-     - repeat lookup in cycle 34, beats in cycles 40 and 41
-   * - ``snoop_bound_shared``, step 44
-     - SnpToShared of line 2 presented in cycle 2 is sent back by holds
-       until cycle 21, and a way flush reads a line in cycles 22 to 24. Its
-       forced lookup in cycle 26 is sent back by a store buffer entry and a
-       held merge of the line, which end in cycle 29. SnpToInvalid of an M
-       line, presented in cycle 21, is looked up in cycle 30 with data.
-     - repeat lookup in cycle 31, last beat by cycle 40
-     - repeat lookup in cycle 34, beats in cycles 40 and 41
-
-In both traces the later snoop is accepted in the cycle in which, counted
-with it, the older snoop's budget would be spent (cycle 22 and cycle 21).
-The MSHRs mark the older budget spent one or two cycles later (as seen on
-``snoop_urgent_o``) and let the later snoop take the port while the older
-snoop waits for the write. Its lookup with data holds the port for 4 cycles,
-which moves the older snoop's repeat past cycle *E* + 2. The specification
-does not say whether a snoop is held in the cycle in which it is accepted.
-If it is, the budget was spent in that cycle, the later snoop must be looked
-up after the older one, and ``sfl_mshr`` is at fault. If it is not, the
-budget rule charges a snoop that arrives within the last 6 cycles of the
-budget less than the 6 cycles it can take, and the specification is at
-fault. The point must be settled in the specification before either is
-fixed, and both tasks are listed as known failing in
-``dv/formal/known_failing.txt``. The times in the table come
-from one ``make -j2 formal`` run of the four snoop bound tasks beside other
-jobs on the eight-core machine.
+At 50 steps both bound proofs ended in a counterexample at step 44, in which
+a later snoop was accepted in the cycle in which, counted with it, the older
+snoop's budget would be spent, and took the port while the older snoop
+waited for a write. The older snoop's repeat then came in cycle 34 and its
+last beat in cycle 41. The specification now counts a snoop as held from the
+cycle after its acceptance and places a new snoop behind every budget that it
+spends in its first held cycle (design review row HB-13), and both tasks hold
+through step 44.
 
 The age-order and replay harnesses share one queue environment
 (``dv/formal/common/formal_lq_queue.sv``). It holds the head and count

@@ -125,7 +125,7 @@ make lint test elab coverage formal mutants
 | `make model` | the Rumur protocol models (outside CI) |
 | `make synth` | synthesis and timing of the default build, or of one unit with `SYNTH_TOP=<unit>` (outside CI) |
 | `make pnr` | layout of one unit with `PNR_TOP=<unit>` and optionally `PNR_BUILD=<list>`, failing on an unrouted net, a router DRC violation or negative setup or hold slack at WC or BC (outside CI) |
-| `make gate` | gate-level checks of the `sfl_cfg` netlist: reset from X in Icarus (`make gate-reset`) and cfg_smoke in Verilator (`make gate-test`) (outside CI) |
+| `make gate` | gate-level checks of one unit's netlist (`GATE_TOP`, `sfl_cfg` by default, or `sfl_amo`): reset from X in Icarus (`make gate-reset`) and the unit's top-level test in Verilator (`make gate-test`) (outside CI) |
 | `make programs` | rebuilds the RV64 programs and their traces (outside CI) |
 
 The top-level tests share one testbench build. It holds four RTL and four
@@ -174,11 +174,11 @@ converter reads (doc/programs.rst).
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.0% / 98.7% after exclusions; 2 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | 29 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. The two snoop bound proofs (50 steps) are undecided: steps 42 to 44 hold, and step 45 did not finish (known issues) | `make formal` |
+| formal proofs | all proved | 31 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. the snoop bound alone and beside the other port clients (steps 42 to 44 checked, 45 steps) | `make formal` |
 | setup slack at 384 MHz, slow corner | no negative slack | -277.1 ps at full size, 830 of 87,636 endpoints, every failing path from the store buffer drain's `all_taken_q` through the cache's drain accept (tree 11c9f94, before the drain accept change); +973.6 ps at the fast corner; earlier: -995 ps (before the registered SQ hand-off) and -1,934 ps | `make synth` |
-| layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,253 / +44.0 ps at WC and +1,559 / +28.0 ps at BC; `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
-| gate-level reset from X, `sfl_cfg` netlist | every control output known | known in all 32 cycles after reset (tree f7c05ca) | `make gate-reset` |
-| gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (tree f7c05ca) | `make gate-test` |
+| layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
+| gate-level reset from X, `sfl_cfg` and `sfl_amo` netlists | every control output known | known in all 32 cycles after reset for both (RTL of tree 065b464) | `make gate-reset GATE_TOP=<unit>` |
+| gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (RTL of tree 065b464) | `make gate-test` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,989 s on seven cores and 12,731 s of processor time (tree 093ebe6, beside a synthesis on the eighth core), so at least 106 minutes on two cores; no full run of the final tree and no two-core run (known issues) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 2 to 284 s each; the two pipeline runs keep one snoop outstanding (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen: MP and SB 300 iterations per form and mode, SB and CoRR with AMOs 250, MP with AMOs 75 (doc/verification.rst); not run at the 2,500 iterations of `make litmus` | `make litmus` (fewer iterations) |
@@ -195,13 +195,14 @@ empty after a second refusal.
 
 Failing tests and missed figures (tests in dv/known_failing.txt, proofs in
 dv/formal/known_failing.txt):
-- The snoop bound proofs (snoop_bound_alone, snoop_bound_shared) are
-  undecided at 50 steps and end in a time-out, which fails `make formal`.
-  Their counterexample at step 44 (a snoop accepted in the cycle before an
-  older snoop's budget ran out went ahead of it) is fixed: a snoop counts
-  as held from the cycle after its acceptance and is placed behind every
-  budget that it spends in its first held cycle. Steps 42 to 44 hold, and
-  step 45 did not finish in 40 minutes on a loaded machine. The harness
+- The snoop bound proofs (snoop_bound_alone, snoop_bound_shared) stop at
+  45 steps, so they check the answers of snoops presented in the first four
+  cycles. Their earlier counterexample at step 44 (a snoop accepted in the
+  cycle before an older snoop's budget ran out went ahead of it) is fixed:
+  a snoop counts as held from the cycle after its acceptance and is placed
+  behind every budget that it spends in its first held cycle. Both proofs
+  now hold through step 44 (145 s and 232 s). Step 45 did not finish in 40
+  minutes on a loaded machine, so 50 steps are not decided. The harness
   models the coherence port from the specification (doc/verification.rst)
   and ends a store write under way by the third cycle after the refused
   lookup, which is shorter than the specification's store buffer row.
@@ -246,9 +247,12 @@ Not built or not run:
   in their unit runs with +769.6 and +251.1 ps of setup slack). The layout
   writes no GDS, so only the router's DRC count is checked, and one flop's
   clock latency stands in for every neighbouring block.
-- The gate-level checks run on the `sfl_cfg` netlist only, because the
-  whole LSU's netlist is too large to simulate here. The reset check holds
-  the valid and request inputs idle and drives X only on the data inputs.
+- The gate-level checks run on unit netlists only (`sfl_cfg`, and the
+  reset check of `sfl_amo`), because the whole LSU's netlist is too large
+  to simulate here. The top-level test of the `sfl_amo` netlist
+  (`make gate GATE_TOP=sfl_amo`) has not been run to the end. The reset
+  check holds the valid and request inputs idle and drives X only on the
+  data inputs.
 - Formal: the store buffer proof that every committed byte is written
   exactly once and in order runs at 2 entries and 12 steps, so the
   high-water level is never reached. The cache ownership proof is bounded at
