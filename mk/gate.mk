@@ -48,7 +48,7 @@ $(GATE_DIR)/netlist.v: gate-tools FORCE
 # Starting from X in Icarus, every control output must be known after reset
 gate-reset: $(GATE_DIR)/netlist.v
 	@echo "gate: Icarus on the $(GATE_TOP) netlist with the ASAP7 cell models, log $(GATE_DIR)/reset.log"
-	@$(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_reset_$(GATE_TOP) $(GATE_RESET_BENCH) \
+	@$(IVERILOG) -g2012 -I dv/gate -o $(GATE_DIR)/reset.vvp -s tb_reset_$(GATE_TOP) $(GATE_RESET_BENCH) \
 	  $(GATE_DIR)/netlist.v $(GATE_CELL_MODELS) > $(GATE_DIR)/reset_build.log 2>&1 || \
 	  { grep -v "sorry: ifnone" $(GATE_DIR)/reset_build.log | head -20; \
 	    echo "gate: FAILED, Icarus did not build the reset bench" >&2; exit 1; }

@@ -3,15 +3,7 @@
 
 module tb_reset_sfl_amo;
 
-  localparam int RESET_CYCLES = 5;
-  localparam int CHECK_CYCLES = 32;
-  localparam real HALF_PERIOD = 1.302;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'bx;
-  int   unknown_cycles = 0;
-
-  always #(HALF_PERIOD) clk = ~clk;
+  `include "sfl_gate_reset.svh"
 
   // Hold every valid, ready and event at idle, the configuration at zero and
   // every data input at X, so that an X on a data bus that reaches a control
@@ -53,15 +45,8 @@ module tb_reset_sfl_amo;
   wire word_wr_valid = dut.word_wr_o[$bits(dut.word_wr_o)-1];
   wire busy_line_valid = dut.busy_line_o[$bits(dut.busy_line_o)-1];
 
-  // Check one control output
-  function automatic int check_control(input string name, input logic value, input int cycle);
-    if (!$isunknown(value)) return 0;
-    $display("gate: cycle %0d %s is %b", cycle, name, value);
-    return 1;
-  endfunction
-
   // Check the control outputs
-  task automatic check_controls(input int cycle);
+  function automatic int check_controls(input int cycle);
     int unknown = 0;
     unknown += check_control("head_done_o", dut.head_done_o, cycle);
     unknown += check_control("amo_done_valid_o", dut.amo_done_valid_o, cycle);
@@ -71,55 +56,16 @@ module tb_reset_sfl_amo;
     unknown += check_control("cbo_done_o", dut.cbo_done_o, cycle);
     unknown += check_control("busy_line_o.valid", busy_line_valid, cycle);
     unknown += check_control("lock_o", dut.lock_o, cycle);
-    if (unknown != 0) unknown_cycles++;
-  endtask
-
-  // Count the unknown bits of a data output
-  function automatic int unknown_bits(input logic [1023:0] value, input int width);
-    int count = 0;
-    for (int bit_index = 0; bit_index < width; bit_index++) begin
-      if ($isunknown(value[bit_index])) count++;
-    end
-    return count;
+    return unknown;
   endfunction
 
-  initial begin
-    // Start with every flop and the reset at X, then assert the reset
-    $display("gate: starting from X");
-    #(3 * HALF_PERIOD);
-    rst_n = 1'b0;
-    $display("gate: reset asserted for %0d cycles", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(negedge clk);
-
-    // Release the reset away from the rising edge
-    rst_n = 1'b1;
-    $display("gate: reset released at %0t", $time);
-    for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
-      check_controls(cycle);
-      @(negedge clk);
-    end
-
-    // Report the data outputs, which their valids qualify
-    $display("gate: amo_done_o has %0d unknown bits while amo_done_valid_o is %b", unknown_bits(
-             dut.amo_done_o, $bits(dut.amo_done_o)), dut.amo_done_valid_o);
-    $display("gate: coh_req_o has %0d unknown bits while coh_req_valid_o is %b", unknown_bits(
-             dut.coh_req_o, $bits(dut.coh_req_o)), dut.coh_req_valid_o);
-    $display("gate: miss_req_o has %0d unknown bits while miss_valid_o is %b", unknown_bits(
-             dut.miss_req_o, $bits(dut.miss_req_o)), dut.miss_valid_o);
-    $display("gate: word_wr_o has %0d unknown bits while its valid is %b", unknown_bits(
-             dut.word_wr_o, $bits(dut.word_wr_o)), word_wr_valid);
-    $display("gate: busy_line_o has %0d unknown bits while its valid is %b", unknown_bits(
-             dut.busy_line_o, $bits(dut.busy_line_o)), busy_line_valid);
-
-    if (unknown_cycles == 0) begin
-      $display("gate: every control output known for %0d cycles after reset", CHECK_CYCLES);
-      $display("TEST PASSED");
-    end else begin
-      $display("gate: a control output was unknown in %0d of %0d cycles", unknown_cycles,
-               CHECK_CYCLES);
-      $display("TEST FAILED");
-    end
-    $finish;
-  end
+  // Report the data outputs, which their valids qualify
+  task automatic report_outputs();
+    report_data("amo_done_o", dut.amo_done_o, $bits(dut.amo_done_o), "amo_done_valid_o", dut.amo_done_valid_o);
+    report_data("coh_req_o", dut.coh_req_o, $bits(dut.coh_req_o), "coh_req_valid_o", dut.coh_req_valid_o);
+    report_data("miss_req_o", dut.miss_req_o, $bits(dut.miss_req_o), "miss_valid_o", dut.miss_valid_o);
+    report_data("word_wr_o", dut.word_wr_o, $bits(dut.word_wr_o), "its valid", word_wr_valid);
+    report_data("busy_line_o", dut.busy_line_o, $bits(dut.busy_line_o), "its valid", busy_line_valid);
+  endtask
 
 endmodule
