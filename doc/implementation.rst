@@ -262,8 +262,103 @@ the cache's line state lookup of the drain word (about 700 ps) before the
 accept. The 64-entry LQ meets timing at this size. The drain accept change
 of this release takes the line state lookup off the accept, and the atomics
 unit loads its result off the accept. A second full-size run, on tree
-``397f7ed`` with those changes and without the snoop changes, was started in
-the same way and had not finished when this release was cut.
+``397f7ed`` with those changes and without the snoop changes, was stopped
+unfinished.
+
+Full-size run after the drain accept change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on the default build of tree ``065b464``, which has the drain
+accept change and the forced snoop path, took 6,810 s of synthesis on two
+cores of the shared machine. It meets timing at both corners: +41.6 ps of
+setup slack at WC and +964.9 ps at BC, with none of the 87,770 endpoints
+violating. Hold slack before clock tree synthesis is +7.1 ps at WC and
++1.1 ps at BC. The design has 925,095 cells and 62 macros.
+
+.. list-table:: Setup slack by unit, WC, tree ``065b464`` (``make synth``)
+   :header-rows: 1
+
+   * - unit
+     - setup slack, WC
+     - endpoints
+     - worst path
+   * - ``u_sb``
+     - +41.6 ps
+     - 11,707
+     - MSHR table entry to the store buffer's forwarding register
+   * - ``u_lq``
+     - +193.4 ps
+     - 25,187
+     - ``kill_i`` to the replay output register
+   * - ``u_dcache``
+     - +308.2 ps
+     - 12,960
+     - coherence port tag write to a load pipe's E3 tag register
+   * - ``u_mshr``
+     - +338.3 ps
+     - 8,370
+     - store buffer control to the fill's install register
+   * - ``u_amo``
+     - +364.1 ps
+     - 505
+     - store buffer control to the atomics result
+   * - ``u_sq``
+     - +503.3 ps
+     - 18,124
+     - ``kill_i`` to the head copy
+   * - ``u_agu``
+     - +563.2 ps
+     - 347
+     - ``kill_i`` to the E2 register
+   * - ``u_dtlb``
+     - +747.0 ps
+     - 7,774
+     - registered translation settings to the walker's D update register
+   * - top
+     - +883.2 ps
+     - 2
+     - ``kill_valid_i`` to ``dispatch_ready_o``
+   * - ``u_mdp``
+     - +1,027.3 ps
+     - 2,580
+     - training register to the SSIT write data
+   * - ``u_cfg``
+     - +1,248.3 ps
+     - 214
+     - write-back tracker valid to the flush sweep register
+
+The paths from the drain's ``all_taken_q`` that failed on tree ``11c9f94``
+now fit, because the cache no longer looks up the line state before it
+accepts a drain word. The tightest path left runs from an MSHR table entry
+into the store buffer's forwarding result.
+
+The RTL changed after this run in the snoop unit, which places a new snoop
+behind the budgets it spends and registers a stop of new store buffer
+entries in a snoop's set, and in the cache, whose drain accept compares the
+drain word's set with those stops and whose merge stage takes the partial
+words of one entry together. Both units were synthesized alone on that RTL.
+
+.. list-table:: Unit runs of the final RTL (``make synth SYNTH_TOP=<unit>``)
+   :header-rows: 1
+
+   * - unit and build
+     - setup slack, WC
+     - before the change
+     - note
+   * - ``sfl_mshr``, ``mshr4``
+     - +55.1 ps
+     - -27.5 ps
+     - +565.0 ps at BC
+   * - ``sfl_dcache``, ``ways4``
+     - -281.8 ps, 5 of 9,609 endpoints
+     - -259.3 ps
+     - every failing path runs from the ``e3_i`` port to an output port;
+       paths between flops have +256.3 ps or more
+
+A unit run times both ends of a port-to-port path against the port budget,
+so these five paths count the budget twice. They met timing in the full run
+above. A full-size run of the final RTL was started and had not finished
+when these results were written.
 
 Timing fixes and unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -175,7 +175,7 @@ converter reads (doc/programs.rst).
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.0% / 98.7% after exclusions; 2 points listed as misses with their reasons | `make coverage` |
 | formal proofs | all proved | 31 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. the snoop bound alone and beside the other port clients (steps 42 to 44 checked, 45 steps) | `make formal` |
-| setup slack at 384 MHz, slow corner | no negative slack | -277.1 ps at full size, 830 of 87,636 endpoints, every failing path from the store buffer drain's `all_taken_q` through the cache's drain accept (tree 11c9f94, before the drain accept change); +973.6 ps at the fast corner; earlier: -995 ps (before the registered SQ hand-off) and -1,934 ps | `make synth` |
+| setup slack at 384 MHz, slow / fast corner, full size | no negative slack | +41.6 ps / +964.9 ps, no failing endpoint of 87,770, 925,095 cells (tree 065b464, before this release's snoop and merge stage changes); earlier: -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` and `sfl_amo` netlists | every control output known | known in all 32 cycles after reset for both (RTL of tree 065b464) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (RTL of tree 065b464) | `make gate-test` |
@@ -206,26 +206,23 @@ dv/formal/known_failing.txt):
   models the coherence port from the specification (doc/verification.rst)
   and ends a store write under way by the third cycle after the refused
   lookup, which is shorter than the specification's store buffer row.
-- Timing misses at the slow corner: -277.1 ps at full size (see below).
 
 Not built or not run:
-- Timing at the slow corner. The full-size run of tree 11c9f94 gave
-  -277.1 ps with 830 failing endpoints, all on paths from the store buffer
-  drain's `all_taken_q` register (about 600 ps of fan-out buffers) through
-  the cache's line state lookup of the drain word (about 700 ps) into the
-  drain accept, the store buffer's wait register, the drain tracking
-  register and the atomics result. The cache no longer looks up the line
-  state before it accepts a drain word (it refuses the words of a set in
-  the cycle of that set's loss report instead), and the atomics unit loads
-  its result off the accept. In the unit runs this took the cache at 4 ways
-  from -510.1 ps to -259.3 ps, the rest on paths from `e3_i` to output
-  ports that fit when `e3_i` comes from the DTLB's register (`make synth
-  SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`). A second full-size run with
-  these changes (tree 397f7ed, without the snoop changes) had not finished
-  when this release was cut. The snoop unit's new path from the snoop ages
-  through `snoop_urgent` to the coherence port's grant has not been
-  synthesized. The `kill_i` path into the store buffer's combining match
-  met timing at full size (u_lq +193.4 ps, u_mshr +331.4 ps).
+- Timing at full size was measured on tree 065b464, which meets both
+  corners. This release then changed the snoop unit (a new snoop placed
+  behind the budgets it spends, and the registered stop of new store buffer
+  entries in a snoop's set), the cache's drain accept (that stop, compared
+  by set) and the cache's merge stage (the partial words of an offer merged
+  together). A full-size run of the final RTL was started and had not
+  finished when these results were written. The changed units were
+  synthesized alone on the final RTL. `sfl_mshr` at 4
+  MSHRs meets timing (+55.1 ps at WC, against -27.5 ps before, `make synth
+  SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`). `sfl_dcache` at 4 ways gives
+  -281.8 ps at WC (-259.3 ps before), with its 5 failing endpoints all on
+  paths from the `e3_i` port to output ports, which the unit run times
+  against the port budgets on both ends and which met timing at full size
+  on tree 065b464. Its paths between flops have +256.3 ps or more (`make
+  synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`).
 - The worst-case snoop answer of the specification (cycle 40) is worked out
   by hand and checked in simulation by a_snoop_bound and
   a_forced_refused_once. The bounded proof of the MSHR side is undecided
