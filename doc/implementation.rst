@@ -1055,9 +1055,9 @@ files are missing.
      - passed, every control output known in all 32 cycles after reset.
        ``miss_req_o`` has 42 and ``word_wr_o`` 109 unknown bits, while their
        valid bits are 0.
-     - not run to the end. The bench took about 10 minutes to verilate,
-       and its C++ compile was stopped after 13 of 472 files because it
-       could not finish in the time left on a shared machine.
+     - ``amo_ops`` passed on seed 1 (144 AMO results, final memory
+       compared, largest snoop answer 27 cycles). Building the bench took
+       about 25 minutes on two cores.
 
 The runs were made on scripts newer than ``065b464`` but with its RTL.
 Both netlists come from ``make synth SYNTH_TOP=<unit>`` on the default

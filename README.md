@@ -178,7 +178,7 @@ converter reads (doc/programs.rst).
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | +41.6 ps / +964.9 ps, no failing endpoint of 87,770, 925,095 cells (tree 065b464, before this release's snoop and merge stage changes); earlier: -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` and `sfl_amo` netlists | every control output known | known in all 32 cycles after reset for both (RTL of tree 065b464) | `make gate-reset GATE_TOP=<unit>` |
-| gate-level top-level test, `sfl_cfg` netlist | passes | cfg_smoke passes on seed 1 (RTL of tree 065b464) | `make gate-test` |
+| gate-level top-level test, `sfl_cfg` and `sfl_amo` netlists | passes | cfg_smoke and amo_ops pass on seed 1 (RTL of tree 065b464) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,989 s on seven cores and 12,731 s of processor time (tree 093ebe6, beside a synthesis on the eighth core), so at least 106 minutes on two cores; no full run of the final tree and no two-core run (known issues) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 2 to 284 s each; the two pipeline runs keep one snoop outstanding (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen: MP and SB 300 iterations per form and mode, SB and CoRR with AMOs 250, MP with AMOs 75 (doc/verification.rst); not run at the 2,500 iterations of `make litmus` | `make litmus` (fewer iterations) |
@@ -244,12 +244,10 @@ Not built or not run:
   in their unit runs with +769.6 and +251.1 ps of setup slack). The layout
   writes no GDS, so only the router's DRC count is checked, and one flop's
   clock latency stands in for every neighbouring block.
-- The gate-level checks run on unit netlists only (`sfl_cfg`, and the
-  reset check of `sfl_amo`), because the whole LSU's netlist is too large
-  to simulate here. The top-level test of the `sfl_amo` netlist
-  (`make gate GATE_TOP=sfl_amo`) has not been run to the end. The reset
-  check holds the valid and request inputs idle and drives X only on the
-  data inputs.
+- The gate-level checks run on unit netlists only (`sfl_cfg` and
+  `sfl_amo`), because the whole LSU's netlist is too large to simulate
+  here. The reset check holds the valid and request inputs idle and drives
+  X only on the data inputs.
 - Formal: the store buffer proof that every committed byte is written
   exactly once and in order runs at 2 entries and 12 steps, so the
   high-water level is never reached. The cache ownership proof is bounded at
