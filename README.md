@@ -173,13 +173,13 @@ converter reads (doc/programs.rst).
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 14 / 22 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
-| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.0% / 98.7% after exclusions; 2 points listed as misses with their reasons | `make coverage` |
+| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 98.9% after exclusions; 2 points listed as misses with their reasons | `make coverage` |
 | formal proofs | all proved | 31 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. the snoop bound alone and beside the other port clients (steps 42 to 44 checked, 45 steps) | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | +41.6 ps / +964.9 ps, no failing endpoint of 87,770, 925,095 cells (tree 065b464, before this release's snoop and merge stage changes); earlier: -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` and `sfl_amo` netlists | every control output known | known in all 32 cycles after reset for both (RTL of tree 065b464) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg` and `sfl_amo` netlists | passes | cfg_smoke and amo_ops pass on seed 1 (RTL of tree 065b464) | `make gate-test GATE_TOP=<unit>` |
-| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,989 s on seven cores and 12,731 s of processor time (tree 093ebe6, beside a synthesis on the eighth core), so at least 106 minutes on two cores; no full run of the final tree and no two-core run (known issues) | `.ci/run` |
+| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 5,960 s (99 minutes) on two cores (`taskset -c 4,5`) and 11,656 s of processor time, every stage passed (tree 6c43859); not run on eight cores | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 2 to 284 s each; the two pipeline runs keep one snoop outstanding (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen: MP and SB 300 iterations per form and mode, SB and CoRR with AMOs 250, MP with AMOs 75 (doc/verification.rst); not run at the 2,500 iterations of `make litmus` | `make litmus` (fewer iterations) |
 
@@ -288,25 +288,23 @@ Not built or not run:
   expression or toggle coverage, over the seed-1 tests of the one-LSU bench
   at the default parameters. The four-LSU tests, the seed cases and the
   throughput runs are built without coverage points and add nothing to it.
-- `.ci/run` has not been timed on two cores, and no full run of the final
-  tree has finished. The last full run (tree 093ebe6, seven cores) took
-  12,731 s of processor time: lint 458 s, test 6,098 s, elaboration 549 s,
-  proofs 1,529 s, coverage 46 s and mutants 4,051 s. Two cores would need at
-  least 106 minutes for that, against the aim of 75. Elaboration has since
-  gone down to the default and smallest builds (114 s), and three changes
-  cut the rest. The stages run under one make with a job slot per core, so
-  the SQ hand-off proof (about 1,100 s on one core) runs beside the tests
-  and no stage loads the machine past its cores. A mutant row builds its LSU
-  library without coverage points and at -O0, which takes 176 s of compiler
-  time against 247 s at -O1 (plus 58 s of Verilator), and its test stops at
-  its first error line. A unit bench row takes the unchanged objects from
-  ccache, so a row of the mdp bench compiled 9 of its 202 files and took 125
-  s of processor time against 683 s for a cold build. The tests whose
-  coverage is not read (the four-LSU and behavioral LSU tests, the seed
-  cases and the throughput runs, about 2,800 s of simulation in the last
-  full run) run on a library without coverage points, which ran lsu_random
-  in 9.6 s of processor time against 15.2 s with them. These figures were
-  taken on cores shared with other jobs.
+- `.ci/run` misses its two-core aim. On two cores of this machine
+  (`taskset -c 4,5`, with other jobs on the other six) it took 5,960 s,
+  about 99 minutes against the aim of 75, and 11,656 s of processor time
+  (tree 6c43859). The stages took: lint 476 s, test 5,906 s (323 tests,
+  3,533 s of them in the runs and the rest in the builds), elaboration
+  112 s, proofs 1,642 s, coverage 119 s and mutants 3,401 s. The largest
+  parts left are the builds of the LSU library (once with coverage points,
+  once without and once at the smallest sizes), the four-LSU tests, and
+  the ten mutant rows with a top-level test, each of which verilates and
+  compiles the whole LSU again (about 230 s of processor time), because
+  Verilator flattens the LSU into one class and the compiler cache finds
+  little to reuse. The run on eight cores was not timed. The stages run
+  under one make with a job slot per core, so the SQ hand-off proof runs
+  beside the tests. A mutant row builds its LSU library without coverage
+  points and at -O0 and stops at its first error line, a unit bench row
+  takes the unchanged objects from the compiler cache, and the tests whose
+  coverage is not read run on a library without coverage points.
 - The proofs have wall-clock limits. On a machine loaded past its cores
   they can end in a time-out that a lightly loaded machine would not see.
   In a run of tree 29d851c on four cores shared with about four times their
