@@ -701,6 +701,17 @@ and of the self-checks on the behavioral LSU.
      - passes on seeds 1, 2 and 3 (82 rounds each, the victim left in 76);
        worst answer 19 cycles on each seed on the merged tree (34 before
        the coherence port kept its read stage for spent snoops)
+   * - ``snoop_late_partial_entry``, ``_seed2``, ``_seed3``
+     - One LSU, in both modes. Each round builds a store buffer entry of
+       five to eight partial words on an owned line and snoops that line
+       behind zero to three snoops of other owned lines, so that the entry
+       starts writing from before to after the end of the snoop's budget.
+       Every snoop must be answered within the bound.
+     - HB-9
+     - passes on seeds 1, 2 and 3, largest answer 21 cycles on each over
+       820 snoops. The test does not count how often a forced lookup met
+       an open entry, and it was not run on the tree before the store
+       buffer stop
    * - ``snoop_upgrade_amo``, ``_seed2``, ``_seed3``
      - One LSU, in TSO and then RVWMO, or the other way round by seed. Each
        round reads a fresh line in E and lets a SnpToShared leave it in S.
