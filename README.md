@@ -196,8 +196,8 @@ empty after a second refusal.
 Failing tests and missed figures (tests in dv/known_failing.txt, proofs in
 dv/formal/known_failing.txt):
 - The snoop bound proofs (snoop_bound_alone, snoop_bound_shared) stop at
-  45 steps, so they check the answers of snoops presented in the first four
-  cycles. Their earlier counterexample at step 44 (a snoop accepted in the
+  45 steps, so they follow only snoops presented in cycles 2 and 3 after
+  reset to their bound. Their earlier counterexample at step 44 (a snoop accepted in the
   cycle before an older snoop's budget ran out went ahead of it) is fixed:
   a snoop counts as held from the cycle after its acceptance and is placed
   behind every budget that it spends in its first held cycle. Both proofs
@@ -206,6 +206,7 @@ dv/formal/known_failing.txt):
   models the coherence port from the specification (doc/verification.rst)
   and ends a store write under way by the third cycle after the refused
   lookup, which is shorter than the specification's store buffer row.
+- `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
 - Timing at full size was measured on tree 065b464, which meets both
