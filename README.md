@@ -76,10 +76,10 @@ written in SystemVerilog for the ASAP7 PDK.
   shared by all holds and shortened by 6 cycles for each other snoop held,
   after which its lookup is forced past every hold but a word write under
   way. No new store buffer entry starts in the snoop's set from the cycle
-  before its budget ends. Until a forced lookup is served the coherence port serves only
-  snoops whose budgets are spent, and a forced lookup sent back waits for
-  the write to end, so it is sent back at most once. Snoops are looked up
-  and answered oldest first.
+  before its budget ends. Until a forced lookup is served the coherence
+  port serves only snoops whose budgets are spent, and a forced lookup
+  sent back waits for the write to end, so it is sent back at most once.
+  Snoops are looked up and answered oldest first.
 - RV64A AMOs, LR and SC at the SQ head, the LR holding its line from its
   read until its reservation takes over, with a 64-cycle reservation window
   that a kill of younger ops or a way flush does not break, CBO.CLEAN,
