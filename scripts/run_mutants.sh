@@ -3,6 +3,7 @@
 set -uo pipefail
 
 root=$(pwd)
+source "$root/scripts/test_errors.sh"
 build_given=${BUILD:-build}
 build=$build_given
 case "$build" in /*) ;; *) build="$root/$build" ;; esac
@@ -88,9 +89,13 @@ copy_tree() {
 # The library is compiled at -O0, which takes about 30% less processor time
 # than -O1 and doubles the run time of a test of a few seconds. The unit
 # benches keep -O1, because the LQ unit test runs for most of a minute.
+unit_bench_test() {
+  [ -d "$root/dv/unit/$1" ]
+}
+
 run_in_tree() {
   local tree=$1 tests=$2 log=$3 opt=-O1
-  [ -d "$root/dv/unit/$tests" ] || opt=-O0
+  unit_bench_test "$tests" || opt=-O0
   STOP_AT_FIRST_ERROR=yes make -C "$tree" test ONLY="$tests" BUILD=build BENCH_OBJECTS="$build" \
     COVERAGE=no SIM_OPT=$opt SIM_JOBS=2 > "$log" 2>&1
 }
@@ -141,7 +146,7 @@ for test_name in "${tests[@]}"; do
   if [ "$result" != PASS ]; then
     echo "mutants: FAILED, $test_name does not pass without a mutant ($result), see $out/baseline.log" >&2
     baseline_failed=1
-  elif grep -qE '^(ERROR|WATCHDOG|TEST FAILED|%Error|%Fatal)' "$build/tests/$test_name.log"; then
+  elif grep -qE "$FIRST_ERROR_PATTERN" "$build/tests/$test_name.log"; then
     echo "mutants: FAILED, $test_name prints an error line when it passes, so a row cannot stop at its first error" >&2
     baseline_failed=1
   fi
@@ -185,12 +190,15 @@ run_one() {
 
 # Start the rows of unit benches first, because they build in seconds
 ordered=()
+later=()
 for row in "${rows[@]}"; do
-  [ -d "dv/unit/$(cut -f8 <<< "$row")" ] && ordered+=("$row")
+  if unit_bench_test "$(cut -f8 <<< "$row")"; then
+    ordered+=("$row")
+  else
+    later+=("$row")
+  fi
 done
-for row in "${rows[@]}"; do
-  [ -d "dv/unit/$(cut -f8 <<< "$row")" ] || ordered+=("$row")
-done
+ordered+=("${later[@]}")
 
 for row in "${ordered[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do

@@ -15,6 +15,7 @@ timeout_s=$6
 shift 6
 log="${result%.result}.log"
 mkdir -p "$(dirname "$result")"
+source "$(dirname "$0")/test_errors.sh"
 
 start=$SECONDS
 record() {
@@ -45,11 +46,10 @@ stopped=0
 if [ "${STOP_AT_FIRST_ERROR:-}" = yes ]; then
   # End the run at its first error line. The output is line-buffered so that
   # grep sees the line at once, and its exit closes the pipe on the binary.
-  first_error='^(ERROR|WATCHDOG|TEST FAILED|%Error|%Fatal)'
   timeout "$timeout_s" stdbuf -oL -eL "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +seed="$seed" "$@" 2>&1 | tee "$log" | grep -qE "$first_error"
+    +seed="$seed" "$@" 2>&1 | tee "$log" | grep -qE "$FIRST_ERROR_PATTERN"
   rc=${PIPESTATUS[0]}
-  grep -qE "$first_error" "$log" && stopped=1
+  grep -qE "$FIRST_ERROR_PATTERN" "$log" && stopped=1
 else
   timeout "$timeout_s" "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
     "$@" > "$log" 2>&1 || rc=$?
