@@ -306,6 +306,10 @@ Not built or not run:
   points and at -O0 and stops at its first error line, a unit bench row
   takes the unchanged objects from the compiler cache, and the tests whose
   coverage is not read run on a library without coverage points.
+- `make mutants` with a build folder outside the tree (for example
+  `BUILD=/tmp/mutants`) ends in a build error on the top-level rows when
+  the bench is relinked (seen on M028). The in-tree build folder that CI
+  uses works. The cause was not traced.
 - The proofs have wall-clock limits. On a machine loaded past its cores
   they can end in a time-out that a lightly loaded machine would not see.
   In a run of tree 29d851c on four cores shared with about four times their
