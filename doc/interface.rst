@@ -940,7 +940,10 @@ The L2 must obey these rules:
 
 * It accepts every request within bounded time. The L1 never has more than
   ``MSHR_COUNT`` reads and upgrades and 16 WriteBacks and Evicts outstanding.
-* After reset the L1 accepts every response in every cycle.
+* It presents the second beat of a response in the cycle after the first
+  beat was accepted, and it treats ``l2_rsp_ready_o`` as backpressure. After
+  reset the L1 accepts every response in every cycle except while it holds
+  off the channel for a snoop (see Response hold-off).
 * A line's fill response and any later snoop to the same L1 for the same line
   arrive in the order the L2 sent them, and the L2 sends such a snoop only
   after the response's last beat was accepted.
@@ -1066,9 +1069,46 @@ without being sent back, the data cache accepts no word of a store buffer
 entry that has not yet written a word, when the entry's line is in the set
 of the snoop's line. The entry that has written some of its words goes on.
 The stop begins one cycle early when the L2 held off the snoop response
-channel or a snoop was answered in the cycle before. While a snoop waits for
-its lookup, the store buffer entry of its line that is offered or partly
-written takes the data macros ahead of loads from the next cycle on.
+channel or a snoop was answered in the cycle before.
+
+A store buffer entry that has written some of its words and not all is a
+write under way. Its remaining words take their macros ahead of loads,
+coherence reads, and lookups, ownership checks and line losses of other lines
+in its set, so that nothing inside the L1 can refuse them. Only a fill beat
+that the L1 has already accepted goes ahead of them, and the response
+hold-off below ends such beats before a snoop's budget is spent.
+
+Response hold-off
+^^^^^^^^^^^^^^^^^
+
+Fill beats are not buffered. To keep them away from a write under way and
+from the line read of a forced lookup, the L1 holds off the response channel
+while a snoop nears the end of its budget. ``l2_rsp_ready_o`` comes from a
+register. It is low in cycle *t* + 1 when, in cycle *t*, a snoop that the L1
+holds waits for its lookup or for its line read and either its budget is
+spent or *c* + 2 + 6 (*n* + *a*) is at least 23. Here *c* is the cycle of
+that snoop's answer time, *n* the number of other snoops held in cycle *t*
+and *a* is 1 when the L1 accepts a snoop in cycle *t* and 0 otherwise. This
+is the stop rule above worked out a cycle ahead, so the hold-off begins by
+the cycle before the budget is spent. ``l2_rsp_ready_o`` is never low in the
+cycle after the L1 accepted a beat with ``last`` low, so the two beats of a
+response always go through together and no snoop ever waits on a held beat.
+
+The L2 sees the hold-off as ordinary backpressure. A response that is held
+off waits at most until every snoop that the L1 holds has had its lookup and
+line read. The L2 can check the rule from the channels alone, because in
+every cycle *t* + 1 in which ``l2_rsp_ready_o`` is low after reset, some
+snoop presented before cycle *t* has no response presented by cycle *t* and
+met the condition above in cycle *t*. Every snoop is answered within 40
+cycles, so once the L2 presents no more snoops, the response channel is open
+again within 40 cycles.
+
+Forced lookups
+^^^^^^^^^^^^^^
+
+While a snoop waits for its lookup, the store buffer entry of its line that
+is offered or partly written takes the data macros ahead of loads from the
+next cycle on.
 
 Once the budget is spent, the snoop is looked up with a force flag. Every hold
 obeys the flag: the after-fill hold and the reservation let the snoop take
@@ -1076,8 +1116,8 @@ the line, and the store buffer busy line no longer holds it for an entry that
 has not yet written a word. A forced snoop that takes the reserved line ends
 the reservation, and an SC that performs after that fails. Only a word write
 that is already under way can still send a forced lookup back. The table
-gives the cycle *E* in which each write is no longer under way, for a
-forced lookup sent back in cycle *L*.
+gives the cycle *E* in which each write is no longer under way, for a forced
+lookup sent back in cycle *L*, where the budget is spent in cycle *c*.
 
 .. list-table:: Word writes that delay a forced lookup
    :header-rows: 1
@@ -1087,25 +1127,20 @@ forced lookup sent back in cycle *L*.
    * - a store buffer entry of the line that has written some of its words
      - in the cycle after its last word is written, or after the merge write
        of its last words when they are partial. The entry wrote its first
-       word by cycle 21, because no entry in the snoop's set starts from the
-       cycle before the budget is spent, and it takes the macros ahead of
-       loads while the snoop waits. The partial words of one offer are
-       merged together, so the entry writes in two offers, and it ends by
-       cycle 25 unless a word that is left is refused. Each such refusal
-       adds up to 3 cycles, because the buffer presents nothing in the
-       cycle after a second refusal. A word is refused by a lookup of its
-       set, a line loss in its set, or a fill beat or coherence read in its
-       way. The forced lookup meets the entry only after one refusal, and
-       its own lookup is the second, so *E* is at most 31.
+       word by cycle *c* - 2, because no entry in the snoop's set starts from
+       the cycle before the budget is spent. Its full words take one cycle a
+       row and its partial words are read and merged together, one offer a
+       row, so the entry needs at most 4 cycles after its first word. Fill
+       beats accepted before the hold-off are written by cycle *c* and can
+       take 2 of those cycles. So *E* is at most *c* + 5.
    * - an AMO or SC whose read of the line has been answered in cycle *A*
      - *E* = *A* + 3, because the word is written in cycle *A* + 2. The
        port takes no atomics request from the cycle before the budget is
-       spent in cycle *c*, so the op's request was taken by cycle *c* - 2,
-       or by *c* - 1 when a snoop accepted in cycle *c* - 1 spent the
-       budget, which happens only for *c* up to 22. Its read is answered
-       5 cycles after the take, so *E* is at most *c* + 6, or *c* + 7, and
-       never later than cycle 29. One cycle is added for each fill beat
-       written into the line's way in cycle *A* + 2 or later.
+       spent, so the op's request was taken by cycle *c* - 2, or by *c* - 1
+       when a snoop accepted in cycle *c* - 1 spent the budget, which happens
+       only for *c* up to 22. Its read is answered 5 cycles after the take,
+       so *E* is at most *c* + 6, or *c* + 7, and never later than cycle 29.
+       No fill beat is written after cycle *c*, so none delays the word.
    * - an LR whose read of the line has been answered in cycle *A*
      - *E* = *A* + 2, when its reservation is set, and the forced snoop then
        takes the line
@@ -1124,9 +1159,29 @@ separately. The coherence port follows the entry of each such line in a wait
 register of its own, one for each snoop slot, so each snoop waits for the one
 entry of its own line only.
 
-The worst case puts every part at its limit. The last lookup that a hold may
-send back is performed in cycle 23, the forced lookup follows 3 cycles after
-it, and a store buffer entry sends it back once and ends in cycle 31.
+Fills that meet a snoop
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A snoop that finds the line with a WriteBack or Evict outstanding is answered
+I without data and meets no hold. A snoop to a line whose fill is being
+written waits for the fill before its lookup, from the cycle after the fill's
+first beat until the cycle after ``fill_done``. When the L2 sends the snoop
+after the fill, it presents the snoop only after the fill's last beat, so the
+wait ends within the first 4 cycles of the budget. When the L2 sends the fill
+after the snoop, the fill's first beat is accepted by cycle *c* - 2 at the
+latest, because of the hold-off, and the fill's two beats and its install
+end the wait by cycle *c* + 3. A fill that starts during the hold-off cannot
+exist, so no fill of the snoop's line is waited for later than that. Such a
+line was not in the L1 before the fill, so no store buffer entry or atomic
+op has a write under way on it, and the forced lookup then takes the line.
+
+Worst case
+^^^^^^^^^^
+
+The worst case puts every part at its limit for a snoop alone, whose budget
+is spent in cycle 23. The budgets of stacked snoops are shorter by the port
+share of every snoop that goes ahead, which covers those snoops' lookups and
+line reads, so the same count holds for each of them.
 
 .. list-table:: Worst-case answer time
    :header-rows: 1
@@ -1134,44 +1189,43 @@ it, and a store buffer entry sends it back once and ends in cycle 31.
    * - part
      - cycles
      - cycles of the answer time
+     - bounded by
    * - input wait (the snoop is accepted when presented)
      - 0
      -
+     - four snoop slots, four snoops outstanding at most
    * - hold budget, including the snoops served ahead of this one
      - 24
      - 0 to 23
+     - the budget rule
    * - return of the last refusal and the forced lookup
      - 3
      - 24 to 26
-   * - end of the write under way and the repeated lookup
-     - 7
-     - 27 to 33
+     - the forced lookup is refused only by a write under way
+   * - end of the write under way (*E* at most *c* + 5 = 28) and the
+       repeated lookup
+     - 4
+     - 27 to 30
+     - the write priority and the response hold-off
    * - line read, answer and response register
      - 5
-     - 34 to 38
+     - 31 to 35
+     - the read stage, which no fill beat enters after cycle *c*
    * - both data beats
      - 2
-     - 39 and 40
+     - 36 and 37
+     - the snoop response channel
    * - total
-     - 41
-     - answer time 40
+     - 38
+     - answer time 37
+     -
 
-Only the cycles in which the L2 holds off the snoop response channel are left
-out of this count. The count holds for the write durations given above, and
-every cycle that a write under way needs beyond them moves the answer by one
-cycle. Each fill beat written into the way whose line the coherence port is
-reading also delays that read by one cycle. The bound of 40 leaves no room
-for these cycles. An AMO or SC write ends by cycle 29 and answers by cycle
-38.
-
-A snoop that finds the line with a WriteBack or Evict outstanding is answered
-I without data and meets no hold. A snoop to a line whose fill is being
-written waits for the fill before its lookup, from the cycle after the fill's
-first beat until the cycle after ``fill_done``, and this wait is not a hold.
-When the L2 sends the snoop after the fill, it presents the snoop only after
-the fill's last beat, so the wait ends within the first 4 cycles of the
-budget. When the L2 sends the fill after the snoop, the wait can fall at any
-point of the answer time and is not part of the count.
+A forced lookup that waits for the fill of its own line instead is taken in
+cycle *c* + 3 = 26 and answered by cycle 34. An AMO or SC write ends by cycle
+29 and the snoop answers by cycle 38. Only the cycles in which the
+L2 holds off the snoop response channel are left out of the count, and the
+count holds whatever fills, loads, coherence requests and store buffer
+entries the L1 has in flight.
 
 After-fill hold
 ~~~~~~~~~~~~~~~
