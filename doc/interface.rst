@@ -944,6 +944,10 @@ The L2 must obey these rules:
   beat was accepted, and it treats ``l2_rsp_ready_o`` as backpressure. After
   reset the L1 accepts every response in every cycle except while it holds
   off the channel for a snoop (see Response hold-off).
+* It presents no new snoop to the L1 while a response to that L1 has been
+  presented for 40 cycles or more without being accepted.
+* It drops every response to the L1 that is not delivered whole when the L1
+  is reset (see Reset).
 * A line's fill response and any later snoop to the same L1 for the same line
   arrive in the order the L2 sent them, and the L2 sends such a snoop only
   after the response's last beat was accepted.
@@ -1065,18 +1069,21 @@ count goes ahead of one.
 
 Store buffer entries obey the budget too. From the cycle before a snoop's
 budget is spent (counted as above) until a lookup of that snoop is performed
-without being sent back, the data cache accepts no word of a store buffer
-entry that has not yet written a word, when the entry's line is in the set
-of the snoop's line. The entry that has written some of its words goes on.
-The stop begins one cycle early when the L2 held off the snoop response
-channel or a snoop was answered in the cycle before.
+without being sent back, and after that lookup until its line read has
+ended, the data cache accepts no word of a store buffer entry that has not
+yet written a word, in any set. The entry that has written some of its words
+goes on. An entry of another set must be stopped too, because once it has
+written a word it takes the macros of its way ahead of the snoop's line
+read. The stop begins one cycle early when the L2 held off the snoop
+response channel or a snoop was answered in the cycle before.
 
 A store buffer entry that has written some of its words and not all is a
 write under way. Its remaining words take their macros ahead of loads,
 coherence reads, and lookups, ownership checks and line losses of other lines
 in its set, so that nothing inside the L1 can refuse them. Only a fill beat
 that the L1 has already accepted goes ahead of them, and the response
-hold-off below ends such beats before a snoop's budget is spent.
+hold-off below ends such beats by the cycle in which a snoop's budget is
+spent, or one cycle later.
 
 Response hold-off
 ^^^^^^^^^^^^^^^^^
@@ -1088,20 +1095,30 @@ register. It is low in cycle *t* + 1 when, in cycle *t*, a snoop that the L1
 holds waits for its lookup or for its line read and either its budget is
 spent or *c* + 2 + 6 (*n* + *a*) is at least 23. Here *c* is the cycle of
 that snoop's answer time, *n* the number of other snoops held in cycle *t*
-and *a* is 1 when the L1 accepts a snoop in cycle *t* and 0 otherwise. This
-is the stop rule above worked out a cycle ahead, so the hold-off begins by
-the cycle before the budget is spent. ``l2_rsp_ready_o`` is never low in the
-cycle after the L1 accepted a beat with ``last`` low, so the two beats of a
-response always go through together and no snoop ever waits on a held beat.
+and *a* is 1 when the L1 accepts a snoop in cycle *t* and 0 otherwise. The
+hold-off therefore begins by the cycle before the budget is spent. The
+exception is a budget spent by a snoop accepted in the cycle before, which
+happens only for budgets spent by cycle 22, and the hold-off then begins in
+the cycle in which the budget is spent. ``l2_rsp_ready_o`` is never low in
+the cycle after the L1 accepted a beat with ``last`` low, except in a reset,
+so the two beats of a response always go through together and no snoop ever
+waits on a held beat. The last beat accepted before the hold-off is written
+by the cycle in which the budget is spent, or one cycle later in the
+exception.
 
-The L2 sees the hold-off as ordinary backpressure. A response that is held
-off waits at most until every snoop that the L1 holds has had its lookup and
-line read. The L2 can check the rule from the channels alone, because in
-every cycle *t* + 1 in which ``l2_rsp_ready_o`` is low after reset, some
+The L2 sees the hold-off as ordinary backpressure. Snoops that the L2
+presents during a hold-off can keep it going. Four snoops of lines in E or
+M, each presented as soon as a snoop slot is free, keep the coherence port
+busy with lookups and line reads, and in every cycle one of them, at cycle 3
+or later of its answer time with three other snoops held, waits for its
+lookup or line read. The channel then stays held off for as long as the L2
+goes on. The L2 therefore presents no new snoop while a response has waited
+40 cycles, every held snoop is answered within 40 more cycles, and a
+response is accepted at most 80 cycles after it was first presented. The L2
+can check the rule from the channels alone, because in every cycle *t* + 1
+from the second cycle after reset in which ``l2_rsp_ready_o`` is low, some
 snoop presented before cycle *t* has no response presented by cycle *t* and
-met the condition above in cycle *t*. Every snoop is answered within 40
-cycles, so once the L2 presents no more snoops, the response channel is open
-again within 40 cycles.
+met the condition above in cycle *t*.
 
 Forced lookups
 ^^^^^^^^^^^^^^
@@ -1131,8 +1148,15 @@ lookup sent back in cycle *L*, where the budget is spent in cycle *c*.
        the cycle before the budget is spent. Its full words take one cycle a
        row and its partial words are read and merged together, one offer a
        row, so the entry needs at most 4 cycles after its first word. Fill
-       beats accepted before the hold-off are written by cycle *c* and can
-       take 2 of those cycles. So *E* is at most *c* + 5.
+       beats written in cycles *c* - 1 and *c* refuse its words, and so do
+       the snoop's own lookups in cycles *c* and *c* + 3, because only
+       lookups of other lines give way to a write under way. After the
+       second refusal in a row the store buffer presents nothing for a
+       cycle, so the words can be idle in cycles *c* - 1 to *c* + 1 and
+       *c* + 3. So *E* is at most *c* + 7. When a snoop accepted in cycle
+       *c* - 1 spent the budget, the entry can start in cycle *c* - 1 and
+       fill beats are written up to cycle *c* + 1, so *E* is at most
+       *c* + 8, and never later than cycle 30.
    * - an AMO or SC whose read of the line has been answered in cycle *A*
      - *E* = *A* + 3, because the word is written in cycle *A* + 2. The
        port takes no atomics request from the cycle before the budget is
@@ -1140,7 +1164,9 @@ lookup sent back in cycle *L*, where the budget is spent in cycle *c*.
        when a snoop accepted in cycle *c* - 1 spent the budget, which happens
        only for *c* up to 22. Its read is answered 5 cycles after the take,
        so *E* is at most *c* + 6, or *c* + 7, and never later than cycle 29.
-       No fill beat is written after cycle *c*, so none delays the word.
+       No fill beat is written after cycle *c*, or *c* + 1 in the
+       exception under Response hold-off, so a beat can delay only a word
+       due by cycle *c* + 1, which still ends by cycle *c* + 3.
    * - an LR whose read of the line has been answered in cycle *A*
      - *E* = *A* + 2, when its reservation is set, and the forced snoop then
        takes the line
@@ -1170,10 +1196,13 @@ after the fill, it presents the snoop only after the fill's last beat, so the
 wait ends within the first 4 cycles of the budget. When the L2 sends the fill
 after the snoop, the fill's first beat is accepted by cycle *c* - 2 at the
 latest, because of the hold-off, and the fill's two beats and its install
-end the wait by cycle *c* + 3. A fill that starts during the hold-off cannot
-exist, so no fill of the snoop's line is waited for later than that. Such a
-line was not in the L1 before the fill, so no store buffer entry or atomic
-op has a write under way on it, and the forced lookup then takes the line.
+end the wait by cycle *c* + 3. When a snoop accepted in cycle *c* - 1 spent
+the budget, the first beat can be accepted in cycle *c* - 1 and the wait
+ends by cycle *c* + 4, which is never later than cycle 26. A fill that
+starts during the hold-off cannot exist, so no fill of the snoop's line is
+waited for later than that. Such a line was not in the L1 before the fill,
+so no store buffer entry or atomic op has a write under way on it, and the
+forced lookup then takes the line.
 
 Worst case
 ^^^^^^^^^^
@@ -1202,22 +1231,23 @@ line reads, so the same count holds for each of them.
      - 3
      - 24 to 26
      - the forced lookup is refused only by a write under way
-   * - end of the write under way (*E* at most *c* + 5 = 28) and the
+   * - end of the write under way (*E* at most *c* + 7 = 30) and the
        repeated lookup
-     - 4
-     - 27 to 30
+     - 6
+     - 27 to 32
      - the write priority and the response hold-off
    * - line read, answer and response register
      - 5
-     - 31 to 35
-     - the read stage, which no fill beat enters after cycle *c*
+     - 33 to 37
+     - the read stage, which no fill beat enters after the hold-off and no
+       store buffer entry starts to write into during the stop
    * - both data beats
      - 2
-     - 36 and 37
+     - 38 and 39
      - the snoop response channel
    * - total
-     - 38
-     - answer time 37
+     - 40
+     - answer time 39
      -
 
 A forced lookup that waits for the fill of its own line instead is taken in
@@ -1786,6 +1816,16 @@ transfers, and the first load sees an empty cache and misses. The reset does
 not rely on RAM contents. The L2 must treat the L1 as holding no line after
 a reset. Snoops that the L1 accepted before the reset are discarded without a
 response, and the L2 must count each of them as answered I without data.
+
+A reset also closes every transaction on the coherent port. From the first
+cycle in which ``rst_ni`` is low, the L2 presents no response that it owed
+the L1 before the reset. This covers a response held off by the L1, the one
+being presented, and the second beat of a response whose first beat was
+accepted, and it is the one case in which ``l2_rsp_valid_i`` may fall before
+the transfer. The L2 treats every request of the L1 as closed without a
+response, and it drops the first beat of a WriteBack whose second beat was
+not sent. The L1 then never sees a response for a transaction ID that it
+used before the reset, even after it has used the ID again.
 
 Load ordering
 -------------
