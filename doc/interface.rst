@@ -1070,8 +1070,8 @@ count goes ahead of one.
 Store buffer entries obey the budget too. From the cycle before a snoop's
 budget is spent (counted as above) until a lookup of that snoop is performed
 without being sent back, and after that lookup until its line read has
-ended, the data cache accepts no word of a store buffer entry that has not
-yet written a word, in any set. The entry that has written some of its words
+ended when it reads the line, the data cache accepts no word of a store
+buffer entry that has not yet written a word, in any set. The entry that has written some of its words
 goes on. An entry of another set must be stopped too, because once it has
 written a word it takes the macros of its way ahead of the snoop's line
 read. The stop begins one cycle early when the L2 held off the snoop
