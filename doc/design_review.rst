@@ -701,6 +701,99 @@ lands. The status column is updated whenever the test suite runs.
        finish in 40 minutes. The listed tests
        pass, with largest answers of 38 (``snoop_stack_random_mh``, every
        seed), 37 (``snoop_bound_stack``) and 36 (``snoop_bound_stack_mh``)
+   * - HB-14
+     - Review of the response hold-off. SnpToInvalid A of line X (set 5,
+       way 2) is alone, and its budget is spent in cycle 23. Its forced
+       lookup in cycle 26 is sent back by entry E1 of X, which ends with *E*
+       = 28, so the repeat is in cycle 30. Under TSO the next entry E2, of
+       line Z in set 9 and way 2, becomes owned by an ownership check in
+       cycle 28 and writes its first word in cycle 30. The stop covers only
+       A's set, and from cycle 31 E2 is a write under way that takes the way
+       2 macros ahead of coherence reads for up to 4 cycles. A's rows move
+       from cycles 31 and 32 to 35 and 36, and its last beat to cycle 41.
+     - high
+     - Specification changed. From the cycle before a snoop's budget is
+       spent until its line read has ended, no store buffer entry that has
+       not written a word starts, in any set. A write under way that began
+       earlier ends by *c* + 7 and delays the line read no further.
+     - ``snoop_next_entry_way`` (planned: a forced snoop sent back by an
+       entry, the next entry in another set and the same way started at
+       the repeat); ``snoop_fill_storm_mh``; proof
+       ``snoop_bound_unbounded`` with entries of every set as free inputs
+     - open; not yet run
+   * - HB-15
+     - Review of the response hold-off. Same snoop A and entry E1, with A's
+       last lookup that a hold may send back in cycle 23 and the forced
+       lookup in 26. E1 writes its first word in cycle 21. Fill beats
+       accepted in cycles 21 and 22 are written into E1's way in 22 and 23,
+       and A's own lookup of set 5 also refuses E1 in cycle 23, so the store
+       buffer presents nothing in cycle 24 after two refusals in a row.
+       E1 writes in cycle 25, is refused by A's forced lookup in 26, and
+       needs three more cycles, so *E* is 30, not *c* + 5 = 28. The repeat
+       is in cycle 32 and the answer time 39, not 37.
+     - medium
+     - Specification changed. The word-write table counts the empty cycle
+       and the snoop's own lookups in cycles *c* and *c* + 3, which the
+       write priority does not cover, and bounds *E* by *c* + 7. The worst
+       case is 39. Exempting a write under way from the empty cycle and
+       from a sent-back lookup of its own line would restore *c* + 5.
+     - ``snoop_fill_storm_mh`` (24 beats ending in cycle *c* into the
+       entry's way, first word in *c* - 2); proof
+       ``write_under_way_end``; ``a_snoop_bound`` in every test
+     - open; not yet run
+   * - HB-16
+     - Review of the response hold-off. Snoop A is sent back by holds from
+       cycle 0 on, and snoop B is presented in A's cycle 16, so A's budget is
+       spent in cycle 17. In cycle 16 the hold-off rule gives 16 + 2 + 6 =
+       24 with *a* = 1, but in cycle 15 it gave 17, so
+       ``l2_rsp_ready_o`` is still high in 16. A first beat accepted in 16
+       keeps it high in 17, and the beats are written in 17 and 18. The
+       specification said that the hold-off begins by the cycle before the
+       budget is spent and that beats end by *c*. The stop as worded also
+       misses cycle 16, so an entry of A's set can start then.
+     - low
+     - Specification changed. This happens only when a snoop accepted in
+       *c* - 1 spends the budget, so *c* is at most 22. Beats then end by
+       *c* + 1, *E* by *c* + 8 and a fill of the snoop's line by *c* + 4,
+       all within the cycles of the worst case.
+     - ``snoop_late_accept_fill`` (planned: B presented in A's cycle
+       *c* - 1 with a fill's first beat in the same cycle, both modes);
+       proof ``snoop_bound_unbounded``
+     - open; not yet run
+   * - HB-17
+     - Review of the response hold-off. The L2 keeps four SnpToInvalid of
+       lines in M outstanding and presents a new one in the cycle a slot
+       frees. The coherence port is busy with their lookups and line reads,
+       and in every cycle one of them, at age 3 or more with three others
+       held, waits for its lookup or line read, so ``l2_rsp_ready_o`` stays
+       low. With 1,024 lines in M this lasts 2,800 cycles or more, while the
+       specification said that a held response waits only until the held
+       snoops have had their line reads.
+     - medium
+     - Specification changed. The L2 presents no new snoop to an L1 while a
+       response to it has waited 40 cycles, so every response is accepted
+       within 80 cycles. The L2 model must obey and check this.
+     - ``snoop_holdoff_stream_mh`` (planned: the snoop stream above with
+       misses pending, largest response wait against 80 cycles)
+     - open; not yet run
+   * - HB-18
+     - Review of the response hold-off. Snoops are held, the L1 holds off a
+       ReadShared response for MSHR 0 (line X), and the L1 is reset. The
+       handshake rule keeps ``l2_rsp_valid_i`` high until the transfer, so
+       after the reset the L1 accepts X's response while MSHR 0 may already
+       serve a new miss of line Y, and installs X's data as Y. A second beat
+       presented after its first beat was accepted just before the reset
+       arrives alone. The hold-off text also said that a first beat is
+       always followed by an open cycle.
+     - high
+     - Specification changed. At an L1 reset the L2 drops every response
+       not delivered whole, which is the one case in which its valid may
+       fall before the transfer, closes every transaction ID of the L1, and
+       drops a WriteBack cut between its beats.
+     - ``reset_rsp_in_flight`` (planned: resets while a response is held
+       off, between two beats, and with 12 fills queued, with a miss in
+       the first cycle after each reset)
+     - open; not yet run
    * - DA-1
      - Review of the drain accept rule (no line state lookup, and every drain
        word of the set refused in the ``line_lost`` cycle). These cases were
