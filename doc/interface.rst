@@ -1140,7 +1140,8 @@ lookup sent back in cycle *L*, where the budget is spent in cycle *c*.
        when a snoop accepted in cycle *c* - 1 spent the budget, which happens
        only for *c* up to 22. Its read is answered 5 cycles after the take,
        so *E* is at most *c* + 6, or *c* + 7, and never later than cycle 29.
-       No fill beat is written after cycle *c*, so none delays the word.
+       No fill beat is written after cycle *c* + 1, so none delays the word
+       past cycle *c* + 2.
    * - an LR whose read of the line has been answered in cycle *A*
      - *E* = *A* + 2, when its reservation is set, and the forced snoop then
        takes the line
@@ -1170,8 +1171,13 @@ after the fill, it presents the snoop only after the fill's last beat, so the
 wait ends within the first 4 cycles of the budget. When the L2 sends the fill
 after the snoop, the fill's first beat is accepted by cycle *c* - 2 at the
 latest, because of the hold-off, and the fill's two beats and its install
-end the wait by cycle *c* + 3. A fill that starts during the hold-off cannot
-exist, so no fill of the snoop's line is waited for later than that. Such a
+end the wait by cycle *c* + 3. When a snoop accepted in cycle *c* - 1 spent
+the budget, the hold-off begins only in cycle *c*, so the first beat can
+come in cycle *c* - 1 and the wait ends by cycle *c* + 4. This happens only
+when *c* plus 6 for every other snoop held in cycle *c* - 1 is at most 22,
+and the new snoop is looked up after this one, so its port share covers the
+extra cycle. A fill that starts during the hold-off cannot exist, so no fill
+of the snoop's line is waited for later than that. Such a
 line was not in the L1 before the fill, so no store buffer entry or atomic
 op has a write under way on it, and the forced lookup then takes the line.
 
@@ -1221,7 +1227,7 @@ line reads, so the same count holds for each of them.
      -
 
 A forced lookup that waits for the fill of its own line instead is taken in
-cycle *c* + 3 = 26 and answered by cycle 34. An AMO or SC write ends by cycle
+cycle *c* + 4 = 27 and answered by cycle 35. An AMO or SC write ends by cycle
 29 and the snoop answers by cycle 38. Only the cycles in which the
 L2 holds off the snoop response channel are left out of the count, and the
 count holds whatever fills, loads, coherence requests and store buffer

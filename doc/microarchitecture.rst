@@ -889,6 +889,23 @@ reads the line could take the port in those cycles and lock the line ahead
 of the forced lookup, which ``snoop_stack_random_mh`` showed as a 40-cycle
 answer.
 
+The response hold-off is the register behind ``l2_rsp_ready_o`` in the fill
+stage. The snoop unit raises ``response_holdoff`` while a slot in the check
+or lookup phase meets the stop flag's rule (budget spent or due within two
+cycles, counted with one more slot when a snoop is accepted in that cycle),
+and the register closes the channel in the next cycle. It stays open in the
+cycle after a first beat (``last`` low) was accepted, so the second beat of
+a response is never held. The snoop input reaches the register only through
+the accept. A fill beat is written in the cycle after it is accepted, so the
+beats accepted before the hold-off are in the arrays by the cycle the budget
+is spent. When a snoop accepted in the cycle before spends an older budget,
+the hold-off could not count it in time, and one more beat can be written in
+the cycle after. ``a_no_fill_after_spent`` and ``a_fill_wait_ends`` in
+``sfl_mshr_snoop`` check these cycles, and
+``a_rsp_no_holdoff_between_beats`` in ``sfl_mshr`` checks the two beats.
+WriteBack acknowledges and grants share the channel and are held off with
+the data beats.
+
 A snoop whose forced lookup is sent back is picked again only once
 ``writing`` from the coherence port names no word write under way on its
 line: the open SB entry (``sb_open``), the held merge, or the locked AMO

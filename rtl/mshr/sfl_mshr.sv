@@ -136,6 +136,7 @@ module sfl_mshr
   logic                                ack_valid;
   track_idx_t                          ack_idx;
   logic                                free_event_q;
+  logic                                response_holdoff;
 
   // Ports open from the second cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -334,6 +335,7 @@ module sfl_mshr
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .alive_i        (alive_q),
+    .holdoff_i      (response_holdoff),
     .l2_rsp_valid_i (l2_rsp_valid_i),
     .l2_rsp_ready_o (l2_rsp_ready_o),
     .l2_rsp_i       (l2_rsp_i),
@@ -407,11 +409,13 @@ module sfl_mshr
     .done_id_i         (done_id),
     .line_write_i      (line_write_i),
     .writing_i         (writing_i),
+    .fill_write_i      (fill_wr_valid_o),
     .hold_valid_o      (hold_valid),
     .hold_line_o       (hold_line),
     .wait_line_o       (snoop_wait_o),
     .stop_line_o       (snoop_stop_o),
-    .urgent_o          (snoop_urgent_o)
+    .urgent_o          (snoop_urgent_o),
+    .response_holdoff_o(response_holdoff)
   );
 
   // Settings that belong to other units
@@ -433,7 +437,10 @@ module sfl_mshr
   // Checks
   `SFL_ASSERT_INIT(a_mshr_count_range, (MSHR_COUNT >= 4) && (MSHR_COUNT <= MSHR_COUNT_MAX))
   `SFL_ASSERT_INIT(a_ways_range, (NUM_WAYS >= 4) && (NUM_WAYS <= WAYS_MAX))
-  `SFL_ASSERT(a_rsp_ready_after_reset, l2_rsp_ready_o == alive_q)
+  `SFL_ASSERT(a_rsp_closed_in_reset, !alive_q |-> !l2_rsp_ready_o)
+  `SFL_ASSERT(a_rsp_ready_after_reset, alive_q && !l2_rsp_ready_o |-> $past(response_holdoff))
+  `SFL_ASSERT(a_rsp_no_holdoff_between_beats,
+              l2_rsp_valid_i && l2_rsp_ready_o && !l2_rsp_i.last |=> l2_rsp_ready_o)
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_request_checks
     `SFL_ASSERT(a_no_merge_into_done, rsp[r].accepted |-> !req_on_done[r])
   end

@@ -8,6 +8,7 @@ module sfl_mshr_fill
   input  logic                           clk_i,
   input  logic                           rst_ni,
   input  logic                           alive_i,
+  input  logic                           holdoff_i,
   input  logic                           l2_rsp_valid_i,
   output logic                           l2_rsp_ready_o,
   input  l2_rsp_t                        l2_rsp_i,
@@ -38,6 +39,7 @@ module sfl_mshr_fill
 
   `include "sfl_assert.svh"
 
+  logic                        ready_q;
   logic                        accept;
   logic                        accept_read;
   logic                        rsp_valid_q;
@@ -67,9 +69,19 @@ module sfl_mshr_fill
   logic                        done_error_q;
   logic                        done_skip_q;
 
-  // Accept every response once out of reset
-  assign l2_rsp_ready_o = alive_i;
-  assign accept         = l2_rsp_valid_i && alive_i;
+  // Open the channel from the second cycle after reset. Hold it off while a
+  // snoop nears its budget end, but never between the two beats of one
+  // response, so that no snoop waits on a held second beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= !holdoff_i || (accept && !l2_rsp_i.last);
+    end
+  end
+
+  assign l2_rsp_ready_o = ready_q;
+  assign accept         = l2_rsp_valid_i && ready_q;
   assign accept_read    = accept && (l2_rsp_i.op != L2_RSP_WB_ACK);
   assign start_valid_o  = accept_read;
   assign start_id_o     = mshr_id_t'(l2_rsp_i.txn);
@@ -213,7 +225,9 @@ module sfl_mshr_fill
   assign done_clean_o        = done_q && !done_error_q && !done_skip_q;
 
   // Checks
-  `SFL_ASSERT(a_ready_after_reset, alive_i |-> l2_rsp_ready_o)
+  `SFL_ASSERT(a_closed_in_reset, !alive_i |-> !l2_rsp_ready_o)
+  `SFL_ASSERT(a_ready_after_reset, alive_i && !l2_rsp_ready_o |-> $past(holdoff_i))
+  `SFL_ASSERT(a_beats_together, accept && !l2_rsp_i.last |=> l2_rsp_ready_o)
   `SFL_ASSERT(a_read_txn_in_build, accept_read |-> (32'(l2_rsp_i.txn) < MSHR_COUNT))
   `SFL_ASSERT(
       a_ack_txn_tracked,

@@ -26,11 +26,13 @@ module sfl_mshr_snoop
   input  mshr_id_t                         done_id_i,
   input  line_event_t [         BANKS-1:0] line_write_i,
   input  line_event_t [   WRITE_KINDS-1:0] writing_i,
+  input  logic                             fill_write_i,
   output logic        [     SNOOP_MAX-1:0] hold_valid_o,
   output line_addr_t  [     SNOOP_MAX-1:0] hold_line_o,
   output line_event_t [     SNOOP_MAX-1:0] wait_line_o,
   output line_event_t [     SNOOP_MAX-1:0] stop_line_o,
-  output logic                             urgent_o
+  output logic                             urgent_o,
+  output logic                             response_holdoff_o
 );
 
   `include "sfl_assert.svh"
@@ -79,6 +81,7 @@ module sfl_mshr_snoop
   logic         [SNOOP_AGE_W-1:0]                  input_wait_q;
   logic         [  SNOOP_MAX-1:0]                  track_match;
   logic         [  SNOOP_MAX-1:0]                  fill_match;
+  logic         [  SNOOP_MAX-1:0]                  beat_match;
   logic         [  SNOOP_MAX-1:0]                  recent_match;
   logic         [  SNOOP_MAX-1:0]                  write_match;
   logic         [  SNOOP_MAX-1:0]                  returning;
@@ -188,6 +191,11 @@ module sfl_mshr_snoop
     end
   end
 
+  // Hold off L2 responses under the same rule a cycle ahead, so that fill
+  // beats already accepted are written before the budget is spent and none
+  // reaches a write under way or the line read of a forced lookup
+  assign response_holdoff_o = (waiting & stop_soon) != '0;
+
   always_comb begin
     for (int s = 0; s < SNOOP_MAX; s++) begin
       wait_line_o[s].valid = waiting[s];
@@ -223,6 +231,7 @@ module sfl_mshr_snoop
     for (int s = 0; s < SNOOP_MAX; s++) begin
       track_match[s]  = 1'b0;
       fill_match[s]   = 1'b0;
+      beat_match[s]   = 1'b0;
       recent_match[s] = 1'b0;
       write_match[s]  = 1'b0;
       for (int kind = 0; kind < WRITE_KINDS; kind++) begin
@@ -240,6 +249,7 @@ module sfl_mshr_snoop
                 entries_i[i].phase
             ) && (entries_i[i].line == line_q[s])) begin
           fill_match[s] = 1'b1;
+          beat_match[s] = (entries_i[i].phase == MSHR_FILL);
         end
         if (recent_valid_q[i] && (recent_line_q[i] == line_q[s])) begin
           recent_match[s] = 1'b1;
@@ -578,6 +588,17 @@ module sfl_mshr_snoop
   end
   for (genvar s = 0; s < SNOOP_MAX; s++) begin : g_stop_checks
     `SFL_ASSERT(a_stop_covers_urgent, waiting[s] && spent_next[s] |-> stop_q[s])
+  end
+
+  // Fill beats stop by the cycle a waiting snoop's budget is spent, and the
+  // beats of a fill that the snoop waits for are in by then. A snoop accepted
+  // in the cycle before can spend a budget that the hold-off did not yet see,
+  // which allows one cycle more.
+  for (genvar s = 0; s < SNOOP_MAX; s++) begin : g_holdoff_checks
+    `SFL_ASSERT(a_no_fill_after_spent, fill_write_i && waiting[s] && spent_q[s]
+                |-> !$past(spent_q[s]) && $past(accept, 2))
+    `SFL_ASSERT(a_fill_wait_ends, (phase_q[s] == SNP_CHECK) && beat_match[s] && spent_q[s]
+                |-> !$past(spent_q[s]) && $past(accept, 2))
   end
   `SFL_ASSERT(a_spent_first, lookup_pick && (spent_waiting != '0) |-> spent[lookup_slot])
   `SFL_ASSERT(a_at_most_four_snoops, l2_snp_valid_i |-> (free != '0))
