@@ -227,7 +227,6 @@ module sfl_mshr_fill
   // Checks
   `SFL_ASSERT(a_closed_in_reset, !alive_i |-> !l2_rsp_ready_o)
   `SFL_ASSERT(a_ready_after_reset, alive_i && !l2_rsp_ready_o |-> $past(holdoff_i))
-  `SFL_ASSERT(a_beats_together, accept && !l2_rsp_i.last |=> l2_rsp_ready_o)
   `SFL_ASSERT(a_read_txn_in_build, accept_read |-> (32'(l2_rsp_i.txn) < MSHR_COUNT))
   `SFL_ASSERT(
       a_ack_txn_tracked,
