@@ -105,6 +105,7 @@ module sfl_sb
   // Offer words to the data arrays one cycle after choosing them
   logic                      urgent_d;
   logic                      write_joins;
+  word_vec_t                 write_words;
   sb_idx_t                   target_idx;
   word_vec_t  [SB_DEPTH-1:0] accepted;
   entry_vec_t                offered_entry;
@@ -129,6 +130,7 @@ module sfl_sb
     .data_i        (data_q),
     .joined_valid_i(write_joins),
     .joined_idx_i  (target_idx),
+    .joined_words_i(write_words),
     .urgent_i      (urgent_d),
     .drain_wait_i  (drain_wait_i),
     .drain_o       (drain_o),
@@ -213,6 +215,13 @@ module sfl_sb
     .target_idx_o       (target_idx),
     .write_joins_o      (write_joins)
   );
+
+  // Mark the words of the staged store
+  always_comb begin
+    for (int w = 0; w < LINE_WORDS; w++) begin
+      write_words[w] = write_mask[w*WORD_BYTES+:WORD_BYTES] != '0;
+    end
+  end
 
   // Request ownership checks and MSHRs
   logic       check_fire;

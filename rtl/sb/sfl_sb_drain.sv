@@ -2,31 +2,32 @@
 module sfl_sb_drain
   import sfl_pkg::*;
 (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
-  input  logic                                        tso_i,
-  input  sb_idx_t                                     head_idx_i,
-  input  logic         [SB_DEPTH-1:0]                 valid_i,
-  input  logic         [SB_DEPTH-1:0]                 owned_i,
-  input  logic         [SB_DEPTH-1:0]                 oldest_epoch_i,
-  input  logic         [SB_DEPTH-1:0]                 partial_i,
-  input  logic         [SB_DEPTH-1:0][LINE_WORDS-1:0] pending_i,
-  input  logic         [SB_DEPTH-1:0][  SB_DEPTH-1:0] order_wait_i,
-  input  line_addr_t   [SB_DEPTH-1:0]                 line_i,
-  input  way_t         [SB_DEPTH-1:0]                 way_i,
-  input  line_mask_t   [SB_DEPTH-1:0]                 mask_i,
-  input  line_data_t   [SB_DEPTH-1:0]                 data_i,
-  input  logic                                        joined_valid_i,
-  input  sb_idx_t                                     joined_idx_i,
-  input  logic                                        urgent_i,
-  input  logic                                        drain_wait_i,
-  output drain_write_t                                drain_o,
-  input  logic         [   BANKS-1:0]                 accept_i,
-  output logic         [SB_DEPTH-1:0][LINE_WORDS-1:0] accepted_o,
-  output logic         [SB_DEPTH-1:0]                 offered_o,
-  output logic                                        offer_any_o,
-  output logic                                        first_valid_o,
-  output line_addr_t                                  first_line_o
+  input  logic                                          clk_i,
+  input  logic                                          rst_ni,
+  input  logic                                          tso_i,
+  input  sb_idx_t                                       head_idx_i,
+  input  logic         [  SB_DEPTH-1:0]                 valid_i,
+  input  logic         [  SB_DEPTH-1:0]                 owned_i,
+  input  logic         [  SB_DEPTH-1:0]                 oldest_epoch_i,
+  input  logic         [  SB_DEPTH-1:0]                 partial_i,
+  input  logic         [  SB_DEPTH-1:0][LINE_WORDS-1:0] pending_i,
+  input  logic         [  SB_DEPTH-1:0][  SB_DEPTH-1:0] order_wait_i,
+  input  line_addr_t   [  SB_DEPTH-1:0]                 line_i,
+  input  way_t         [  SB_DEPTH-1:0]                 way_i,
+  input  line_mask_t   [  SB_DEPTH-1:0]                 mask_i,
+  input  line_data_t   [  SB_DEPTH-1:0]                 data_i,
+  input  logic                                          joined_valid_i,
+  input  sb_idx_t                                       joined_idx_i,
+  input  logic         [LINE_WORDS-1:0]                 joined_words_i,
+  input  logic                                          urgent_i,
+  input  logic                                          drain_wait_i,
+  output drain_write_t                                  drain_o,
+  input  logic         [     BANKS-1:0]                 accept_i,
+  output logic         [  SB_DEPTH-1:0][LINE_WORDS-1:0] accepted_o,
+  output logic         [  SB_DEPTH-1:0]                 offered_o,
+  output logic                                          offer_any_o,
+  output logic                                          first_valid_o,
+  output line_addr_t                                    first_line_o
 );
 
   `include "sfl_assert.svh"
@@ -116,17 +117,24 @@ module sfl_sb_drain
   logic                   urgent_q;
   logic                   joined_q;
   entry_vec_t             joined_entry_q;
+  word_vec_t              joined_words_q;
 
   // Present the chosen offer only after a fully accepted one, because it was
   // chosen as if every word of the previous offer had been written. After a
   // refusal, present the refused words once more, and after a second refusal
   // present nothing for a cycle, so that the next offer is chosen from the
-  // real state. Drop the offer whole if one of its entries lost the line
+  // real state. The refused words of an entry that has begun to write are
+  // presented again in every cycle instead, because the data cache refuses
+  // them only for fill beats and held merges and the write must end within
+  // its bound. Drop the offer whole if one of its entries lost the line
   // meanwhile, so that under TSO a later entry never goes ahead of it.
   slot_t      [BANKS-1:0] slot;
   entry_vec_t             slot_entries;
   entry_vec_t             slot_whole;
   logic                   present;
+  logic                   retry_started;
+  logic                   joined_outside;
+  word_vec_t              joined_offered;
   logic       [BANKS-1:0] live;
   entry_vec_t             entry_live;
   entry_vec_t             entry_whole;
@@ -156,12 +164,27 @@ module sfl_sb_drain
     end
   end
 
-  assign slot         = all_taken_q ? next_q : repeat_slot;
+  // Find whether a store that joined the entry in the choosing cycle wrote a
+  // word outside the offer. Bytes of a presented word are read with it, so
+  // only such a word keeps the entry from finishing.
+  always_comb begin
+    joined_offered = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (slot[bank].valid && ((slot[bank].entry & joined_entry_q) != '0)) begin
+        joined_offered[{slot[bank].upper, BANK_W'(bank)}] = 1'b1;
+      end
+    end
+  end
+
+  assign slot = all_taken_q ? next_q : repeat_slot;
   assign slot_entries = all_taken_q ? next_entries_q : retry_entries_q;
-  assign slot_whole   = all_taken_q ? next_whole_q : repeat_whole;
-  assign present      = (all_taken_q || !retried_q) && ((slot_entries & ~owned_i) == '0);
-  assign entry_live   = present ? slot_entries : '0;
-  assign entry_whole  = present ? (slot_whole & ~(joined_q ? joined_entry_q : '0)) : '0;
+  assign slot_whole = all_taken_q ? next_whole_q : repeat_whole;
+  assign retry_started = (retry_first_q & partial_i) != '0;
+  assign joined_outside = joined_q && ((joined_words_q & ~joined_offered) != '0);
+  assign present = (all_taken_q || !retried_q || retry_started)
+                   && ((slot_entries & ~owned_i) == '0);
+  assign entry_live = present ? slot_entries : '0;
+  assign entry_whole = present ? (slot_whole & ~(joined_outside ? joined_entry_q : '0)) : '0;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_present
     word_idx_t word;
@@ -425,6 +448,7 @@ module sfl_sb_drain
       urgent_q        <= 1'b0;
       joined_q        <= 1'b0;
       joined_entry_q  <= '0;
+      joined_words_q  <= '0;
     end else begin
       next_q          <= next_d;
       next_entries_q  <= next_entries_d;
@@ -439,6 +463,7 @@ module sfl_sb_drain
       urgent_q        <= urgent_i;
       joined_q        <= joined_valid_i;
       joined_entry_q  <= entry_vec_t'(1) << joined_idx_i;
+      joined_words_q  <= joined_words_i;
     end
   end
 
