@@ -130,7 +130,13 @@ module sfl_dcache
   set_idx_t    [SB_SNOOP_WAITS-1:0]           drain_stop_set;
   way_t        [SB_SNOOP_WAITS-1:0]           drain_stop_way;
   logic        [         BANKS-1:0]           drain_stopped;
-  logic        [         BANKS-1:0]           drain_new_stopped;
+  logic        [         BANKS-1:0]           drain_under_way;
+  logic        [         BANKS-1:0]           drain_in_lookup;
+  logic                                       snoop_stop_any;
+  logic                                       lost_open_line;
+  logic                                       open_continues;
+  logic        [    DrainRanks-1:0]           drain_ranks;
+  logic        [$clog2(DrainRanks)-1:0]       drain_first_rank;
   logic                                       snoop_on_busy_line;
 
   // Open the ready outputs one cycle after reset
@@ -197,13 +203,52 @@ module sfl_dcache
   assign amo_wr_ready_o = amo_wr_i.valid && array_accept[amo_wr_i.word[BANK_W-1:0]];
   assign drain_accept_o = amo_wr_i.valid ? '0 : array_accept;
 
+  // Stop every entry that has not begun writing while a snoop nears the end
+  // of its budget. A write under way takes a way ahead of the coherence read,
+  // so an entry started in another set could otherwise delay the line read of
+  // that snoop's forced lookup.
+  always_comb begin
+    snoop_stop_any = 1'b0;
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      snoop_stop_any = snoop_stop_any || snoop_stop_i[s].valid;
+    end
+  end
+
+  // The open entry's line is never lost while it writes, so this compare
+  // only keeps the rule that no word meets the loss of its own line
+  assign lost_open_line = line_lost_o[0].line == sb_open_q.line;
+
+  // Find the lowest rank of the offer. While an entry is open, its words are
+  // that rank: rank 0 of a new offer, or the first entry of refused words,
+  // which keep the ranks they were offered with.
+  always_comb begin
+    drain_ranks = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (drain_i.word[bank].valid) begin
+        drain_ranks[drain_i.word[bank].rank] = 1'b1;
+      end
+    end
+    drain_first_rank = '0;
+    for (int rank = DrainRanks - 1; rank >= 0; rank--) begin
+      if (drain_ranks[rank]) begin
+        drain_first_rank = $clog2(DrainRanks)'(rank);
+      end
+    end
+  end
+
   // Hold drains off a set while the coherence port decides on it
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain
     assign drain_set[bank] = array_wr.word[bank].line[SET_W-1:0];
     assign drain_way[bank] = array_wr.word[bank].way;
 
+    // Name the remaining words of the open entry
+    assign drain_under_way[bank] = sb_open_q.valid && (drain_i.word[bank].rank == drain_first_rank)
+                                   && !amo_wr_i.valid;
+
+    // Find a wait register on the word's set and way, and a snoop that stops
+    // entries from starting
     always_comb begin
-      drain_stopped[bank] = 1'b0;
+      drain_stopped[bank] = snoop_stop_any && !drain_under_way[bank];
       for (int w = 0; w < SB_SNOOP_WAITS; w++) begin
         if (drain_stop_valid[w] && (drain_set[bank] == drain_stop_set[w])
             && (drain_way[bank] == drain_stop_way[w])) begin
@@ -212,34 +257,21 @@ module sfl_dcache
       end
     end
 
-    // Refuse the words of an entry that has not begun writing in the set of
-    // a snoop whose budget is about to be spent. The open entry is always
-    // rank 0, so its words still go. The set alone is compared, which stops
-    // a few more entries than needed but keeps the line compare off the
-    // accept.
-    always_comb begin
-      drain_new_stopped[bank] = 1'b0;
-      for (int s = 0; s < SNOOP_MAX; s++) begin
-        if (snoop_stop_i[s].valid && (drain_set[bank] == snoop_stop_i[s].line[SET_W-1:0])) begin
-          drain_new_stopped[bank] = 1'b1;
-        end
-      end
-      if ((array_wr.word[bank].rank == '0) && sb_open_q.valid) begin
-        drain_new_stopped[bank] = 1'b0;
-      end
-    end
+    // Let the open entry write through lookups and line losses of other
+    // lines in its set. A lookup never takes the open line, because the busy
+    // line sends every such lookup back.
+    assign drain_in_lookup[bank] = coh_lookup_active && (drain_set[bank] == coh_lookup_set);
 
     // Hold drains off the set of a lost line for one more cycle, because the
     // SB learns of the loss only from line_lost and may still offer the line.
     // This stands in for a look at the line state, which is too slow for the
     // accept.
     assign drain_lost[bank] = line_lost_o[0].valid
-                              && (drain_set[bank] == line_lost_o[0].line[SET_W-1:0]);
+                              && (drain_set[bank] == line_lost_o[0].line[SET_W-1:0])
+                              && !(drain_under_way[bank] && !lost_open_line);
 
-    assign drain_blocked[bank] = (coh_lookup_active && (drain_set[bank] == coh_lookup_set))
-                                 || drain_lost[bank]
-                                 || ((drain_stopped[bank] || drain_new_stopped[bank])
-                                     && !amo_wr_i.valid);
+    assign drain_blocked[bank] = (drain_in_lookup[bank] && !drain_under_way[bank]) || drain_lost[bank]
+                                 || (drain_stopped[bank] && !amo_wr_i.valid);
   end
 
   // Find a held snoop on the line of the busy SB entry
@@ -280,6 +312,7 @@ module sfl_dcache
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
     .drain_blocked_i(drain_blocked),
+    .drain_under_way_i(drain_under_way),
     .merge_line_o   (merge_line),
     .merge_way_o    (merge_way),
     .load_read_i    (load_read),
@@ -444,8 +477,8 @@ module sfl_dcache
 
   assign line_write_o = line_write_q;
 
-  // Follow the partly written SB entry. It is always rank 0 while it lasts,
-  // and an entry ends once its last offer is taken whole.
+  // Follow the partly written SB entry. It is the lowest rank of the offer
+  // while it lasts, and an entry ends once its last offer is taken whole.
   always_comb begin
     logic [DrainRanks-1:0] rank_any;
     logic [DrainRanks-1:0] rank_all;
@@ -469,7 +502,9 @@ module sfl_dcache
       end
     end
 
-    sb_open_d.valid = sb_open_q.valid && !rank_any[0];
+    open_continues  = sb_open_q.valid && !(rank_any[drain_first_rank] && rank_all[drain_first_rank]
+                                           && rank_last[drain_first_rank]);
+    sb_open_d.valid = sb_open_q.valid && !rank_any[drain_first_rank];
     sb_open_d.line  = sb_open_q.line;
     for (int rank = 0; rank < DrainRanks; rank++) begin
       if (rank_any[rank] && !(rank_all[rank] && rank_last[rank])) begin
@@ -527,10 +562,34 @@ module sfl_dcache
   `SFL_ASSERT_ONEHOT0(a_one_track_pick, track_pick)
   `SFL_ASSERT(a_track_pick_on_accept, (drain_accept_o != '0) |-> (track_pick != '0))
 
-  // Check that no drain word meets the lookup that takes its line or the loss report
+  // Check the length of a write under way. The open entry has its last words
+  // taken within 3 cycles after its first word or after the last fill beat,
+  // whichever is later, and a held merge waits only for fill beats, so the
+  // write ends by 5 cycles after that point.
+`ifndef SYNTHESIS
+  localparam int unsigned OpenCycles = 3;
+
+  logic [2:0] open_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_age_q <= '0;
+    end else if ((sb_open_d.valid && !open_continues) || fill_wr_valid_i) begin
+      open_age_q <= 3'd1;
+    end else if (open_age_q != '1) begin
+      open_age_q <= open_age_q + 3'd1;
+    end
+  end
+
+  `SFL_ASSERT(a_write_under_way_ends, sb_open_q.valid |-> (32'(open_age_q) <= OpenCycles))
+`endif
+
+  // Check that only the open entry writes in a lookup of its set, and that no
+  // drain word meets the loss of its line
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_loss_checks
-    `SFL_ASSERT(a_no_accept_in_lookup,
-                coh_lookup_active && drain_accept_o[bank] |-> (drain_set[bank] != coh_lookup_set))
+    `SFL_ASSERT(a_no_accept_in_lookup, drain_in_lookup[bank] && drain_accept_o[bank] |-> drain_under_way[bank])
+    `SFL_ASSERT(a_under_way_on_open_line, drain_under_way[bank] && drain_i.word[bank].valid
+                                          |-> (drain_i.word[bank].line == sb_open_q.line))
     `SFL_ASSERT(a_no_accept_of_lost_line,
                 line_lost_o[0].valid && drain_accept_o[bank] |-> (drain_i.word[bank].line
                                                                   != line_lost_o[0].line))

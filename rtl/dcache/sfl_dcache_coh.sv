@@ -535,6 +535,7 @@ module sfl_dcache_coh
   `SFL_ASSERT(a_forced_held_by_write,
               lookup_q && forced && retry |-> (sb_started && sb_line_busy) || (amo_holds && amo_lock_i)
               || (merge_line_i.valid && (merge_line_i.line == found_line)))
+  `SFL_ASSERT(a_open_line_kept, act && changes_state |-> !(sb_open_i.valid && (sb_open_i.line == found_line)))
   `SFL_ASSERT(a_stopped_line_not_offered_busy, lookup_q && sb_passed |-> !(sb_open_i.valid
               && (sb_open_i.line == found_line)))
   `SFL_ASSERT_KNOWN(a_stages_known, {lookup_q, read_valid_q})

@@ -17,6 +17,7 @@ module sfl_dcache_data
   input  logic                                        drain_hold_i,
   output logic         [     BANKS-1:0]               drain_accept_o,
   input  logic         [     BANKS-1:0]               drain_blocked_i,
+  input  logic         [     BANKS-1:0]               drain_under_way_i,
   output line_event_t                                 merge_line_o,
   output way_t                                        merge_way_o,
   input  logic         [LOAD_PIPES-1:0]               load_read_i,
@@ -40,11 +41,14 @@ module sfl_dcache_data
   logic       [     BANKS-1:0]                               drain_partial;
   logic       [     BANKS-1:0]                               merge_pick;
   logic       [     BANKS-1:0]                               merge_take;
+  logic       [     BANKS-1:0]                               merge_taken;
   logic       [           3:0]                               rank_ok;
   logic       [           3:0]                               rank_whole;
   logic       [           3:0]                               rank_partial;
   logic       [  NUM_WAYS-1:0]                               fill_on_way;
   logic       [  NUM_WAYS-1:0]                               coh_on_way;
+  logic       [  NUM_WAYS-1:0]                               coh_wants_way;
+  logic       [  NUM_WAYS-1:0]                               write_on_way;
 
   // Merge stage of a partial drain, one word per bank, all of one entry
   logic       [   WayIdxW-1:0]                               merge_way_index;
@@ -83,11 +87,28 @@ module sfl_dcache_data
 
   // Mark the ways that a fill beat or a coherence read takes whole
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way_use
-    assign fill_on_way[way] = fill_valid_i && (fill_i.way == way_t'(way));
-    assign coh_on_way[way]  = coh_read_go_o && (coh_way_i == way_t'(way));
+    assign fill_on_way[way]   = fill_valid_i && (fill_i.way == way_t'(way));
+    assign coh_wants_way[way] = coh_read_i && (coh_way_i == way_t'(way));
+    assign coh_on_way[way]    = coh_read_go_o && (coh_way_i == way_t'(way));
   end
 
-  assign coh_read_go_o = coh_read_i && !(fill_valid_i && (fill_i.way == coh_way_i));
+  // Mark the ways of the words of a write under way and of held merges. They
+  // come from registers, so the coherence read can wait for them.
+  always_comb begin
+    write_on_way = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (drain_i.word[bank].valid && drain_under_way_i[bank]) begin
+        write_on_way[drain_i.word[bank].way[WayIdxW-1:0]] = 1'b1;
+      end
+      if (merge_valid_q[bank]) begin
+        write_on_way[merge_way_index] = 1'b1;
+      end
+    end
+  end
+
+  // Let a coherence read wait for fill beats and for a write under way
+  assign coh_read_go_o = coh_read_i && !(fill_valid_i && (fill_i.way == coh_way_i))
+                         && !write_on_way[coh_way_i[WayIdxW-1:0]];
 
   // Mark the macros that loads read in this cycle, from the E3 tag compare
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_on_bank
@@ -102,29 +123,34 @@ module sfl_dcache_data
     end
   end
 
-  // Write each held merge once its macro is free of fills and coherence reads.
-  // Loads on that macro are replayed until then, because the entry has left
-  // the SB and the macro still holds the old word. New partial words take the
-  // stage only once every held merge goes.
+  // Write each held merge once its macro is free of fills. Loads on that
+  // macro are replayed until then, because the entry may have left the SB and
+  // the macro still holds the old word. New partial words take the stage only
+  // once every held merge goes.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_merge_go
-    assign merge_go[bank] = merge_valid_q[bank] && !fixed[bank][merge_way_index];
+    assign merge_go[bank] = merge_valid_q[bank] && !fill_on_way[merge_way_index];
   end
 
   assign merge_free = (merge_valid_q & ~merge_go) == '0;
 
   // Find the offered words whose macro is free. A word on the macro of a held
   // merge waits, because the merge would overwrite it. The partial words of
-  // one entry are read for merging together, one per bank.
+  // one entry are read for merging together, one per bank. A write under way
+  // yields only to fill beats. Any other word also keeps off a way that the
+  // coherence port reads or waits to read, so that the read never waits for
+  // a write that started after it.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain_bank
     logic [WayIdxW-1:0] way_index;
+    logic               way_used;
 
     assign way_index = drain_i.word[bank].way[WayIdxW-1:0];
+    assign way_used  = drain_under_way_i[bank] ? fill_on_way[way_index]
+                                               : (fill_on_way[way_index] || coh_wants_way[way_index]);
     assign drain_full[bank] = drain_i.word[bank].mask == '1;
     assign drain_partial[bank] = drain_i.word[bank].valid && !drain_full[bank];
-    assign drain_free[bank] = drain_i.word[bank].valid && !drain_blocked_i[bank]
-                              && active_i && !fixed[bank][way_index]
+    assign drain_free[bank] = drain_i.word[bank].valid && !drain_blocked_i[bank] && active_i && !way_used
                               && !(merge_valid_q[bank] && (merge_way_q == drain_i.word[bank].way))
-                              && (urgent || !load_on[bank][way_index]);
+                              && (urgent || drain_under_way_i[bank] || !load_on[bank][way_index]);
   end
 
   // Let the partial words of the lowest rank have the merge stage. A later
@@ -176,14 +202,15 @@ module sfl_dcache_data
                                   && (drain_full[bank] || merge_take[bank]);
   end
 
-  assign merge_take_any = (merge_take & drain_accept_o) != '0;
+  assign merge_taken    = merge_take & drain_accept_o;
+  assign merge_take_any = merge_taken != '0;
 
   // Name the line and way of the words taken for merging, one entry
   always_comb begin
     merge_take_line = '0;
     merge_take_way  = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (merge_take[bank] && drain_accept_o[bank]) begin
+      if (merge_taken[bank]) begin
         merge_take_line = drain_i.word[bank].line;
         merge_take_way  = drain_i.word[bank].way;
       end
@@ -217,11 +244,11 @@ module sfl_dcache_data
       end
       for (int bank = 0; bank < BANKS; bank++) begin
         if (merge_take_any) begin
-          merge_valid_q[bank] <= merge_take[bank] && drain_accept_o[bank];
+          merge_valid_q[bank] <= merge_taken[bank];
         end else if (merge_go[bank]) begin
           merge_valid_q[bank] <= 1'b0;
         end
-        if (merge_take[bank] && drain_accept_o[bank]) begin
+        if (merge_taken[bank]) begin
           merge_row_q[bank]  <= {drain_i.word[bank].line[SET_W-1:0], drain_i.word[bank].word[WordIdxW-1]};
           merge_mask_q[bank] <= drain_i.word[bank].mask;
         end
@@ -232,7 +259,7 @@ module sfl_dcache_data
   // Hold the store data, and the merged words while their writes wait
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (merge_take[bank] && drain_accept_o[bank]) begin
+      if (merge_taken[bank]) begin
         merge_data_q[bank] <= drain_i.word[bank].data;
       end
       if (merge_valid_q[bank] && !merge_go[bank]) begin
@@ -347,6 +374,7 @@ module sfl_dcache_data
                 |-> (drain_i.word[bank].word[BANK_W-1:0] == bank_idx_t'(bank)))
   end
   `SFL_ASSERT(a_drain_spares_loads, !urgent && !fill_valid_i && !coh_read_go_o && (merge_valid_q == '0)
+                                    && (drain_under_way_i == '0)
                                     |-> ((load_conflict_o & ~load_lost_load) == '0))
   `SFL_ASSERT(a_coh_way_in_range, coh_read_i |-> (32'(coh_way_i) < NUM_WAYS))
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_0, load_way_i[0])
@@ -356,17 +384,16 @@ module sfl_dcache_data
   // to one entry.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_merge_checks
     `SFL_ASSERT(a_merge_take_partial,
-                merge_take[bank] && drain_accept_o[bank] |-> (drain_i.word[bank].mask != '0)
+                merge_taken[bank] |-> (drain_i.word[bank].mask != '0)
                                                              && (drain_i.word[bank].mask != '1))
     `SFL_ASSERT(a_merge_mask_partial,
                 merge_valid_q[bank] |-> (merge_mask_q[bank] != '0) && (merge_mask_q[bank] != '1))
     `SFL_ASSERT(a_merge_loaded_by_take, $rose(merge_valid_q[bank]) |-> $past(merge_take_any))
-    `SFL_ASSERT(a_merge_take_loads, merge_take[bank] && drain_accept_o[bank] |=> merge_valid_q[bank]
-                                                                              && merge_first_q)
+    `SFL_ASSERT(a_merge_take_loads, merge_taken[bank] |=> merge_valid_q[bank] && merge_first_q)
+    `SFL_ASSERT(a_merge_waits_for_fill, merge_valid_q[bank] && !merge_first_q |-> $past(fill_valid_i))
     for (genvar other = 0; other < BANKS; other++) begin : g_pairs
       `SFL_ASSERT(a_merge_one_entry,
-                  merge_take[bank] && drain_accept_o[bank] && merge_take[other] && drain_accept_o[other]
-                  |-> (drain_i.word[bank].line == drain_i.word[other].line)
+                  merge_taken[bank] && merge_taken[other] |-> (drain_i.word[bank].line == drain_i.word[other].line)
                       && (drain_i.word[bank].rank == drain_i.word[other].rank))
     end
   end
