@@ -1072,11 +1072,18 @@ The stop begins one cycle early when the L2 held off the snoop response
 channel or a snoop was answered in the cycle before.
 
 A store buffer entry that has written some of its words and not all is a
-write under way. Its remaining words take their macros ahead of loads,
-coherence reads, and lookups, ownership checks and line losses of other lines
-in its set, so that nothing inside the L1 can refuse them. Only a fill beat
-that the L1 has already accepted goes ahead of them, and the response
-hold-off below ends such beats before a snoop's budget is spent.
+write under way, until the merge write of its last partial words. Its
+remaining words and merge writes take their macros ahead of loads and
+coherence reads, and they are accepted through lookups, ownership checks and
+line losses in its set. A lookup never takes the line of a write under way,
+because the store buffer busy line sends back every lookup that would change
+it. A coherence read waits for a write under way in its way. No entry that has
+not yet written a word starts in a way that the coherence port reads or waits
+to read, and while the stop above holds for any snoop, no such entry starts in
+any set, so a line read never waits for a write that started after the stop
+began. Only a fill beat that the L1 has already accepted goes ahead of a
+write under way, and the response hold-off below ends such beats before a
+snoop's budget is spent.
 
 Response hold-off
 ^^^^^^^^^^^^^^^^^
@@ -1126,13 +1133,16 @@ lookup sent back in cycle *L*, where the budget is spent in cycle *c*.
      - no longer under way
    * - a store buffer entry of the line that has written some of its words
      - in the cycle after its last word is written, or after the merge write
-       of its last words when they are partial. The entry wrote its first
-       word by cycle *c* - 2, because no entry in the snoop's set starts from
-       the cycle before the budget is spent. Its full words take one cycle a
-       row and its partial words are read and merged together, one offer a
-       row, so the entry needs at most 4 cycles after its first word. Fill
-       beats accepted before the hold-off are written by cycle *c* and can
-       take 2 of those cycles. So *E* is at most *c* + 5.
+       of its last words when they are partial. A remaining word is refused
+       only while a fill beat is written or a merge of the entry's own
+       earlier word holds its macro, and the store buffer presents a refused
+       word again in the next cycle. The entry takes its words one offer a
+       row, and a partial word is read and merged in one cycle and written
+       in the next, so its last words are taken by 3 cycles after the later
+       of its first word and the last fill beat, and *E* follows at most 2
+       cycles after that. The entry wrote its first word by cycle *c* - 2,
+       because no entry starts from the cycle before the budget is spent, and
+       no fill beat is written after cycle *c*. So *E* is at most *c* + 5.
    * - an AMO or SC whose read of the line has been answered in cycle *A*
      - *E* = *A* + 3, because the word is written in cycle *A* + 2. The
        port takes no atomics request from the cycle before the budget is

@@ -548,12 +548,18 @@ was accepted. After a refusal the refused words are presented again, and the
 banks they leave free take the chosen words of their first entry when the
 chosen offer continues that entry. After a second refusal in a row the cycle
 is left empty, so that the next offer is chosen from the real state and an
-offer that can never be taken is not repeated. An offer is dropped whole when
+offer that can never be taken is not repeated. The cycle is not left empty
+when the first entry of the refused words has begun to write. The data cache
+refuses the words of such an entry only for fill beats and held merges, so
+they are presented again in every cycle until they are taken, and the write
+keeps its bound. An offer is dropped whole when
 one of its entries is no longer owned, so that under TSO a later entry never
 goes ahead of it. The data and byte masks are read from the entries when the
 offer is presented, so a store that joined an entry in the choosing cycle is
-written too. That store clears the ``last`` mark of its entry in the offer,
-because the joined word is not in it.
+written too. That store clears the ``last`` mark of its entry in the offer
+when it wrote a word that is not in the offer, because that word is still to
+be written. A store that wrote only presented words leaves the mark, so the
+data cache sees the entry finish in the same cycle as the SB.
 
 The SB ranks up to four entries (``rank`` 0 to 3). The one partly written
 entry, if any, is rank 0. Under TSO the ranks are consecutive slots from the
@@ -681,7 +687,8 @@ The data cache does not look up the line state of a drain word, because the
 state multiplexer of 128 sets is too slow for the accept of the same cycle.
 The SB offers only entries that own their line, and the one cycle in which it
 can still offer a lost line is the cycle of the ``line_lost`` report. In that
-cycle every drain word of the reported set is refused.
+cycle every drain word of the reported set is refused, except a word of the
+write under way (see below) when the reported line is another one.
 ``a_accept_owned_line`` in ``sfl_dcache`` checks that every accepted word is
 in a line held in E or M.
 
@@ -705,6 +712,7 @@ take the line through the one lookup stage.
    * - L
      - lookup; state of X becomes I at the end of the cycle
      - refused, because the lookup set blocks every drain word of the set
+       other than those of the write under way, which is never X
    * - L+1
      - ``line_lost`` for X; first row read when X returns data
      - refused, because the set of the ``line_lost`` report blocks every
@@ -722,6 +730,63 @@ The read stage therefore sees every word accepted before L. The checks
 and ``a_no_loss_at_accept`` in ``sfl_sb`` hold the rule, and
 ``a_no_loss_when_partial`` in ``sfl_sb`` holds the busy-line rule that no
 entry loses its line after it has begun to write.
+
+A write under way is the SB entry that has written some of its words and not
+all (``sb_open_q`` in ``sfl_dcache``), with the merge writes of its partial
+words. Its words are the lowest rank of the offer, which is rank 0 of a new
+offer, or the first entry of refused words that keep the rank they were
+offered with. ``drain_under_way`` marks them from the ranks and a register,
+and nothing on the accept path compares their line. Its words and merges take their macros ahead of everything but fill
+beats:
+
+.. list-table:: What refuses a drain word
+   :header-rows: 1
+
+   * - cause
+     - word of the write under way
+     - any other drain word
+   * - fill beat in the word's way
+     - refused
+     - refused
+   * - coherence read of the word's way
+     - accepted; the read waits (``coh_read_go`` low)
+     - refused while the read waits or goes
+   * - held merge on the word's macro
+     - refused
+     - refused
+   * - load on the word's macro
+     - accepted; the load replays
+     - refused unless the drain is urgent
+   * - coherence lookup in the word's set
+     - accepted
+     - refused
+   * - ``line_lost`` in the word's set
+     - accepted, unless it is the open line
+     - refused
+   * - a snoop near the end of its budget (``snoop_stop``)
+     - accepted
+     - refused, in every set
+   * - a wait register on the word's set and way
+     - never meets it
+     - refused
+
+A lookup never takes the open line, because the SB busy line sends back every
+lookup that would change it (``a_open_line_kept`` in ``sfl_dcache_coh``), so
+the open entry keeps writing through lookups of its own line too. A held merge
+waits only for a fill beat in its way (``a_merge_waits_for_fill``), and the SB
+presents the refused words of an entry that has begun to write in every cycle.
+So the open entry has its last words taken within 3 cycles after the later of
+its first word and the last fill beat written into any way, and its write ends
+2 cycles later at most (``a_write_under_way_ends``).
+
+A coherence read waits for a write under way in its way, so a word of an
+entry that has not begun to write keeps off a way that the port reads or waits
+to read, and a read never waits for a write that started after it. For the
+same reason no entry starts in any set, not only in the snoop's set, while a
+snoop's ``snoop_stop`` is valid, which lasts until its lookup has been served.
+The line read of a forced lookup then meets at most the one write that was
+under way when the stop began, and that write ends by the cycle in which the
+budget is spent plus 5.
 
 ``victim_way`` picks, for ``victim_set``, an invalid enabled
 way first, then the pseudo-LRU way, among enabled ways that are not in
