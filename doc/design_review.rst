@@ -732,11 +732,11 @@ lands. The status column is updated whenever the test suite runs.
        needs three more cycles, so *E* is 30, not *c* + 5 = 28. The repeat
        is in cycle 32 and the answer time 39, not 37.
      - medium
-     - Specification changed. The word-write table counts the empty cycle
-       and the snoop's own lookups in cycles *c* and *c* + 3, which the
-       write priority does not cover, and bounds *E* by *c* + 7. The worst
-       case is 39. Exempting a write under way from the empty cycle and
-       from a sent-back lookup of its own line would restore *c* + 5.
+     - Design changed. A write under way is accepted through every lookup
+       of its set, its own line's included, because the busy line sends
+       each such lookup back, and a refused word is presented again in the
+       next cycle with no empty cycle. *E* is at most *c* + 5 again, and the
+       worst case is 37.
      - ``snoop_fill_storm_mh`` (24 beats ending in cycle *c* into the
        entry's way, first word in *c* - 2); proof
        ``write_under_way_end``; ``a_snoop_bound`` in every test
