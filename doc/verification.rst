@@ -46,7 +46,9 @@ the models in a fixed order, which keeps a run deterministic for a seed.
        line only after the last beat of that line's response was accepted.
        Latency (30 cycles by default), backpressure on the request and snoop
        response channels (bounded runs of stalls) and error responses are
-       settable. The snoop injector picks lines that the L1 holds, is
+       settable. It takes ``l2_rsp_ready_o`` as backpressure: a held beat
+       stays with its payload, and the second beat of a response follows in
+       the cycle after the first was accepted. The snoop injector picks lines that the L1 holds, is
        filling, is writing back, or does not hold. In the first cycle in
        which an L1 is in reset, the directory forgets every line of that L1
        and counts each snoop the L1 had accepted as answered I without data,
@@ -260,8 +262,12 @@ Port assertions
      - no valid output is high during reset and in the first cycle after it
    * - ``a_std_ready``
      - ``std_ready_o`` is high from the second cycle after reset
-   * - ``a_rsp_always_ready``
-     - ``l2_rsp_ready_o`` is high from the second cycle after reset
+   * - ``a_rsp_ready_second_beat``
+     - ``l2_rsp_ready_o`` is high in the cycle after a response beat with
+       ``last`` low was accepted
+   * - ``a_rsp_hold_off_snoop``
+     - ``l2_rsp_ready_o`` is low from the second cycle after reset only when
+       a snoop was held in the cycle before
    * - ``a_dispatch_count``
      - ``dispatch_ready_o`` is at most 3
    * - ``a_l2_req_hold``, ``a_snp_rsp_hold``, ``a_walk_req_hold``
@@ -290,6 +296,23 @@ every snoop that is open at the time. The model checks every answer of every
 test this way, and each test that reports a snoop answer takes the figure
 from the model.
 
+The L2 model also checks the response hold-off from the channels alone, as
+the Response hold-off section of the interface specification allows. In every
+cycle *t* it works out, for each snoop that the L1 holds and whose response is
+not yet presented, the answer-time cycle *c* (with the snoop response stalls
+before cycle *t* left out), the count *n* of other snoops held, whether a
+snoop is accepted in cycle *t* (*a*), and whether the budget is spent
+(*c* + 6 *n* at least 23 in this or an earlier cycle). A low
+``l2_rsp_ready_o`` in cycle *t* + 1, from the second cycle after reset, is an
+error unless one such snoop has its budget spent or *c* + 2 + 6 (*n* + *a*) at
+least 23 in cycle *t*, and it is always an error in the cycle after a beat
+with ``last`` low was accepted. Where the specification leaves a count open,
+the model takes the reading that allows the hold-off: a snoop whose last
+transfer is accepted in cycle *t* is still held in cycle *t*, and a stall in
+cycle *t* is not yet left out of *c*. The end of the test reports the cycles
+held off, those with a beat waiting, and the cycles in which the channel
+stayed open although the condition allowed a hold-off.
+
 Tests
 -----
 
@@ -314,8 +337,10 @@ and of the self-checks on the behavioral LSU.
      - passes
    * - ``tb_l2_check``
      - The L2 model serving four behavioral L1s for 30,000 cycles with
-       injected snoops: every fill returns the last written data, at most one
-       owner per line, every request type used.
+       injected snoops and responses held off at random: every fill returns
+       the last written data, at most one owner per line, every request type
+       used, a held beat stays stable and a second beat follows its first at
+       once.
      -
      - passes
    * - ``tb_ideal_random``, ``tb_ideal_store_load_gap``, ``tb_ideal_reset``,

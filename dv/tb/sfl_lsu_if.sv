@@ -113,10 +113,22 @@ interface sfl_lsu_if
     dispatch_ready <= 2'd3)
     else $error("TEST FAILED: dispatch_ready_o above 3");
 
-  // Check the L2 response channel is always ready after the first cycle
-  a_rsp_always_ready : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
-    out_of_reset_q |-> l2_rsp_ready)
-    else $error("TEST FAILED: l2_rsp_ready_o low after reset");
+  // Count the snoops held, from the cycle after acceptance to the last transfer of the response
+  logic [2:0]                           snoops_held_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snoops_held_q <= '0;
+    else
+      snoops_held_q <= snoops_held_q + 3'(l2_snp_valid && l2_snp_ready) -
+                       3'(l2_snp_rsp_valid && l2_snp_rsp_ready && l2_snp_rsp.last);
+  end
+
+  // Check the response hold-off: never after a first beat, and only with a snoop held in the cycle before
+  a_rsp_ready_second_beat : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+    l2_rsp_valid && l2_rsp_ready && !l2_rsp.last |=> l2_rsp_ready)
+    else $error("TEST FAILED: l2_rsp_ready_o low in the cycle after a first response beat was accepted");
+  a_rsp_hold_off_snoop : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+    out_of_reset_q && !l2_rsp_ready |-> $past(snoops_held_q) != 3'd0)
+    else $error("TEST FAILED: l2_rsp_ready_o low after reset with no snoop held in the cycle before");
 
   // Check that LSU-driven valids hold with a stable payload until accepted
   a_l2_req_hold : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)

@@ -384,6 +384,9 @@ class sfl_tb_env;
       sfl_tb_log::info($sformatf("l2: %0d snoops were not accepted in the cycle they were first presented",
                                  l2.snoops_refused));
     if (l2.snoops_sent != 0)
+      sfl_tb_log::info($sformatf("l2: response channel held off in %0d cycles (%0d with a beat waiting), open in %0d cycles that allowed a hold-off",
+                                 l2.rsp_held_cycles, l2.rsp_held_with_beat, l2.rsp_open_when_allowed));
+    if (l2.snoops_sent != 0)
       $display("MEASURE largest snoop response time: %0d cycles (budget 40)", l2.max_snoop_response);
     sfl_tb_log::info($sformatf("refmodel: %0d loads checked, %0d stores committed, %0d L2 bytes checked",
                                refmodel.loads_checked, refmodel.stores_committed, refmodel.l2_bytes_checked));

@@ -17,6 +17,11 @@ class sfl_tb_l1_agent;
   l2_snp_rsp_t snp_beats[$];
   logic [41:0] snp_lines[$];
   logic [255:0] first_beat;
+  bit rsp_ready;
+  bit rsp_waiting;
+  l2_rsp_t rsp_held;
+  bit second_beat_due;
+  int unsigned rsp_held_cycles;
   int unsigned next_release;
   int unsigned issued[l2_req_op_e];
   int unsigned snoops_answered;
@@ -102,7 +107,9 @@ class sfl_tb_l1_agent;
     act();
     vif.l2_req_valid = req_beats.size() != 0;
     vif.l2_req = req_beats.size() != 0 ? req_beats[0] : l2_req_t'('0);
-    vif.l2_rsp_ready = 1'b1;
+    // Hold off responses at random, never right after a first beat
+    rsp_ready = second_beat_due || sfl_tb_random::chance(75);
+    vif.l2_rsp_ready = rsp_ready;
     vif.l2_snp_ready = sfl_tb_random::chance(80);
     vif.l2_snp_rsp_valid = snp_beats.size() != 0;
     vif.l2_snp_rsp = snp_beats.size() != 0 ? snp_beats[0] : l2_snp_rsp_t'('0);
@@ -116,8 +123,18 @@ class sfl_tb_l1_agent;
       void'(snp_lines.pop_front());
     end
 
+    // Check that a held beat stays, and that a second beat follows its first at once
+    if (rsp_waiting && (vif.l2_rsp_valid !== 1'b1 || vif.l2_rsp !== rsp_held))
+      sfl_tb_log::error($sformatf("agent %0d: held response beat dropped or changed", hart));
+    if (second_beat_due && (vif.l2_rsp_valid !== 1'b1 || !vif.l2_rsp.beat))
+      sfl_tb_log::error($sformatf("agent %0d: second response beat not presented after the first", hart));
+    rsp_waiting = vif.l2_rsp_valid && !rsp_ready;
+    rsp_held = vif.l2_rsp;
+    if (rsp_waiting) rsp_held_cycles++;
+    second_beat_due = vif.l2_rsp_valid && rsp_ready && !vif.l2_rsp.last;
+
     // Response beats
-    if (vif.l2_rsp_valid) begin
+    if (vif.l2_rsp_valid && rsp_ready) begin
       l2_rsp_t rsp = vif.l2_rsp;
       if (rsp.op == L2_RSP_WB_ACK) begin
         foreach (release_id[l]) begin

@@ -23,6 +23,7 @@ class sfl_tb_l2_knobs;
   int unsigned awaited_limit = 64;
   bit          awaited_strict = 0;
   bit          accept_check = 1;
+  bit          hold_check = 1;
 endclass
 
 typedef enum int {
@@ -70,6 +71,7 @@ typedef struct {
   int unsigned     held_off;
   bit              overdue;
   bit              answered;
+  bit              spent;
   logic [255:0]    first_beat;
   bit              have_first;
 } sfl_tb_snoop_t;
@@ -124,6 +126,8 @@ class sfl_tb_l2_port;
   // Response side
   sfl_tb_rsp_beat_t rsp_queue[$];
   bit               rsp_driven;
+  bit               hold_allowed;
+  bit               first_beat_taken;
   sfl_tb_ack_t      acks[$];
 
   // Snoop side
@@ -187,6 +191,10 @@ class sfl_tb_l2;
   int unsigned snoop_budget = 40;
   int unsigned snoops_refused;
   int unsigned snoops_discarded;
+  int unsigned rsp_held_cycles;
+  int unsigned rsp_held_with_beat;
+  int unsigned rsp_open_when_allowed;
+  int unsigned rsp_hold_violations;
   longint unsigned last_request_cycle;
 
   function new(sfl_tb_ports port_list, bit loopback, sfl_tb_memory image, sfl_tb_refmodel model);
@@ -265,6 +273,8 @@ class sfl_tb_l2;
     port.read_open.delete();
     port.release_line.delete();
     port.wb_open = 0;
+    port.hold_allowed = 0;
+    port.first_beat_taken = 0;
     error_line[hart].delete();
     begin
       sfl_tb_bus_error_t keep[$];
@@ -303,6 +313,7 @@ class sfl_tb_l2;
     snoop.held_off = 0;
     snoop.overdue = 0;
     snoop.answered = 0;
+    snoop.spent = 0;
     snoop.have_first = 0;
     ports[target].snoop_queue.push_back(snoop);
     txn.snoops_open++;
@@ -580,6 +591,8 @@ class sfl_tb_l2;
       return;
     end
 
+    check_hold_off(port);
+
     // Leave out of every open answer the cycles after its presentation in which the snoop response channel is held off
     if (vif.l2_snp_rsp_valid === 1'b1 && !port.snp_rsp_ready) begin
       foreach (port.snoop_open[id]) if (port.snoop_open[id].presented < sfl_tb_log::cycle) port.snoop_open[id].held_off++;
@@ -589,8 +602,10 @@ class sfl_tb_l2;
     end
 
     // Response beat accepted
+    port.first_beat_taken = 0;
     if (port.rsp_driven && vif.l2_rsp_ready === 1'b1) begin
       sfl_tb_rsp_beat_t item = port.rsp_queue.pop_front();
+      port.first_beat_taken = !item.beat.last;
       if (item.beat.op == L2_RSP_WB_ACK) port.release_line.delete(int'(item.beat.txn));
       else if (item.beat.last) port.read_open.delete(int'(item.beat.txn));
       // A release error always owes a bus error, a read error only when a store waited on it
@@ -651,6 +666,41 @@ class sfl_tb_l2;
       end
       if (refmodel != null) refmodel.mark_unknown(port.hart, vif.bus_err_line);
     end
+  endfunction
+
+  // Check last cycle's response hold-off, and work out from the snoops held now whether next cycle's may be low
+  function void check_hold_off(sfl_tb_l2_port port);
+    virtual sfl_lsu_if vif = port.vif;
+    int unsigned held = port.snoop_open.size();
+    int unsigned accepting = port.snoop_driven && vif.l2_snp_ready === 1'b1;
+    bit allowed = 0;
+
+    // Check this cycle's ready against the condition of the cycle before
+    if (sfl_tb_log::cycle > port.reset_cycle + 1 && vif.l2_rsp_ready !== 1'b1) begin
+      rsp_held_cycles++;
+      if (port.rsp_driven) rsp_held_with_beat++;
+      if (port.first_beat_taken || !port.hold_allowed) begin
+        rsp_hold_violations++;
+        if (knobs.hold_check)
+          sfl_tb_log::error($sformatf("l2 %0d: l2_rsp_ready_o low in cycle %0d, %s", port.hart, sfl_tb_log::cycle,
+                                      port.first_beat_taken ? "after a first beat was accepted" :
+                                      "though no held snoop met the hold-off condition in the cycle before"));
+      end
+    end else if (sfl_tb_log::cycle > port.reset_cycle + 1 && port.hold_allowed && !port.first_beat_taken) begin
+      rsp_open_when_allowed++;
+    end
+
+    // Work out the condition of every held snoop whose response is not yet presented
+    foreach (port.snoop_open[id]) begin
+      sfl_tb_snoop_t snoop = port.snoop_open[id];
+      int unsigned answer_cycle = int'(sfl_tb_log::cycle - snoop.presented) - snoop.held_off;
+      bit presented = snoop.answered || (vif.l2_snp_rsp_valid === 1'b1 && int'(vif.l2_snp_rsp.id) == id);
+      if (answer_cycle + 6 * (held - 1) >= 23) snoop.spent = 1;
+      port.snoop_open[id] = snoop;
+      if (presented) continue;
+      if (snoop.spent || answer_cycle + 2 + 6 * (held - 1 + accepting) >= 23) allowed = 1;
+    end
+    port.hold_allowed = allowed;
   endfunction
 
   function void sample_request(sfl_tb_l2_port port, l2_req_t req);

@@ -133,8 +133,9 @@ class sfl_tb_selfcheck;
     l2.knobs.ack_latency = 7;
     l2.knobs.snoop_pct = 3;
 
-    // The agents refuse snoops at random to exercise the snoop queue, which no LSU does
+    // The agents refuse snoops and hold off responses at random to exercise the queues, which no LSU does
     l2.knobs.accept_check = 0;
+    l2.knobs.hold_check = 0;
     l2.line_pool = lines;
     foreach (agents[a]) agents[a] = new(a, ports.loops[a], lines);
     foreach (ports.loops[a]) ports.loops[a].rst_n = 1'b0;
@@ -164,7 +165,9 @@ class sfl_tb_selfcheck;
       $display("selfcheck: agent %0d ReadShared %0d ReadUnique %0d Upgrade %0d WriteBack %0d Evict %0d snoops %0d", a,
                agents[a].issued[L2_READ_SHARED], agents[a].issued[L2_READ_UNIQUE], agents[a].issued[L2_UPGRADE],
                agents[a].issued[L2_WRITEBACK], agents[a].issued[L2_EVICT], agents[a].snoops_answered);
+      $display("selfcheck: agent %0d held off a waiting response beat in %0d cycles", a, agents[a].rsp_held_cycles);
       foreach (agents[a].issued[op]) if (agents[a].issued[op] == 0) failures++;
+      if (agents[a].rsp_held_cycles == 0) failures++;
       if (agents[a].issued.size() != 5 || agents[a].snoops_answered == 0) begin
         $display("selfcheck: agent %0d did not use every request type and snoops", a);
         failures++;
