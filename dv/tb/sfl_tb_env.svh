@@ -386,6 +386,9 @@ class sfl_tb_env;
     if (l2.snoops_sent != 0)
       sfl_tb_log::info($sformatf("l2: response channel held off in %0d cycles (%0d with a beat waiting), open in %0d cycles that allowed a hold-off",
                                  l2.rsp_held_cycles, l2.rsp_held_with_beat, l2.rsp_open_when_allowed));
+    if (l2.bursts_sent != 0 || l2.fills_after_snoop != 0)
+      sfl_tb_log::info($sformatf("l2: %0d fill bursts, longest run of beats %0d, %0d fills sent behind a snoop of their line (%0d of those snoops served before the fill)",
+                                 l2.bursts_sent, l2.longest_burst, l2.fills_after_snoop, l2.crossings_before_fill));
     if (l2.snoops_sent != 0)
       $display("MEASURE largest snoop response time: %0d cycles (budget 40)", l2.max_snoop_response);
     sfl_tb_log::info($sformatf("refmodel: %0d loads checked, %0d stores committed, %0d L2 bytes checked",

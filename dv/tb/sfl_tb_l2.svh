@@ -24,6 +24,9 @@ class sfl_tb_l2_knobs;
   bit          awaited_strict = 0;
   bit          accept_check = 1;
   bit          hold_check = 1;
+  int unsigned fill_burst = 0;
+  int unsigned fill_burst_wait = 40;
+  int unsigned fill_after_snoop_pct = 0;
 endclass
 
 typedef enum int {
@@ -45,6 +48,7 @@ class sfl_tb_l2_txn;
   sfl_tb_txn_state_e state;
   int unsigned     snoops_open;
   bit              error;
+  bit              filled;
 endclass
 
 class sfl_tb_dir_line;
@@ -72,6 +76,7 @@ typedef struct {
   bit              overdue;
   bit              answered;
   bit              spent;
+  bit              crossing;
   logic [255:0]    first_beat;
   bit              have_first;
 } sfl_tb_snoop_t;
@@ -126,6 +131,10 @@ class sfl_tb_l2_port;
   // Response side
   sfl_tb_rsp_beat_t rsp_queue[$];
   bit               rsp_driven;
+  sfl_tb_rsp_beat_t rsp_staged[$];
+  int unsigned      staged_fills;
+  longint unsigned  staged_since;
+  int unsigned      burst_run;
   bit               hold_allowed;
   bit               first_beat_taken;
   sfl_tb_ack_t      acks[$];
@@ -195,6 +204,10 @@ class sfl_tb_l2;
   int unsigned rsp_held_with_beat;
   int unsigned rsp_open_when_allowed;
   int unsigned rsp_hold_violations;
+  int unsigned bursts_sent;
+  int unsigned longest_burst;
+  int unsigned fills_after_snoop;
+  int unsigned crossings_before_fill;
   longint unsigned last_request_cycle;
 
   function new(sfl_tb_ports port_list, bit loopback, sfl_tb_memory image, sfl_tb_refmodel model);
@@ -220,8 +233,8 @@ class sfl_tb_l2;
                  ports[h].snoop_open[id].presented, ports[h].snoop_open[id].answered);
       foreach (ports[h].release_line[id])
         $display("  l2 hart %0d release txn %0d line %h unacknowledged", h, id, ports[h].release_line[id]);
-      $display("  l2 hart %0d: %0d response beats queued, %0d snoops queued", h, ports[h].rsp_queue.size(),
-               ports[h].snoop_queue.size());
+      $display("  l2 hart %0d: %0d response beats queued, %0d staged, %0d snoops queued", h,
+               ports[h].rsp_queue.size(), ports[h].rsp_staged.size(), ports[h].snoop_queue.size());
     end
   endfunction
 
@@ -233,7 +246,7 @@ class sfl_tb_l2;
   function bit quiet();
     if (pending.size() != 0) return 0;
     foreach (ports[h]) begin
-      if (ports[h].rsp_queue.size() != 0 || ports[h].acks.size() != 0) return 0;
+      if (ports[h].rsp_queue.size() != 0 || ports[h].rsp_staged.size() != 0 || ports[h].acks.size() != 0) return 0;
       if (ports[h].snoop_queue.size() != 0 || ports[h].snoop_open.size() != 0) return 0;
       if (ports[h].read_open.size() != 0 || ports[h].release_line.size() != 0 || ports[h].wb_open) return 0;
     end
@@ -269,6 +282,9 @@ class sfl_tb_l2;
     port.snoop_open.delete();
     port.snoop_queue.delete();
     port.rsp_queue.delete();
+    port.rsp_staged.delete();
+    port.staged_fills = 0;
+    port.burst_run = 0;
     port.acks.delete();
     port.read_open.delete();
     port.release_line.delete();
@@ -314,6 +330,7 @@ class sfl_tb_l2;
     snoop.overdue = 0;
     snoop.answered = 0;
     snoop.spent = 0;
+    snoop.crossing = 0;
     snoop.have_first = 0;
     ports[target].snoop_queue.push_back(snoop);
     txn.snoops_open++;
@@ -378,6 +395,7 @@ class sfl_tb_l2;
     mesi_e grant;
     bit with_data = 1;
     bit others;
+    bit crossing;
     int error_pct;
     case (txn.op)
       L2_READ_SHARED: error_pct = knobs.read_error_pct;
@@ -404,6 +422,17 @@ class sfl_tb_l2;
       entry.sharers = '0;
       entry.owner = txn.hart;
     end
+    // Send a snoop of the line just ahead of its fill now and then, which the L1 must order after the fill
+    // when it meets it. A snoop that the L1 serves before the fill is told apart by its answer of I without data.
+    crossing = with_data && !txn.error && txn.op != L2_UPGRADE && sfl_tb_random::chance(knobs.fill_after_snoop_pct) &&
+               port.snoop_queue.size() == 0 && port.free_snoop_id() >= 0 && !snoop_outstanding(txn.hart, txn.line) &&
+               !line_quiet(txn.hart, txn.line);
+    if (crossing) begin
+      queue_snoop(txn.hart, txn, grant == MESI_S || sfl_tb_random::chance(50) ? SNP_TO_SHARED : SNP_TO_INVALID, txn.line);
+      port.snoop_queue[port.snoop_queue.size() - 1].crossing = 1;
+      fills_after_snoop++;
+    end
+
     // An error keeps the opcode the request would have received and carries no data
     for (int b = 0; b < (with_data && !txn.error ? 2 : 1); b++) begin
       sfl_tb_rsp_beat_t item;
@@ -417,8 +446,26 @@ class sfl_tb_l2;
       beat.data = txn.error ? beat_data_t'(0) : data[b*256 +: 256];
       item.beat = beat;
       item.txn = beat.last ? txn : null;
-      port.rsp_queue.push_back(item);
+      if (knobs.fill_burst != 0 && !crossing) port.rsp_staged.push_back(item);
+      else port.rsp_queue.push_back(item);
     end
+    if (knobs.fill_burst != 0 && !crossing) begin
+      if (port.staged_fills == 0) port.staged_since = sfl_tb_log::cycle;
+      port.staged_fills++;
+    end
+
+    // Send the staged fills behind the one that follows its snoop
+    if (crossing) release_burst(port);
+  endfunction
+
+  // Queue the staged responses at once, so that their beats go back to back
+  function void release_burst(sfl_tb_l2_port port);
+    if (port.rsp_staged.size() == 0) return;
+    foreach (port.rsp_staged[i]) port.rsp_queue.push_back(port.rsp_staged[i]);
+    sfl_tb_log::debug($sformatf("l2 %0d: %0d staged responses released", port.hart, port.staged_fills));
+    port.rsp_staged.delete();
+    port.staged_fills = 0;
+    bursts_sent++;
   endfunction
 
   // Pick a line for the injector from the four categories
@@ -534,6 +581,11 @@ class sfl_tb_l2;
       void'(port.acks.pop_front());
     end
 
+    // Release the staged fills once enough are ready or the oldest has waited long enough
+    if (port.staged_fills != 0 && (port.staged_fills >= knobs.fill_burst ||
+                                   sfl_tb_log::cycle - port.staged_since >= knobs.fill_burst_wait))
+      release_burst(port);
+
     // Drive the head response beat
     port.rsp_driven = port.rsp_queue.size() != 0;
     vif.l2_rsp_valid = port.rsp_driven;
@@ -603,6 +655,9 @@ class sfl_tb_l2;
 
     // Response beat accepted
     port.first_beat_taken = 0;
+    if (port.rsp_driven && vif.l2_rsp_ready === 1'b1) port.burst_run++;
+    else port.burst_run = 0;
+    if (port.burst_run > longest_burst) longest_burst = port.burst_run;
     if (port.rsp_driven && vif.l2_rsp_ready === 1'b1) begin
       sfl_tb_rsp_beat_t item = port.rsp_queue.pop_front();
       port.first_beat_taken = !item.beat.last;
@@ -614,11 +669,9 @@ class sfl_tb_l2;
       else if (item.beat.error && item.txn != null)
         owe_bus_error(port.hart, item.txn.line, item.txn.op, item.txn.op != L2_READ_SHARED);
       if (item.txn != null) begin
-        sfl_tb_dir_line entry = dir(item.txn.line);
         fill_done_cycle[item.txn.line] = sfl_tb_log::cycle;
-        item.txn.state = TXN_DONE;
-        entry.busy = 0;
-        if (entry.order.size() != 0 && entry.order[0] == item.txn) void'(entry.order.pop_front());
+        item.txn.filled = 1;
+        if (item.txn.snoops_open == 0) close_fill(item.txn);
         if (knobs.snoop_after_fill_pct != 0 && !item.txn.error && sfl_tb_random::chance(knobs.snoop_after_fill_pct))
           void'(inject(port.hart, item.txn.line, SNP_TO_INVALID, "after fill"));
       end
@@ -666,6 +719,14 @@ class sfl_tb_l2;
       end
       if (refmodel != null) refmodel.mark_unknown(port.hart, vif.bus_err_line);
     end
+  endfunction
+
+  // Free the line once its fill is in and the snoop sent ahead of the fill is answered
+  function void close_fill(sfl_tb_l2_txn txn);
+    sfl_tb_dir_line entry = dir(txn.line);
+    txn.state = TXN_DONE;
+    entry.busy = 0;
+    if (entry.order.size() != 0 && entry.order[0] == txn) void'(entry.order.pop_front());
   endfunction
 
   // Check last cycle's response hold-off, and work out from the snoops held now whether next cycle's may be low
@@ -756,8 +817,10 @@ class sfl_tb_l2;
       sfl_tb_log::error($sformatf("l2 %0d: %s for line %h from its recorded owner", hart, req.op.name(), req.addr));
     if (req.op != L2_UPGRADE && entry.sharers[hart] && !snoop_pending(port, req.addr))
       sfl_tb_log::error($sformatf("l2 %0d: %s for line %h from a recorded sharer", hart, req.op.name(), req.addr));
+    // A read whose last beat was accepted is closed for the L1, even while the model waits for the snoop sent ahead of it
     foreach (pending[i])
-      if (!pending[i].injected && pending[i].hart == hart && pending[i].line == req.addr && pending[i].state != TXN_DONE)
+      if (!pending[i].injected && pending[i].hart == hart && pending[i].line == req.addr &&
+          pending[i].state != TXN_DONE && !pending[i].filled)
         sfl_tb_log::error($sformatf("l2 %0d: second %s for line %h while one is open", hart, req.op.name(), req.addr));
     port.read_open[int'(req.txn)] = 1;
     reads_of_line[req.addr]++;
@@ -898,6 +961,14 @@ class sfl_tb_l2;
     answers.push_back('{hart, snoop.snoop.addr, snoop.snoop.op, rsp.state, rsp.has_data, entry.owner == hart,
                         sfl_tb_log::cycle});
 
+    // A snoop sent ahead of a fill and served before it leaves the granted copy alone
+    if (snoop.crossing && rsp.state == MESI_I && !rsp.has_data) begin
+      crossings_before_fill++;
+      if (snoop.txn.snoops_open != 0) snoop.txn.snoops_open--;
+      if (snoop.txn.filled && snoop.txn.snoops_open == 0 && snoop.txn.state != TXN_DONE) close_fill(snoop.txn);
+      return;
+    end
+
     // Let another agent write the line once the snoop took this copy
     if (write_after_snoop.exists(snoop.snoop.addr) && snoop.snoop.op == SNP_TO_INVALID) begin
       memory.write_line(snoop.snoop.addr, write_after_snoop[snoop.snoop.addr]);
@@ -917,6 +988,8 @@ class sfl_tb_l2;
       entry.sharers[hart] = rsp.state == MESI_S;
     end
     if (snoop.txn.snoops_open != 0) snoop.txn.snoops_open--;
+    if (snoop.crossing && snoop.txn.filled && snoop.txn.snoops_open == 0 && snoop.txn.state != TXN_DONE)
+      close_fill(snoop.txn);
   endfunction
 
 endclass
