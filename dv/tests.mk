@@ -323,6 +323,14 @@ $(foreach t,$(SNOOP4_TESTS) $(SNOOP_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval 
 $(foreach s,2 3 4 5 6 7 8 9 10,$(eval $(call seeded_test,snoop_stack_random_mh,$(s))))
 $(eval $(call seeded_test,snoop_two_sb_lines,2))
 
+# Fill bursts, coherence reads and ownership checks aimed at the sets of store
+# buffer entries that forced snoops wait on, four LSUs, on five seeds
+STORM4_TESTS := snoop_fill_storm_mh
+TESTS += $(STORM4_TESTS)
+$(foreach t,$(STORM4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(STORM4_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
+$(foreach t,snoop_fill_storm_mh $(addprefix snoop_fill_storm_mh_seed,$(EXTRA_SEEDS)),$(eval TIMEOUT_$(t) := 1800))
+
 # Accessed bit of a leaf after a faulting and after a permitted access
 TESTS += xl_accessed_on_fault
 BENCH_xl_accessed_on_fault := dv/tests/lsu

@@ -10,6 +10,7 @@ typedef class sfl_tb_fwd_tests;
 typedef class sfl_tb_pressure_tests;
 typedef class sfl_tb_snoop_tests;
 typedef class sfl_tb_hold_tests;
+typedef class sfl_tb_storm_tests;
 typedef class sfl_tb_review_tests;
 typedef class sfl_tb_corner_tests;
 
@@ -140,6 +141,11 @@ class sfl_tb_tests;
         sfl_tb_hold_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_holds();
+      end
+      "snoop_fill_storm_mh": begin
+        sfl_tb_storm_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_storm();
       end
       "snoop_upgrade_amo", "snoop_upgrade_lr", "reset_held_snoops": begin
         sfl_tb_review_tests extension = new(ports, lq_depth, sq_depth, name, seed);
@@ -1170,5 +1176,6 @@ endclass
 `include "sfl_tb_tests_pressure.svh"
 `include "sfl_tb_tests_snoop.svh"
 `include "sfl_tb_tests_holds.svh"
+`include "sfl_tb_tests_storm.svh"
 `include "sfl_tb_tests_review.svh"
 `include "sfl_tb_tests_corner.svh"
