@@ -52,7 +52,15 @@ the models in a fixed order, which keeps a run deterministic for a seed.
        filling, is writing back, or does not hold. In the first cycle in
        which an L1 is in reset, the directory forgets every line of that L1
        and counts each snoop the L1 had accepted as answered I without data,
-       as the Reset section of the interface specification requires.
+       as the Reset section of the interface specification requires. It
+       also drops every response beat that it still owed that L1 (held off,
+       being presented, or a second beat), closes every request of the L1,
+       drops a WriteBack cut between its beats, and presents no response
+       while the L1 is in reset. A beat owed before a reset and accepted
+       after it is an error. The model presents no new snoop to an L1 while
+       a response to it has waited 40 cycles or more, and fails a response
+       that is not accepted within 80 cycles of its first presentation. The
+       largest response wait is reported at the end of the run.
    * - ``sfl_tb_walker``
      - Sv39 and Sv48 walker over sparse memory, with page mapping per ASID,
        A and D updates in memory and fills in any order after a settable

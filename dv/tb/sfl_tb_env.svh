@@ -380,6 +380,9 @@ class sfl_tb_env;
     if (l2.awaited_expired != 0)
       sfl_tb_log::info($sformatf("l2: %0d snoop answers of I without data from an owner were taken as a clean drop",
                                  l2.awaited_expired));
+    if (l2.max_rsp_wait != 0 || l2.snoops_deferred != 0 || l2.beats_dropped != 0)
+      sfl_tb_log::info($sformatf("l2: largest response wait %0d cycles (limit %0d), %0d cycles with a snoop deferred behind a waiting response, %0d response beats dropped by resets",
+                                 l2.max_rsp_wait, l2.knobs.rsp_wait_limit, l2.snoops_deferred, l2.beats_dropped));
     if (l2.snoops_refused != 0)
       sfl_tb_log::info($sformatf("l2: %0d snoops were not accepted in the cycle they were first presented",
                                  l2.snoops_refused));

@@ -19,6 +19,8 @@ class sfl_tb_l2_knobs;
   int unsigned snoop_filling_weight = 2;
   int unsigned snoop_writeback_weight = 2;
   int unsigned snoop_absent_weight = 1;
+  int unsigned snoop_stop_wait = 40;
+  int unsigned rsp_wait_limit = 80;
   int unsigned grant_modified_pct = 30;
   int unsigned awaited_limit = 64;
   bit          awaited_strict = 0;
@@ -45,6 +47,7 @@ class sfl_tb_l2_txn;
   sfl_tb_txn_state_e state;
   int unsigned     snoops_open;
   bit              error;
+  int unsigned     epoch;
 endclass
 
 class sfl_tb_dir_line;
@@ -61,6 +64,7 @@ typedef struct {
   sfl_tb_l2_txn txn;
   l2_req_op_e   release_op;
   logic [41:0]  release_line;
+  int unsigned  epoch;
 } sfl_tb_rsp_beat_t;
 
 typedef struct {
@@ -82,6 +86,7 @@ typedef struct {
   bit              error;
   l2_req_op_e      op;
   logic [41:0]     line;
+  int unsigned     epoch;
 } sfl_tb_ack_t;
 
 // An error response that owes, or may owe, one bus-error pulse
@@ -129,6 +134,9 @@ class sfl_tb_l2_port;
   bit               hold_allowed;
   bit               first_beat_taken;
   sfl_tb_ack_t      acks[$];
+  longint unsigned  rsp_waiting_since;
+  bit               rsp_overdue;
+  int unsigned      epoch;
 
   // Snoop side
   sfl_tb_snoop_t snoop_queue[$];
@@ -195,6 +203,9 @@ class sfl_tb_l2;
   int unsigned rsp_held_with_beat;
   int unsigned rsp_open_when_allowed;
   int unsigned rsp_hold_violations;
+  int unsigned max_rsp_wait;
+  int unsigned snoops_deferred;
+  int unsigned beats_dropped;
   longint unsigned last_request_cycle;
 
   function new(sfl_tb_ports port_list, bit loopback, sfl_tb_memory image, sfl_tb_refmodel model);
@@ -268,7 +279,7 @@ class sfl_tb_l2;
     end
     port.snoop_open.delete();
     port.snoop_queue.delete();
-    port.rsp_queue.delete();
+    drop_responses(port);
     port.acks.delete();
     port.read_open.delete();
     port.release_line.delete();
@@ -417,6 +428,7 @@ class sfl_tb_l2;
       beat.data = txn.error ? beat_data_t'(0) : data[b*256 +: 256];
       item.beat = beat;
       item.txn = beat.last ? txn : null;
+      item.epoch = txn.epoch;
       port.rsp_queue.push_back(item);
     end
   endfunction
@@ -530,18 +542,20 @@ class sfl_tb_l2;
       item.txn = null;
       item.release_op = port.acks[0].op;
       item.release_line = port.acks[0].line;
+      item.epoch = port.acks[0].epoch;
       port.rsp_queue.push_back(item);
       void'(port.acks.pop_front());
     end
 
-    // Drive the head response beat
-    port.rsp_driven = port.rsp_queue.size() != 0;
+    // Drive the head response beat, never while the L1 is in reset
+    port.rsp_driven = port.rsp_queue.size() != 0 && vif.rst_n === 1'b1;
+    if (port.rsp_driven && port.rsp_waiting_since == 0) port.rsp_waiting_since = sfl_tb_log::cycle;
     vif.l2_rsp_valid = port.rsp_driven;
     vif.l2_rsp = port.rsp_driven ? port.rsp_queue[0].beat : l2_rsp_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
 
     // Drive the head snoop while fewer than four are open
     port.snoop_driven = 0;
-    if (port.snoop_queue.size() != 0 && port.free_snoop_id() >= 0) begin
+    if (port.snoop_queue.size() != 0 && port.free_snoop_id() >= 0 && !defer_snoop(port)) begin
       if (port.snoop_queue[0].presented == 0) begin
         port.snoop_queue[0].presented = sfl_tb_log::cycle;
         port.snoop_queue[0].snoop.id = snoop_id_t'(port.free_snoop_id());
@@ -602,10 +616,14 @@ class sfl_tb_l2;
     end
 
     // Response beat accepted
+    watch_response(port);
     port.first_beat_taken = 0;
     if (port.rsp_driven && vif.l2_rsp_ready === 1'b1) begin
       sfl_tb_rsp_beat_t item = port.rsp_queue.pop_front();
       port.first_beat_taken = !item.beat.last;
+      if (item.epoch != port.epoch)
+        sfl_tb_log::error($sformatf("l2 %0d: %s beat %0d of txn %0d, owed before the L1's reset, accepted after it",
+                                    port.hart, item.beat.op.name(), item.beat.beat, item.beat.txn));
       if (item.beat.op == L2_RSP_WB_ACK) port.release_line.delete(int'(item.beat.txn));
       else if (item.beat.last) port.read_open.delete(int'(item.beat.txn));
       // A release error always owes a bus error, a read error only when a store waited on it
@@ -703,6 +721,44 @@ class sfl_tb_l2;
     port.hold_allowed = allowed;
   endfunction
 
+  // Drop every response owed to a reset L1: held off, being presented, or a second beat
+  function void drop_responses(sfl_tb_l2_port port);
+    if (port.rsp_queue.size() != 0)
+      sfl_tb_log::debug($sformatf("l2 %0d: %0d response beats dropped by the reset, head txn %0d beat %0d", port.hart,
+                                  port.rsp_queue.size(), port.rsp_queue[0].beat.txn, port.rsp_queue[0].beat.beat));
+    beats_dropped += port.rsp_queue.size();
+    port.rsp_queue.delete();
+    port.rsp_waiting_since = 0;
+    port.rsp_overdue = 0;
+    port.epoch++;
+  endfunction
+
+  // Present no new snoop while a response has waited snoop_stop_wait cycles
+  function bit defer_snoop(sfl_tb_l2_port port);
+    bit defer = port.snoop_queue[0].presented == 0 && port.rsp_waiting_since != 0 &&
+                sfl_tb_log::cycle - port.rsp_waiting_since >= longint'(knobs.snoop_stop_wait);
+    if (defer) snoops_deferred++;
+    return defer;
+  endfunction
+
+  // Time the head response from its first presentation to its acceptance
+  function void watch_response(sfl_tb_l2_port port);
+    int unsigned waited;
+    if (!port.rsp_driven) return;
+    waited = int'(sfl_tb_log::cycle - port.rsp_waiting_since);
+    if (waited > max_rsp_wait) max_rsp_wait = waited;
+    if (waited > knobs.rsp_wait_limit && !port.rsp_overdue) begin
+      port.rsp_overdue = 1;
+      sfl_tb_log::error($sformatf("l2 %0d: %s beat %0d of txn %0d presented in cycle %0d, not accepted after %0d cycles, limit %0d",
+                                  port.hart, port.rsp_queue[0].beat.op.name(), port.rsp_queue[0].beat.beat,
+                                  port.rsp_queue[0].beat.txn, port.rsp_waiting_since, waited, knobs.rsp_wait_limit));
+    end
+    if (port.vif.l2_rsp_ready === 1'b1) begin
+      port.rsp_waiting_since = 0;
+      port.rsp_overdue = 0;
+    end
+  endfunction
+
   function void sample_request(sfl_tb_l2_port port, l2_req_t req);
     int hart = port.hart;
     sfl_tb_dir_line entry;
@@ -771,6 +827,7 @@ class sfl_tb_l2;
       txn.arrival = sfl_tb_log::cycle;
       txn.eligible = sfl_tb_log::cycle + knobs.latency;
       txn.state = TXN_WAITING;
+      txn.epoch = port.epoch;
       pending.push_back(txn);
       entry.order.push_back(txn);
     end
@@ -821,6 +878,7 @@ class sfl_tb_l2;
     end
     ack.due = sfl_tb_log::cycle + knobs.ack_latency;
     ack.id = id;
+    ack.epoch = port.epoch;
     port.acks.push_back(ack);
   endfunction
 
