@@ -12,6 +12,7 @@ typedef class sfl_tb_snoop_tests;
 typedef class sfl_tb_hold_tests;
 typedef class sfl_tb_review_tests;
 typedef class sfl_tb_corner_tests;
+typedef class sfl_tb_holdoff_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -150,6 +151,11 @@ class sfl_tb_tests;
         sfl_tb_corner_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_corner();
+      end
+      "snoop_next_entry_way", "snoop_late_accept_fill", "snoop_holdoff_stream_mh", "reset_rsp_in_flight": begin
+        sfl_tb_holdoff_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_holdoff();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1172,3 +1178,4 @@ endclass
 `include "sfl_tb_tests_holds.svh"
 `include "sfl_tb_tests_review.svh"
 `include "sfl_tb_tests_corner.svh"
+`include "sfl_tb_tests_holdoff.svh"
