@@ -1205,10 +1205,13 @@ the budget, the hold-off begins only in cycle *c*, so the first beat can
 come in cycle *c* - 1 and the wait ends by cycle *c* + 4. This happens only
 when *c* plus 6 for every other snoop held in cycle *c* - 1 is at most 22,
 and the new snoop is looked up after this one, so its port share covers the
-extra cycle. A fill that starts during the hold-off cannot exist, so no fill
-of the snoop's line is waited for later than that. Such a
-line was not in the L1 before the fill, so no store buffer entry or atomic
-op has a write under way on it, and the forced lookup then takes the line.
+extra cycle. A miss of the snoop's line that found the line already in E or
+M completes without beats, but it takes the install stage after any last
+beat of that cycle, so the wait for it ends by cycle *c* + 4 as well. A fill
+that starts during the hold-off cannot exist, so no fill of the snoop's line
+is waited for later than that. No store buffer entry or atomic op has a
+write under way on a line that is being filled, so the forced lookup then
+takes the line.
 
 Worst case
 ^^^^^^^^^^
