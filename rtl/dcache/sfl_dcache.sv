@@ -243,7 +243,7 @@ module sfl_dcache
 
     // Name the remaining words of the open entry
     assign drain_under_way[bank] = sb_open_q.valid && (drain_i.word[bank].rank == drain_first_rank)
-                                   && !amo_wr_i.valid;
+                                   && (drain_i.word[bank].line == sb_open_q.line) && !amo_wr_i.valid;
 
     // Find a wait register on the word's set and way, and a snoop that stops
     // entries from starting
