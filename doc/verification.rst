@@ -48,7 +48,16 @@ the models in a fixed order, which keeps a run deterministic for a seed.
        response channels (bounded runs of stalls) and error responses are
        settable. It takes ``l2_rsp_ready_o`` as backpressure: a held beat
        stays with its payload, and the second beat of a response follows in
-       the cycle after the first was accepted. The snoop injector picks lines that the L1 holds, is
+       the cycle after the first was accepted. Two knobs, off by default,
+       bunch the fills. ``fill_burst`` keeps ready responses back until that
+       many have gathered or the oldest has waited ``fill_burst_wait``
+       cycles, and then queues them together, so that up to 24 beats go back
+       to back. ``fill_after_snoop_pct`` presents a snoop of a line in the
+       cycle in which the line's data response is queued (never for an
+       Upgrade or an error), with the staged fills behind it. The model
+       frees the line for other requests only when that snoop is answered,
+       and an answer of I without data tells it that the L1 served the
+       snoop before the fill, so the directory keeps the granted copy. The snoop injector picks lines that the L1 holds, is
        filling, is writing back, or does not hold. In the first cycle in
        which an L1 is in reset, the directory forgets every line of that L1
        and counts each snoop the L1 had accepted as answered I without data,
@@ -636,6 +645,38 @@ and of the self-checks on the behavioral LSU.
        after a snoop of its line, accepted before its LR's result, was
        answered (hart 3, cycle 12,053). No run reaches the end, so no
        largest answer is reported.
+   * - ``snoop_fill_storm_mh``, ``snoop_fill_storm_mh_seed2`` to
+       ``_seed5``
+     - Four-LSU bench, two harts in TSO and two in RVWMO. The seed picks two
+       hot sets, each with two hot lines and ten more lines. Hart 0 runs
+       1,500 ops in groups: three to seven byte, halfword and word stores to
+       words 0 to 3 of a hot line (store buffer entries of partial words),
+       six to twelve loads of fresh lines, a quarter of them in a hot set
+       and the rest spread over every set (fills into the data macro of
+       every way, and victims in the hot sets), two to four doubleword
+       stores to the other lines of the hot sets (ownership checks and dirty
+       lines), and doubleword stores to words 4 to 7 of a hot line. Harts 1
+       to 3 store to and load words 4 to 7 of the hot lines and the other
+       lines of the hot sets, so the L2 snoops hart 0 up to four times at
+       once, and they miss on fresh lines of their own. The L2 runs at 12
+       cycles, gathers fills into bursts of up to twelve responses, presents
+       a snoop of the line with 30% of data fills, a SnpToInvalid after 20%
+       of fills, and injected snoops in 4% of cycles. The L2 model checks
+       every answer against the bound and every held-off cycle against the
+       hold-off rule, and the reference model checks the values and the
+       coherence order. The test fails unless hart 0 answers at least 200
+       snoops and holds four at once, a run of at least 16 response beats
+       goes through, and at least 20 fills follow a snoop of their line. It
+       reports the largest answer, the answers past cycle 23 and the cycles
+       held off.
+     -
+     - passes on seeds 1 to 5 against the RTL of this tree, which never
+       holds off the response channel. Largest answers 33, 28, 29, 30 and 28
+       cycles, with 136, 105, 119, 106 and 122 answers past cycle 23 (of
+       4,074, 3,148, 3,960, 3,168 and 4,127 snoops). Hart 0 held four snoops
+       at once in 272 to 470 cycles of each run, the longest run of
+       response beats was 19 to 24, and 853 to 1,093 fills followed a snoop
+       of their line
    * - ``snoop_two_sb_lines``, ``snoop_two_sb_lines_seed2``
      - One LSU. Each round stores all eight words of two lines, one entry
        per line or alternating entries, into cold lines (the entries wait
@@ -1950,6 +1991,12 @@ tests on the default build (the runs behind ``make test``).
      - 40 cycles
      - not measured, because every seed stops at its first answer above
        40 cycles
+   * - largest snoop answer with fill bursts, coherence reads and ownership
+       checks aimed at the sets of partly written store buffer entries,
+       four harts
+     - ``snoop_fill_storm_mh`` (seeds 1 to 5)
+     - 40 cycles
+     - 33 cycles (seed 1)
    * - largest snoop answer with two store buffer lines held at once
      - ``snoop_two_sb_lines`` (seeds 1 and 2)
      - 40 cycles
