@@ -2,6 +2,7 @@
 
 class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
   localparam longint unsigned NEVER = 64'h0000_00ff_ffff_ffff;
+  localparam int unsigned NEVER_LATENCY = 32'h0fff_ffff;
   localparam int unsigned RSP_WAIT_LIMIT = 80;
 
   int unsigned answers_over_30;
@@ -349,7 +350,10 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
 
   task holdoff_stream_mh();
     localparam int unsigned LINES = 40;
-    localparam int unsigned MISSES = 16;
+    localparam int unsigned MISSES = 8;
+    logic [41:0] misses[4][$];
+    sfl_tb_l2_txn fills[4][$];
+    int unsigned latency;
     int unsigned full_cycles[4] = '{0, 0, 0, 0};
     int unsigned held_cycles[4] = '{0, 0, 0, 0};
     int unsigned streamed = 0;
@@ -366,6 +370,7 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
       env.cores[h].knobs.issue_delay_max = 2;
     end
     env.l2.knobs.snp_rsp_stall_pct = 0;
+    latency = env.l2.knobs.latency;
     start();
     cfg_init();
     for (int round = 0; round < 2; round++) begin
@@ -386,16 +391,27 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
       quiet();
       if (env.stopped) return;
 
-      // Miss on cold lines a few cycles apart while the snoops stream
+      // Miss on cold lines and keep every read in the L2, which answers them while the snoops stream.
+      // The L1 would send no miss while the stream keeps its coherence port busy.
+      env.l2.knobs.latency = NEVER_LATENCY;
       foreach (env.cores[h]) begin
         sfl_tb_list_stimulus list = new();
+        logic [41:0] cold[$];
         for (int i = 0; i < int'(MISSES); i++) begin
-          sfl_tb_op load = list.load({16'h0, 42'h3ac_0000 + 42'(h) * 42'h1_0000 + 42'(round * MISSES + i), 6'h8},
-                                     SIZE_D, 0);
-          load.dispatch_at = sfl_tb_log::cycle + longint'(i * 6);
+          cold.push_back(42'h3ac_0000 + 42'(h) * 42'h1_0000 + 42'(round * MISSES + i));
+          void'(list.load({16'h0, cold[i], 6'h8}, SIZE_D, 0));
         end
+        misses[h] = cold;
         start_list(h, list);
       end
+      foreach (env.cores[h]) begin
+        sfl_tb_l2_txn caught[$];
+        hold_fills(h, misses[h], "stream", caught);
+        if (env.stopped) return;
+        fills[h] = caught;
+      end
+      env.l2.knobs.latency = latency;
+      foreach (fills[h]) foreach (fills[h][i]) fills[h][i].eligible = sfl_tb_log::cycle + 12 + longint'(i * 8);
 
       // Keep one snoop queued behind four outstanding, so each is presented in the cycle a slot frees
       begin_cycle = sfl_tb_log::cycle;
@@ -519,20 +535,24 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
         logic [41:0] owned[$];
         int unsigned wait_for = 1 + (round / 3 + int'(seed)) % 4;
         int unsigned waited = 0;
+        sfl_tb_l2_txn fills[$];
         repeat (16) owned.push_back(fresh_line());
         warm_lines(0, owned, 1);
         repeat (8) cold.push_back(fresh_line());
-        foreach (cold[i]) begin
-          sfl_tb_op load = list.load({16'h0, cold[i], 6'h10}, SIZE_D, 0);
-          load.dispatch_at = sfl_tb_log::cycle + 20 + longint'(i * 4);
-        end
+        foreach (cold[i]) void'(list.load({16'h0, cold[i], 6'h10}, SIZE_D, 0));
         start_list(0, list);
+        hold_fills(0, cold, "reset with a beat held off", fills);
+        if (env.stopped) return;
+
+        // Present seven fills during the stream and keep the last for its end
+        for (int i = 0; i < 7; i++) fills[i].eligible = sfl_tb_log::cycle + 10 + longint'(i * 6);
         begin_cycle = sfl_tb_log::cycle;
         outcome = "no beat presented";
         category = "with no hold-off seen";
         forever begin
           if (env.l2.ports[0].snoop_queue.size() == 0 && owned.size() != 0)
             if (env.l2.inject(0, owned[0], SNP_TO_INVALID, "stream before reset")) void'(owned.pop_front());
+          if (owned.size() == 0 && fills[7].eligible == NEVER) fills[7].eligible = sfl_tb_log::cycle + 5;
           tick();
           if (env.stopped) return;
           if (harts[0].l2_rsp_valid === 1'b1 && harts[0].l2_rsp_ready !== 1'b1) waited++;
@@ -544,7 +564,7 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
           end
           // Without a hold-off, reset behind a presented first beat once the stream is over
           if (owned.size() == 0 && harts[0].l2_rsp_valid === 1'b1 && !harts[0].l2_rsp.last) begin
-            outcome = "no hold-off seen, a first beat accepted";
+            outcome = "no hold-off seen, a first beat presented";
             break;
           end
           if (sfl_tb_log::cycle - begin_cycle > 1500) break;
