@@ -212,8 +212,8 @@ the cycle:
    merged load the MSHR moves to the merged-load hold.
 #. In the hold, the merged loads replay in this cycle or a later one, and
    at the latest after ``HOLD_MAX`` cycles. The replay must hit.
-#. A response beat is taken. The last beat moves the MSHR to its
-   array-write phase.
+#. A response beat is taken unless the L1 holds off the response channel
+   in this cycle. The last beat moves the MSHR to its array-write phase.
 #. The oldest snoop that nothing holds is served on the coherence port.
    A snoop waits while its line's fill is written or its merged loads have
    not replayed, while a store-buffer entry of its line is draining, and
@@ -246,6 +246,15 @@ Allocation picks the victim and writes the new tag with state I. It skips a
 victim line that is draining, reserved, taken by the drain stage or served
 by a snoop in the same cycle, and it waits while the writeback buffer is
 full or the way is disabled.
+
+The L1 may hold off the response channel (``l2_rsp_ready_o`` low) in any
+cycle that starts with a snoop waiting for at least ``RESPONSE_HOLD_WAIT``
+cycles, but never while its MSHR has taken the first beat of a response
+and waits for the second. The choice is free in every such cycle and is
+made from the state at the start of the cycle, as a registered ready is.
+The specification allows the hold-off only after a snoop's budget is spent
+and while its lookup or line read is pending, so the model, with
+``RESPONSE_HOLD_WAIT`` at 0, allows it in more cycles than the RTL uses.
 
 The abstract L2 takes requests and releases, answers with two beats with
 any gap, and acknowledges releases. It snoops the L1 for the other agent,
@@ -317,6 +326,10 @@ the constants of the model and the figure each one stands for.
    * - ``SB_DEPTH``
      - 2
      - 16
+   * - ``RESPONSE_HOLD_WAIT``
+     - 0 (from the first cycle a snoop waits)
+     - from the cycle the snoop's hold budget is spent until its lookup and
+       line read are done
 
 Rules settled by the models
 ---------------------------
@@ -485,6 +498,19 @@ buffer busy line beyond the draining entry. The forced lookup, the word
 write that may still send it back, and the budget cut short by other held
 snoops are checked only in simulation (``a_snoop_bound``,
 ``a_forced_refused_once`` and the tests that sweep them).
+
+Both models let the L1 hold a response back. The message model takes each
+response by a rule of its own, in any order and after any delay. In the
+pipeline model the hold-off of the response channel adds no reachable
+state at the sizes of ``make model``. The TSO run explores 824,852 states
+and the RVWMO run 821,064, with the hold-off and without it, because the
+abstract L2 already presents each beat after any gap, and a beat that the
+L1 holds back is the same as one presented later. A copy of the TSO run
+that also allowed the hold-off between the two beats of one response
+explored the same 824,852 states, so the models do not check that the L1
+never holds off between beats. Neither model has an L2 that queues other
+responses or snoops behind a held beat, or a snoop whose lookup or line
+read takes more than one cycle.
 
 The deadlock check finds states that cannot reach quiescence once new work
 stops. Neither model checks fairness while work keeps arriving. The

@@ -25,7 +25,7 @@ MODEL_RUNS := l2_messages_3x1 l2_messages_2x2 l1_pipeline_tso l1_pipeline_rvwmo
 define model_check
 	@set -e; \
 	name=$(1); set -- $(MODEL_RUN_$(1)); model=$$1; shift; \
-	src=$(MODEL_SRC)/$$model.m; out=$(MODEL_DIR)/$$name; \
+	src=$(MODEL_SRC)/$$model.m; out=$(abspath $(MODEL_DIR))/$$name; \
 	test -f $$src || { echo "model: $$name: missing $$src"; exit 1; }; \
 	script=""; \
 	for setting in "$$@"; do \
@@ -43,7 +43,7 @@ define model_check
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $$out $$out.c -lpthread; \
 	echo "model: $$name: checking (limit $(MODEL_TIMEOUT) s, log $$out.log)"; \
 	start=$$(date +%s); status=0; \
-	timeout $(MODEL_TIMEOUT) ./$$out > $$out.log 2>&1 || status=$$?; \
+	timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	grep -A2 "^State Space Explored" $$out.log | tail -n 1 | sed "s/^[[:space:]]*/model: $$name: /" || true; \
 	if [ $$status -eq 124 ]; then \

@@ -10,6 +10,7 @@ const
   RESERVATION_RELEASE : 2;
   SNOOP_LIMIT : 2;
   SB_MODE : TSO;
+  RESPONSE_HOLD_WAIT : 0;
 
 type
   line_t : scalarset(2);
@@ -190,6 +191,25 @@ begin
     end;
   end;
   return n;
+end;
+
+-- The L1 may hold off the response channel while a snoop that has waited
+-- RESPONSE_HOLD_WAIT cycles or more is not yet served, but never between the
+-- two beats of one response. The ready is registered, so the choice is made
+-- on the state at the start of the cycle.
+function response_hold_allowed(var c : l1_t) : boolean;
+begin
+  if !response_in.valid | c.mshr.phase = MshrBeat then
+    return false;
+  end;
+  for y : line_t do
+    if c.snoop[y].valid then
+      if c.snoop[y].wait >= RESPONSE_HOLD_WAIT then
+        return true;
+      end;
+    end;
+  end;
+  return false;
 end;
 
 function snoop_blocked(var c : l1_t; x : line_t) : boolean;
@@ -407,10 +427,11 @@ end;
 
 -- One clock cycle of the L1
 
-ruleset ev : event_t; el : line_t; port_pick : line_t; replay : boolean do
+ruleset ev : event_t; el : line_t; port_pick : line_t; replay : boolean; hold_response : boolean do
 rule "cycle"
   !(quiet & (ev = Store | ev = Load | ev = LoadReserved | ev = StoreConditional | ev = WayOff))
   & (!replay | l1.mshr.phase = MshrHold)
+  & (!hold_response | response_hold_allowed(l1))
   & (port_pick = el | (l1.snoop[el].valid & l1.snoop[port_pick].valid))
 ==>
 var
@@ -466,8 +487,11 @@ begin
     end;
   end;
 
-  -- Take a response beat
-  if response_in.valid then
+  -- Take a response beat unless the L1 holds off the channel
+  if response_in.valid & hold_response then
+    cover "response held while a snoop waits" true;
+  end;
+  if response_in.valid & !hold_response then
     x := response_in.line;
     if !mshr_on(c, x) then
       error "response without an MSHR";
