@@ -33,10 +33,12 @@ fails on a missing tool or model file, a constant that cannot be sized, an
 invariant or assertion failure, an unexpected message, a deadlock, a cover
 point that was never hit, a verifier crash or the time limit.
 
-The table gives the runs of ``make model``, each started on its own as
-``make model-<run>`` on cores 4 to 7 of the 8-core build machine while
-synthesis, layouts and other simulations loaded every core. The verifier
-runs eight threads, so its time depends mostly on that load.
+The table gives one run of ``make model`` on tree ``b61bc03``, started
+with ``taskset -c 3-7`` on the 8-core build machine while a layout held
+cores 0 to 2 and other builds and simulations loaded every core (a load
+average of about 23). The verifier runs eight threads, so its time depends
+mostly on that load. On the same machine an hour earlier, with less load,
+the four runs took 1, 46, 46 and 43 s without the response hold-off.
 
 .. list-table::
    :header-rows: 1
@@ -51,26 +53,26 @@ runs eight threads, so its time depends mostly on that load.
      - messages, three L1s, one line, error responses
      - 66,600
      - 264,818
-     - 2 s
+     - 3 s
      - no error
    * - l2_messages_2x2
      - messages, two L1s, two lines, no error responses
      - 3,964,155
      - 17,914,153
-     - 284 s
+     - 179 s
      - no error
    * - l1_pipeline_tso
      - pipeline, TSO drain, one snoop outstanding, reservation hold of one
        cycle
      - 824,852
-     - 12,387,364
-     - 283 s
+     - 12,398,452
+     - 168 s
      - no error
    * - l1_pipeline_rvwmo
      - pipeline, RVWMO drain, one snoop outstanding
      - 821,064
-     - 12,269,208
-     - 253 s
+     - 12,280,296
+     - 166 s
      - no error
 
 Each run covers only its own size, and "What the models leave out" below
