@@ -55,6 +55,20 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
 
+# Take 70% of M2 and 60% of M3 from global routing in the units of about
+# 28,000 cells and more, against 25% on every layer in the platform. At 25%
+# the sfl_sq run (sq12) loaded M2 to 44% and M3 to 39% and left M6 and M7
+# below 1%, and 11,895 of the 15,265 violations after the first detailed
+# routing pass were on M2. At 70% and 60% global routing of the same
+# placement moves 58% of the M2 wiring and 36% of the M3 wiring up to M4 to
+# M7, with no overflow and 1% more wire.
+PNR_DERATED_UNITS := sfl_mdp sfl_sb sfl_sq sfl_dtlb sfl_mshr sfl_dcache sfl_lq
+ifneq ($(filter $(SYNTH_TOP),$(PNR_DERATED_UNITS)),)
+export FASTROUTE_TCL = $(SYN_DIR)/pnr/fastroute.tcl
+export SFL_GRT_ADJUST_M2 = 0.7
+export SFL_GRT_ADJUST_M3 = 0.6
+endif
+
 # Fix hold with 10 ps to spare at CTS and global route, because the
 # extracted parasitics of the routed design differ from the estimates that
 # the repair works on.
