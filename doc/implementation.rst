@@ -975,6 +975,9 @@ checks:
    make synth SYNTH_TOP=sfl_amo
    make gate GATE_TOP=sfl_amo
 
+   make synth SYNTH_TOP=sfl_agu
+   make gate GATE_TOP=sfl_agu
+
 ``make gate-reset`` and ``make gate-test`` run one check each. Both read
 ``$(BUILD)/synth/results/asap7/<unit>/base/1_2_yosys.v`` unless you set
 ``GATE_NETLIST``. Note that ``make synth`` empties ``$(BUILD)/synth``, so
@@ -1016,11 +1019,19 @@ work folder, ``$(BUILD)/gate/<unit>``. The targets are not part of CI.
        ``word_wr_o`` and ``busy_line_o``
      - ``kill_i``, ``head_i``, ``coh_rsp_i``, ``cbo_i``
      - ``amo_ops``
+   * - ``sfl_agu``
+     - ``dispatch_ready_o``, ``disp_valid_o``, ``ld_issue_ready_o``,
+       ``st_issue_ready_o``, ``tag_rd_valid_o`` and the valid bits of
+       ``e2_o``
+     - ``dispatch_uop_i``, ``kill_i``, ``ld_issue_i``, ``st_issue_i``,
+       ``lq_replay_i``, ``sq_replay_i``, ``lq_info_i``, ``sq_info_i``
+     - ``lsu_split``
 
 In the reset check every valid, ready, event and count input is held idle
 and the data inputs in the table are held at X, so an X that leaks from a
-data bus into control is caught. The ``sfl_amo`` bench holds
-``active_cfg_i`` at zero. The data outputs are reported with their
+data bus into control is caught. The ``sfl_amo`` and ``sfl_agu`` benches
+hold ``active_cfg_i`` at zero, so the AGU sees queue limits of zero and
+keeps ``dispatch_ready_o`` at zero. The data outputs are reported with their
 unknown bit count but do not fail the check. Pick another top-level test
 with ``GATE_TEST``. A unit without a reset bench or a listed test cannot be
 checked, and both targets fail for it.
@@ -1041,7 +1052,7 @@ Every check fails when the netlist, the unit's RTL, its reset bench or test,
 Icarus Verilog 13, Yosys, Verilator or the ASAP7 cell models or Liberty
 files are missing.
 
-.. list-table:: Gate-level results on the RTL of tree ``065b464``
+.. list-table:: Gate-level results
    :header-rows: 1
 
    * - unit and netlist
@@ -1058,11 +1069,22 @@ files are missing.
      - ``amo_ops`` passed on seed 1 (144 AMO results, final memory
        compared, largest snoop answer 27 cycles). Building the bench took
        about 25 minutes on two cores.
+   * - ``sfl_agu``, 5,450 cells
+     - passed, every control output known in all 32 cycles after reset.
+       ``disp_uop_o`` has 333, ``e2_o`` 342, ``tag_rd_index_o`` 12,
+       ``lq_info_idx_o`` 12 and ``sq_info_idx_o`` 6 unknown bits, while
+       the valids that qualify them are 0.
+     - ``lsu_split`` passed on seed 1 (1,656 loads and 1,344 stores checked
+       against the reference model, final memory compared, 42 snoops with
+       a largest answer of 27 cycles). Building the bench took 47 minutes
+       with ``-j3`` on a loaded machine.
 
-The runs were made on scripts newer than ``065b464`` but with its RTL.
-Both netlists come from ``make synth SYNTH_TOP=<unit>`` on the default
-build, with a worst setup slack at WC of +1,405 ps (``sfl_cfg``) and +744
-ps (``sfl_amo``). The ``sfl_amo`` unit was synthesized with
+The ``sfl_cfg`` and ``sfl_amo`` runs were made on scripts newer than
+``065b464`` but with its RTL. The ``sfl_agu`` netlist and both of its
+checks are of the RTL of tree ``6ecc112``. All three netlists come from
+``make synth SYNTH_TOP=<unit>`` on the default build, with a worst setup
+slack at WC of +1,405 ps (``sfl_cfg``), +744 ps (``sfl_amo``) and +389.5
+ps (``sfl_agu``). The ``sfl_amo`` unit was synthesized with
 ``BUILD=build/amo`` and read through ``GATE_NETLIST``. An earlier run of
 both ``sfl_cfg`` checks, with the hand-written shell, passed on tree
 ``f7c05ca``. The first ``make gate-test`` on this tree did not link,

@@ -17,6 +17,7 @@ GATE_UNIT_LIST := $(notdir $(patsubst %/,%,$(dir $(GATE_SOURCE))))/$(GATE_TOP).f
 # Top-level test of each unit with a gate-level check
 gate_test_sfl_cfg := cfg_smoke
 gate_test_sfl_amo := amo_ops
+gate_test_sfl_agu := lsu_split
 GATE_TEST ?= $(gate_test_$(GATE_TOP))
 
 .PHONY: gate gate-test gate-reset gate-tools

@@ -125,7 +125,7 @@ make lint test elab coverage formal mutants
 | `make model` | the Rumur protocol models (outside CI) |
 | `make synth` | synthesis and timing of the default build, or of one unit with `SYNTH_TOP=<unit>` (outside CI) |
 | `make pnr` | layout of one unit with `PNR_TOP=<unit>` and optionally `PNR_BUILD=<list>`, failing on an unrouted net, a router DRC violation or negative setup or hold slack at WC or BC (outside CI) |
-| `make gate` | gate-level checks of one unit's netlist (`GATE_TOP`, `sfl_cfg` by default, or `sfl_amo`): reset from X in Icarus (`make gate-reset`) and the unit's top-level test in Verilator (`make gate-test`) (outside CI) |
+| `make gate` | gate-level checks of one unit's netlist (`GATE_TOP`, `sfl_cfg` by default, `sfl_amo` or `sfl_agu`): reset from X in Icarus (`make gate-reset`) and the unit's top-level test in Verilator (`make gate-test`) (outside CI) |
 | `make programs` | rebuilds the RV64 programs and their traces (outside CI) |
 
 The top-level tests share one testbench build. It holds four RTL and four
@@ -177,10 +177,10 @@ converter reads (doc/programs.rst).
 | formal proofs | all proved | 31 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. the snoop bound alone and beside the other port clients (steps 42 to 44 checked, 45 steps) | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | +41.6 ps / +964.9 ps, no failing endpoint of 87,770, 925,095 cells (tree 065b464, before this release's snoop and merge stage changes); earlier: -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
-| gate-level reset from X, `sfl_cfg` and `sfl_amo` netlists | every control output known | known in all 32 cycles after reset for both (RTL of tree 065b464) | `make gate-reset GATE_TOP=<unit>` |
-| gate-level top-level test, `sfl_cfg` and `sfl_amo` netlists | passes | cfg_smoke and amo_ops pass on seed 1 (RTL of tree 065b464) | `make gate-test GATE_TOP=<unit>` |
+| gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
+| gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 5,960 s (99 minutes) on two cores (`taskset -c 4,5`) and 11,656 s of processor time, every stage passed (tree 6c43859); not run on eight cores | `.ci/run` |
-| protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 2 to 284 s each; the two pipeline runs keep one snoop outstanding (doc/protocol_model.rst) | `make model` |
+| protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 3 to 179 s each on a loaded machine (tree b61bc03); the two pipeline runs keep one snoop outstanding and let the L1 hold off the response channel while a snoop waits (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen: MP and SB 300 iterations per form and mode, SB and CoRR with AMOs 250, MP with AMOs 75 (doc/verification.rst); not run at the 2,500 iterations of `make litmus` | `make litmus` (fewer iterations) |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
@@ -245,8 +245,8 @@ Not built or not run:
   in their unit runs with +769.6 and +251.1 ps of setup slack). The layout
   writes no GDS, so only the router's DRC count is checked, and one flop's
   clock latency stands in for every neighbouring block.
-- The gate-level checks run on unit netlists only (`sfl_cfg` and
-  `sfl_amo`), because the whole LSU's netlist is too large to simulate
+- The gate-level checks run on unit netlists only (`sfl_cfg`, `sfl_amo`
+  and `sfl_agu`), because the whole LSU's netlist is too large to simulate
   here. The reset check holds the valid and request inputs idle and drives
   X only on the data inputs.
 - Formal: the store buffer proof that every committed byte is written
@@ -263,7 +263,12 @@ Not built or not run:
 - Protocol models: both pipeline runs keep one snoop outstanding, and the
   TSO run holds a snoop at the reservation for one cycle, so a snoop
   waiting behind another (PIPE-3) and the hold budget with its force flag
-  are not model-checked.
+  are not model-checked. The pipeline model lets the L1 hold off the
+  response channel in any cycle that starts with a snoop waiting, but this
+  adds no reachable state, because its L2 already presents each beat after
+  any gap. A copy that also held off between the two beats of a response
+  reached the same states, so the rule that the L1 never does so is not
+  model-checked.
 - Litmus: `make litmus` has not been run at its 2,500 iterations per form
   and mode, because one iteration took about 2.3 s on the loaded machine.
   Plain MP (no fence) relaxes under RVWMO (50 of 300 runs), which RVWMO
