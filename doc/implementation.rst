@@ -797,6 +797,14 @@ You can run the signoff and the check again on a finished work folder with
      - 10 ps
      - The repair at CTS and global route works on estimated parasitics,
        and the extracted ones differ.
+   * - ``FASTROUTE_TCL``, ``SFL_GRT_ADJUST_M2``, ``SFL_GRT_ADJUST_M3``
+     - ``syn/pnr/fastroute.tcl``, 0.7, 0.6, for the units in
+       ``PNR_DERATED_UNITS`` (``sfl_mdp``, ``sfl_sb``, ``sfl_sq``,
+       ``sfl_dtlb``, ``sfl_mshr``, ``sfl_dcache``, ``sfl_lq``)
+     - Global routing keeps 70% of M2 and 60% of M3 free in these units,
+       against 25% of every layer in the platform's own script, so that
+       the wiring moves up from the layers where detailed routing fails
+       (see "Layout results").
 
 Every port delay is taken from the clock at one flop of the unit
 (``-reference_pin``), because the neighbouring flops hang on the same clock
@@ -941,8 +949,35 @@ Layout results
      - +13.0 ps / +9.6 ps
      - 86 min
      - ``4c48892``
+   * - ``sfl_mdp``, default, not finished
+     - 27,827 in synthesis
+     - detailed routing stopped
+     - 1,760 after the third iteration
+     - +50.6 ps at WC after global routing (estimate), BC not timed
+     - not timed
+     - stopped after 2 h 20 min
+     - ``862ac12``
+   * - ``sfl_sq``, ``sq12``, first layout, not finished
+     - 43,967
+     - 42,861 in global routing, detailed routing stopped
+     - 2,264 after the third iteration
+     - +10.4 ps at WC after global routing (estimate), BC not timed
+     - +18.8 ps at WC (estimate), BC not timed
+     - stopped after 96 min
+     - ``6ecc112``
+   * - ``sfl_sq``, ``sq12``, second layout, not finished
+     - 43,967
+     - 42,861 in global routing, detailed routing under way
+     - 10,439 after the first iteration
+     - +9.2 ps at WC after global routing (estimate), BC not timed
+     - +21.5 ps at WC (estimate), BC not timed
+     - 35 min to the end of the first iteration
+     - ``d145031``
 
-Each of the three runs passes ``scripts/pnr_check.sh``. The ``sfl_cfg`` run
+Each of the first three runs passes ``scripts/pnr_check.sh``. The other
+rows are runs that did not reach the check, with the figures they had
+when they stopped. Their slacks come from the flow's estimate after global
+routing at WC and are not signoff figures. The ``sfl_cfg`` run
 took 34 minutes because its detailed routing shared the machine with other
 jobs (7 minutes on tree ``4c48892``). The tree ``4c48892`` has the RTL of
 the other two units before the snoop hold budget, so the
@@ -955,8 +990,61 @@ The layout of ``sfl_mdp`` (``make pnr PNR_TOP=sfl_mdp``, tree ``862ac12``)
 took 20 minutes from synthesis to the end of clock tree synthesis. After
 global routing the flow's estimate gave +50.6 ps of setup slack at WC.
 Detailed routing left 10,955 violations after its first iteration and 1,952
-after its second, 90 minutes after it started, and the run had not finished
-when these results were written. The other units have not been laid out.
+after its second, 90 minutes after it started, and 1,760 after its third.
+The run was stopped there after 2 hours 20 minutes on three cores.
+
+The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
+PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
+settings) went the same way. Synthesis to the end of global routing took 25
+minutes, and the flow's estimate after global routing gave +10.4 ps of
+setup and +18.8 ps of hold slack at WC over 43,967 instances and 42,861
+nets, with no routing overflow. Detailed routing on three cores took 17 to
+28 minutes per iteration and left 15,265, 3,074 and 2,264 violations after
+its first three iterations, at a peak of about 10 GB. The run was stopped
+there, 96 minutes after it started, and was not timed at BC.
+
+.. list-table:: Router violations of the first ``sfl_sq`` layout by layer
+   :header-rows: 1
+
+   * - after iteration
+     - M1
+     - M2
+     - M3
+     - M4 and above, vias
+     - total
+   * - first
+     - 325
+     - 11,895
+     - 2,462
+     - 583
+     - 15,265
+   * - third
+     - 141
+     - 1,523
+     - 465
+     - 135
+     - 2,264
+
+Most of the M2 violations are end-of-line keep-out, end-of-line spacing and
+shorts between neighbouring wires. Global routing had loaded M2 to 44% and
+M3 to 39% of their tracks and left M6 and M7 below 1%, and detailed
+routing put 73% of the wire on M2 and M3 (205,801 of 282,726 um). The area
+is not short: the placer's target density was 0.57 on a core at 40%
+utilization, and global routing had no overflow. Global routing of the
+same placement with 70% of M2 and 60% of M3 held back moved 58% of the M2
+demand and 36% of the M3 demand to M4 to M7, with no overflow and 1% more
+wire. The large units therefore use those settings (see the settings table
+above), and the SQ layout was started again with them.
+
+The second layout of ``sfl_sq`` at 12 entries, with these settings (tree
+``d145031``), placed the same 43,967 instances. Global routing loaded M2 to
+54% and M3 to 52% of their smaller shares, M4 to 37% and M5 to 28%, with no
+overflow, and the flow's estimate gave +9.2 ps of setup and +21.5 ps of
+hold slack at WC. Its first detailed routing iteration took 17 minutes and
+left 10,439 violations (15,265 in the first layout), 7,591 of them on M2
+(11,895) and 1,274 on M3 (2,462), while M4 rose from 380 to 917. Most of
+those left on M2 are still end-of-line keep-out violations. The run had
+not finished when these results were written.
 
 Gate-level checks
 -----------------
