@@ -968,10 +968,10 @@ Layout results
    * - ``sfl_sq``, ``sq12``, second layout, not finished
      - 43,967
      - 42,861 in global routing, detailed routing under way
-     - 10,439 after the first iteration
+     - 10,439 after the first iteration, 1,572 after the second
      - +9.2 ps at WC after global routing (estimate), BC not timed
      - +21.5 ps at WC (estimate), BC not timed
-     - 35 min to the end of the first iteration
+     - 49 min to the end of the second iteration
      - ``d145031``
 
 Each of the first three runs passes ``scripts/pnr_check.sh``. The other
@@ -1042,9 +1042,12 @@ The second layout of ``sfl_sq`` at 12 entries, with these settings (tree
 overflow, and the flow's estimate gave +9.2 ps of setup and +21.5 ps of
 hold slack at WC. Its first detailed routing iteration took 17 minutes and
 left 10,439 violations (15,265 in the first layout), 7,591 of them on M2
-(11,895) and 1,274 on M3 (2,462), while M4 rose from 380 to 917. Most of
-those left on M2 are still end-of-line keep-out violations. The run had
-not finished when these results were written.
+(11,895) and 1,274 on M3 (2,462), while M4 rose from 380 to 917. The
+second iteration took 14 minutes and left 1,572 violations (3,074 in the
+first layout), 1,056 of them on M2, fewer than the first layout had after
+its third. Most of those left on M2 are still end-of-line keep-out
+violations. The run was still in detailed routing when these results were
+written.
 
 Gate-level checks
 -----------------

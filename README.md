@@ -177,7 +177,7 @@ converter reads (doc/programs.rst).
 | formal proofs | all proved | 31 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. the snoop bound alone and beside the other port clients (steps 42 to 44 checked, 45 steps) | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | +41.6 ps / +964.9 ps, no failing endpoint of 87,770, 925,095 cells (tree 065b464, before this release's snoop and merge stage changes); earlier: -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
-| layout of `sfl_sq` at 12 entries: router DRC violations, setup / hold slack | none, no negative slack | not finished. First layout stopped in detailed routing with 2,264 violations after its third iteration, +10.4 / +18.8 ps at WC estimated after global routing (tree 6ecc112). Second layout, with more of M2 and M3 held back in global routing: 10,439 violations after its first iteration (15,265 in the first), +9.2 / +21.5 ps estimated, still routing (tree d145031) | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
+| layout of `sfl_sq` at 12 entries: router DRC violations, setup / hold slack | none, no negative slack | not finished. First layout stopped in detailed routing with 2,264 violations after its third iteration, +10.4 / +18.8 ps at WC estimated after global routing (tree 6ecc112). Second layout, with more of M2 and M3 held back in global routing: 10,439 and 1,572 violations after its first two iterations (15,265 and 3,074 in the first), +9.2 / +21.5 ps estimated, still routing (tree d145031) | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 5,960 s (99 minutes) on two cores (`taskset -c 4,5`) and 11,656 s of processor time, every stage passed (tree 6c43859); not run on eight cores | `.ci/run` |
@@ -243,8 +243,8 @@ Not built or not run:
   its third iteration. The first layout of `sfl_sq` at 12 entries (tree
   6ecc112) was stopped there after 96 minutes with 2,264 violations, two
   thirds of them on M2. The large units now hold back 70% of M2 and 60% of
-  M3 in global routing, which cut the violations after the first iteration
-  of the SQ layout from 15,265 to 10,439 (tree d145031). That layout had not
+  M3 in global routing, which cut the violations after the second iteration
+  of the SQ layout from 3,074 to 1,572 (tree d145031). That layout had not
   finished when these results were written, and `sfl_mdp` has not been laid
   out again with the new settings. The MSHRs, cache, LQ, DTLB and store
   buffer are not laid out. The store buffer and the DTLB can be laid out only at sizes that
