@@ -797,6 +797,14 @@ You can run the signoff and the check again on a finished work folder with
      - 10 ps
      - The repair at CTS and global route works on estimated parasitics,
        and the extracted ones differ.
+   * - ``FASTROUTE_TCL``, ``SFL_GRT_ADJUST_M2``, ``SFL_GRT_ADJUST_M3``
+     - ``syn/pnr/fastroute.tcl``, 0.7, 0.6, for the units in
+       ``PNR_DERATED_UNITS`` (``sfl_mdp``, ``sfl_sb``, ``sfl_sq``,
+       ``sfl_dtlb``, ``sfl_mshr``, ``sfl_dcache``, ``sfl_lq``)
+     - Global routing keeps 70% of M2 and 60% of M3 free in these units,
+       against 25% of every layer in the platform's own script, so that
+       the wiring moves up from the layers where detailed routing fails
+       (see "Layout results").
 
 Every port delay is taken from the clock at one flop of the unit
 (``-reference_pin``), because the neighbouring flops hang on the same clock
@@ -941,8 +949,35 @@ Layout results
      - +13.0 ps / +9.6 ps
      - 86 min
      - ``4c48892``
+   * - ``sfl_mdp``, default, not finished
+     - 27,827 in synthesis
+     - detailed routing stopped
+     - 1,760 after the third iteration
+     - +50.6 ps at WC after global routing (estimate), BC not timed
+     - not timed
+     - stopped after 2 h 20 min
+     - ``862ac12``
+   * - ``sfl_sq``, ``sq12``, first layout, not finished
+     - 43,967
+     - 42,861 in global routing, detailed routing stopped
+     - 2,264 after the third iteration
+     - +10.4 ps at WC after global routing (estimate), BC not timed
+     - +18.8 ps at WC (estimate), BC not timed
+     - stopped after 96 min
+     - ``6ecc112``
+   * - ``sfl_sq``, ``sq12``, second layout, not finished
+     - 43,967
+     - 42,861 in global routing, detailed routing under way
+     - 10,439 after the first iteration, 1,572 after the second
+     - +9.2 ps at WC after global routing (estimate), BC not timed
+     - +21.5 ps at WC (estimate), BC not timed
+     - 49 min to the end of the second iteration
+     - ``d145031``
 
-Each of the three runs passes ``scripts/pnr_check.sh``. The ``sfl_cfg`` run
+Each of the first three runs passes ``scripts/pnr_check.sh``. The other
+rows are runs that did not reach the check, with the figures they had
+when they stopped. Their slacks come from the flow's estimate after global
+routing at WC and are not signoff figures. The ``sfl_cfg`` run
 took 34 minutes because its detailed routing shared the machine with other
 jobs (7 minutes on tree ``4c48892``). The tree ``4c48892`` has the RTL of
 the other two units before the snoop hold budget, so the
@@ -955,8 +990,64 @@ The layout of ``sfl_mdp`` (``make pnr PNR_TOP=sfl_mdp``, tree ``862ac12``)
 took 20 minutes from synthesis to the end of clock tree synthesis. After
 global routing the flow's estimate gave +50.6 ps of setup slack at WC.
 Detailed routing left 10,955 violations after its first iteration and 1,952
-after its second, 90 minutes after it started, and the run had not finished
-when these results were written. The other units have not been laid out.
+after its second, 90 minutes after it started, and 1,760 after its third.
+The run was stopped there after 2 hours 20 minutes on three cores.
+
+The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
+PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
+settings) went the same way. Synthesis to the end of global routing took 25
+minutes, and the flow's estimate after global routing gave +10.4 ps of
+setup and +18.8 ps of hold slack at WC over 43,967 instances and 42,861
+nets, with no routing overflow. Detailed routing on three cores took 17 to
+28 minutes per iteration and left 15,265, 3,074 and 2,264 violations after
+its first three iterations, at a peak of about 10 GB. The run was stopped
+there, 96 minutes after it started, and was not timed at BC.
+
+.. list-table:: Router violations of the first ``sfl_sq`` layout by layer
+   :header-rows: 1
+
+   * - after iteration
+     - M1
+     - M2
+     - M3
+     - M4 and above, vias
+     - total
+   * - first
+     - 325
+     - 11,895
+     - 2,462
+     - 583
+     - 15,265
+   * - third
+     - 141
+     - 1,523
+     - 465
+     - 135
+     - 2,264
+
+Most of the M2 violations are end-of-line keep-out, end-of-line spacing and
+shorts between neighbouring wires. Global routing had loaded M2 to 44% and
+M3 to 39% of their tracks and left M6 and M7 below 1%, and detailed
+routing put 73% of the wire on M2 and M3 (205,801 of 282,726 um). The area
+is not short: the placer's target density was 0.57 on a core at 40%
+utilization, and global routing had no overflow. Global routing of the
+same placement with 70% of M2 and 60% of M3 held back moved 58% of the M2
+demand and 36% of the M3 demand to M4 to M7, with no overflow and 1% more
+wire. The large units therefore use those settings (see the settings table
+above), and the SQ layout was started again with them.
+
+The second layout of ``sfl_sq`` at 12 entries, with these settings (tree
+``d145031``), placed the same 43,967 instances. Global routing loaded M2 to
+54% and M3 to 52% of their smaller shares, M4 to 37% and M5 to 28%, with no
+overflow, and the flow's estimate gave +9.2 ps of setup and +21.5 ps of
+hold slack at WC. Its first detailed routing iteration took 17 minutes and
+left 10,439 violations (15,265 in the first layout), 7,591 of them on M2
+(11,895) and 1,274 on M3 (2,462), while M4 rose from 380 to 917. The
+second iteration took 14 minutes and left 1,572 violations (3,074 in the
+first layout), 1,056 of them on M2, fewer than the first layout had after
+its third. Most of those left on M2 are still end-of-line keep-out
+violations. The run was still in detailed routing when these results were
+written.
 
 Gate-level checks
 -----------------
@@ -974,6 +1065,9 @@ checks:
 
    make synth SYNTH_TOP=sfl_amo
    make gate GATE_TOP=sfl_amo
+
+   make synth SYNTH_TOP=sfl_agu
+   make gate GATE_TOP=sfl_agu
 
 ``make gate-reset`` and ``make gate-test`` run one check each. Both read
 ``$(BUILD)/synth/results/asap7/<unit>/base/1_2_yosys.v`` unless you set
@@ -1016,11 +1110,19 @@ work folder, ``$(BUILD)/gate/<unit>``. The targets are not part of CI.
        ``word_wr_o`` and ``busy_line_o``
      - ``kill_i``, ``head_i``, ``coh_rsp_i``, ``cbo_i``
      - ``amo_ops``
+   * - ``sfl_agu``
+     - ``dispatch_ready_o``, ``disp_valid_o``, ``ld_issue_ready_o``,
+       ``st_issue_ready_o``, ``tag_rd_valid_o`` and the valid bits of
+       ``e2_o``
+     - ``dispatch_uop_i``, ``kill_i``, ``ld_issue_i``, ``st_issue_i``,
+       ``lq_replay_i``, ``sq_replay_i``, ``lq_info_i``, ``sq_info_i``
+     - ``lsu_split``
 
 In the reset check every valid, ready, event and count input is held idle
 and the data inputs in the table are held at X, so an X that leaks from a
-data bus into control is caught. The ``sfl_amo`` bench holds
-``active_cfg_i`` at zero. The data outputs are reported with their
+data bus into control is caught. The ``sfl_amo`` and ``sfl_agu`` benches
+hold ``active_cfg_i`` at zero, so the AGU sees queue limits of zero and
+keeps ``dispatch_ready_o`` at zero. The data outputs are reported with their
 unknown bit count but do not fail the check. Pick another top-level test
 with ``GATE_TEST``. A unit without a reset bench or a listed test cannot be
 checked, and both targets fail for it.
@@ -1041,7 +1143,7 @@ Every check fails when the netlist, the unit's RTL, its reset bench or test,
 Icarus Verilog 13, Yosys, Verilator or the ASAP7 cell models or Liberty
 files are missing.
 
-.. list-table:: Gate-level results on the RTL of tree ``065b464``
+.. list-table:: Gate-level results
    :header-rows: 1
 
    * - unit and netlist
@@ -1058,11 +1160,22 @@ files are missing.
      - ``amo_ops`` passed on seed 1 (144 AMO results, final memory
        compared, largest snoop answer 27 cycles). Building the bench took
        about 25 minutes on two cores.
+   * - ``sfl_agu``, 5,450 cells
+     - passed, every control output known in all 32 cycles after reset.
+       ``disp_uop_o`` has 333, ``e2_o`` 342, ``tag_rd_index_o`` 12,
+       ``lq_info_idx_o`` 12 and ``sq_info_idx_o`` 6 unknown bits, while
+       the valids that qualify them are 0.
+     - ``lsu_split`` passed on seed 1 (1,656 loads and 1,344 stores checked
+       against the reference model, final memory compared, 42 snoops with
+       a largest answer of 27 cycles). Building the bench took 47 minutes
+       with ``-j3`` on a loaded machine.
 
-The runs were made on scripts newer than ``065b464`` but with its RTL.
-Both netlists come from ``make synth SYNTH_TOP=<unit>`` on the default
-build, with a worst setup slack at WC of +1,405 ps (``sfl_cfg``) and +744
-ps (``sfl_amo``). The ``sfl_amo`` unit was synthesized with
+The ``sfl_cfg`` and ``sfl_amo`` runs were made on scripts newer than
+``065b464`` but with its RTL. The ``sfl_agu`` netlist and both of its
+checks are of the RTL of tree ``6ecc112``. All three netlists come from
+``make synth SYNTH_TOP=<unit>`` on the default build, with a worst setup
+slack at WC of +1,405 ps (``sfl_cfg``), +744 ps (``sfl_amo``) and +389.5
+ps (``sfl_agu``). The ``sfl_amo`` unit was synthesized with
 ``BUILD=build/amo`` and read through ``GATE_NETLIST``. An earlier run of
 both ``sfl_cfg`` checks, with the hand-written shell, passed on tree
 ``f7c05ca``. The first ``make gate-test`` on this tree did not link,

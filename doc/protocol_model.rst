@@ -33,10 +33,12 @@ fails on a missing tool or model file, a constant that cannot be sized, an
 invariant or assertion failure, an unexpected message, a deadlock, a cover
 point that was never hit, a verifier crash or the time limit.
 
-The table gives the runs of ``make model``, each started on its own as
-``make model-<run>`` on cores 4 to 7 of the 8-core build machine while
-synthesis, layouts and other simulations loaded every core. The verifier
-runs eight threads, so its time depends mostly on that load.
+The table gives one run of ``make model`` on tree ``b61bc03``, started
+with ``taskset -c 3-7`` on the 8-core build machine while a layout held
+cores 0 to 2 and other builds and simulations loaded every core (a load
+average of about 23). The verifier runs eight threads, so its time depends
+mostly on that load. On the same machine an hour earlier, with less load,
+the four runs took 1, 46, 46 and 43 s without the response hold-off.
 
 .. list-table::
    :header-rows: 1
@@ -51,26 +53,26 @@ runs eight threads, so its time depends mostly on that load.
      - messages, three L1s, one line, error responses
      - 66,600
      - 264,818
-     - 2 s
+     - 3 s
      - no error
    * - l2_messages_2x2
      - messages, two L1s, two lines, no error responses
      - 3,964,155
      - 17,914,153
-     - 284 s
+     - 179 s
      - no error
    * - l1_pipeline_tso
      - pipeline, TSO drain, one snoop outstanding, reservation hold of one
        cycle
      - 824,852
-     - 12,387,364
-     - 283 s
+     - 12,398,452
+     - 168 s
      - no error
    * - l1_pipeline_rvwmo
      - pipeline, RVWMO drain, one snoop outstanding
      - 821,064
-     - 12,269,208
-     - 253 s
+     - 12,280,296
+     - 166 s
      - no error
 
 Each run covers only its own size, and "What the models leave out" below
@@ -212,8 +214,8 @@ the cycle:
    merged load the MSHR moves to the merged-load hold.
 #. In the hold, the merged loads replay in this cycle or a later one, and
    at the latest after ``HOLD_MAX`` cycles. The replay must hit.
-#. A response beat is taken. The last beat moves the MSHR to its
-   array-write phase.
+#. A response beat is taken unless the L1 holds off the response channel
+   in this cycle. The last beat moves the MSHR to its array-write phase.
 #. The oldest snoop that nothing holds is served on the coherence port.
    A snoop waits while its line's fill is written or its merged loads have
    not replayed, while a store-buffer entry of its line is draining, and
@@ -246,6 +248,15 @@ Allocation picks the victim and writes the new tag with state I. It skips a
 victim line that is draining, reserved, taken by the drain stage or served
 by a snoop in the same cycle, and it waits while the writeback buffer is
 full or the way is disabled.
+
+The L1 may hold off the response channel (``l2_rsp_ready_o`` low) in any
+cycle that starts with a snoop waiting for at least ``RESPONSE_HOLD_WAIT``
+cycles, but never while its MSHR has taken the first beat of a response
+and waits for the second. The choice is free in every such cycle and is
+made from the state at the start of the cycle, as a registered ready is.
+The specification allows the hold-off only after a snoop's budget is spent
+and while its lookup or line read is pending, so the model, with
+``RESPONSE_HOLD_WAIT`` at 0, allows it in more cycles than the RTL uses.
 
 The abstract L2 takes requests and releases, answers with two beats with
 any gap, and acknowledges releases. It snoops the L1 for the other agent,
@@ -317,6 +328,10 @@ the constants of the model and the figure each one stands for.
    * - ``SB_DEPTH``
      - 2
      - 16
+   * - ``RESPONSE_HOLD_WAIT``
+     - 0 (from the first cycle a snoop waits)
+     - from the cycle the snoop's hold budget is spent until its lookup and
+       line read are done
 
 Rules settled by the models
 ---------------------------
@@ -485,6 +500,19 @@ buffer busy line beyond the draining entry. The forced lookup, the word
 write that may still send it back, and the budget cut short by other held
 snoops are checked only in simulation (``a_snoop_bound``,
 ``a_forced_refused_once`` and the tests that sweep them).
+
+Both models let the L1 hold a response back. The message model takes each
+response by a rule of its own, in any order and after any delay. In the
+pipeline model the hold-off of the response channel adds no reachable
+state at the sizes of ``make model``. The TSO run explores 824,852 states
+and the RVWMO run 821,064, with the hold-off and without it, because the
+abstract L2 already presents each beat after any gap, and a beat that the
+L1 holds back is the same as one presented later. A copy of the TSO run
+that also allowed the hold-off between the two beats of one response
+explored the same 824,852 states, so the models do not check that the L1
+never holds off between beats. Neither model has an L2 that queues other
+responses or snoops behind a held beat, or a snoop whose lookup or line
+read takes more than one cycle.
 
 The deadlock check finds states that cannot reach quiescence once new work
 stops. Neither model checks fairness while work keeps arriving. The
