@@ -379,9 +379,9 @@ $(foreach k,$(BINARY_KEYS),$(eval $(call sim_binary,$(k),$(call binary_bench,$(B
 $(foreach t,$(RULE_TESTS),$(eval $(call sim_test,$(t))))
 $(foreach t,$(COV_TESTS),$(eval $(call cov_reuse,$(t))))
 
-# Start the four-LSU tests first, because each runs several times longer
+# Start the multi-LSU tests first, because each runs several times longer
 # than a one-LSU test and would otherwise finish alone at the end
-LONG_TESTS := $(foreach t,$(RUN_TESTS),$(if $(filter dv/tests/lsu4,$(BENCH_$(t))),$(t)))
+LONG_TESTS := $(foreach t,$(RUN_TESTS),$(if $(filter dv/tests/lsu2 dv/tests/lsu4,$(BENCH_$(t))),$(t)))
 TEST_QUEUE := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(RUN_TESTS))
 
 test: $(foreach t,$(TEST_QUEUE),$(TEST_DIR)/$(t).result)

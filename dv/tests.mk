@@ -181,22 +181,37 @@ BENCH_tb_axioms_check := dv/tests/ideal
 TOP_tb_axioms_check := sfl_tb_top
 ARGS_tb_axioms_check := +TEST=tb_axioms_check
 
-# Litmus tests on the four-LSU bench: each runs its plain and fenced forms,
-# or its atomic form, in RVWMO and then TSO, 75 iterations per form and mode.
-# make litmus runs them with 2,500 iterations per form and mode, outside CI.
+# Litmus tests: each runs its plain and fenced forms, or its atomic form, in
+# RVWMO and then TSO, 75 iterations per form and mode. IRIW clocks the four
+# LSUs of the bench and the other shapes two.
 LITMUS_SHAPES := mp sb lb iriw 2p2w corr
 LITMUS_TESTS := $(foreach s,$(LITMUS_SHAPES),litmus_$(s) litmus_$(s)_atomic)
-LITMUS_ITERATIONS ?= 2500
 TESTS += $(LITMUS_TESTS)
-$(foreach t,$(LITMUS_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4)$(eval TOP_$(t) := sfl_tb_top))
-$(foreach t,$(LITMUS_TESTS),$(eval ARGS_$(t) := +TEST=$(t))$(eval TIMEOUT_$(t) := 1800))
-ifeq ($(LITMUS_LONG),1)
-$(foreach t,$(LITMUS_TESTS),$(eval ARGS_$(t) += +LITMUS_ITERATIONS=$(LITMUS_ITERATIONS))$(eval TIMEOUT_$(t) := 7200))
-endif
+$(foreach t,$(LITMUS_TESTS),$(eval BENCH_$(t) := $(if $(filter litmus_iriw%,$(t)),dv/tests/lsu4,dv/tests/lsu2)))
+$(foreach t,$(LITMUS_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t))$(eval TIMEOUT_$(t) := 1800))
+
+# make litmus runs LITMUS_ITERATIONS per form and mode of every litmus test,
+# split into LITMUS_SHARDS runs on seeds 1 to LITMUS_SHARDS that make -j
+# runs side by side, and then merges their outcome tables. It runs outside CI.
+LITMUS_ITERATIONS ?= 2500
+LITMUS_SHARDS ?= 10
+LITMUS_SHARD_ITERATIONS := $(shell echo $$(( ($(LITMUS_ITERATIONS) + $(LITMUS_SHARDS) - 1) / $(LITMUS_SHARDS) )))
+LITMUS_SHARD_TESTS := $(foreach t,$(LITMUS_TESTS),$(foreach n,$(shell seq $(LITMUS_SHARDS)),$(t)_shard$(n)))
+define litmus_shard
+BENCH_$(1)_shard$(2) := $$(BENCH_$(1))
+TOP_$(1)_shard$(2) := sfl_tb_top
+ARGS_$(1)_shard$(2) := +TEST=$(1) +LITMUS_ITERATIONS=$(LITMUS_SHARD_ITERATIONS)
+SEED_$(1)_shard$(2) := $(2)
+TIMEOUT_$(1)_shard$(2) := 14400
+endef
+$(foreach t,$(LITMUS_TESTS),$(foreach n,$(shell seq $(LITMUS_SHARDS)),$(eval $(call litmus_shard,$(t),$(n)))))
 
 .PHONY: litmus
 litmus:
-	@$(MAKE) --no-print-directory test ONLY="$(LITMUS_TESTS)" LITMUS_LONG=1
+	@echo "litmus: $(LITMUS_SHARDS) shards of $(LITMUS_SHARD_ITERATIONS) iterations per form and mode for each test"
+	@status=0; $(MAKE) --no-print-directory test ONLY="$(LITMUS_SHARD_TESTS)" || status=1; \
+	  scripts/litmus_table.sh $(TEST_DIR) $(LITMUS_SHARDS) $(LITMUS_TESTS) || status=1; \
+	  exit $$status
 
 # Litmus forms on the behavioral LSU, which check the tests themselves
 IDEAL_LITMUS_TESTS := $(foreach s,$(LITMUS_SHAPES),tb_ideal_litmus_$(s))
@@ -279,12 +294,13 @@ TESTS += $(FWD_TESTS)
 $(foreach t,$(FWD_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 $(foreach t,$(FWD_TESTS),$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,$(t),$(s)))))
 
-# The four-LSU bench shares its LSU library with the one-LSU bench, so its
-# tests run in make test. Those listed in FOUR_LSU_LONG run too long for CI
-# and join the run only with SLOW=1. The four-LSU tests go first, because
-# they run longest and make -j starts tests in list order.
+# The two- and four-LSU shapes of the bench share their LSU library with the
+# one-LSU bench, so their tests run in make test. Those listed in
+# FOUR_LSU_LONG run too long for CI and join the run only with SLOW=1. The
+# multi-LSU tests go first, because they run longest and make -j starts tests
+# in list order.
 FOUR_LSU_LONG :=
-FOUR_LSU_TESTS := $(foreach t,$(TESTS) $(SLOW_TESTS),$(if $(filter dv/tests/lsu4,$(BENCH_$(t))),$(t)))
+FOUR_LSU_TESTS := $(foreach t,$(TESTS) $(SLOW_TESTS),$(if $(filter dv/tests/lsu2 dv/tests/lsu4,$(BENCH_$(t))),$(t)))
 ifneq ($(SLOW),1)
 TESTS := $(filter-out $(FOUR_LSU_LONG),$(FOUR_LSU_TESTS)) $(filter-out $(FOUR_LSU_TESTS),$(TESTS))
 SLOW_TESTS := $(filter-out $(TESTS),$(SLOW_TESTS) $(FOUR_LSU_LONG))

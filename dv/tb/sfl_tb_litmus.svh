@@ -12,6 +12,7 @@ class sfl_tb_litmus;
   string shape;
   int unsigned iterations = 75;
   int unsigned period = 120;
+  int unsigned round_size = 250;
   int unsigned iteration_base;
   logic [41:0] line_base = 42'h300_0000;
   logic [41:0] pool[$];
@@ -30,6 +31,9 @@ class sfl_tb_litmus;
     tests = owner;
     shape = name;
     void'($value$plusargs("LITMUS_ITERATIONS=%d", iterations));
+    void'($value$plusargs("LITMUS_PERIOD=%d", period));
+    void'($value$plusargs("LITMUS_ROUND=%d", round_size));
+    if (round_size == 0) round_size = 1;
   endfunction
 
   static function int harts_of(string name);
@@ -237,38 +241,31 @@ class sfl_tb_litmus;
     return text;
   endfunction
 
-  // Run one block of iterations in one variant and mode, then check it
-  task block(sfl_tb_litmus_variant_e variant, mem_model_e model);
+  // Run one round of iterations from the first given, drain it and check it against the axioms
+  task round(sfl_tb_litmus_variant_e variant, mem_model_e model, string label, int unsigned first,
+             int unsigned count, inout int unsigned relaxed_count);
     sfl_tb_list_stimulus lists[];
-    int threads = harts_of(shape);
     longint unsigned start;
-    bit ok;
-    string label = {shape, " ", variant_name(variant), " ", model == MODEL_TSO ? string'("TSO") : string'("RVWMO")};
-    int unsigned relaxed_count = 0;
     sfl_tb_memory memory;
+    string round_label = count == iterations ? label : $sformatf("%s iterations %0d to %0d", label, first,
+                                                                 first + count - 1);
 
-    // Apply the model on every hart with the queues empty
-    if (!tests.ideal) foreach (env.cores[h]) begin
-      env.configure(h, REG_MODEL, CFG_DATA_W'(model), ok);
-      if (!ok) sfl_tb_log::error($sformatf("litmus %s: the model could not be applied on hart %0d", label, h));
-    end
+    // Build the round on every thread
     env.refmodel.axioms = new(env.num_harts, env.initial_image);
     env.refmodel.axiom_model = model;
-    env.l2.knobs.snoop_pct = 3;
-    outcomes.delete();
-
-    lists = new[threads];
+    pool.delete();
+    lists = new[harts_of(shape)];
     foreach (lists[t]) lists[t] = new();
     start = sfl_tb_log::cycle + 100;
-    for (int i = 0; i < iterations; i++) begin
-      build(iteration_base + i, lists, variant, start + longint'(i) * period);
-      env.l2.line_pool = pool;
-    end
+    for (int i = 0; i < int'(count); i++) build(iteration_base + first + i, lists, variant, start + longint'(i) * period);
+    env.l2.line_pool = pool;
+
+    // Run it to the end and recall every line
     foreach (lists[t]) begin
       env.cores[t].stimulus = lists[t];
       env.cores[t].stimulus_done = 0;
     end
-    env.run_until_idle();
+    env.run_until_idle(longint'(count) * period + 20000);
     if (tests.ideal) env.wait_quiet(50, 20000);
     else env.drain_and_compare(0);
     env.refmodel.resolve_deferred();
@@ -281,22 +278,45 @@ class sfl_tb_litmus;
 
     // Count outcomes
     memory = tests.ideal ? sfl_tb_ideal_image::memory : env.l2_memory;
-    for (int i = 0; i < iterations; i++) begin
+    for (int i = 0; i < int'(count); i++) begin
+      int k = iteration_base + first + i;
       bit relaxed;
-      string text = outcome(iteration_base + i, memory, relaxed);
+      string text = outcome(k, memory, relaxed);
       outcomes[text]++;
       if (relaxed) relaxed_count++;
       if (relaxed && forbidden(shape, variant, model))
-        sfl_tb_log::error($sformatf("litmus %s: iteration %0d (x %h, y %h) ended %s, which %s forbids", label,
-                                    iteration_base + i, x_addr[iteration_base + i], y_addr[iteration_base + i],
-                                    text, model.name()));
+        sfl_tb_log::error($sformatf("litmus %s: iteration %0d (x %h, y %h) ended %s, which %s forbids", label, k,
+                                    x_addr[k], y_addr[k], text, model.name()));
     end
+    void'(env.refmodel.axioms.check_and_report(model, $sformatf("litmus %s", round_label)));
+    env.refmodel.axioms = null;
+  endtask
+
+  // Run one block of iterations in one variant and mode, then report its outcomes
+  task block(sfl_tb_litmus_variant_e variant, mem_model_e model);
+    bit ok;
+    string label = {shape, " ", variant_name(variant), " ", model == MODEL_TSO ? string'("TSO") : string'("RVWMO")};
+    int unsigned relaxed_count = 0;
+
+    // Apply the model on every hart with the queues empty
+    if (!tests.ideal) foreach (env.cores[h]) begin
+      env.configure(h, REG_MODEL, CFG_DATA_W'(model), ok);
+      if (!ok) sfl_tb_log::error($sformatf("litmus %s: the model could not be applied on hart %0d", label, h));
+    end
+    env.l2.knobs.snoop_pct = 3;
+    outcomes.delete();
+
+    // Split long blocks into rounds. Every iteration has lines of its own and
+    // every thread runs the iterations in order, so no ordering cycle spans
+    // two iterations and a round can be checked against the axioms alone.
+    for (int unsigned first = 0; first < iterations; first += round_size)
+      round(variant, model, label, first, first + round_size > iterations ? iterations - first : round_size,
+            relaxed_count);
+
     foreach (outcomes[text]) $display("LITMUS %s: %s %0d", label, text, outcomes[text]);
     $display("LITMUS %s: %0d runs, relaxed outcome %0d times, %s", label, iterations, relaxed_count,
              forbidden(shape, variant, model) ? string'("forbidden") : string'("allowed"));
     total_relaxed += relaxed_count;
-    void'(env.refmodel.axioms.check_and_report(model, $sformatf("litmus %s", label)));
-    env.refmodel.axioms = null;
     iteration_base += iterations;
     line_base += 42'(2 * iterations);
   endtask
