@@ -193,10 +193,12 @@ $(foreach t,$(LITMUS_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +T
 # make litmus runs LITMUS_ITERATIONS per form and mode of every litmus test,
 # split into LITMUS_SHARDS runs on seeds 1 to LITMUS_SHARDS that make -j
 # runs side by side, and then merges their outcome tables. It runs outside CI.
+# The shards start in seed order, so that a run stopped early has about the
+# same count for every test.
 LITMUS_ITERATIONS ?= 2500
 LITMUS_SHARDS ?= 10
 LITMUS_SHARD_ITERATIONS := $(shell echo $$(( ($(LITMUS_ITERATIONS) + $(LITMUS_SHARDS) - 1) / $(LITMUS_SHARDS) )))
-LITMUS_SHARD_TESTS := $(foreach t,$(LITMUS_TESTS),$(foreach n,$(shell seq $(LITMUS_SHARDS)),$(t)_shard$(n)))
+LITMUS_SHARD_TESTS := $(foreach n,$(shell seq $(LITMUS_SHARDS)),$(foreach t,$(LITMUS_TESTS),$(t)_shard$(n)))
 define litmus_shard
 BENCH_$(1)_shard$(2) := $$(BENCH_$(1))
 TOP_$(1)_shard$(2) := sfl_tb_top
