@@ -6,13 +6,63 @@ typedef enum int {
   LITMUS_ATOMIC
 } sfl_tb_litmus_variant_e;
 
+// Start cycles of the iterations of one round. An iteration starts once every
+// thread has retired the one before, so that the threads cannot drift apart.
+class sfl_tb_litmus_sync;
+  int unsigned period;
+  int unsigned gap = 10;
+  int unsigned left[int];
+  longint unsigned start_of[int];
+
+  function void retire(int k);
+    longint unsigned earliest;
+    if (--left[k] != 0) return;
+    left.delete(k);
+    earliest = start_of[k] + longint'(period);
+    start_of[k + 1] = sfl_tb_log::cycle + gap > earliest ? sfl_tb_log::cycle + gap : earliest;
+  endfunction
+endclass
+
+// One thread of a round: warm-up loads go at once, and the ops of an iteration
+// wait for its start and then for their own skew
+class sfl_tb_litmus_thread extends sfl_tb_list_stimulus;
+  sfl_tb_litmus_sync sync;
+  int iteration_of[$];
+  int skew_of[$];
+  int handed[$];
+
+  function void tag(int k, int skew);
+    iteration_of.push_back(k);
+    skew_of.push_back(skew);
+    sync.left[k]++;
+  endfunction
+
+  virtual function bit waiting(int hart);
+    return ops.size() != 0 && skew_of[0] >= 0 && !sync.start_of.exists(iteration_of[0]);
+  endfunction
+
+  virtual function sfl_tb_op next_op(int hart);
+    sfl_tb_op op = super.next_op(hart);
+    if (op == null) return null;
+    if (skew_of[0] >= 0) op.dispatch_at = sync.start_of[iteration_of[0]] + longint'(skew_of[0]);
+    handed.push_back(iteration_of.pop_front());
+    void'(skew_of.pop_front());
+    return op;
+  endfunction
+
+  virtual function void retired(int hart, sfl_tb_op op);
+    sync.retire(handed.pop_front());
+  endfunction
+endclass
+
 class sfl_tb_litmus;
   sfl_tb_tests tests;
   sfl_tb_env env;
   string shape;
   int unsigned iterations = 75;
-  int unsigned period = 120;
+  int unsigned period = 60;
   int unsigned round_size = 250;
+  int building;
   int unsigned iteration_base;
   logic [41:0] line_base = 42'h300_0000;
   logic [41:0] pool[$];
@@ -74,25 +124,24 @@ class sfl_tb_litmus;
     return {8{8'h5a}};
   endfunction
 
-  function sfl_tb_op add(sfl_tb_list_stimulus list, mop_type_e mtype, logic [47:0] addr, logic [63:0] data,
-                         longint unsigned at);
+  // Add an op of the iteration being built, at a skew from its start or at once (-1)
+  function sfl_tb_op add(sfl_tb_litmus_thread list, mop_type_e mtype, logic [47:0] addr, logic [63:0] data, int at);
     sfl_tb_op op = list.add(mtype, {16'h0, addr}, SIZE_D, data);
-    op.dispatch_at = at;
+    list.tag(building, at);
     return op;
   endfunction
 
-  function sfl_tb_op fence(sfl_tb_list_stimulus list, bit pred_r, bit pred_w, bit succ_r, bit succ_w,
-                           longint unsigned at);
+  function sfl_tb_op fence(sfl_tb_litmus_thread list, bit pred_r, bit pred_w, bit succ_r, bit succ_w, int at);
     sfl_tb_op op = list.add(MOP_FENCE, '0, SIZE_D);
     op.fence_pred = '{i: 1'b0, o: 1'b0, r: pred_r, w: pred_w};
     op.fence_succ = '{i: 1'b0, o: 1'b0, r: succ_r, w: succ_w};
-    op.dispatch_at = at;
+    list.tag(building, at);
     return op;
   endfunction
 
   // Store, or in the atomic variant a swap with the ordering given
-  function void write(sfl_tb_list_stimulus list, logic [47:0] addr, logic [63:0] value, sfl_tb_litmus_variant_e variant,
-                      bit aq, bit rl, longint unsigned at);
+  function void write(sfl_tb_litmus_thread list, logic [47:0] addr, logic [63:0] value, sfl_tb_litmus_variant_e variant,
+                      bit aq, bit rl, int at);
     sfl_tb_op op;
     if (variant == LITMUS_ATOMIC && (aq || rl)) begin
       op = add(list, MOP_AMO, addr, value, at);
@@ -105,8 +154,8 @@ class sfl_tb_litmus;
   endfunction
 
   // Load, or in the atomic variant an LR with acquire
-  function void read(sfl_tb_list_stimulus list, int key, logic [47:0] addr, sfl_tb_litmus_variant_e variant, bit aq,
-                     longint unsigned at);
+  function void read(sfl_tb_litmus_thread list, int key, logic [47:0] addr, sfl_tb_litmus_variant_e variant, bit aq,
+                     int at);
     sfl_tb_op op;
     if (variant == LITMUS_ATOMIC && aq) begin
       op = add(list, MOP_LR, addr, '0, at);
@@ -118,14 +167,15 @@ class sfl_tb_litmus;
     observer_addr[key] = addr;
   endfunction
 
-  // Build one iteration on every thread, starting near cycle start
-  function void build(int k, sfl_tb_list_stimulus lists[], sfl_tb_litmus_variant_e variant, longint unsigned start);
+  // Build one iteration on every thread
+  function void build(int k, sfl_tb_litmus_thread lists[], sfl_tb_litmus_variant_e variant);
     logic [41:0] x_line = line_base + 42'(2 * k);
     logic [41:0] y_line = line_base + 42'(2 * k + 1);
     logic [47:0] x = {x_line, 3'($urandom()), 3'b000};
     logic [47:0] y = {y_line, 3'($urandom()), 3'b000};
-    longint unsigned at[4];
+    int at[4];
     bit fenced = variant == LITMUS_FENCE;
+    building = k;
     x_addr[k] = x;
     y_addr[k] = y;
     pool.push_back(x_line);
@@ -135,12 +185,12 @@ class sfl_tb_litmus;
     value_of[k][2] = pick_value(x, value_of[k][0][7:0]);
     value_of[k][3] = pick_value(y, value_of[k][1][7:0]);
     // Start readers up to 40 cycles after the writers, so that they often meet the stores in flight
-    foreach (at[t]) at[t] = start + longint'($urandom_range(is_reader(t) ? 40 : 12));
+    foreach (at[t]) at[t] = $urandom_range(is_reader(t) ? 40 : 12);
 
-    // Warm some copies so that the stores meet sharers and owners
+    // Warm some copies while the previous iteration runs, so that the stores meet sharers and owners
     foreach (lists[t]) begin
-      if (sfl_tb_random::chance(40)) void'(add(lists[t], MOP_LOAD, x, '0, start - 70));
-      if (sfl_tb_random::chance(40)) void'(add(lists[t], MOP_LOAD, y, '0, start - 70));
+      if (sfl_tb_random::chance(40)) void'(add(lists[t], MOP_LOAD, x, '0, -1));
+      if (sfl_tb_random::chance(40)) void'(add(lists[t], MOP_LOAD, y, '0, -1));
     end
 
     case (shape)
@@ -244,8 +294,8 @@ class sfl_tb_litmus;
   // Run one round of iterations from the first given, drain it and check it against the axioms
   task round(sfl_tb_litmus_variant_e variant, mem_model_e model, string label, int unsigned first,
              int unsigned count, inout int unsigned relaxed_count);
-    sfl_tb_list_stimulus lists[];
-    longint unsigned start;
+    sfl_tb_litmus_thread lists[];
+    sfl_tb_litmus_sync sync = new();
     sfl_tb_memory memory;
     string round_label = count == iterations ? label : $sformatf("%s iterations %0d to %0d", label, first,
                                                                  first + count - 1);
@@ -254,10 +304,14 @@ class sfl_tb_litmus;
     env.refmodel.axioms = new(env.num_harts, env.initial_image);
     env.refmodel.axiom_model = model;
     pool.delete();
+    sync.period = period;
+    sync.start_of[iteration_base + first] = sfl_tb_log::cycle + 100;
     lists = new[harts_of(shape)];
-    foreach (lists[t]) lists[t] = new();
-    start = sfl_tb_log::cycle + 100;
-    for (int i = 0; i < int'(count); i++) build(iteration_base + first + i, lists, variant, start + longint'(i) * period);
+    foreach (lists[t]) begin
+      lists[t] = new();
+      lists[t].sync = sync;
+    end
+    for (int i = 0; i < int'(count); i++) build(iteration_base + first + i, lists, variant);
     env.l2.line_pool = pool;
 
     // Run it to the end and recall every line
@@ -265,7 +319,7 @@ class sfl_tb_litmus;
       env.cores[t].stimulus = lists[t];
       env.cores[t].stimulus_done = 0;
     end
-    env.run_until_idle(longint'(count) * period + 20000);
+    env.run_until_idle(longint'(count) * 1000 + 20000);
     if (tests.ideal) env.wait_quiet(50, 20000);
     else env.drain_and_compare(0);
     env.refmodel.resolve_deferred();
