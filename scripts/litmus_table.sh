@@ -20,8 +20,13 @@ for test in "$@"; do
     name=${test}_shard$n
     log=$result_dir/$name.log
     result=$(cut -d' ' -f1 "$result_dir/$name.result" 2>/dev/null)
+    if [ -z "$result" ]; then
+      echo "litmus: $name has no result, so its counts are left out" >&2
+      status=1
+      continue
+    fi
     if [ "$result" != PASS ]; then
-      echo "litmus: $name ${result:-has no result}, see $log" >&2
+      echo "litmus: $name $result, see $log" >&2
       status=1
     fi
     if [ ! -f "$log" ]; then
