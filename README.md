@@ -116,12 +116,12 @@ make lint test elab coverage formal mutants
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every build in rtl/builds and on each unit |
-| `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds, including the four-LSU tests (multi-hart, litmus, DR-01, SR-4) |
+| `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds, including the multi-LSU tests (multi-hart, litmus, DR-01, SR-4) |
 | `make elab` | Yosys (read_slang) on the default and smallest builds, failing on latches, loops, undriven or multiply driven nets |
 | `make coverage` | line, branch and cover-point coverage of rtl/ over the seed-1 tests of the one-LSU bench, reusing the runs of `make test`, failing below 90% or on an unlisted cover point miss |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply (also with the way mask changing), the SQ to store buffer hand-off, atomics ownership, the bit picks, and the store buffer drain cover |
 | `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units.txt |
-| `make litmus` | the litmus tests with 2,500 iterations per form and mode (outside CI) |
+| `make litmus` | the litmus tests with 2,500 iterations per form and mode, in 10 shards that `make -j` runs side by side, and their summed outcome table in build/tests/litmus_outcomes.txt (outside CI) |
 | `make model` | the Rumur protocol models (outside CI) |
 | `make synth` | synthesis and timing of the default build, or of one unit with `SYNTH_TOP=<unit>` (outside CI) |
 | `make pnr` | layout of one unit with `PNR_TOP=<unit>` and optionally `PNR_BUILD=<list>`, failing on an unrouted net, a router DRC violation or negative setup or hold slack at WC or BC (outside CI) |
@@ -181,7 +181,7 @@ converter reads (doc/programs.rst).
 | gate-level top-level test, `sfl_cfg` and `sfl_amo` netlists | passes | cfg_smoke and amo_ops pass on seed 1 (RTL of tree 065b464) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 5,960 s (99 minutes) on two cores (`taskset -c 4,5`) and 11,656 s of processor time, every stage passed (tree 6c43859); not run on eight cores | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 2 to 284 s each; the two pipeline runs keep one snoop outstanding (doc/protocol_model.rst) | `make model` |
-| litmus tests, forbidden outcomes | none | none seen: MP and SB 300 iterations per form and mode, SB and CoRR with AMOs 250, MP with AMOs 75 (doc/verification.rst); not run at the 2,500 iterations of `make litmus` | `make litmus` (fewer iterations) |
+| litmus tests, forbidden outcomes | none | none seen in 1,000 iterations per form and mode of MP, SB and LB and 750 of IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (42 of the 120 shards, tree e6e9ff3; doc/verification.rst); the 2,500 iterations were not reached | `make litmus` (part run) |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
 loads and the drain share 4 of the 32 data macros. It has no target, because
@@ -264,12 +264,16 @@ Not built or not run:
   TSO run holds a snoop at the reservation for one cycle, so a snoop
   waiting behind another (PIPE-3) and the hold budget with its force flag
   are not model-checked.
-- Litmus: `make litmus` has not been run at its 2,500 iterations per form
-  and mode, because one iteration took about 2.3 s on the loaded machine.
-  Plain MP (no fence) relaxes under RVWMO (50 of 300 runs), which RVWMO
-  allows. MP never relaxed under TSO or with fences or AMOs under RVWMO,
-  which is how the requirement that MP never relaxes is read here. Plain SB
-  relaxes under both modes, which both models allow.
+- Litmus: `make litmus` ran 42 of its 120 shards before these results were
+  written, so MP, SB and LB ran 1,000 and IRIW, 2+2W and CoRR 750 of the
+  2,500 iterations per form and mode. The whole target needs about 7,800 s
+  of processor time (33 minutes on four free cores). Plain MP relaxes under
+  RVWMO (156 of 1,000 runs), which RVWMO allows. MP never relaxed under TSO
+  or with fences or AMOs under RVWMO, which is how the requirement that MP
+  never relaxes is read here. Plain SB relaxes under both modes, which both
+  models allow, and never relaxed with a fence or AMOs. Plain LB never
+  relaxed, although RVWMO allows it, so that outcome of the axiom check is
+  not exercised by the LSU.
 - Cover points: two are listed as misses in dv/coverage/cover_misses.txt
   with their reasons. The first corner case with all four events in one
   cycle cannot occur under the specification, because an SC performs only
