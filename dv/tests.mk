@@ -311,6 +311,14 @@ BENCH_formal_sva_snoop_stacked := dv/unit/formal_sva_snoop
 TOP_formal_sva_snoop_stacked := tb_formal_sva_snoop
 ARGS_formal_sva_snoop_stacked := +stacked
 
+# Snoop sequencer harness with the coherence port, holds, writes under way
+# and fills as free inputs within their limits, alone and with four snoops
+# held most of the time
+TESTS += formal_sva_snoop_seq formal_sva_snoop_seq_stacked
+BENCH_formal_sva_snoop_seq_stacked := dv/unit/formal_sva_snoop_seq
+TOP_formal_sva_snoop_seq_stacked := tb_formal_sva_snoop_seq
+ARGS_formal_sva_snoop_seq_stacked := +stacked
+
 # Snoop holds stacked at random on shared lines of four harts (ten seeds), two
 # snoops held on two store buffer lines, LR/SC increment loops of four harts on
 # one line, and a snoop swept around an older same-line load's result

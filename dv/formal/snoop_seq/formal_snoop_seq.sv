@@ -1,0 +1,561 @@
+// Snoop answer bound of the snoop sequencer
+module formal_snoop_seq
+  import sfl_pkg::*;
+  import sfl_mshr_pkg::*;
+#(
+  parameter int unsigned MSHR_COUNT = 2
+) (
+  input logic                          clk_i,
+  input logic                          rst_ni,
+  input logic                          snoop_start_i,
+  input logic                          snoop_invalid_i,
+  input logic                          snoop_line_i,
+  input snoop_id_t                     snoop_id_i,
+  input logic                          snoop_rsp_ready_i,
+  input logic                          other_valid_i,
+  input coh_client_e                   other_client_i,
+  input logic                          other_line_i,
+  input logic                          answer_retry_i,
+  input mesi_e                         answer_state_i,
+  input logic        [WRITE_KINDS-1:0] write_valid_i,
+  input logic        [WRITE_KINDS-1:0] write_line_i,
+  input logic        [ MSHR_COUNT-1:0] entry_valid_i,
+  input mshr_phase_e [ MSHR_COUNT-1:0] entry_phase_i,
+  input logic        [ MSHR_COUNT-1:0] entry_line_i,
+  input logic        [ MSHR_COUNT-1:0] entry_loads_i,
+  input logic        [ MSHR_COUNT-1:0] entry_own_i,
+  input logic                          done_clean_i,
+  input logic                          done_id_i,
+  input logic                          track_valid_i,
+  input logic                          track_line_i,
+  input logic                          line_write_i,
+  input logic                          line_write_line_i
+);
+
+  localparam int unsigned Lines = 2;
+  localparam int unsigned AgeW = 6;
+  localparam int unsigned SinceW = 3;
+  localparam logic [AgeW-1:0] AgeMax = '1;
+  localparam logic [SinceW-1:0] SinceMax = '1;
+
+  // Longest write under way and fill wait after the budget is spent, in
+  // cycles of the answer time (Forced lookups, Fills that meet a snoop)
+  localparam int unsigned StoreWriteEnd = 5;
+  localparam int unsigned AtomicWriteEnd = 7;
+  localparam int unsigned FillWaitEnd = 3;
+
+  // Every address is one of two lines of one set
+  function automatic line_addr_t line_of(logic pick);
+    line_addr_t line;
+    line    = '0;
+    line[0] = pick;
+    return line;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof
+  // ---------------------------------------------------------------------------
+  logic                             alive_q;
+  logic                             l2_snp_valid;
+  logic                             l2_snp_ready;
+  l2_snp_t                          l2_snp;
+  logic                             l2_snp_rsp_valid;
+  l2_snp_rsp_t                      l2_snp_rsp;
+  logic                             snoop_req_valid;
+  logic                             snoop_req_ready;
+  coh_req_t                         snoop_req;
+  logic                             coh_rsp_valid;
+  coh_rsp_t                         coh_rsp;
+  mshr_entry_t [    MSHR_COUNT-1:0] entries;
+  logic        [WB_TRACK_DEPTH-1:0] track_valid;
+  line_addr_t  [WB_TRACK_DEPTH-1:0] track_line;
+  mshr_id_t                         done_id;
+  line_event_t [         BANKS-1:0] line_write;
+  line_event_t [   WRITE_KINDS-1:0] writing;
+  logic        [     SNOOP_MAX-1:0] hold_valid;
+  line_addr_t  [     SNOOP_MAX-1:0] hold_line;
+  line_event_t [     SNOOP_MAX-1:0] wait_line;
+  line_event_t [     SNOOP_MAX-1:0] stop_line;
+  logic                             urgent;
+
+  sfl_mshr_snoop #(
+    .MSHR_COUNT(MSHR_COUNT)
+  ) u_snoop (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .alive_i           (alive_q),
+    .l2_snp_valid_i    (l2_snp_valid),
+    .l2_snp_ready_o    (l2_snp_ready),
+    .l2_snp_i          (l2_snp),
+    .l2_snp_rsp_valid_o(l2_snp_rsp_valid),
+    .l2_snp_rsp_ready_i(snoop_rsp_ready_i),
+    .l2_snp_rsp_o      (l2_snp_rsp),
+    .snoop_req_valid_o (snoop_req_valid),
+    .snoop_req_ready_i (snoop_req_ready),
+    .snoop_req_o       (snoop_req),
+    .coh_rsp_valid_i   (coh_rsp_valid),
+    .coh_rsp_i         (coh_rsp),
+    .entries_i         (entries),
+    .track_valid_i     (track_valid),
+    .track_line_i      (track_line),
+    .done_clean_i      (done_clean_i),
+    .done_id_i         (done_id),
+    .line_write_i      (line_write),
+    .writing_i         (writing),
+    .hold_valid_o      (hold_valid),
+    .hold_line_o       (hold_line),
+    .wait_line_o       (wait_line),
+    .stop_line_o       (stop_line),
+    .urgent_o          (urgent)
+  );
+
+  // Drive the MSHR entries, the tracker, the line writes and the writes under
+  // way from free inputs
+  always_comb begin
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      entries[i]               = '0;
+      entries[i].valid         = entry_valid_i[i];
+      entries[i].phase         = entry_phase_i[i];
+      entries[i].line          = line_of(entry_line_i[i]);
+      entries[i].loads_waiting = entry_loads_i[i];
+      entries[i].own_waiting   = entry_own_i[i];
+    end
+    track_valid         = '0;
+    track_line          = '0;
+    track_valid[0]      = track_valid_i;
+    track_line[0]       = line_of(track_line_i);
+    line_write          = '0;
+    line_write[0].valid = line_write_i;
+    line_write[0].line  = line_of(line_write_line_i);
+    for (int k = 0; k < WRITE_KINDS; k++) begin
+      writing[k].valid = write_valid_i[k];
+      writing[k].line  = line_of(write_line_i[k]);
+    end
+  end
+
+  assign done_id = mshr_id_t'(done_id_i);
+
+  // ---------------------------------------------------------------------------
+  // L2 snoop channel
+  // ---------------------------------------------------------------------------
+  // Present nothing before the second cycle after reset, and a snoop only
+  // under an ID with none outstanding (Reset, Coherent L2 port)
+  logic [SNOOP_MAX-1:0] pending_q;
+  logic [SNOOP_MAX-1:0] pending_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  // Use the lowest free ID. The sequencer does not look at the ID, so this
+  // loses no case and keeps each ID in the slot of the same number.
+  snoop_id_t free_id;
+
+  always_comb begin
+    free_id = '0;
+    for (int i = SNOOP_MAX - 1; i >= 0; i--) begin
+      if (!pending_q[i]) free_id = snoop_id_t'(i);
+    end
+  end
+
+  assign l2_snp_valid = alive_q && snoop_start_i && !pending_q[snoop_id_i] && (snoop_id_i == free_id);
+
+  always_comb begin
+    l2_snp      = '0;
+    l2_snp.op   = snoop_invalid_i ? SNP_TO_INVALID : SNP_TO_SHARED;
+    l2_snp.addr = line_of(snoop_line_i);
+    l2_snp.id   = snoop_id_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Answer time and budget of each snoop ID
+  // ---------------------------------------------------------------------------
+  // Count from the cycle the snoop is presented, less every later cycle in
+  // which the L2 holds off the snoop response channel. age_q holds the cycle
+  // of the answer time less one, from the cycle after acceptance. The budget
+  // is spent in the first cycle c with c + 6 n(c) >= 23, n(c) the other
+  // snoops held.
+  logic [SNOOP_MAX-1:0][  AgeW-1:0] age_q;
+  logic [SNOOP_MAX-1:0]             spent_q;
+  logic [SNOOP_MAX-1:0][SinceW-1:0] since_q;
+  logic [SNOOP_MAX-1:0]             spent_now;
+  logic [SNOOP_MAX-1:0][       2:0] others;
+  logic                             snoop_take;
+  logic                             answer_last;
+  logic                             holdoff;
+
+  assign snoop_take  = l2_snp_valid && l2_snp_ready;
+  assign holdoff     = l2_snp_rsp_valid && !snoop_rsp_ready_i;
+  assign answer_last = l2_snp_rsp_valid && snoop_rsp_ready_i && l2_snp_rsp.last;
+
+  always_comb begin
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      others[i] = '0;
+      for (int j = 0; j < SNOOP_MAX; j++) begin
+        if ((j != i) && pending_q[j]) others[i] = others[i] + 3'd1;
+      end
+      spent_now[i] = pending_q[i]
+                     && (spent_q[i]
+                         || ((32'(age_q[i]) + SNOOP_PORT_SHARE * 32'(others[i]))
+                             >= (SNOOP_HOLD_MAX - 2)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q      <= '0;
+      pending_line_q <= '0;
+      age_q          <= '0;
+      spent_q        <= '0;
+      since_q        <= '0;
+    end else begin
+      for (int i = 0; i < SNOOP_MAX; i++) begin
+        if (pending_q[i] && !holdoff) begin
+          if (age_q[i] != AgeMax) age_q[i] <= age_q[i] + AgeW'(1);
+          if (spent_now[i] && (since_q[i] != SinceMax)) since_q[i] <= since_q[i] + SinceW'(1);
+        end
+        if (pending_q[i]) spent_q[i] <= spent_now[i];
+      end
+      if (answer_last) pending_q[l2_snp_rsp.id] <= 1'b0;
+      if (snoop_take) begin
+        pending_q[l2_snp.id]      <= 1'b1;
+        pending_line_q[l2_snp.id] <= snoop_line_i;
+        age_q[l2_snp.id]          <= '0;
+        spent_q[l2_snp.id]        <= 1'b0;
+        since_q[l2_snp.id]        <= '0;
+      end
+    end
+  end
+
+  // Cycles since the budget of a held snoop of each line was spent, the
+  // longest one
+  logic [Lines-1:0][SinceW-1:0] line_since;
+  logic [Lines-1:0]             line_spent;
+  logic [Lines-1:0]             line_pending;
+
+  always_comb begin
+    line_since   = '0;
+    line_spent   = '0;
+    line_pending = '0;
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      if (pending_q[i]) line_pending[pending_line_q[i]] = 1'b1;
+      if (spent_now[i]) begin
+        line_spent[pending_line_q[i]] = 1'b1;
+        if (since_q[i] > line_since[pending_line_q[i]]) line_since[pending_line_q[i]] = since_q[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coherence port
+  // ---------------------------------------------------------------------------
+  // Take one request a cycle, the snoop client first. A request that reads the
+  // line holds the read stage, so the port takes nothing in the next three
+  // cycles. While urgent is high only the snoop client and ownership checks
+  // are taken.
+  logic [1:0] port_block_q;
+  logic       port_free;
+  logic       take_snoop;
+  logic       take_other;
+  logic       other_reads;
+
+  assign port_free = (port_block_q == '0);
+  assign take_snoop = port_free && snoop_req_valid;
+  assign take_other      = port_free && !snoop_req_valid && other_valid_i
+                           && (other_client_i inside {COH_CLIENT_VICTIM, COH_CLIENT_SB,
+                                                      COH_CLIENT_FLUSH, COH_CLIENT_AMO})
+                           && ((other_client_i == COH_CLIENT_SB) || !urgent);
+  assign other_reads = take_other && (other_client_i != COH_CLIENT_SB);
+  assign snoop_req_ready = take_snoop;
+
+  // Send a lookup of a snoop with budget left back at will. Send a forced
+  // lookup back only while a write under way of its line is in its lookup
+  // cycle, and at most once while snoops of its line are held.
+  logic [Lines-1:0] forced_refused_q;
+  logic             snoop_retry;
+  logic             snoop_data;
+  logic             forced_retry;
+
+  assign forced_retry = take_snoop && snoop_req.forced && answer_retry_i
+                        && !forced_refused_q[snoop_req.line[0]];
+  assign snoop_retry = snoop_req.forced ? forced_retry : answer_retry_i;
+  assign snoop_data   = !snoop_retry && ((answer_state_i == MESI_M)
+                        || ((answer_state_i == MESI_E) && (snoop_req.op == COH_SNOOP_INVALID)));
+
+  // Answer in the cycle after the lookup, or four cycles after it with data
+  typedef struct packed {
+    coh_client_e client;
+    logic        retry;
+    mesi_e       state;
+    logic        line;
+  } answer_t;
+
+  localparam int unsigned AnswerStages = 5;
+
+  logic      [AnswerStages-1:0] stage_valid_q;
+  answer_t   [AnswerStages-1:0] stage_q;
+  snoop_id_t [AnswerStages-1:0] stage_slot_q;
+  answer_t                      answer;
+  logic                         answer_data;
+  logic                         retry_line_q;
+  logic                         retry_wait_q;
+
+  always_comb begin
+    answer      = '0;
+    answer_data = 1'b0;
+    if (take_snoop) begin
+      answer.client = COH_CLIENT_SNOOP;
+      answer.retry  = snoop_retry;
+      answer.state  = snoop_retry ? MESI_I : answer_state_i;
+      answer.line   = snoop_req.line[0];
+      answer_data   = snoop_data;
+    end else begin
+      answer.client = other_client_i;
+      answer.state  = answer_state_i;
+      answer.line   = other_line_i;
+      answer_data   = other_reads;
+    end
+  end
+
+  always_comb begin
+    coh_rsp        = '0;
+    coh_rsp.client = stage_q[0].client;
+    coh_rsp.hit    = stage_q[0].state != MESI_I;
+    coh_rsp.retry  = stage_q[0].retry;
+    coh_rsp.state  = stage_q[0].state;
+    coh_rsp.dirty  = stage_q[0].state == MESI_M;
+    coh_rsp.line   = line_of(stage_q[0].line);
+  end
+
+  assign coh_rsp_valid = stage_valid_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q    <= '0;
+      stage_q          <= '0;
+      stage_slot_q     <= '0;
+      port_block_q     <= '0;
+      forced_refused_q <= '0;
+      retry_wait_q     <= 1'b0;
+      retry_line_q     <= 1'b0;
+    end else begin
+      for (int s = 0; s < AnswerStages - 1; s++) begin
+        stage_valid_q[s] <= stage_valid_q[s+1];
+        stage_q[s]       <= stage_q[s+1];
+        stage_slot_q[s]  <= stage_slot_q[s+1];
+      end
+      stage_valid_q[AnswerStages-1] <= 1'b0;
+      stage_q[AnswerStages-1]       <= '0;
+      stage_slot_q[AnswerStages-1]  <= '0;
+      if (take_snoop || take_other) begin
+        stage_valid_q[answer_data?4 : 1] <= 1'b1;
+        stage_q[answer_data?4 : 1]       <= answer;
+        stage_slot_q[answer_data?4 : 1]  <= u_snoop.req_slot_q;
+      end
+      if ((take_snoop || take_other) && answer_data) port_block_q <= 2'd3;
+      else if (!port_free) port_block_q <= port_block_q - 2'd1;
+
+      forced_refused_q <= forced_refused_q & line_pending;
+      if (forced_retry) forced_refused_q[snoop_req.line[0]] <= 1'b1;
+      retry_wait_q <= forced_retry;
+      retry_line_q <= snoop_req.line[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Holds, writes under way and fills within their limits
+  // ---------------------------------------------------------------------------
+  logic [Lines-1:0] line_filling;
+  logic             limits_kept;
+
+  always_comb begin
+    line_filling = '0;
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      if (entry_valid_i[i] && phase_filling(entry_phase_i[i])) line_filling[entry_line_i[i]] = 1'b1;
+    end
+    limits_kept = 1'b1;
+    // A forced lookup sent back found a write under way of its line
+    if (retry_wait_q && !(write_valid_i != '0 && (
+        (write_valid_i[0] && (write_line_i[0] == retry_line_q)) ||
+        (write_valid_i[1] && (write_line_i[1] == retry_line_q)) ||
+        (write_valid_i[2] && (write_line_i[2] == retry_line_q))))) begin
+      limits_kept = 1'b0;
+    end
+    for (int l = 0; l < Lines; l++) begin
+      // Writes under way end by c + 5, an atomic write by c + 7
+      for (int k = 0; k < WRITE_KINDS; k++) begin
+        if (write_valid_i[k] && (write_line_i[k] == 1'(l)) && line_spent[l] &&
+            (32'(line_since[l]) >= ((k == WRITE_ATOMIC) ? AtomicWriteEnd : StoreWriteEnd))) begin
+          limits_kept = 1'b0;
+        end
+      end
+      // A fill of the line ends its wait by c + 3
+      if (line_filling[l] && line_spent[l] && (32'(line_since[l]) >= FillWaitEnd)) begin
+        limits_kept = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic [SNOOP_MAX-1:0] over_bound;
+  logic                 rsp_unknown;
+  logic                 refused_unwritten;
+
+  always_comb begin
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      over_bound[i] = pending_q[i] && (age_q[i] >= AgeW'(SNOOP_BOUND));
+    end
+  end
+
+  assign rsp_unknown = l2_snp_rsp_valid && !pending_q[l2_snp_rsp.id];
+
+  // Relate the port's answers in flight to the sequencer's lookups in
+  // flight, oldest first, and the response register to its slot. The
+  // stage of each snoop answer notes the sequencer slot for this only.
+  logic flight_matches;
+  logic stages_ordered;
+  logic phases_known;
+  logic output_matches;
+
+  always_comb begin
+    int unsigned count;
+    int unsigned expected;
+    logic [SNOOP_MAX-1:0] in_flight;
+    count          = 0;
+    flight_matches = 1'b1;
+    in_flight      = '0;
+    expected       = 32'(u_snoop.flight_count_q);
+    for (int k = 0; k < AnswerStages; k++) begin
+      if (stage_valid_q[k] && (stage_q[k].client == COH_CLIENT_SNOOP)) begin
+        if ((count >= 2) || (u_snoop.flight_slot_q[count] != stage_slot_q[k]))
+          flight_matches = 1'b0;
+        count++;
+      end
+    end
+    if (u_snoop.req_valid_q) begin
+      if ((count >= 2) || (u_snoop.flight_slot_q[count] != u_snoop.req_slot_q))
+        flight_matches = 1'b0;
+      count++;
+    end
+    if (count != expected) flight_matches = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (k < expected) in_flight[u_snoop.flight_slot_q[k]] = 1'b1;
+    end
+    if ((expected == 2) && (u_snoop.flight_slot_q[0] == u_snoop.flight_slot_q[1]))
+      flight_matches = 1'b0;
+    phases_known = 1'b1;
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      if (u_snoop.phase_q[i] > SNP_SEND) phases_known = 1'b0;
+      if ((u_snoop.phase_q[i] == SNP_LOOKUP) != in_flight[i]) flight_matches = 1'b0;
+      if ((u_snoop.phase_q[i] == SNP_SEND) != (u_snoop.out_valid_q && (u_snoop.out_slot_q == i))) begin
+        phases_known = 1'b0;
+      end
+    end
+    stages_ordered = 1'b1;
+    for (int k = 2; k < AnswerStages; k++) begin
+      if (stage_valid_q[k] && !((port_block_q != '0) && (k == 32'(port_block_q) + 1)))
+        stages_ordered = 1'b0;
+    end
+    if ((port_block_q != '0) && !stage_valid_q[32'(port_block_q)+1]) stages_ordered = 1'b0;
+    output_matches = !u_snoop.out_valid_q || (u_snoop.out_q.id == snoop_id_t'(u_snoop.out_slot_q));
+  end
+
+  // Each held snoop sits in the sequencer slot of its ID number, with the
+  // same answer time count, budget state and line
+  logic [SNOOP_MAX-1:0] slot_busy;
+  logic [SNOOP_MAX-1:0] slot_matches;
+
+  always_comb begin
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      slot_busy[i] = u_snoop.phase_q[i] != SNP_FREE;
+      slot_matches[i] = (u_snoop.id_q[i] == snoop_id_t'(i)) && (u_snoop.age_q[i] == age_q[i])
+                        && (u_snoop.spent_q[i] == spent_q[i])
+                        && (u_snoop.line_q[i] == line_of(pending_line_q[i]));
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{hold_valid, hold_line, wait_line, stop_line, l2_snp_rsp.data,
+                            l2_snp_rsp.state, l2_snp_rsp.has_data, l2_snp_rsp.beat};
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  // Start in reset, and reset again in any cycle
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+  assume property (@(posedge clk_i) !rst_ni || limits_kept);
+
+`ifdef SNOOP_MATCH
+  // Accept every snoop when presented and answer only one that is held
+  assert property (@(posedge clk_i) !rst_ni || !l2_snp_valid || l2_snp_ready);
+  assert property (@(posedge clk_i) !rst_ni || !rsp_unknown);
+
+  // Keep the harness's count of each snoop in step with the sequencer's slot
+  // of the same number
+  for (genvar i = 0; i < SNOOP_MAX; i++) begin : g_match
+    assert property (@(posedge clk_i) !rst_ni || (pending_q[i] == slot_busy[i]));
+    assert property (@(posedge clk_i) !rst_ni || !pending_q[i] || slot_matches[i]);
+  end
+  assert property (@(posedge clk_i) !rst_ni || flight_matches);
+  assert property (@(posedge clk_i) !rst_ni || stages_ordered);
+  assert property (@(posedge clk_i) !rst_ni || phases_known);
+  assert property (@(posedge clk_i) !rst_ni || output_matches);
+`else
+  // Take the properties of the match task as proved, and answer each snoop
+  // within the bound
+  assume property (@(posedge clk_i) !rst_ni || !l2_snp_valid || l2_snp_ready);
+  assume property (@(posedge clk_i) !rst_ni || !rsp_unknown);
+  for (genvar i = 0; i < SNOOP_MAX; i++) begin : g_match
+    assume property (@(posedge clk_i) !rst_ni || (pending_q[i] == slot_busy[i]));
+    assume property (@(posedge clk_i) !rst_ni || !pending_q[i] || slot_matches[i]);
+  end
+  assume property (@(posedge clk_i) !rst_ni || flight_matches);
+  assume property (@(posedge clk_i) !rst_ni || stages_ordered);
+  assume property (@(posedge clk_i) !rst_ni || phases_known);
+  assume property (@(posedge clk_i) !rst_ni || output_matches);
+  assert property (@(posedge clk_i) !rst_ni || (over_bound == '0));
+`endif
+
+  // Reach a forced lookup sent back and a late answer
+  cover property (@(posedge clk_i) rst_ni && forced_retry);
+  cover property (@(posedge clk_i) rst_ni && answer_last && (age_q[l2_snp_rsp.id] >= AgeW'(33)));
+`else
+  m_limits_kept :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) limits_kept);
+
+  a_snoop_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l2_snp_valid |-> l2_snp_ready);
+
+  a_snoop_rsp_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l2_snp_rsp_valid |-> pending_q[l2_snp_rsp.id]);
+
+  a_flight_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_matches);
+
+  a_stages_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stages_ordered);
+
+  a_phases_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phases_known);
+
+  a_output_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) output_matches);
+
+  for (genvar i = 0; i < SNOOP_MAX; i++) begin : g_bound
+    a_slot_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[i] == slot_busy[i]);
+
+    a_slot_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[i] |-> slot_matches[i]);
+
+    a_snoop_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_q[i] |-> age_q[i] < AgeW'(SNOOP_BOUND));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,5 @@
+-F ../../../rtl/common/common.f
+../../../rtl/sfl_pkg.sv
+../../../rtl/mshr/sfl_mshr_pkg.sv
+../../../rtl/mshr/sfl_mshr_snoop.sv
+formal_snoop_seq.sv
