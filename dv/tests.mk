@@ -319,6 +319,10 @@ BENCH_formal_sva_snoop_seq_stacked := dv/unit/formal_sva_snoop_seq
 TOP_formal_sva_snoop_seq_stacked := tb_formal_sva_snoop_seq
 ARGS_formal_sva_snoop_seq_stacked := +stacked
 
+# Data cache harness of the writes under way and the forced lookups, with
+# loads, fill beats, lookups and ownership checks as free inputs
+TESTS += formal_sva_write
+
 # Snoop holds stacked at random on shared lines of four harts (ten seeds), two
 # snoops held on two store buffer lines, LR/SC increment loops of four harts on
 # one line, and a snoop swept around an older same-line load's result

@@ -1,0 +1,658 @@
+// Write under way and forced lookup bound of the data cache
+module formal_write_bound
+  import sfl_pkg::*;
+#(
+  parameter int unsigned NUM_WAYS = 4
+) (
+  input logic                        clk_i,
+  input logic                        rst_ni,
+  input mem_model_e                  model_i,
+  // Store buffer
+  input logic                        entry_new_i,
+  input logic                        entry_line_i,
+  input logic       [LINE_WORDS-1:0] entry_word_i,
+  input logic       [LINE_WORDS-1:0] entry_full_i,
+  input logic                        entry_offer_i,
+  input logic                        drain_urgent_i,
+  // Loads
+  input logic       [LOAD_PIPES-1:0] tag_read_i,
+  input pipe_e3_t   [LOAD_PIPES-1:0] e3_i,
+  input logic       [LOAD_PIPES-1:0] load_line_i,
+  // Fill beats and installs
+  input logic                        fill_start_i,
+  input logic       [           1:0] fill_way_i,
+  input logic                        holdoff_start_i,
+  input logic                        holdoff_end_i,
+  input logic                        victim_new_i,
+  input logic                        victim_line_i,
+  input logic                        install_valid_i,
+  input logic                        install_line_i,
+  input mesi_e                       install_state_i,
+  // Coherence requests
+  input logic                        snoop_new_i,
+  input logic                        snoop_invalid_i,
+  input logic                        snoop_line_i,
+  input logic                        snoop_spend_i,
+  input logic                        snoop_again_i,
+  input logic                        check_new_i,
+  input logic                        check_line_i,
+  input logic                        atomic_new_i,
+  input coh_op_e                     atomic_op_i,
+  input logic                        atomic_line_i,
+  input logic                        lock_end_i
+);
+
+  localparam int unsigned Lines = 2;
+  localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
+  localparam int unsigned CountW = 3;
+  localparam logic [CountW-1:0] CountMax = '1;
+
+  // Longest write under way after its first word, counted in cycles without
+  // a fill beat in its way, and after the start of a response hold-off
+  // (Snoop answer time, Forced lookups)
+  localparam int unsigned WriteCycles = 4;
+  localparam int unsigned HoldoffWriteEnd = 6;
+
+  // Two lines of set 0. Each line is installed only in the way of its own
+  // number, so a line never sits in two ways.
+  function automatic line_addr_t line_of(logic pick);
+    return {tag_t'(pick), set_idx_t'(0)};
+  endfunction
+
+  function automatic logic pick_of(line_addr_t line);
+    return line[SET_W];
+  endfunction
+
+  lsu_cfg_t                      active_cfg;
+  logic        [            3:0] way_live_q;
+  logic                          rsp_valid;
+  coh_rsp_t                      rsp;
+  line_event_t [WRITE_KINDS-1:0] writing;
+  line_event_t [ LOAD_PIPES-1:0] line_lost;
+
+  always_comb begin
+    active_cfg            = '0;
+    active_cfg.model      = model_i;
+    active_cfg.lq_limit   = LQ_LIMIT_W'(LQ_DEPTH_MAX);
+    active_cfg.sq_limit   = SQ_LIMIT_W'(SQ_DEPTH_MAX);
+    active_cfg.mshr_limit = MSHR_LIMIT_W'(MSHR_COUNT_MAX);
+    active_cfg.way_enable = way_mask_t'((1 << NUM_WAYS) - 1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store buffer: one entry at a time, offered as rank 0
+  // ---------------------------------------------------------------------------
+  logic                          entry_valid_q;
+  logic                          entry_line_q;
+  way_t                          entry_way_q;
+  logic         [LINE_WORDS-1:0] entry_left_q;
+  logic         [LINE_WORDS-1:0] entry_full_q;
+  logic                          entry_started_q;
+  logic                          lock_q;
+  logic                          lock_line_q;
+  logic                          atomic_req_q;
+  logic                          atomic_wait_q;
+  logic                          atomic_busy;
+  logic                          atomic_start;
+
+  drain_write_t                  drain;
+  logic         [     BANKS-1:0] drain_accept;
+  logic                          offer;
+  logic         [     BANKS-1:0] offer_row;
+  logic         [     BANKS-1:0] offer_bank;
+  logic                          offer_last;
+
+  // Start an entry only on a line that the last ownership check found in E
+  // or M and that was not lost since
+  logic         [     Lines-1:0] owned_q;
+
+  // Offer every word left, the lowest row of each bank first, while the
+  // line is owned. An entry that has written a word is offered in every
+  // cycle.
+  assign offer = entry_valid_q && owned_q[entry_line_q] && (entry_started_q || entry_offer_i);
+
+  always_comb begin
+    drain          = '0;
+    drain.urgent   = drain_urgent_i;
+    drain.in_order = (model_i == MODEL_TSO);
+    offer_last     = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      offer_bank[bank] = entry_left_q[bank] || entry_left_q[bank+BANKS];
+      offer_row[bank]  = !entry_left_q[bank];
+      if (entry_left_q[bank] && entry_left_q[bank+BANKS]) offer_last = 1'b0;
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      logic [WordIdxW-1:0] word;
+      word = {offer_row[bank], bank_idx_t'(bank)};
+      drain.word[bank].valid = offer && offer_bank[bank];
+      drain.word[bank].line = line_of(entry_line_q);
+      drain.word[bank].way = entry_way_q;
+      drain.word[bank].word = word;
+      drain.word[bank].rank = '0;
+      drain.word[bank].last = offer_last;
+      drain.word[bank].data = '0;
+      drain.word[bank].mask = entry_full_q[word] ? '1 : byte_mask_t'(1);
+    end
+  end
+
+  logic [LINE_WORDS-1:0] words_taken;
+  logic [     Lines-1:0] check_owned;
+  logic [     Lines-1:0] lost;
+
+  always_comb begin
+    check_owned = '0;
+    lost        = '0;
+    for (int l = 0; l < Lines; l++) begin
+      check_owned[l] = rsp_valid && (rsp.client == COH_CLIENT_SB) && !rsp.retry && rsp.hit
+                       && (rsp.state inside {MESI_E, MESI_M}) && (rsp.line == line_of(l[0]));
+      lost[l] = line_lost[0].valid && (line_lost[0].line == line_of(l[0]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) owned_q <= '0;
+    else owned_q <= (owned_q | check_owned) & ~lost;
+  end
+
+  always_comb begin
+    words_taken = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (drain.word[bank].valid && drain_accept[bank]) words_taken[drain.word[bank].word] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q   <= 1'b0;
+      entry_line_q    <= 1'b0;
+      entry_way_q     <= '0;
+      entry_left_q    <= '0;
+      entry_full_q    <= '0;
+      entry_started_q <= 1'b0;
+    end else if (entry_valid_q) begin
+      entry_left_q <= entry_left_q & ~words_taken;
+      if (words_taken != '0) entry_started_q <= 1'b1;
+      if ((entry_left_q & ~words_taken) == '0) begin
+        entry_valid_q   <= 1'b0;
+        entry_started_q <= 1'b0;
+      end
+    end else if (entry_new_i && (entry_word_i != '0) && !atomic_busy && !atomic_start
+                 && owned_q[entry_line_i]) begin
+      entry_valid_q <= 1'b1;
+      entry_line_q  <= entry_line_i;
+      entry_way_q   <= way_t'(entry_line_i);
+      entry_left_q  <= entry_word_i;
+      entry_full_q  <= entry_full_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fill beats: two in a row, none accepted while the channel is held off
+  // ---------------------------------------------------------------------------
+  logic        holdoff_q;
+  logic        accept_first;
+  logic        accept_second_q;
+  logic        write_first_q;
+  logic        write_second_q;
+  way_t        fill_way_q;
+  logic        fill_valid;
+  fill_write_t fill_wr;
+  logic        holdoff_next;
+
+  // Accept a first beat only while the channel is open and only for a way
+  // that holds no line, and the second beat in the next cycle. Each beat is written in the cycle after it is
+  // accepted.
+  assign accept_first = fill_start_i && !holdoff_q && !accept_second_q
+                        && (32'(fill_way_i) < NUM_WAYS) && !way_live_q[fill_way_i]
+                        && !(install_ok && (fill_way_i == 2'(install_line_i)));
+  assign fill_valid = write_first_q || write_second_q;
+
+  always_comb begin
+    fill_wr      = '0;
+    fill_wr.set  = '0;
+    fill_wr.way  = fill_way_q;
+    fill_wr.beat = write_second_q;
+  end
+
+  // The channel is never held off in the cycle after a first beat
+  assign holdoff_next = holdoff_q ? !holdoff_end_i : (holdoff_start_i && !accept_first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holdoff_q       <= 1'b0;
+      accept_second_q <= 1'b0;
+      write_first_q   <= 1'b0;
+      write_second_q  <= 1'b0;
+      fill_way_q      <= '0;
+    end else begin
+      holdoff_q       <= holdoff_next;
+      accept_second_q <= accept_first;
+      write_first_q   <= accept_first;
+      write_second_q  <= accept_second_q;
+      if (accept_first) fill_way_q <= way_t'(fill_way_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coherence clients
+  // ---------------------------------------------------------------------------
+  logic        [COH_CLIENTS-1:0] req_valid;
+  logic        [COH_CLIENTS-1:0] req_ready;
+  coh_req_t    [COH_CLIENTS-1:0] req;
+  line_event_t [  SNOOP_MAX-1:0] snoop_wait;
+  line_event_t [  SNOOP_MAX-1:0] snoop_stop;
+  logic                          snoop_urgent;
+
+  // One snoop at a time. Its lookup is forced once the budget is spent, and
+  // a forced lookup sent back is presented again only once no write under
+  // way of its line is reported.
+  logic                          snoop_valid_q;
+  logic                          snoop_line_q;
+  logic                          snoop_invalid_q;
+  logic                          snoop_spent_q;
+  logic                          snoop_req_q;
+  logic                          snoop_flight_q;
+  logic                          snoop_forced_q;
+  logic                          snoop_back_q;
+  logic                          snoop_line_writing;
+
+  always_comb begin
+    snoop_line_writing = 1'b0;
+    for (int k = 0; k < WRITE_KINDS; k++) begin
+      if (writing[k].valid && (writing[k].line == line_of(snoop_line_q))) snoop_line_writing = 1'b1;
+    end
+  end
+
+  // Ownership checks and atomics lookups, held until taken. An atomics
+  // lookup is made only with the store buffer empty, and no store buffer
+  // entry starts from its request until its line lock ends.
+  logic check_req_q;
+  logic check_line_q;
+  logic atomic_line_q;
+  coh_op_e atomic_op_q;
+
+  always_comb begin
+    req_valid                            = '0;
+    req                                  = '0;
+    req_valid[COH_CLIENT_SNOOP]          = snoop_req_q;
+    req[COH_CLIENT_SNOOP].op             = snoop_invalid_q ? COH_SNOOP_INVALID : COH_SNOOP_SHARED;
+    req[COH_CLIENT_SNOOP].forced         = snoop_spent_q;
+    req[COH_CLIENT_SNOOP].line           = line_of(snoop_line_q);
+    req[COH_CLIENT_SNOOP].set            = '0;
+    req_valid[COH_CLIENT_SB]             = check_req_q;
+    req[COH_CLIENT_SB].op                = COH_OWN_CHECK;
+    req[COH_CLIENT_SB].line              = line_of(check_line_q);
+    req_valid[COH_CLIENT_VICTIM]         = victim_req_q;
+    req[COH_CLIENT_VICTIM].op            = COH_EVICT;
+    req[COH_CLIENT_VICTIM].line          = line_of(victim_line_q);
+    req[COH_CLIENT_VICTIM].by_way        = 1'b1;
+    req[COH_CLIENT_VICTIM].way           = way_t'(victim_line_q);
+    req[COH_CLIENT_VICTIM].new_tag_valid = 1'b1;
+    req[COH_CLIENT_VICTIM].new_tag       = tag_t'(victim_line_q);
+    req_valid[COH_CLIENT_AMO]            = atomic_req_q;
+    req[COH_CLIENT_AMO].op               = atomic_op_q;
+    req[COH_CLIENT_AMO].line             = line_of(atomic_line_q);
+  end
+
+  // The sequencer stops new entries and keeps the port for snoops from the
+  // cycle before the budget is spent
+  always_comb begin
+    snoop_wait          = '0;
+    snoop_stop          = '0;
+    snoop_wait[0].valid = snoop_valid_q;
+    snoop_wait[0].line  = line_of(snoop_line_q);
+    snoop_stop[0].valid = snoop_valid_q && (snoop_spent_q || snoop_spend_i);
+    snoop_stop[0].line  = line_of(snoop_line_q);
+  end
+
+  assign snoop_urgent = snoop_valid_q && (snoop_spent_q || snoop_spend_i);
+
+  // Answers come back in request order, so the next snoop answer belongs to
+  // the snoop in flight
+  logic snoop_answer;
+  logic snoop_answer_retry;
+  logic forced_back;
+  logic lock_start;
+
+  assign snoop_answer = rsp_valid && (rsp.client == COH_CLIENT_SNOOP);
+  assign snoop_answer_retry = snoop_answer && rsp.retry;
+  assign forced_back = snoop_answer_retry && snoop_forced_q;
+  assign atomic_busy = atomic_req_q || atomic_wait_q || lock_q;
+  assign atomic_start       = atomic_new_i && !entry_valid_q && !atomic_busy
+                              && (atomic_op_i inside {COH_ATOMIC, COH_LOOKUP});
+  assign lock_start         = rsp_valid && (rsp.client == COH_CLIENT_AMO) && !rsp.retry
+                              && (rsp.state inside {MESI_E, MESI_M}) && !lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_valid_q   <= 1'b0;
+      snoop_line_q    <= 1'b0;
+      snoop_invalid_q <= 1'b0;
+      snoop_spent_q   <= 1'b0;
+      snoop_req_q     <= 1'b0;
+      snoop_flight_q  <= 1'b0;
+      snoop_forced_q  <= 1'b0;
+      snoop_back_q    <= 1'b0;
+      check_req_q     <= 1'b0;
+      check_line_q    <= 1'b0;
+      atomic_req_q    <= 1'b0;
+      atomic_wait_q   <= 1'b0;
+      atomic_line_q   <= 1'b0;
+      atomic_op_q     <= COH_ATOMIC;
+      lock_q          <= 1'b0;
+      lock_line_q     <= 1'b0;
+    end else begin
+      // Snoop
+      if (snoop_valid_q && snoop_spend_i) snoop_spent_q <= 1'b1;
+      if (req_valid[COH_CLIENT_SNOOP] && req_ready[COH_CLIENT_SNOOP]) begin
+        snoop_req_q    <= 1'b0;
+        snoop_flight_q <= 1'b1;
+        snoop_forced_q <= snoop_spent_q;
+      end
+      if (snoop_answer) begin
+        snoop_flight_q <= 1'b0;
+        if (!rsp.retry) begin
+          snoop_valid_q <= 1'b0;
+          snoop_spent_q <= 1'b0;
+        end else if (snoop_forced_q) begin
+          snoop_back_q <= 1'b1;
+        end else if (snoop_again_i) begin
+          snoop_req_q <= 1'b1;
+        end
+      end
+      if (snoop_valid_q && !snoop_req_q && !snoop_flight_q && !snoop_answer) begin
+        if (snoop_back_q ? !snoop_line_writing : snoop_again_i) begin
+          snoop_req_q  <= 1'b1;
+          snoop_back_q <= 1'b0;
+        end
+      end
+      if (!snoop_valid_q && snoop_new_i) begin
+        snoop_valid_q   <= 1'b1;
+        snoop_line_q    <= snoop_line_i;
+        snoop_invalid_q <= snoop_invalid_i;
+        snoop_spent_q   <= 1'b0;
+        snoop_req_q     <= 1'b1;
+        snoop_back_q    <= 1'b0;
+      end
+
+      // Ownership checks
+      if (check_req_q && req_ready[COH_CLIENT_SB]) check_req_q <= 1'b0;
+      else if (!check_req_q && check_new_i) begin
+        check_req_q  <= 1'b1;
+        check_line_q <= check_line_i;
+      end
+
+      // Atomics lookups, only with the store buffer empty and no lock held
+      if (rsp_valid && (rsp.client == COH_CLIENT_AMO)) atomic_wait_q <= 1'b0;
+      if (atomic_req_q && req_ready[COH_CLIENT_AMO]) begin
+        atomic_req_q  <= 1'b0;
+        atomic_wait_q <= 1'b1;
+      end else if (atomic_start) begin
+        atomic_req_q  <= 1'b1;
+        atomic_line_q <= atomic_line_i;
+        atomic_op_q   <= atomic_op_i;
+      end
+
+      // Line lock from an owned atomics answer until the word is written
+      if (lock_start && (atomic_op_q == COH_ATOMIC)) begin
+        lock_q      <= 1'b1;
+        lock_line_q <= pick_of(rsp.line);
+      end else if (lock_q && lock_end_i) begin
+        lock_q <= 1'b0;
+      end
+    end
+  end
+
+  line_event_t       amo_busy_line;
+
+  // Allocate a way for a line as the MSHRs do: an eviction by way writes
+  // the line's tag into the empty way of its number, and the install
+  // follows. Fill beats go only into a way that holds no line. Install a
+  // line only while the store buffer neither owns it nor offers its words
+  // and no lookup is under way.
+  logic              victim_req_q;
+  logic              victim_wait_q;
+  logic              victim_line_q;
+  logic        [1:0] alloc_q;
+  logic              install_ok;
+  logic              snoop_empties;
+
+  assign install_ok = install_valid_i && alloc_q[install_line_i] && !owned_q[install_line_i]
+                      && !(offer && (entry_line_q == install_line_i))
+                      && !u_dcache.coh_lookup_active
+                      && !((accept_second_q || write_first_q || write_second_q)
+                           && (fill_way_q == way_t'(install_line_i)));
+  assign snoop_empties = snoop_answer && !rsp.retry && rsp.hit && snoop_invalid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_live_q    <= '0;
+      victim_req_q  <= 1'b0;
+      victim_wait_q <= 1'b0;
+      victim_line_q <= 1'b0;
+      alloc_q       <= '0;
+    end else begin
+      if (victim_req_q && req_ready[COH_CLIENT_VICTIM]) begin
+        victim_req_q  <= 1'b0;
+        victim_wait_q <= 1'b1;
+      end else if (!victim_req_q && !victim_wait_q && victim_new_i && !way_live_q[victim_line_i]
+                   && !alloc_q[victim_line_i]) begin
+        victim_req_q  <= 1'b1;
+        victim_line_q <= victim_line_i;
+      end
+      if (rsp_valid && (rsp.client == COH_CLIENT_VICTIM)) begin
+        victim_wait_q <= 1'b0;
+        if (!rsp.retry) alloc_q[victim_line_q] <= 1'b1;
+        else victim_req_q <= 1'b1;
+      end
+      if (snoop_empties) way_live_q[pick_of(rsp.line)] <= 1'b0;
+      if (install_ok) begin
+        way_live_q[install_line_i] <= 1'b1;
+        alloc_q[install_line_i]    <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof
+  // ---------------------------------------------------------------------------
+  pipe_e3_t      [  LOAD_PIPES:0]                e3;
+  line_install_t                                 install;
+  line_event_t   [     BANKS-1:0]                line_write;
+  set_idx_t                                      mshr_busy_set;
+  logic                                          amo_wr_ready;
+  line_event_t                                   sb_busy_line;
+  logic          [LOAD_PIPES-1:0][TAG_ROW_W-1:0] tag_read_row;
+
+  // Loads read lines of set 0 only, each with its tags read two cycles
+  // before it reaches E3
+  logic          [LOAD_PIPES-1:0]                tag_read_q;
+  logic          [LOAD_PIPES-1:0]                tags_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_read_q   <= '0;
+      tags_ready_q <= '0;
+    end else begin
+      tag_read_q   <= tag_read_i;
+      tags_ready_q <= tag_read_q;
+    end
+  end
+
+  always_comb begin
+    e3 = '0;
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      e3[pipe]                      = e3_i[pipe];
+      e3[pipe].req.valid            = e3_i[pipe].req.valid && tags_ready_q[pipe];
+      e3[pipe].pa                   = '0;
+      e3[pipe].pa[LINE_OFF_W-1:0]   = e3_i[pipe].pa[LINE_OFF_W-1:0];
+      e3[pipe].pa[LINE_OFF_W+SET_W] = load_line_i[pipe];
+      e3[pipe].req.va               = vaddr_t'(e3[pipe].pa);
+      tag_read_row[pipe]            = '0;
+    end
+    install       = '0;
+    install.set   = '0;
+    install.way   = way_t'(install_line_i);
+    install.tag   = tag_t'(install_line_i);
+    install.state = install_state_i;
+    install.dirty = (install_state_i == MESI_M);
+  end
+
+  assign sb_busy_line = '{valid: entry_valid_q, line: line_of(entry_line_q)};
+
+  sfl_dcache #(
+    .NUM_WAYS(NUM_WAYS)
+  ) u_dcache (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .active_cfg_i    (active_cfg),
+    .kill_valid_i    (1'b0),
+    .kill_i          ('0),
+    .tag_rd_valid_i  (tag_read_i),
+    .tag_rd_index_i  (tag_read_row),
+    .e3_i            (e3),
+    .sq_fwd_i        ('0),
+    .sb_fwd_i        ('0),
+    .split_data_i    ('0),
+    .prefetch_write_i('0),
+    .miss_valid_o    (),
+    .miss_req_o      (),
+    .miss_rsp_i      ('0),
+    .ld_result_o     (),
+    .ld_wb_valid_o   (),
+    .ld_wb_o         (),
+    .drain_i         (drain),
+    .drain_accept_o  (drain_accept),
+    .amo_wr_i        ('0),
+    .amo_wr_ready_o  (amo_wr_ready),
+    .fill_wr_valid_i (fill_valid),
+    .fill_wr_i       (fill_wr),
+    .install_valid_i (install_ok),
+    .install_i       (install),
+    .victim_set_i    ('0),
+    .victim_exclude_i('0),
+    .victim_way_o    (),
+    .victim_found_o  (),
+    .sb_busy_line_i  (sb_busy_line),
+    .amo_busy_line_i (amo_busy_line),
+    .amo_lock_i      (lock_q),
+    .coh_req_valid_i (req_valid),
+    .coh_req_ready_o (req_ready),
+    .coh_req_i       (req),
+    .snoop_urgent_i  (snoop_urgent),
+    .snoop_wait_i    (snoop_wait),
+    .snoop_stop_i    (snoop_stop),
+    .writing_o       (writing),
+    .coh_rsp_valid_o (rsp_valid),
+    .coh_rsp_o       (rsp),
+    .line_lost_o     (line_lost),
+    .line_write_o    (line_write),
+    .mshr_busy_set_o (mshr_busy_set),
+    .mshr_busy_ways_i('0)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write under way
+  // ---------------------------------------------------------------------------
+  // An entry is under way from its first word until its last word, or the
+  // merge write of its last partial words, is written
+  logic              merge_pending;
+  logic              first_word;
+  logic              under_way;
+  logic              track_q;
+  way_t              track_way_q;
+  logic              fill_in_way;
+  logic [CountW-1:0] free_cycles_q;
+  logic [CountW-1:0] holdoff_cycles_q;
+  logic              before_holdoff_q;
+
+  assign merge_pending = writing[WRITE_MERGE].valid;
+  assign first_word    = entry_valid_q && !entry_started_q && (words_taken != '0);
+  assign under_way     = track_q && ((entry_valid_q && entry_started_q) || merge_pending);
+  assign fill_in_way   = fill_valid && (fill_wr.way == track_way_q);
+
+  // Count the cycles from the first word without a fill beat in the way,
+  // and the cycles of the current hold-off
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q          <= 1'b0;
+      track_way_q      <= '0;
+      free_cycles_q    <= '0;
+      holdoff_cycles_q <= '0;
+      before_holdoff_q <= 1'b0;
+    end else begin
+      track_q <= first_word || under_way;
+      if (first_word) begin
+        track_way_q      <= entry_way_q;
+        free_cycles_q    <= CountW'(1);
+        before_holdoff_q <= !holdoff_q;
+      end else if (under_way && !fill_in_way && (free_cycles_q != CountMax)) begin
+        free_cycles_q <= free_cycles_q + CountW'(1);
+      end
+      if (!holdoff_q) holdoff_cycles_q <= '0;
+      else if (holdoff_cycles_q != CountMax) holdoff_cycles_q <= holdoff_cycles_q + CountW'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forced lookups
+  // ---------------------------------------------------------------------------
+  logic back_once_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) back_once_q <= 1'b0;
+    else if (snoop_answer && !rsp.retry) back_once_q <= 1'b0;
+    else if (forced_back) back_once_q <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic write_too_long;
+  logic holdoff_too_long;
+  logic back_twice;
+  logic writing_unreported;
+
+  assign write_too_long = under_way && !first_word && (32'(free_cycles_q) >= WriteCycles);
+  assign holdoff_too_long   = under_way && !first_word && before_holdoff_q && holdoff_q
+                              && (32'(holdoff_cycles_q) >= HoldoffWriteEnd);
+  assign back_twice = forced_back && back_once_q;
+  assign writing_unreported = entry_valid_q && entry_started_q
+                              && !(writing[WRITE_SB_ENTRY].valid
+                                   && (writing[WRITE_SB_ENTRY].line == line_of(
+      entry_line_q
+  )));
+
+  logic unused_outputs;
+  assign unused_outputs = ^{line_lost, line_write, mshr_busy_set, amo_wr_ready, snoop_answer_retry};
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  // Start in reset, and reset again in any cycle
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+
+  assert property (@(posedge clk_i) !rst_ni || !write_too_long);
+  assert property (@(posedge clk_i) !rst_ni || !holdoff_too_long);
+  assert property (@(posedge clk_i) !rst_ni || !back_twice);
+  assert property (@(posedge clk_i) !rst_ni || !writing_unreported);
+
+  cover property (@(posedge clk_i) rst_ni && under_way && (free_cycles_q == CountW'(3)));
+  cover property (@(posedge clk_i) rst_ni && forced_back);
+  cover property (@(posedge clk_i) rst_ni && snoop_answer && !rsp.retry && snoop_forced_q && back_once_q);
+`else
+  a_write_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_too_long);
+
+  a_write_bound_holdoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !holdoff_too_long);
+
+  a_forced_back_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !back_twice);
+
+  a_writing_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !writing_unreported);
+`endif
+
+endmodule

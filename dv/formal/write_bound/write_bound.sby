@@ -1,0 +1,49 @@
+[tasks]
+pdr
+induction
+cover
+bmc
+
+[options]
+pdr: mode prove
+induction: mode prove
+induction: depth 12
+cover: mode cover
+bmc: mode bmc
+bmc: depth 14
+cover: depth 16
+vcd_sim on
+
+[engines]
+pdr: abc pdr
+induction: smtbmc bitwuzla
+cover: smtbmc boolector
+bmc: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL --top formal_write_bound --blackboxed-module sfl_ram_1p sfl_pkg.sv fakeram_256x64.sv fakeregfile_64x64.sv sfl_ram_1p.sv sfl_rf_1r1w.sv sfl_bit_pick.sv sfl_bit_pick_from.sv sfl_onehot_encode.sv sfl_dcache_tag_copy.sv sfl_dcache_victim.sv sfl_dcache_state.sv sfl_dcache_data.sv sfl_dcache_coh.sv sfl_dcache_load_pipe.sv sfl_dcache.sv formal_write_bound.sv
+cutpoint -blackbox
+prep -top formal_write_bound
+# Remove the state and tag flops of the sets that no request names, which
+# keep their reset value
+flatten
+opt -keepdc
+
+[files]
+../../../rtl/sfl_pkg.sv
+../../../rtl/common/macros/fakeram_256x64.sv
+../../../rtl/common/macros/fakeregfile_64x64.sv
+../../../rtl/common/sfl_ram_1p.sv
+../../../rtl/common/sfl_rf_1r1w.sv
+../../../rtl/common/sfl_bit_pick.sv
+../../../rtl/common/sfl_bit_pick_from.sv
+../../../rtl/common/sfl_onehot_encode.sv
+../../../rtl/common/sfl_assert.svh
+../../../rtl/dcache/sfl_dcache_tag_copy.sv
+../../../rtl/dcache/sfl_dcache_victim.sv
+../../../rtl/dcache/sfl_dcache_state.sv
+../../../rtl/dcache/sfl_dcache_data.sv
+../../../rtl/dcache/sfl_dcache_coh.sv
+../../../rtl/dcache/sfl_dcache_load_pipe.sv
+../../../rtl/dcache/sfl_dcache.sv
+formal_write_bound.sv
