@@ -65,6 +65,12 @@ module formal_write_bound
 
   lsu_cfg_t                      active_cfg;
   logic        [            3:0] way_live_q;
+  logic                          victim_req_q;
+  logic                          victim_wait_q;
+  logic                          victim_line_q;
+  logic        [            1:0] alloc_q;
+  logic                          install_ok;
+  logic                          snoop_empties;
   logic                          rsp_valid;
   coh_rsp_t                      rsp;
   line_event_t [WRITE_KINDS-1:0] writing;
@@ -403,19 +409,13 @@ module formal_write_bound
     end
   end
 
-  line_event_t       amo_busy_line;
+  line_event_t amo_busy_line;
 
   // Allocate a way for a line as the MSHRs do: an eviction by way writes
   // the line's tag into the empty way of its number, and the install
   // follows. Fill beats go only into a way that holds no line. Install a
   // line only while the store buffer neither owns it nor offers its words
   // and no lookup is under way.
-  logic              victim_req_q;
-  logic              victim_wait_q;
-  logic              victim_line_q;
-  logic        [1:0] alloc_q;
-  logic              install_ok;
-  logic              snoop_empties;
 
   assign install_ok = install_valid_i && alloc_q[install_line_i] && !owned_q[install_line_i]
                       && !(offer && (entry_line_q == install_line_i))
