@@ -3,7 +3,9 @@ module formal_snoop_seq
   import sfl_pkg::*;
   import sfl_mshr_pkg::*;
 #(
-  parameter int unsigned MSHR_COUNT = 2
+  parameter int unsigned MSHR_COUNT = 2,
+  // Snoops that the L2 keeps outstanding at most
+  parameter int unsigned SNOOPS     = SNOOP_MAX
 ) (
   input logic                          clk_i,
   input logic                          rst_ni,
@@ -29,7 +31,8 @@ module formal_snoop_seq
   input logic                          track_valid_i,
   input logic                          track_line_i,
   input logic                          line_write_i,
-  input logic                          line_write_line_i
+  input logic                          line_write_line_i,
+  input logic                          fill_beat_i
 );
 
   localparam int unsigned Lines = 2;
@@ -77,6 +80,12 @@ module formal_snoop_seq
   line_event_t [     SNOOP_MAX-1:0] wait_line;
   line_event_t [     SNOOP_MAX-1:0] stop_line;
   logic                             urgent;
+  logic                             response_holdoff;
+  logic        [         Lines-1:0] line_filling;
+  logic                             fill_ready_q;
+  logic                             fill_second_q;
+  logic                             fill_write_q;
+  logic                             fill_accept;
 
   sfl_mshr_snoop #(
     .MSHR_COUNT(MSHR_COUNT)
@@ -106,7 +115,13 @@ module formal_snoop_seq
     .hold_line_o       (hold_line),
     .wait_line_o       (wait_line),
     .stop_line_o       (stop_line),
+`ifdef SNOOP_HOLDOFF
+    .fill_write_i      (fill_write_q),
+    .urgent_o          (urgent),
+    .response_holdoff_o(response_holdoff)
+`else
     .urgent_o          (urgent)
+`endif
   );
 
   // Drive the MSHR entries, the tracker, the line writes and the writes under
@@ -159,7 +174,8 @@ module formal_snoop_seq
     end
   end
 
-  assign l2_snp_valid = alive_q && snoop_start_i && !pending_q[snoop_id_i] && (snoop_id_i == free_id);
+  assign l2_snp_valid = alive_q && snoop_start_i && !pending_q[snoop_id_i] && (snoop_id_i == free_id)
+                        && (32'(free_id) < SNOOPS);
 
   always_comb begin
     l2_snp      = '0;
@@ -366,8 +382,7 @@ module formal_snoop_seq
   // ---------------------------------------------------------------------------
   // Holds, writes under way and fills within their limits
   // ---------------------------------------------------------------------------
-  logic [Lines-1:0] line_filling;
-  logic             limits_kept;
+  logic limits_kept;
 
   always_comb begin
     line_filling = '0;
@@ -463,6 +478,54 @@ module formal_snoop_seq
     output_matches = !u_snoop.out_valid_q || (u_snoop.out_q.id == snoop_id_t'(u_snoop.out_slot_q));
   end
 
+  // Allow the response hold-off in cycle t only for a snoop held in t whose
+  // response was not presented by t, and whose budget is spent or
+  // c + 2 + 6 (n + a) >= 23 (Response hold-off)
+  logic [SNOOP_MAX-1:0] rsp_seen_q;
+  logic                 holdoff_allowed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_seen_q <= '0;
+    end else begin
+      if (l2_snp_rsp_valid) rsp_seen_q[l2_snp_rsp.id] <= 1'b1;
+      if (snoop_take) rsp_seen_q[l2_snp.id] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    holdoff_allowed = 1'b0;
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      if (pending_q[i] && !rsp_seen_q[i] && !(l2_snp_rsp_valid && (l2_snp_rsp.id == snoop_id_t'(i)))
+          && (spent_now[i] || ((32'(age_q[i]) + 3 + SNOOP_PORT_SHARE * (32'(others[i])
+                                + (snoop_take ? 1 : 0))) >= SNOOP_HOLD_MAX - 1))) begin
+        holdoff_allowed = 1'b1;
+      end
+    end
+  end
+
+`ifndef SNOOP_HOLDOFF
+  assign response_holdoff = 1'b0;
+`endif
+
+  // Write fill beats as the response channel lets them in: a first beat
+  // only while the channel is open, its second beat in the next cycle, and
+  // each written in the cycle after it is accepted. The sequencer only
+  // checks them against its hold-off.
+  assign fill_accept = fill_ready_q && (fill_second_q || fill_beat_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_ready_q  <= 1'b0;
+      fill_second_q <= 1'b0;
+      fill_write_q  <= 1'b0;
+    end else begin
+      fill_ready_q  <= !response_holdoff || (fill_accept && !fill_second_q);
+      fill_second_q <= fill_accept && !fill_second_q;
+      fill_write_q  <= fill_accept;
+    end
+  end
+
   // Each held snoop sits in the sequencer slot of its ID number, with the
   // same answer time count, budget state and line
   logic [SNOOP_MAX-1:0] slot_busy;
@@ -478,7 +541,7 @@ module formal_snoop_seq
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{hold_valid, hold_line, wait_line, stop_line, l2_snp_rsp.data,
+  assign unused_outputs = ^{fill_write_q, hold_valid, hold_line, wait_line, stop_line, l2_snp_rsp.data,
                             l2_snp_rsp.state, l2_snp_rsp.has_data, l2_snp_rsp.beat};
 
 `ifdef FORMAL
@@ -517,7 +580,11 @@ module formal_snoop_seq
   assume property (@(posedge clk_i) !rst_ni || stages_ordered);
   assume property (@(posedge clk_i) !rst_ni || phases_known);
   assume property (@(posedge clk_i) !rst_ni || output_matches);
+`ifdef SNOOP_HOLDOFF_ONLY
+  assert property (@(posedge clk_i) !rst_ni || !response_holdoff || holdoff_allowed);
+`else
   assert property (@(posedge clk_i) !rst_ni || (over_bound == '0));
+`endif
 `endif
 
   // Reach a forced lookup sent back and a late answer
@@ -544,6 +611,9 @@ module formal_snoop_seq
 
   a_output_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) output_matches);
+
+  a_holdoff_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) response_holdoff |-> holdoff_allowed);
 
   for (genvar i = 0; i < SNOOP_MAX; i++) begin : g_bound
     a_slot_busy :

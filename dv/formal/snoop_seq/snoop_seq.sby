@@ -1,12 +1,25 @@
 [tasks]
 match
 bound
+bound_induction
+bound_bmc
+alone
+pair
+holdoff
 cover
 
 [options]
 match: mode prove
 match: depth 4
 bound: mode prove
+bound_induction: mode prove
+bound_induction: depth 44
+bound_bmc: mode bmc
+bound_bmc: depth 46
+bound_bmc: skip 42
+alone: mode prove
+pair: mode prove
+holdoff: mode prove
 cover: mode cover
 cover: depth 40
 vcd_sim on
@@ -14,12 +27,32 @@ vcd_sim on
 [engines]
 match: smtbmc bitwuzla
 bound: abc pdr
+bound_induction: smtbmc bitwuzla
+bound_bmc: smtbmc bitwuzla
+alone: abc pdr
+pair: abc pdr
+holdoff: abc pdr
 cover: smtbmc boolector
 
 [script]
-match: read_slang -D FORMAL -D SNOOP_MATCH --top formal_snoop_seq sfl_pkg.sv sfl_oldest_pick.sv sfl_mshr_pkg.sv sfl_mshr_snoop.sv formal_snoop_seq.sv
-bound: read_slang -D FORMAL --top formal_snoop_seq sfl_pkg.sv sfl_oldest_pick.sv sfl_mshr_pkg.sv sfl_mshr_snoop.sv formal_snoop_seq.sv
-cover: read_slang -D FORMAL --top formal_snoop_seq sfl_pkg.sv sfl_oldest_pick.sv sfl_mshr_pkg.sv sfl_mshr_snoop.sv formal_snoop_seq.sv
+--pycode-begin--
+# Connect the response hold-off of the sequencer when the RTL has it
+with open("../../../rtl/mshr/sfl_mshr_snoop.sv") as rtl:
+    holdoff = "response_holdoff_o" in rtl.read()
+defines = ["-D FORMAL"]
+if holdoff:
+    defines.append("-D SNOOP_HOLDOFF")
+if task == "match":
+    defines.append("-D SNOOP_MATCH")
+if task == "holdoff":
+    defines.append("-D SNOOP_HOLDOFF_ONLY")
+if task == "alone":
+    defines.append("-G SNOOPS=1")
+if task == "pair":
+    defines.append("-G SNOOPS=2")
+output("read_slang %s --top formal_snoop_seq sfl_pkg.sv sfl_oldest_pick.sv sfl_mshr_pkg.sv "
+       "sfl_mshr_snoop.sv formal_snoop_seq.sv" % " ".join(defines))
+--pycode-end--
 prep -top formal_snoop_seq
 
 [files]

@@ -81,6 +81,7 @@ module tb_formal_sva_snoop_seq;
   logic                          track_line;
   logic                          line_write;
   logic                          line_write_line;
+  logic                          fill_beat;
 
   formal_snoop_seq #(
     .MSHR_COUNT(MshrCount)
@@ -109,7 +110,8 @@ module tb_formal_sva_snoop_seq;
     .track_valid_i    (track_valid),
     .track_line_i     (track_line),
     .line_write_i     (line_write),
-    .line_write_line_i(line_write_line)
+    .line_write_line_i(line_write_line),
+    .fill_beat_i      (fill_beat)
   );
 
   // Drive every choice between clock edges, within the limits that the
@@ -154,7 +156,8 @@ module tb_formal_sva_snoop_seq;
       entry_line[i]  = 1'($urandom);
       entry_loads[i] = chance(50);
       entry_own[i]   = chance(50);
-      if (u_harness.line_spent[entry_line[i]] && (u_harness.line_since[entry_line[i]] >= 3)) begin
+      if (u_harness.line_spent[entry_line[i]] && ((u_harness.line_since[entry_line[i]] >= 3)
+          || (entry_phase[i] == MSHR_FILL))) begin
         entry_phase[i] = MSHR_WAIT;
       end
     end
@@ -164,6 +167,7 @@ module tb_formal_sva_snoop_seq;
     track_line      = 1'($urandom);
     line_write      = chance(10);
     line_write_line = 1'($urandom);
+    fill_beat       = chance(fill_rate);
   end
 
   // Count the cases that the assertions must have met
