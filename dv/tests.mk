@@ -303,14 +303,6 @@ BENCH_formal_sva_sb_loss_at_accept := dv/unit/formal_sva
 TOP_formal_sva_sb_loss_at_accept := tb_formal_sva
 ARGS_formal_sva_sb_loss_at_accept := +sb_loss_after_accept
 
-# Snoop bound harness of the MSHRs, with the coherence port shared and with
-# the port kept to the MSHRs' own clients. The stacked run keeps four snoops
-# outstanding and sends most lookups back, so that budgets run out.
-TESTS += formal_sva_snoop formal_sva_snoop_stacked
-BENCH_formal_sva_snoop_stacked := dv/unit/formal_sva_snoop
-TOP_formal_sva_snoop_stacked := tb_formal_sva_snoop
-ARGS_formal_sva_snoop_stacked := +stacked
-
 # Snoop sequencer harness with the coherence port, holds, writes under way
 # and fills as free inputs within their limits, alone and with four snoops
 # held most of the time

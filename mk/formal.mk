@@ -31,13 +31,20 @@ FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
                  cfg_apply/prove cfg_apply/ways cfg_apply/cover \
                  bit_pick/bits12 bit_pick/bits16
 
-# No snoop can pass its bound before step 43, so the snoop bound proofs
-# check from step 42 on and only unroll the earlier steps. They stop at 45
-# steps, because step 45 did not finish within 40 minutes.
-FORMAL_PROOFS += snoop_bound/shared snoop_bound/alone snoop_bound/handshake snoop_bound/cover
-FORMAL_TIMEOUT_snoop_bound_shared ?= 600
-FORMAL_TIMEOUT_snoop_bound_alone ?= 600
-FORMAL_TIMEOUT_snoop_bound_cover ?= 600
+# Snoop sequencer proofs. The match task proves by k-induction that each
+# held snoop sits in the sequencer slot of its ID with the harness's count,
+# and the other tasks take it as proved. The bound of one snoop and the
+# response hold-off are proved by abc pdr. With four snoops the bound is
+# checked from step 42 to step 45 only, because abc pdr and k-induction did
+# not decide it (dv/formal/known_failing.txt).
+FORMAL_PROOFS += snoop_seq/match snoop_seq/alone snoop_seq/holdoff snoop_seq/bound_bmc snoop_seq/cover
+FORMAL_TIMEOUT_snoop_seq_bound_bmc ?= 900
+FORMAL_TIMEOUT_snoop_seq_cover ?= 600
+
+# Data cache writes under way and forced lookups
+FORMAL_PROOFS += write_bound/prove write_bound/cover
+FORMAL_TIMEOUT_write_bound_prove ?= 900
+FORMAL_TIMEOUT_write_bound_cover ?= 900
 
 formal_name = $(subst /,_,$(1))
 formal_folder = $(firstword $(subst /, ,$(1)))

@@ -1,24 +1,20 @@
 [tasks]
+prove
 pdr
-induction
 cover
-bmc
 
 [options]
+prove: mode prove
+prove: depth 20
 pdr: mode prove
-induction: mode prove
-induction: depth 12
 cover: mode cover
-bmc: mode bmc
-bmc: depth 14
-cover: depth 16
+cover: depth 22
 vcd_sim on
 
 [engines]
+prove: smtbmc bitwuzla
 pdr: abc pdr
-induction: smtbmc bitwuzla
 cover: smtbmc boolector
-bmc: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top formal_write_bound --blackboxed-module sfl_ram_1p sfl_pkg.sv fakeram_256x64.sv fakeregfile_64x64.sv sfl_ram_1p.sv sfl_rf_1r1w.sv sfl_bit_pick.sv sfl_bit_pick_from.sv sfl_onehot_encode.sv sfl_dcache_tag_copy.sv sfl_dcache_victim.sv sfl_dcache_state.sv sfl_dcache_data.sv sfl_dcache_coh.sv sfl_dcache_load_pipe.sv sfl_dcache.sv formal_write_bound.sv
