@@ -692,15 +692,18 @@ lands. The status column is updated whenever the test suite runs.
        first held cycle, worked out from registers with one more snoop
        added. Those budgets counted it for one cycle at most, so it never
        takes the port ahead of them. The specification states both rules.
-     - ``snoop_bound_alone`` and ``snoop_bound_shared`` (45 steps),
-       ``formal_sva_snoop``, ``formal_sva_snoop_stacked``,
+     - ``snoop_seq_bound_bmc`` (through step 44), ``snoop_seq_alone``,
+       ``formal_sva_snoop_seq``, ``formal_sva_snoop_seq_stacked``,
        ``snoop_stack_random_mh`` (ten seeds), ``snoop_bound_stack``,
        ``snoop_bound_stack_mh``
      - fixed in the RTL; both proofs hold through step 44, the step of
        the counterexample, and stop at 45 steps, because step 45 did not
        finish in 40 minutes. The listed tests
        pass, with largest answers of 38 (``snoop_stack_random_mh``, every
-       seed), 37 (``snoop_bound_stack``) and 36 (``snoop_bound_stack_mh``)
+       seed), 37 (``snoop_bound_stack``) and 36 (``snoop_bound_stack_mh``).
+       The sequencer harness (``snoop_seq``) has since replaced the MSHR
+       harness of the two proofs, and its four-snoop check passes through
+       step 44
    * - DA-1
      - Review of the drain accept rule (no line state lookup, and every drain
        word of the set refused in the ``line_lost`` cycle). These cases were

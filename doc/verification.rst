@@ -2612,13 +2612,16 @@ task for each harness shows that the assumptions leave its corner case
 reachable, and fails when a cover statement is not reached. ``abc pdr``
 proves a property for every reachable state, so its proofs have no depth. A
 proof that ends in a counterexample is FAIL and is listed, with its reason,
-in ``dv/formal/known_failing.txt``, which lists the two snoop bound proofs
-today. An error, an
+in ``dv/formal/known_failing.txt``, which lists ``write_bound_prove`` today.
+A proof whose unbounded form is undecided is listed there too, with the
+depth that was decided, and ``make formal`` marks it with a warning when it
+passes (``snoop_seq_bound_bmc``). An error, an
 unknown status or the wall-clock limit fails ``make formal`` whether or not
 the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), 1,800
 seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
 also carries the SQ's copy of its head entry, 900 seconds for the store
-buffer and data cache tasks, and 600 seconds for each snoop bound task.
+buffer and data cache tasks, ``snoop_seq_alone``, the four-snoop bound and
+the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
@@ -2748,32 +2751,71 @@ buffer and data cache tasks, and 600 seconds for each snoop bound task.
      - ``abc pdr``
      - unbounded
      - proved, 4 and 4 s
-   * - ``snoop_bound_shared``, ``snoop_bound_alone``
-     - ``sfl_mshr``, 4 MSHRs, 4 ways, no misses, four lines in two sets;
-       the coherence port and the word writes under way are a model in the
-       harness, with the port shared with the other clients or kept to the
-       MSHRs
-     - Every snoop accepted on the L2 snoop port is answered within the
-       specification's 40 cycles, counted from its presentation to the
-       acceptance of its last transfer, less the later cycles in which the
-       L2 holds off the snoop response channel.
-     - ``smtbmc bitwuzla``
-     - 45 steps, checked from step 42
-     - no counterexample; 145 and 232 s
-   * - ``snoop_bound_handshake``
-     - the same, with the port shared
+   * - ``snoop_seq_match``
+     - ``sfl_mshr_snoop``, 2 MSHRs, four snoop slots, two lines; the
+       coherence port, the holds, the writes under way, the fills and the
+       tracker are free inputs within their limits
      - Every snoop is accepted in the cycle in which it is presented, and
-       every response names an outstanding snoop.
+       every response names a held snoop. Each held snoop sits in the
+       sequencer slot of its ID number with the harness's answer time
+       count, budget state and line, and the port's answers in flight
+       follow the sequencer's lookups in flight, oldest first.
+     - ``smtbmc bitwuzla``, k-induction
+     - unbounded (induction length 4)
+     - proved, 2 s of processor time
+   * - ``snoop_seq_alone``
+     - the same, one snoop outstanding at a time
+     - Every snoop is answered within the specification's 40 cycles,
+       counted from its presentation to the acceptance of its last
+       transfer, less the later cycles in which the L2 holds off the snoop
+       response channel.
+     - ``abc pdr``
+     - unbounded
+     - proved, 15 and 135 s of processor time in two runs
+   * - ``snoop_seq_holdoff``
+     - the same, four snoops
+     - ``response_holdoff_o``, which drives ``l2_rsp_ready_o`` low in the
+       next cycle, is high in cycle *t* only while a snoop held in *t*
+       whose response was not presented by *t* has its budget spent or
+       *c* + 2 + 6 (*n* + *a*) >= 23.
+     - ``abc pdr``
+     - unbounded
+     - proved, 5 s of processor time on RTL with the hold-off; this RTL
+       has none, so the task passes trivially (3 s)
+   * - ``snoop_seq_bound_bmc``
+     - the same, four snoops
+     - The answer bound of ``snoop_seq_alone``.
      - ``smtbmc bitwuzla``
-     - 16 steps
-     - no counterexample, 51 s
-   * - ``snoop_bound_cover``
-     - the same, with the port shared
-     - A forced lookup is sent back, and a snoop is answered after 30 cycles
-       or more.
-     - ``smtbmc bitwuzla``
+     - 45 steps
+     - no counterexample, 131 s of processor time; the unbounded proof
+       is undecided (listed)
+   * - ``snoop_seq_cover``
+     - the same, four snoops
+     - A forced lookup is sent back, and a snoop is answered in cycle 30 or
+       later.
+     - ``smtbmc boolector``
      - 36 steps
-     - reached in steps 8 and 33, 84 s
+     - @COVER@
+   * - ``write_bound_prove``
+     - ``sfl_dcache`` at 4 ways, two lines of set 0, the data macros cut
+       out; loads, fill beats, lookups, ownership checks, atomics lookups
+       and one snoop at a time are free inputs within their limits
+     - A write under way is over once 4 cycles from its first word have
+       passed without a fill beat in its way, and once the response
+       channel has been held off for 6 cycles when its first word came
+       before the hold-off. A forced lookup of one snoop is sent back at
+       most once. ``writing_o`` names the line of every store buffer entry
+       that has written some of its words.
+     - ``smtbmc bitwuzla``, k-induction
+     - unbounded (induction length 20)
+     - counterexample at step 13, 63 s of processor time (listed)
+   * - ``write_bound_cover``
+     - the same
+     - A write under way lasts 3 cycles after its first word, a forced
+       lookup is sent back, and the same snoop is then served.
+     - ``smtbmc boolector``
+     - 22 steps
+     - reached in steps 13, 14 and 18, 66 s of processor time
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
        ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``,
        ``sb_drain_cover``, ``amo_own_cover``, ``cache_own_cover``
@@ -2902,117 +2944,153 @@ The harnesses leave these cases out:
   lines, looked up 1,439 written lines and took 783 lines right after a
   write.
 
-The snoop bound proofs cut the snoop path at the coherence port. The harness
-(``dv/formal/snoop_bound``) drives ``sfl_mshr`` on its L2 snoop channel,
-answers its coherence port requests from a model of the port, and drives
-``writing_i`` from its own model of the word writes under way. It makes no
-miss, so no fill, WriteBack or after-fill hold takes part. Every line starts
-in any state, as it would after fills before the first snoop, and keeps what
-each served snoop leaves (I after SnpToInvalid, at most S after SnpToShared)
-until it may come back in any state, as after a fill. The rules that the
-harness takes from the specification are these:
-
-.. list-table:: Rules of the snoop bound harness
-   :header-rows: 1
-
-   * - rule
-     - source
-   * - No snoop is presented before the second cycle after reset.
-     - interface specification, Reset
-   * - A snoop is presented only under a snoop ID with none outstanding, so
-       at most four are outstanding.
-     - interface specification, Coherent L2 port
-   * - A non-forced lookup of a present line may be sent back in any cycle,
-       and is always sent back while a word write of its line is under way.
-     - interface specification, Snoop answer time (Holds)
-   * - A forced lookup of a present line is sent back only while a word
-       write of its line is still under way in its lookup cycle, and at most
-       once while snoops of its line are outstanding.
-     - interface specification, Snoop answer time
-   * - The port takes one request a cycle, the snoop client first. A request
-       is answered in the cycle after its lookup, or two cycles after its
-       second row when it returns data.
-     - microarchitecture, Data cache and coherence port
-   * - After a request that returns data the port takes nothing for three
-       cycles, the 4 cycles of the port that each other snoop is charged.
-     - interface specification, Snoop answer time
-   * - While ``snoop_urgent_o`` is high the port takes no victim, way-flush
-       or atomics request. Store buffer ownership checks are still taken.
-     - interface specification, Snoop answer time
-   * - A snoop lookup returns data for M, and for E under SnpToInvalid. An
-       ownership check returns no data and does not hold the read stage.
-     - interface specification, Coherent L2 port, and microarchitecture,
-       Data cache and coherence port
-   * - In ``snoop_bound_shared`` another client (store buffer, way flush or
-       atomics unit) may take the port in any cycle in which the snoop and
-       victim clients do not request it. A way-flush or atomics lookup may
-       return data.
-     - microarchitecture, Data cache and coherence port
-   * - A partly written store buffer entry and a held merge start at will on
-       a line that no served snoop has left in S or I, and end at will. Once
-       one of them has sent a forced lookup back in lookup cycle *L*, it ends
-       by cycle *L* + 3, and no new write of the line starts until a snoop
-       of the line has been served.
-     - interface specification, Snoop answer time (Word writes that delay a
-       forced lookup)
-   * - An atomics lookup of a line in E or M locks it from its lookup. The
-       word write is under way until cycle *A* + 3, where *A* is the cycle
-       of the lookup's answer, or *A* + 2 for an LR, at the harness's choice.
-     - interface specification, Line lock and Snoop answer time
-   * - The atomics unit takes the port only while no store write is under
-       way, and no store write starts while a line is locked.
-     - interface specification, Atomics and cache-block operations
-   * - A line that a snoop has left comes back only while no snoop of it is
-       outstanding, because a fill that the L2 sends after a snoop of its
-       line puts that snoop outside the count.
-     - interface specification, Snoop answer time
-   * - The L2 may hold off the snoop response channel in any cycle.
-     - interface specification, Snoop answer time
-
-The specification leaves three points open, and the harness settles them as
-follows. It does not say that the four outstanding snoops carry different
-snoop IDs, so the harness assumes it. It gives the cycles of one coherence
-port request but not how long the port refuses the snoop client while an
-earlier line holds the read stage, so the harness blocks the port for three
-cycles after every request that returns data. It counts a snoop's answer time
-without the hold-off cycles "in between", which leaves open whether a hold-off
-in cycle 0 is left out, so the harness does not leave it out. The port cannot tell
-apart two snoops of one line, so a forced lookup of a line is sent back at
-most once while any snoop of that line is outstanding.
-
-A store write in the harness ends by cycle *L* + 3 with none of the added
-cycles that the specification allows for further rows of words, further
-partial words and fill beats, and no fill beat delays a line read. The
-specification's worst case adds up to exactly 40 cycles, so the harness is
-shorter than that table wherever a write runs past *L* + 3.
-
-The bound is first reachable in step 43, so the proofs check it from step 42
-only (``skip``) and unroll the earlier steps. With 45 steps a snoop presented
-in cycles 2 to 3 after reset is followed to its bound, and the other snoops
-may be presented in any cycle from cycle 2 on. Step 45 did not finish in 40
-minutes in either task, so 50 steps, which would follow snoops presented up
-to cycle 8, are not decided. ``formal_sva_snoop`` and ``formal_sva_snoop_stacked`` in
-``make test`` run the same harness with and without other port clients for
-60,000 cycles with a reset in mid-traffic, the second with four snoops
-outstanding most of the time and most lookups sent back. The RTL's own
-assertions in ``sfl_mshr`` run only there, because Yosys defines
-``SYNTHESIS`` and the assertion macros are then empty. They check the
-harness's answers against what the MSHRs expect. The coherence port's own side of the
-contract, that it sends a forced lookup back at most once, has no proof.
-
-At 50 steps both bound proofs ended in a counterexample at step 44, in which
-a later snoop was accepted in the cycle in which, counted with it, the older
-snoop's budget would be spent, and took the port while the older snoop
-waited for a write. The older snoop's repeat then came in cycle 34 and its
-last beat in cycle 41. The specification now counts a snoop as held from the
-cycle after its acceptance and places a new snoop behind every budget that it
-spends in its first held cycle (design review row HB-13), and both tasks hold
-through step 44.
-
 The age-order and replay harnesses share one queue environment
 (``dv/formal/common/formal_lq_queue.sv``). It holds the head and count
 registers, the age matrix and the assumptions that keep the queue within its
 depth, and each harness adds only the requests it drives.
+
+Snoop sequencer proofs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer proofs (``dv/formal/snoop_seq``) drive ``sfl_mshr_snoop``
+alone, at 2 MSHRs and the build's four snoop slots, with every address one
+of two lines. The coherence port, the holds, the writes under way, the MSHR
+entries, the WriteBack tracker and the fill completions are free inputs, and
+the harness assumes only the limits in the table below. The harness counts
+each snoop's answer time itself: from the cycle after its acceptance it
+holds the cycle of the answer time less one, which it does not advance in a
+cycle in which the L2 holds off the snoop response channel, and it works out
+from that count when the budget is spent. The L2 presents each snoop under
+the lowest snoop ID with none outstanding. The sequencer never looks at the
+ID, so this loses no case, and each ID then sits in the slot of its own
+number.
+
+.. list-table:: Rules of the sequencer harness
+   :header-rows: 1
+
+   * - rule
+     - source
+   * - No snoop is presented before the second cycle after reset, and only
+       under an ID with none outstanding.
+     - interface specification, Reset and Coherent L2 port
+   * - The port takes one request a cycle, the snoop client first. A lookup
+       is answered two cycles after the take, or five cycles after it when
+       it returns data, and the port then takes nothing for three cycles.
+       Victim, flush and atomics requests are taken only while
+       ``urgent_o`` is low, ownership checks at any time.
+     - interface specification, Snoop answer time
+   * - A lookup with budget left may be sent back in any cycle. A forced
+       lookup is sent back only when a write under way of its line is
+       reported in its lookup cycle, and at most once while snoops of its
+       line are held.
+     - interface specification, Forced lookups
+   * - No store buffer entry or merge of a line is reported under way from
+       cycle *c* + 5 of a held snoop of the line, and no atomic write from
+       cycle *c* + 7, where *c* is the cycle in which the budget is spent.
+     - interface specification, Forced lookups (Word writes that delay a
+       forced lookup)
+   * - No MSHR of the line is in a fill phase from cycle *c* + 3 of a held
+       snoop of the line.
+     - interface specification, Fills that meet a snoop
+   * - After-fill holds, the tracker, line writes and the MSHR entries are
+       otherwise free, and the L2 may hold off the snoop response channel
+       in any cycle.
+     - interface specification, Snoop answer time
+
+The harness starts in reset and may be reset again in any cycle.
+``snoop_seq_match`` proves by k-induction (length 4, from any state for the
+induction step) that the harness and the sequencer agree: each held snoop
+sits in the slot of its ID with the same count, budget state and line, the
+port's answers in flight follow the sequencer's lookups in flight, and every
+snoop is accepted when presented. The other tasks assume these facts, so
+each rests on that proof. ``snoop_seq_alone`` then proves the 40-cycle
+answer bound with abc pdr for every reachable state when the L2 keeps one
+snoop outstanding. As a check that the proof is not vacuous, the same task
+with a bound of 30 cycles ends in a counterexample at step 34, and a cover
+run of one snoop reached an answer in cycle 34 at step 37.
+``snoop_seq_holdoff`` proves with abc pdr that the sequencer asks for the
+response hold-off only as Response hold-off in the interface specification
+allows. With a rule one cycle tighter (*c* + 1 + 6 (*n* + *a*)) the task ends
+in a counterexample at step 6. The task needs the ``response_holdoff_o``
+port. The sby file connects it when the RTL has it, and without it the task
+checks a constant and passes trivially. The fill side of the hold-off, that
+``l2_rsp_ready_o`` is never low in the cycle after a first beat, is checked
+only by the RTL's own assertions in simulation.
+
+With two or four snoops outstanding, the answer bound is not decided. abc
+pdr ran 25 minutes on four snoops (frame 16) and 16 minutes on two snoops
+(frame 15) without a result, and k-induction of length 44 on four snoops
+passed its base case (steps 0 to 43 from reset) but failed its induction
+step from a state that cannot be reached (three snoops held with the same
+count). So ``snoop_seq_bound_bmc`` checks the bound of four snoops from
+reset through step 44 only, which follows to its bound every snoop presented
+in cycles 2 and 3 while other snoops may be presented in any cycle. Checked
+from step 42 alone, as the earlier MSHR harness did, the 45 steps did not
+finish within 900 seconds. It is listed in ``dv/formal/known_failing.txt``.
+The sby file keeps the undecided tasks (``bound``, ``pair`` and ``bound_induction``)
+for later runs outside ``make formal``.
+
+``formal_sva_snoop_seq`` and ``formal_sva_snoop_seq_stacked`` in ``make
+test`` run the harness for 60,000 cycles with a reset in mid-traffic, the
+second with four snoops held most of the time and most lookups sent back.
+Their inputs keep the limits, which Verilator checks as the assumption
+``m_limits_kept``, and the RTL's own assertions run there as well. The
+longest answer times on seed 1 were 35 and 30 cycles. When the RTL has the
+response hold-off, the Verilator file list needs ``+define+SNOOP_HOLDOFF``
+so that the harness connects it.
+
+Write under way proofs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The data cache proofs (``dv/formal/write_bound``) drive ``sfl_dcache`` at 4
+ways with the data macros cut out. Every request names one of two lines of
+set 0, and each line is installed only in the way of its own number. The
+harness plays the store buffer, the MSHRs, the atomics unit and the snoop
+sequencer:
+
+* The store buffer holds one entry at a time, offered as rank 0 with every
+  word that is left, the lowest row of each bank first. It starts an entry
+  only on a line that its last ownership check found in E or M and that
+  was not lost since, and offers it only while that holds. An entry that has
+  written a word is offered in every cycle, which is what the bound of a
+  write under way takes from the store buffer.
+* An eviction by way writes the line's tag into the empty way of its
+  number, and the install follows. Fill beats come two in a row, only into
+  a way that holds no line, and each is written in the cycle after it is
+  accepted. No first beat is accepted while the response channel is held
+  off, and the channel is never held off in the cycle after a first beat.
+  The hold-off starts and ends at will.
+* Loads on both pipes read set 0 at will, each with its tags read two
+  cycles before E3. Ownership checks and atomics lookups are held until
+  taken. An atomics lookup is made only with the store buffer empty, and no
+  entry starts from its request until its line lock ends.
+* One snoop at a time is looked up. Its lookup is forced once a free input
+  spends its budget, ``snoop_stop_i`` and ``snoop_urgent_i`` rise in the
+  cycle before, and a forced lookup that is sent back is presented again
+  only once ``writing_o`` names no write of its line.
+
+A write under way runs from an entry's first word until its last word, or
+the merge write of its last partial words, is written. The harness starts
+in reset and may be reset again in any cycle. ``write_bound_prove`` uses
+k-induction of length 20, and a run with abc pdr on the same harness had no
+result after 15 minutes. On this RTL the proof ends in a counterexample and
+is listed in ``dv/formal/known_failing.txt``. In the counterexample (63 s of
+processor time) a store buffer entry of line 0 in way 0 writes its words 0, 1
+and 3 in step 9, while a load on bank 2 of way 0 refuses word 2. A lookup of
+set 0 refuses every word in steps 10 and 13, and the loss of line 1 of set 0
+in step 12. Word 6 is still not written in step 13, 4 cycles after the first
+word with no fill beat in way 0, where the specification has the write over.
+An earlier version of the harness found the same with loads alone (four
+cycles of loads on the macros of the remaining words). The write priority of the interface specification removes these
+refusals, so the proof is to be run again on that RTL.
+``formal_sva_write`` in ``make test`` runs the harness for 100,000 cycles and
+fails in the same way (cycle 580, seed 1), so it is listed in
+``dv/known_failing.txt``. A run of the same seed with the two length
+assertions turned into cover statements passed: it started 1,895 entries,
+sent 3 forced lookups back and then served the same snoops, met 210 cycles
+of writes under way in a hold-off, and its longest write under way lasted 6
+cycles after the first word. ``a_forced_back_once`` and
+``a_writing_reported`` held throughout.
 
 Mutants
 -------

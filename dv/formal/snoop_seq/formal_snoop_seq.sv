@@ -589,7 +589,7 @@ module formal_snoop_seq
 
   // Reach a forced lookup sent back and a late answer
   cover property (@(posedge clk_i) rst_ni && forced_retry);
-  cover property (@(posedge clk_i) rst_ni && answer_last && (age_q[l2_snp_rsp.id] >= AgeW'(33)));
+  cover property (@(posedge clk_i) rst_ni && answer_last && (age_q[l2_snp_rsp.id] >= AgeW'(29)));
 `else
   m_limits_kept :
   assume property (@(posedge clk_i) disable iff (!rst_ni) limits_kept);

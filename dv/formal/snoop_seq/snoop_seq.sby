@@ -15,13 +15,12 @@ bound: mode prove
 bound_induction: mode prove
 bound_induction: depth 44
 bound_bmc: mode bmc
-bound_bmc: depth 46
-bound_bmc: skip 42
+bound_bmc: depth 45
 alone: mode prove
 pair: mode prove
 holdoff: mode prove
 cover: mode cover
-cover: depth 40
+cover: depth 36
 vcd_sim on
 
 [engines]

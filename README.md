@@ -119,7 +119,7 @@ make lint test elab coverage formal mutants
 | `make test` | unit and top-level tests listed in dv/tests.mk, the random ones on five seeds, including the four-LSU tests (multi-hart, litmus, DR-01, SR-4) |
 | `make elab` | Yosys (read_slang) on the default and smallest builds, failing on latches, loops, undriven or multiply driven nets |
 | `make coverage` | line, branch and cover-point coverage of rtl/ over the seed-1 tests of the one-LSU bench, reusing the runs of `make test`, failing below 90% or on an unlisted cover point miss |
-| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply (also with the way mask changing), the SQ to store buffer hand-off, atomics ownership, the bit picks, and the store buffer drain cover |
+| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the LQ age order and replay pick, the configuration apply (also with the way mask changing), the SQ to store buffer hand-off, atomics ownership, the bit picks, the snoop sequencer answer bound and response hold-off, the data cache writes under way, and the store buffer drain cover |
 | `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units.txt |
 | `make litmus` | the litmus tests with 2,500 iterations per form and mode (outside CI) |
 | `make model` | the Rumur protocol models (outside CI) |
@@ -174,7 +174,7 @@ converter reads (doc/programs.rst).
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 98.9% after exclusions; 2 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | 31 of 31 tasks pass: unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off and atomics ownership; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the snoop handshake (16 steps); cover checks. the snoop bound alone and beside the other port clients (steps 42 to 44 checked, 45 steps) | `make formal` |
+| formal proofs | all proved | not rerun as a whole since the snoop proofs were replaced. Before that, 31 of 31 tasks passed. The new tasks, run one by one: snoop sequencer slot match (k-induction) and the bound of one snoop (abc pdr) proved, the bound of four snoops checked through step 44 only, and the write under way proof ends in a counterexample (doc/verification.rst, Formal proofs) | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | +41.6 ps / +964.9 ps, no failing endpoint of 87,770, 925,095 cells (tree 065b464, before this release's snoop and merge stage changes); earlier: -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | gate-level reset from X, `sfl_cfg` and `sfl_amo` netlists | every control output known | known in all 32 cycles after reset for both (RTL of tree 065b464) | `make gate-reset GATE_TOP=<unit>` |
@@ -195,17 +195,15 @@ empty after a second refusal.
 
 Failing tests and missed figures (tests in dv/known_failing.txt, proofs in
 dv/formal/known_failing.txt):
-- The snoop bound proofs (snoop_bound_alone, snoop_bound_shared) stop at
-  45 steps, so they follow only snoops presented in cycles 2 and 3 after
-  reset to their bound. Their earlier counterexample at step 44 (a snoop accepted in the
-  cycle before an older snoop's budget ran out went ahead of it) is fixed:
-  a snoop counts as held from the cycle after its acceptance and is placed
-  behind every budget that it spends in its first held cycle. Both proofs
-  now hold through step 44 (145 s and 232 s). Step 45 did not finish in 40
-  minutes on a loaded machine, so 50 steps are not decided. The harness
-  models the coherence port from the specification (doc/verification.rst)
-  and ends a store write under way by the third cycle after the refused
-  lookup, which is shorter than the specification's store buffer row.
+- The answer bound of the snoop sequencer is proved for every reachable
+  state only with one snoop outstanding (snoop_seq_alone). With four snoops
+  it is checked from reset through step 44 (snoop_seq_bound_bmc), because
+  abc pdr and k-induction did not decide it.
+- The write under way proof (write_bound_prove) ends in a counterexample:
+  a load, a lookup of the set or a line loss in the set refuses a word of a
+  write under way, so it outlasts the 4 cycles that the interface
+  specification allows. formal_sva_write fails in simulation for the same
+  reason.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
@@ -226,9 +224,10 @@ Not built or not run:
   synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`).
 - The worst-case snoop answer of the specification (cycle 40) is worked out
   by hand and checked in simulation by a_snoop_bound and
-  a_forced_refused_once. The bounded proof of the MSHR side is undecided
-  (above), and the coherence port's side (a forced lookup is sent back at
-  most once, and a write under way ends in the cycles given) has no proof.
+  a_forced_refused_once. The sequencer side is proved for one snoop and
+  checked through step 44 for four, and the data cache side (a forced
+  lookup is sent back at most once, and a write under way ends in the
+  cycles given) ends in a counterexample (above).
   The table leaves no room: a fill beat or coherence read in the way of a
   store buffer entry that a forced lookup waits for, or an ownership check
   of another line in the entry's set, moves the answer past 40 (design
