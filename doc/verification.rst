@@ -2795,20 +2795,21 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
        later.
      - ``smtbmc boolector``
      - 36 steps
-     - @COVER@
+     - reached in steps 8 and 33, 145 s of processor time
    * - ``write_bound_prove``
      - ``sfl_dcache`` at 4 ways, two lines of set 0, the data macros cut
        out; loads, fill beats, lookups, ownership checks, atomics lookups
        and one snoop at a time are free inputs within their limits
-     - A write under way is over once 4 cycles from its first word have
-       passed without a fill beat in its way, and once the response
-       channel has been held off for 6 cycles when its first word came
-       before the hold-off. A forced lookup of one snoop is sent back at
+     - A write under way takes its words in at most the 4 cycles after its
+       first word, not counting cycles with a fill beat in its way, so it is
+       over 5 cycles after the first word. It is also over once the
+       response channel has been held off for 6 cycles when its first word
+       came before the hold-off. A forced lookup of one snoop is sent back at
        most once. ``writing_o`` names the line of every store buffer entry
        that has written some of its words.
      - ``smtbmc bitwuzla``, k-induction
      - unbounded (induction length 20)
-     - counterexample at step 13, 63 s of processor time (listed)
+     - counterexample at step 14, 87 s of processor time (listed)
    * - ``write_bound_cover``
      - the same
      - A write under way lasts 3 cycles after its first word, a forced
@@ -3074,14 +3075,14 @@ the merge write of its last partial words, is written. The harness starts
 in reset and may be reset again in any cycle. ``write_bound_prove`` uses
 k-induction of length 20, and a run with abc pdr on the same harness had no
 result after 15 minutes. On this RTL the proof ends in a counterexample and
-is listed in ``dv/formal/known_failing.txt``. In the counterexample (63 s of
-processor time) a store buffer entry of line 0 in way 0 writes its words 0, 1
-and 3 in step 9, while a load on bank 2 of way 0 refuses word 2. A lookup of
-set 0 refuses every word in steps 10 and 13, and the loss of line 1 of set 0
-in step 12. Word 6 is still not written in step 13, 4 cycles after the first
-word with no fill beat in way 0, where the specification has the write over.
-An earlier version of the harness found the same with loads alone (four
-cycles of loads on the macros of the remaining words). The write priority of the interface specification removes these
+is listed in ``dv/formal/known_failing.txt``. In the counterexample (87 s of
+processor time) a store buffer entry of line 0 in way 0 writes word 3 in step
+9, while a load on bank 1 of way 0 refuses word 1 in steps 9 and 10. A
+lookup of set 0 refuses every word in steps 11 and 13, so word 1 is written
+in step 12 and the partial word 5 is taken for merging only in step 14, when
+the write should be over (5 cycles after its first word, with no fill beat in
+way 0). An earlier version of the harness found the same with loads alone.
+The write priority of the interface specification removes these
 refusals, so the proof is to be run again on that RTL.
 ``formal_sva_write`` in ``make test`` runs the harness for 100,000 cycles and
 fails in the same way (cycle 580, seed 1), so it is listed in

@@ -47,10 +47,10 @@ module formal_write_bound
   localparam int unsigned CountW = 3;
   localparam logic [CountW-1:0] CountMax = '1;
 
-  // Longest write under way after its first word, counted in cycles without
-  // a fill beat in its way, and after the start of a response hold-off
-  // (Snoop answer time, Forced lookups)
-  localparam int unsigned WriteCycles = 4;
+  // Cycle in which a write under way is over, counted from its first word
+  // without the fill beats in its way, and from the start of a response
+  // hold-off. Its words take at most the 4 cycles after the first.
+  localparam int unsigned WriteCycles = 5;
   localparam int unsigned HoldoffWriteEnd = 6;
 
   // Two lines of set 0. Each line is installed only in the way of its own
