@@ -411,6 +411,8 @@ module formal_write_bound
 
   line_event_t amo_busy_line;
 
+  assign amo_busy_line = '{valid: lock_q, line: line_of(lock_line_q)};
+
   // Allocate a way for a line as the MSHRs do: an eviction by way writes
   // the line's tag into the empty way of its number, and the install
   // follows. Fill beats go only into a way that holds no line. Install a
