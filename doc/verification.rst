@@ -2809,7 +2809,7 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
        that has written some of its words.
      - ``smtbmc bitwuzla``, k-induction
      - unbounded (induction length 20)
-     - counterexample at step 14, 87 s of processor time (listed)
+     - counterexample at step 14, 79 s of processor time (listed)
    * - ``write_bound_cover``
      - the same
      - A write under way lasts 3 cycles after its first word, a forced
@@ -3073,22 +3073,22 @@ sequencer:
 A write under way runs from an entry's first word until its last word, or
 the merge write of its last partial words, is written. The harness starts
 in reset and may be reset again in any cycle. ``write_bound_prove`` uses
-k-induction of length 20, and a run with abc pdr on the same harness had no
-result after 15 minutes. On this RTL the proof ends in a counterexample and
-is listed in ``dv/formal/known_failing.txt``. In the counterexample (87 s of
-processor time) a store buffer entry of line 0 in way 0 writes word 3 in step
-9, while a load on bank 1 of way 0 refuses word 1 in steps 9 and 10. A
-lookup of set 0 refuses every word in steps 11 and 13, so word 1 is written
-in step 12 and the partial word 5 is taken for merging only in step 14, when
-the write should be over (5 cycles after its first word, with no fill beat in
-way 0). An earlier version of the harness found the same with loads alone.
+k-induction of length 20, and a run with abc pdr on an earlier version of the
+harness had no result after 15 minutes. On this RTL the proof ends in a counterexample and
+is listed in ``dv/formal/known_failing.txt``. In the counterexample (79 s of
+processor time in a bounded run of the same harness) a store buffer entry of
+line 0 in way 0 writes words 2 and 7 in step 9, while loads on banks 0 and 1
+of way 0 refuse words 0 and 1 in steps 9 and 10 and word 5 in step 12. A
+lookup of set 0 then refuses words 5 and 6 in steps 13 and 14, when the write
+should be over (5 cycles after its first word, with no fill beat in way 0).
+An earlier version of the harness found the same with loads alone.
 The write priority of the interface specification removes these
 refusals, so the proof is to be run again on that RTL.
 ``formal_sva_write`` in ``make test`` runs the harness for 100,000 cycles and
 fails in the same way (cycle 580, seed 1), so it is listed in
 ``dv/known_failing.txt``. A run of the same seed with the two length
-assertions turned into cover statements passed: it started 1,895 entries,
-sent 3 forced lookups back and then served the same snoops, met 210 cycles
+assertions turned into cover statements passed: it started 1,898 entries,
+sent 6 forced lookups back and then served the same snoops, met 221 cycles
 of writes under way in a hold-off, and its longest write under way lasted 6
 cycles after the first word. ``a_forced_back_once`` and
 ``a_writing_reported`` held throughout.
