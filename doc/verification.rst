@@ -2816,7 +2816,7 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
        lookup is sent back, and the same snoop is then served.
      - ``smtbmc boolector``
      - 22 steps
-     - reached in steps 13, 14 and 18, 66 s of processor time
+     - reached in steps 13, 14 and 18, 71 s of processor time
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
        ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``,
        ``sb_drain_cover``, ``amo_own_cover``, ``cache_own_cover``
