@@ -44,8 +44,8 @@ FORMAL_TIMEOUT_snoop_seq_bound_bmc ?= 900
 FORMAL_TIMEOUT_snoop_seq_cover ?= 900
 
 # Data cache writes under way and forced lookups
-FORMAL_PROOFS += write_bound/prove write_bound/cover
-FORMAL_TIMEOUT_write_bound_prove ?= 900
+FORMAL_PROOFS += write_bound/bmc write_bound/cover
+FORMAL_TIMEOUT_write_bound_bmc ?= 900
 FORMAL_TIMEOUT_write_bound_cover ?= 900
 
 formal_name = $(subst /,_,$(1))

@@ -135,6 +135,7 @@ module sfl_dcache
   logic                                       snoop_stop_any;
   logic                                       lost_open_line;
   logic                                       open_continues;
+  logic                                       open_stale;
   logic        [    DrainRanks-1:0]           drain_ranks;
   logic        [$clog2(DrainRanks)-1:0]       drain_first_rank;
   logic                                       snoop_on_busy_line;
@@ -502,9 +503,13 @@ module sfl_dcache
       end
     end
 
-    open_continues  = sb_open_q.valid && !(rank_any[drain_first_rank] && rank_all[drain_first_rank]
-                                           && rank_last[drain_first_rank]);
-    sb_open_d.valid = sb_open_q.valid && !rank_any[drain_first_rank];
+    // Drop an open entry that the offer no longer leads with, because the
+    // store buffer has finished or dropped it
+    open_stale      = (drain_ranks != '0) && (rank_line[drain_first_rank] != sb_open_q.line);
+    open_continues  = sb_open_q.valid && !open_stale
+                      && !(rank_any[drain_first_rank] && rank_all[drain_first_rank]
+                           && rank_last[drain_first_rank]);
+    sb_open_d.valid = sb_open_q.valid && !open_stale && !rank_any[drain_first_rank];
     sb_open_d.line  = sb_open_q.line;
     for (int rank = 0; rank < DrainRanks; rank++) begin
       if (rank_any[rank] && !(rank_all[rank] && rank_last[rank])) begin

@@ -1,3 +1,4 @@
++define+SNOOP_HOLDOFF
 -F ../../../rtl/common/common.f
 ../../../rtl/sfl_pkg.sv
 ../../../rtl/mshr/sfl_mshr_pkg.sv

@@ -1,18 +1,18 @@
 [tasks]
-prove
+bmc
 pdr
 cover
 
 [options]
-prove: mode prove
-prove: depth 20
+bmc: mode bmc
+bmc: depth 20
 pdr: mode prove
 cover: mode cover
 cover: depth 22
 vcd_sim on
 
 [engines]
-prove: smtbmc bitwuzla
+bmc: smtbmc bitwuzla
 pdr: abc pdr
 cover: smtbmc boolector
 
