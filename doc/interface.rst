@@ -1249,8 +1249,9 @@ line reads, so the same count holds for each of them.
    * - line read, answer and response register
      - 5
      - 31 to 35
-     - the read stage, which no fill beat enters after the hold-off and no
-       store buffer entry starts to write into during the stop
+     - the read stage, which no fill beat enters after the hold-off, no
+       store buffer entry starts to write into during the stop, and a write
+       under way from before the stop holds no later than cycle 28
    * - both data beats
      - 2
      - 36 and 37

@@ -283,6 +283,8 @@ way).
      - loser
    * - fill beat
      - waits never; others on the same macro lose
+   * - word or merge write of the partly written SB entry (write under way)
+     - its ``drain_accept`` bit low, only against a fill beat
    * - coherence port read (snoop, eviction, flush)
      - stalls at the coherence port
    * - SB drain word or merge write, when urgent
