@@ -75,11 +75,17 @@ written in SystemVerilog for the ASAP7 PDK.
   type. Every snoop has one 24-cycle hold budget from its presentation,
   shared by all holds and shortened by 6 cycles for each other snoop held,
   after which its lookup is forced past every hold but a word write under
-  way. No new store buffer entry starts in the snoop's set from the cycle
-  before its budget ends. Until a forced lookup is served the coherence
-  port serves only snoops whose budgets are spent, and a forced lookup
-  sent back waits for the write to end, so it is sent back at most once.
-  Snoops are looked up and answered oldest first.
+  way. From the cycle before a budget ends until that snoop's line read, no
+  new store buffer entry starts in any set, and the response channel is
+  held off from a register, never between the two beats of a response, so
+  no fill beat reaches a write under way or a forced line read. The partly
+  written store buffer entry takes its data macros ahead of loads,
+  coherence reads and lookups of its set, so a write under way ends within
+  5 cycles of its first word. Until a forced lookup is served the
+  coherence port serves only snoops whose budgets are spent, and a forced
+  lookup sent back waits for the write to end, so it is sent back at most
+  once. Snoops are looked up and answered oldest first, and the worked
+  worst case is an answer in cycle 38.
 - RV64A AMOs, LR and SC at the SQ head, the LR holding its line from its
   read until its reservation takes over, with a 64-cycle reservation window
   that a kill of younger ops or a way flush does not break, CBO.CLEAN,
@@ -197,14 +203,19 @@ empty after a second refusal.
 Failing tests and missed figures (tests in dv/known_failing.txt, proofs in
 dv/formal/known_failing.txt):
 - The answer bound of the snoop sequencer is proved for every reachable
-  state only with one snoop outstanding (snoop_seq_alone). With four snoops
-  it is checked from reset through step 44 (snoop_seq_bound_bmc), because
-  abc pdr and k-induction did not decide it.
-- The write under way proof (write_bound_prove) ends in a counterexample:
-  a load, a lookup of the set or a line loss in the set refuses a word of a
-  write under way, so it outlasts the 4 cycles that the interface
-  specification allows. formal_sva_write fails in simulation for the same
-  reason.
+  state only with one snoop outstanding (snoop_seq_alone, abc pdr), and the
+  response hold-off rule is proved as well (snoop_seq_holdoff). With four
+  snoops the bound is checked from reset through step 44
+  (snoop_seq_bound_bmc), which follows every snoop presented in cycles 2
+  and 3 to its bound. Two attempts did not decide it unbounded: abc pdr ran
+  25 minutes without a result, and k-induction of length 44 failed its
+  induction step from an unreachable state.
+- The data cache proof that a write under way ends within its duration and
+  that a forced lookup is sent back at most once is checked from reset
+  through step 20 (write_bound_bmc). Two attempts did not decide it
+  unbounded: k-induction of length 20 failed its induction step, and abc
+  pdr ran 11 minutes without a result. formal_sva_write runs the same
+  properties in simulation and passes.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
@@ -223,18 +234,12 @@ Not built or not run:
   against the port budgets on both ends and which met timing at full size
   on tree 065b464. Its paths between flops have +256.3 ps or more (`make
   synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`).
-- The worst-case snoop answer of the specification (cycle 40) is worked out
-  by hand and checked in simulation by a_snoop_bound and
-  a_forced_refused_once. The sequencer side is proved for one snoop and
-  checked through step 44 for four, and the data cache side (a forced
-  lookup is sent back at most once, and a write under way ends in the
-  cycles given) ends in a counterexample (above).
-  The table leaves no room: a fill beat or coherence read in the way of a
-  store buffer entry that a forced lookup waits for, or an ownership check
-  of another line in the entry's set, moves the answer past 40 (design
-  review rows HB-8 and HB-9). New entries no longer start in a snoop's set
-  once its budget is nearly spent, and an entry's partial words are merged
-  together, so an entry of several partial words no longer does.
+- The worst-case snoop answer of the specification (cycle 37 when a store
+  buffer entry sends the forced lookup back, 38 when an AMO or SC does) is
+  worked out by hand from the RTL's timing. It is checked in every test by
+  a_snoop_bound, a_forced_refused_once, a_write_under_way_ends,
+  a_no_fill_after_spent and a_fill_wait_ends, and by the proofs above as
+  far as they reach.
 - Only the configuration controller, the atomics unit and the AGU have been
   laid out to the end (`make pnr`), from trees before the snoop hold budget.
   The layout of `sfl_mdp` (tree 862ac12) was stopped in detailed routing
@@ -367,13 +372,17 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
 - A load killed in E4 still sends its miss, so it may allocate an MSHR and
   open an after-fill hold for requesters that no longer wait. When MSHRs
   are short, loads lose allocation to the store buffer's ownership miss.
-- The worst-case snoop answer assumes that a store buffer entry met by a
-  forced lookup writes its last word 2 cycles after the refusal. An entry
-  with words left in both rows of a bank or more than one partial word
-  left, fill beats into its way or into the way that the coherence port is
-  reading, and a fill that the L2 sends after a snoop of the same line each
-  add cycles outside the worked count (design review row HB-8). Two such
-  cycles fit under 40, and more can put an answer past 40.
+- If a later entry of a repeated drain offer loses its line, the store
+  buffer drops the whole offer for a cycle, which would lengthen a write
+  under way by one cycle past a_write_under_way_ends. No test has shown it.
+- The specification does not say whether a snoop's line read may wait while
+  the L2 holds off the snoop response channel. An L2 that accepts snoop
+  responses only after its own held-off response goes through would
+  deadlock against the response hold-off.
+- The L2 model checks that the response hold-off never comes too early or
+  lasts too long, but it never requires one, and it takes "waits for its
+  lookup or line read" as "has no response presented yet", so a hold-off
+  in the cycles between the line read and the response passes unchecked.
 - Multi-hart runs without byte values check `.W` AMOs and SCs only through
   the final values of mh_atomics.
 - Under TSO, when snoops keep taking lines from waiting entries, the store
