@@ -716,11 +716,17 @@ lands. The status column is updated whenever the test suite runs.
        spent until its line read has ended, no store buffer entry that has
        not written a word starts, in any set. A write under way that began
        earlier ends by *c* + 7 and delays the line read no further.
-     - ``snoop_next_entry_way`` (planned: a forced snoop sent back by an
-       entry, the next entry in another set and the same way started at
-       the repeat); ``snoop_fill_storm_mh``; proof
+     - ``snoop_next_entry_way`` (seeds 1 to 3, both modes, one way
+       enabled: a reserved line snooped behind two or three other snoops,
+       an entry of partial words of it started 8 to 0 cycles before the
+       budget end, prefetch fills into the way, and an owned entry of
+       another set next in order); ``snoop_fill_storm_mh``; proof
        ``snoop_bound_unbounded`` with entries of every set as free inputs
-     - open; not yet run
+     - ``snoop_next_entry_way`` passes on seeds 1 to 3 on the RTL before
+       the change and on the merged hold-off and write priority RTL,
+       largest answer 31 cycles. The ports do not show whether a forced
+       lookup was sent back. ``snoop_fill_storm_mh`` and the proof were not
+       run for this row
    * - HB-15
      - Review of the response hold-off. Same snoop A and entry E1, with A's
        last lookup that a hold may send back in cycle 23 and the forced
@@ -739,8 +745,11 @@ lands. The status column is updated whenever the test suite runs.
        from a sent-back lookup of its own line would restore *c* + 5.
      - ``snoop_fill_storm_mh`` (24 beats ending in cycle *c* into the
        entry's way, first word in *c* - 2); proof
-       ``write_under_way_end``; ``a_snoop_bound`` in every test
-     - open; not yet run
+       ``write_under_way_end``; ``a_snoop_bound`` in every test;
+       ``snoop_next_entry_way`` (two fills into the entry's way 3 and 1
+       cycles before the budget end)
+     - ``snoop_next_entry_way`` passes (see HB-14). ``snoop_fill_storm_mh``
+       and the proof were not run for this row
    * - HB-16
      - Review of the response hold-off. Snoop A is sent back by holds from
        cycle 0 on, and snoop B is presented in A's cycle 16, so A's budget is
@@ -756,10 +765,15 @@ lands. The status column is updated whenever the test suite runs.
        *c* - 1 spends the budget, so *c* is at most 22. Beats then end by
        *c* + 1, *E* by *c* + 8 and a fill of the snoop's line by *c* + 4,
        all within the cycles of the worst case.
-     - ``snoop_late_accept_fill`` (planned: B presented in A's cycle
-       *c* - 1 with a fill's first beat in the same cycle, both modes);
-       proof ``snoop_bound_unbounded``
-     - open; not yet run
+     - ``snoop_late_accept_fill`` (seeds 1 to 3, both modes: A held by a
+       reservation, B presented in A's cycle 16, 17 or 17 plus the seed,
+       a fill's first beat one cycle before, with or after B); proof
+       ``snoop_bound_unbounded``
+     - ``snoop_late_accept_fill`` passes on seeds 1 to 3 on the RTL before
+       the change and on the merged hold-off and write priority RTL, with
+       B and the beat in their planned cycles in every round, largest
+       answer 24 cycles, the fill held off in 4 to 6 of 18 rounds. The
+       proof was not run for this row
    * - HB-17
      - Review of the response hold-off. The L2 keeps four SnpToInvalid of
        lines in M outstanding and presents a new one in the cycle a slot
@@ -773,9 +787,13 @@ lands. The status column is updated whenever the test suite runs.
      - Specification changed. The L2 presents no new snoop to an L1 while a
        response to it has waited 40 cycles, so every response is accepted
        within 80 cycles. The L2 model must obey and check this.
-     - ``snoop_holdoff_stream_mh`` (planned: the snoop stream above with
-       misses pending, largest response wait against 80 cycles)
-     - open; not yet run
+     - ``snoop_holdoff_stream_mh`` (seeds 1 to 3, four LSUs, 40 M lines
+       each streamed as above in two rounds, with 8 fills per LSU presented
+       during the stream); the L2 model's deferral and 80-cycle check in
+       every test
+     - passes on seeds 1 to 3 on the merged hold-off and write priority
+       RTL: largest response wait 65 cycles (limit 80), a snoop deferred in
+       480 cycles, largest answer 27 cycles
    * - HB-18
      - Review of the response hold-off. Snoops are held, the L1 holds off a
        ReadShared response for MSHR 0 (line X), and the L1 is reset. The
@@ -790,10 +808,13 @@ lands. The status column is updated whenever the test suite runs.
        not delivered whole, which is the one case in which its valid may
        fall before the transfer, closes every transaction ID of the L1, and
        drops a WriteBack cut between its beats.
-     - ``reset_rsp_in_flight`` (planned: resets while a response is held
-       off, between two beats, and with 12 fills queued, with a miss in
-       the first cycle after each reset)
-     - open; not yet run
+     - ``reset_rsp_in_flight`` (seeds 1 to 3, twelve resets each: with a
+       beat held off, after a first beat, and with twelve fills going back
+       to back, then misses from the first cycle after the reset); the L2
+       model's check that no beat owed before a reset is accepted after it
+     - passes on seeds 1 to 3 on the RTL before the change and on the
+       merged hold-off and write priority RTL, where four resets of each
+       seed came with a beat held off and 66 to 74 beats were dropped
    * - DA-1
      - Review of the drain accept rule (no line state lookup, and every drain
        word of the set refused in the ``line_lost`` cycle). These cases were

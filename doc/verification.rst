@@ -790,6 +790,89 @@ and of the self-checks on the behavioral LSU.
      - passes on seeds 1, 2 and 3: 80, 76 and 76 snoops were open at the
        resets (20, 23 and 24 of them for 11 cycles or more, in 11, 13 and
        13 resets), all counted as discarded, and no stale response
+   * - ``snoop_next_entry_way``, ``_seed2``, ``_seed3``
+     - One LSU with one way enabled (way 2, 3 or 4 by seed), so that every
+       line of a round sits in the same way. Each round owns line X and line
+       Z of another set in M. An LR reserves X and its SC waits for data, so
+       the reservation sends the snoop of X back for up to 8 cycles, and two
+       or three snoops of other owned lines presented just ahead of it
+       spend its budget in cycle 11 or 5. Five to eight byte stores to X get
+       their data 8 to 0 cycles before that cycle, so that their entry
+       starts writing around the budget end, and zero to two PREFETCH.R of
+       cold lines, sent ahead of the LR, have their fills presented 3 and 1
+       cycles before it into the same way to refuse its words. Eight stores
+       to Z follow in order (behind a store fence in RVWMO), so the entry of
+       Z is owned and ready to start when the forced lookup is repeated. The
+       prefetches stand in for load misses, because a load that misses
+       behind stores whose data is held did not send its read. Both modes,
+       ten rounds each. Every answer must be within the bound. Reports the
+       largest answer by mode and snoops ahead, and the answers above 30
+       cycles. The test cannot see from the ports whether a forced lookup
+       was sent back.
+     - HB-14, HB-15
+     - pass on seeds 1, 2 and 3, about 8,500 cycles each, on the RTL before
+       the hold-off and the write priority and on the merged hold-off and
+       write priority RTL (a scratch merge of both changes): largest answer
+       31 cycles on every seed, with 2, 4 and 2 answers above 30 cycles. On
+       the hold-off RTL the largest response wait was 16 cycles
+   * - ``snoop_late_accept_fill``, ``_seed2``, ``_seed3``
+     - One LSU. An LR reserves an owned line X while its SC waits for data,
+       and a load misses on a cold line W, whose fill the test holds in the
+       L2. SnpToInvalid or SnpToShared A of X is then sent back by the
+       reservation until its budget is spent. Snoop B of another owned line
+       is presented in A's cycle 16, 17 or 17 plus the seed, so that B,
+       counted from the cycle after its acceptance, spends A's budget, and
+       the first beat of W's fill is presented one cycle before B, with B,
+       or one cycle after it. Both modes, nine rounds each. The test fails
+       a round in which B or the first beat is not presented in its planned
+       cycle, and every answer must be within the bound. Reports how often
+       the fill was held off.
+     - HB-16
+     - pass on seeds 1, 2 and 3, about 5,000 cycles each, on the RTL before
+       the hold-off and on the merged hold-off and write priority RTL: B and
+       the first beat came in their planned cycles in 18 of 18 rounds,
+       largest answer 24 cycles. The hold-off RTL held the fill off in 6, 6
+       and 4 rounds, and the largest response wait was 4 cycles
+   * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
+     - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
+       own, so that it holds them in M, and then misses on 8 cold lines,
+       whose reads the L2 keeps. The L2 then keeps one SnpToInvalid of the
+       hart's M lines queued behind the four outstanding, so that a new one
+       is presented in the cycle a slot frees, until all 40 are answered,
+       and it presents the 8 fills from 12 to 68 cycles into the stream.
+       The reads are kept back because the L1 sends no miss while the
+       stream keeps its coherence port busy. Two
+       harts run in TSO and two in RVWMO, swapped between rounds. Every
+       hart must have four snoops open in at least 40 cycles. The L2 model
+       defers new snoops while a response has waited 40 cycles and fails a
+       response not accepted within 80 cycles and an answer above 40.
+       Reports the largest response wait and the largest answer.
+     - HB-17
+     - pass on seeds 1, 2 and 3, about 2,400 cycles each. On the RTL
+       before the hold-off no response waited and the largest answer was 27
+       cycles. On the merged hold-off and write priority RTL the largest
+       response wait was 65 cycles (limit 80), the L2 deferred a snoop in
+       480 cycles, and the largest answer was 27 cycles
+   * - ``reset_rsp_in_flight``, ``_seed2``, ``_seed3``
+     - One LSU, twelve resets of 1 to 4 cycles. A third of the resets come
+       while the L2 streams SnpToInvalid of 16 owned lines and presents the
+       fills of eight misses, once a response beat has been held off for 1
+       to 4 cycles (or, where no hold-off comes, once a first beat is
+       presented after the stream). A third come in
+       the cycle after the first beat of one of four fills was accepted.
+       The rest come while twelve fills, held in the L2 and then released
+       together, go back to back, after 0 to 19 of their beats. The L2 model
+       must present no response during the reset and owe nothing after it,
+       and a beat owed before a reset must never be accepted after it. From
+       the first cycle after each reset a load misses on a fresh line, and
+       the lines whose fills were cut are loaded again. Each of them must be
+       read from the L2 again, and the reference model checks every value.
+     - HB-18
+     - pass on seeds 1, 2 and 3, about 4,500 cycles each. On the RTL before
+       the hold-off no beat was ever held off, so those four resets came
+       after a first beat; 70, 66 and 62 beats were dropped. On the merged
+       hold-off and write priority RTL four resets of each seed came with a
+       beat held off, and 74, 70 and 66 beats were dropped
 
 Litmus tests
 ------------
