@@ -6,7 +6,6 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
   localparam int unsigned RSP_WAIT_LIMIT = 80;
 
   int unsigned answers_over_30;
-  int unsigned late_rounds;
 
   function new(sfl_tb_ports port_list, int unsigned lq_size, int unsigned sq_size, string test_name,
                int unsigned test_seed);
