@@ -718,18 +718,20 @@ lands. The status column is updated whenever the test suite runs.
      - Specification changed. From the cycle before a snoop's budget is
        spent until its line read has ended, no store buffer entry that has
        not written a word starts, in any set. A write under way that began
-       earlier ends by *c* + 7 and delays the line read no further.
+       earlier ends by *c* + 5 and delays the line read no further.
      - ``snoop_next_entry_way`` (seeds 1 to 3, both modes, one way
        enabled: a reserved line snooped behind two or three other snoops,
        an entry of partial words of it started 8 to 0 cycles before the
        budget end, prefetch fills into the way, and an owned entry of
-       another set next in order); ``snoop_fill_storm_mh``; proof
-       ``snoop_bound_unbounded`` with entries of every set as free inputs
+       another set next in order); ``snoop_fill_storm_mh``; proofs
+       ``snoop_seq_bound_bmc`` and ``write_bound_bmc``
      - ``snoop_next_entry_way`` passes on seeds 1 to 3 on the RTL before
        the change and on the merged hold-off and write priority RTL,
        largest answer 31 cycles. The ports do not show whether a forced
-       lookup was sent back. ``snoop_fill_storm_mh`` and the proof were not
-       run for this row
+       lookup was sent back. ``snoop_fill_storm_mh`` passes on seeds 1 to
+       5, largest answer 33 cycles. ``snoop_seq_bound_bmc`` holds through
+       step 44 and ``write_bound_bmc`` through step 20, both from reset,
+       and neither is decided unbounded
    * - HB-15
      - Review of the response hold-off. Same snoop A and entry E1, with A's
        last lookup that a hold may send back in cycle 23 and the forced
@@ -747,12 +749,13 @@ lands. The status column is updated whenever the test suite runs.
        next cycle with no empty cycle. *E* is at most *c* + 5 again, and the
        worst case is 37.
      - ``snoop_fill_storm_mh`` (24 beats ending in cycle *c* into the
-       entry's way, first word in *c* - 2); proof
-       ``write_under_way_end``; ``a_snoop_bound`` in every test;
+       entry's way, first word in *c* - 2); proof ``write_bound_bmc``;
+       ``a_write_under_way_ends`` and ``a_snoop_bound`` in every test;
        ``snoop_next_entry_way`` (two fills into the entry's way 3 and 1
        cycles before the budget end)
-     - ``snoop_next_entry_way`` passes (see HB-14). ``snoop_fill_storm_mh``
-       and the proof were not run for this row
+     - ``snoop_next_entry_way`` passes (see HB-14), and so does
+       ``snoop_fill_storm_mh`` on seeds 1 to 5. ``write_bound_bmc`` holds
+       through step 20 from reset and is not decided unbounded
    * - HB-16
      - Review of the response hold-off. Snoop A is sent back by holds from
        cycle 0 on, and snoop B is presented in A's cycle 16, so A's budget is
@@ -771,7 +774,7 @@ lands. The status column is updated whenever the test suite runs.
      - ``snoop_late_accept_fill`` (seeds 1 to 3, both modes: A held by a
        reservation, B presented in A's cycle 16, 17 or 17 plus the seed,
        a fill's first beat one cycle before, with or after B); proof
-       ``snoop_bound_unbounded``
+       ``snoop_seq_bound_bmc``
      - ``snoop_late_accept_fill`` passes on seeds 1 to 3 on the RTL before
        the change and on the merged hold-off and write priority RTL, with
        B and the beat in their planned cycles in every round, largest
