@@ -745,6 +745,24 @@ and of the self-checks on the behavioral LSU.
        820 snoops. The test does not count how often a forced lookup met
        an open entry, and it was not run on the tree before the store
        buffer stop
+   * - ``snoop_share_stack``, ``_seed2``, ``_seed3``
+     - One LSU, RVWMO and then TSO, or the other way round by seed. Each
+       round owns four fresh lines in M. An LR reserves one of them, and its
+       SC waits for its store data. Right after the LR's result the L2
+       snoops the reserved line and then the three other lines, so that
+       three other snoops are held when the reserved line's budget runs out.
+       The SC's data is released 0 to 15 cycles into the reserved line's
+       answer time. Every snoop must be answered within the bound. From the
+       answer times on the channels the test works out the cycle in which
+       the reserved line's budget was spent, and an SC whose data came in
+       or after that cycle must fail, because the coherence port takes no
+       atomics request from the cycle before until the forced lookup has
+       taken the line. Reports the largest answer.
+     -
+     - passes on seeds 1, 2 and 3 (32 rounds and 128 snoops each): the
+       budget was spent in cycle 5 in every round, every SC failed, 22 SCs
+       per seed came after the spent budget, and the largest answer was 21
+       cycles (the reserved line 16). Row M036 survives it (see Mutants)
    * - ``snoop_upgrade_amo``, ``_seed2``, ``_seed3``
      - One LSU, in TSO and then RVWMO, or the other way round by seed. Each
        round reads a fresh line in E and lets a SnpToShared leave it in S.
@@ -3263,6 +3281,21 @@ load on the same macro can make it wait. Only the timing changes, and the
 wait ends when the loads leave the macro. ``amo_load_pressure`` keeps loads
 on that macro across the op's perform, so the write waits past the 12-cycle
 line lock and ``a_lock_bound`` fires.
+
+M036 drops the port share from the hold budget, so every budget runs for 24
+cycles whatever the number of other snoops held. It survives
+``snoop_share_stack`` on seeds 1 to 3. The row was applied by hand to a copy
+of the tree, and ``make mutants`` was not run for it. On the mutant the
+reserved line is held until cycle 23 and answered after 31 cycles, against
+16 on the product. The SC still fails in every round, and the other three
+snoops are answered after 11 to 23 cycles. A reserved line held to the end
+of its budget does not reach the bound by itself (the worst case is 38
+cycles). Exceeding it needs three or four snoops that are held at the same
+time until their budgets end, on lines in E or M. No such case was built,
+because one L1 has only one reservation or line lock and one store buffer
+entry that is partly written, and its after-fill holds end 12 cycles after
+their fills. The row keeps ``snoop_bound_stack`` as its test and is not
+killed.
 
 
 Known issues and limits

@@ -50,6 +50,8 @@ LSU_TESTS += amo_snoop_lock
 # and an entry of partial words that starts around the end of the budget
 LSU_TESTS += snoop_sc_after_refusal snoop_three_sb_lines snoop_forced_set_eviction
 LSU_TESTS += snoop_late_partial_entry
+# An SC on a reserved line whose snoop has its budget cut by three other held snoops
+LSU_TESTS += snoop_share_stack
 TESTS += $(LSU_TESTS) $(LSU4_TESTS) $(LSU_MIN_TESTS)
 $(foreach t,$(LSU_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(LSU4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
@@ -338,7 +340,7 @@ TOP_xl_accessed_on_fault := sfl_tb_top
 ARGS_xl_accessed_on_fault := +TEST=xl_accessed_on_fault
 
 # The forced snoop lookups on two more seeds each
-$(foreach t,snoop_sc_after_refusal snoop_three_sb_lines snoop_forced_set_eviction snoop_late_partial_entry,$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
+$(foreach t,snoop_sc_after_refusal snoop_three_sb_lines snoop_forced_set_eviction snoop_late_partial_entry snoop_share_stack,$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
 
 # SnpToInvalid of an S line while an AMO or LR at the SQ head waits for its
 # Upgrade, and a reset with snoops held, each on seeds 1 to 3. The Sv39 random

@@ -138,7 +138,7 @@ class sfl_tb_tests;
         extension.run_snoop();
       end
       "snoop_sc_after_refusal", "snoop_three_sb_lines", "snoop_forced_set_eviction",
-      "snoop_late_partial_entry": begin
+      "snoop_late_partial_entry", "snoop_share_stack": begin
         sfl_tb_hold_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_holds();

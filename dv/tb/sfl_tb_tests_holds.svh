@@ -18,6 +18,7 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
       "snoop_three_sb_lines": three_sb_lines();
       "snoop_forced_set_eviction": forced_set_eviction();
       "snoop_late_partial_entry": late_partial_entry();
+      "snoop_share_stack": share_stack();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -470,6 +471,142 @@ class sfl_tb_hold_tests extends sfl_tb_snoop_tests;
     end
     foreach (largest_by[k]) sfl_tb_log::info($sformatf("late partial entry: %s: largest answer %0d", k, largest_by[k]));
     report("entry of partial words started around the end of the budget");
+    finish_run();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Reserved-line snoop whose budget is cut by three other held snoops
+  // -------------------------------------------------------------------------
+
+  // Work out the cycle of the answer time in which the snoop presented in cycle start spends its
+  // budget, from the answers of the other snoops. A snoop counts as held from the cycle after its acceptance to the
+  // cycle before its last transfer is taken, which leaves out the uncertain edge and can only
+  // delay the result.
+  function int unsigned spent_cycle(longint unsigned start, logic [41:0] line, int unsigned first);
+    for (int unsigned c = 0; c < 23; c++) begin
+      int unsigned held = 0;
+      longint unsigned now = start + c;
+      for (int i = first; i < env.l2.waits.size(); i++) begin
+        sfl_tb_snoop_wait_t item = env.l2.waits[i];
+        longint unsigned taken = item.presented + item.wait_cycles + item.held_off;
+        if (item.hart != 0 || item.line == line) continue;
+        if (item.presented + 1 <= now && now < taken) held++;
+      end
+      if (c + 6 * held >= 23) return c;
+    end
+    return 23;
+  endfunction
+
+  task share_stack();
+    int unsigned outcomes[string];
+    int unsigned judged = 0;
+    int unsigned wrong = 0;
+    new_env();
+    quiet_core(0);
+    env.cores[0].knobs.commit_idle_pct = 0;
+    env.l2.knobs.snp_rsp_stall_pct = 0;
+    start();
+    cfg_init();
+    for (int pass = 0; pass < 2; pass++) begin
+      mem_model_e model = (pass + int'(seed)) % 2 == 0 ? MODEL_TSO : MODEL_RVWMO;
+      apply_model(0, model);
+      for (int delay = 0; delay < 16; delay++) begin
+        logic [41:0] line = fresh_line();
+        logic [41:0] lines[$];
+        logic [41:0] others[$];
+        logic [63:0] va = {16'h0, line, 3'(delay + int'(seed)), 3'b000};
+        l2_snp_op_e op = (delay + pass + int'(seed)) % 2 == 0 ? SNP_TO_INVALID : SNP_TO_SHARED;
+        sfl_tb_list_stimulus list = new();
+        sfl_tb_op lr;
+        sfl_tb_op sc;
+        sfl_tb_op sc_done;
+        int unsigned first = env.l2.waits.size();
+        int unsigned sent = 0;
+        int unsigned spent;
+        int unsigned largest;
+        longint unsigned begin_cycle;
+        longint unsigned inject_cycle = 0;
+        longint unsigned presented = 0;
+        string label;
+        string result;
+        rounds++;
+
+        // Own the reserved line and three more in M
+        repeat (3) others.push_back(fresh_line());
+        lines = others;
+        lines.push_back(line);
+        warm_lines(0, lines, 1);
+
+        // Reserve the line and hold the SC data
+        lr = add_lr(list, va, SIZE_D);
+        sc = list.add(MOP_SC, va, SIZE_D, sfl_tb_random::word(), 0, hold);
+        start_list(0, list);
+        begin_cycle = sfl_tb_log::cycle;
+
+        // Snoop the reserved line, then the three others right behind it
+        while (presented == 0) begin
+          tick();
+          if (env.stopped) return;
+          if (sfl_tb_log::cycle - begin_cycle > 2000) begin
+            sfl_tb_log::error($sformatf("share stack: the LR of line %h or its snoop did not start", line));
+            env.watchdog("the LR or its snoop did not start");
+            return;
+          end
+          if (!lr.done) continue;
+          if (inject_cycle == 0) begin
+            if (!env.l2.inject(0, line, op, "reserved line")) continue;
+            inject_cycle = sfl_tb_log::cycle;
+            foreach (others[i])
+              if (env.l2.inject(0, others[i], i % 2 == 0 ? SNP_TO_SHARED : SNP_TO_INVALID, "held beside it")) sent++;
+          end
+          foreach (env.l2.ports[0].snoop_queue[i])
+            if (env.l2.ports[0].snoop_queue[i].snoop.addr == line) presented = env.l2.ports[0].snoop_queue[i].presented;
+          foreach (env.l2.ports[0].snoop_open[id])
+            if (env.l2.ports[0].snoop_open[id].snoop.addr == line) presented = env.l2.ports[0].snoop_open[id].presented;
+        end
+        if (sent != 3) sfl_tb_log::error($sformatf("share stack: only %0d of the other three snoops were sent", sent));
+
+        // Let the SC data come a given number of cycles into the snoop's answer time
+        release_data(0, sc, presented + longint'(delay));
+        label = $sformatf("%s, %s, SC data in cycle %0d of the answer time", model.name(), op.name(), delay);
+        settle(first, line, inject_cycle, label);
+        foreach (others[i]) if (!env.stopped) settle(first, others[i], inject_cycle, label);
+        if (env.stopped) return;
+
+        // Once the budget is spent the port takes no atomics request until the forced lookup has
+        // taken the line, which ends the reservation, so an SC whose data came in or after the
+        // cycle in which the budget was spent must fail
+        largest = check_round(first, inject_cycle, label);
+        spent = spent_cycle(presented, line, first);
+        sc_done = retired_op(0, sc);
+        result = sc_done == null ? "SC missing" : sc_done.seen == 0 ? "SC success" : "SC failure";
+        outcomes[$sformatf("data in cycle %0d, %s", delay, result)]++;
+        if (sc_done == null) sfl_tb_log::error($sformatf("share stack: %s: the SC did not retire", label));
+        if (sc_done != null && delay >= int'(spent)) begin
+          judged++;
+          if (sc_done.seen == 0) begin
+            wrong++;
+            sfl_tb_log::error($sformatf("share stack: %s: the SC succeeded, but the budget was spent in cycle %0d with the others held, so the forced lookup had ended the reservation",
+                                        label, spent));
+          end
+        end
+        begin
+          string timing = "";
+          for (int i = first; i < env.l2.waits.size(); i++)
+            if (env.l2.waits[i].presented >= inject_cycle)
+              timing = {timing, $sformatf(" %0s%0d+%0d", env.l2.waits[i].line == line ? "R@" : "",
+                                          int'(env.l2.waits[i].presented) - int'(presented), env.l2.waits[i].wait_cycles)};
+          sfl_tb_log::info($sformatf("share stack: %s: budget spent in cycle %0d, %s in cycle %0d, largest answer %0d, snoops%s",
+                                     label, spent, result, sc_done == null ? -1 : int'(sc_done.done_cycle) - int'(presented),
+                                     largest, timing));
+        end
+        quiet();
+      end
+    end
+    foreach (outcomes[o]) sfl_tb_log::info($sformatf("share stack: %s in %0d rounds", o, outcomes[o]));
+    if (judged == 0) sfl_tb_log::error("share stack: no SC came after the budget was spent, so nothing was judged");
+    sfl_tb_log::info($sformatf("share stack: %0d SCs after the spent budget judged, %0d succeeded", judged, wrong));
+    report("reserved line beside three held snoops");
     finish_run();
   endtask
 endclass
