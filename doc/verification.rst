@@ -803,7 +803,7 @@ and of the self-checks on the behavioral LSU.
      - passes on seeds 1, 2 and 3 (32 rounds and 128 snoops each): the
        budget was spent in cycle 5 in every round, every SC failed, 22 SCs
        per seed came after the spent budget, and the largest answer was 21
-       cycles (the reserved line 16). Row M036 survives it (see Mutants)
+       cycles (the reserved line 16). Row M036 passes it (see Mutants)
    * - ``snoop_upgrade_amo``, ``_seed2``, ``_seed3``
      - One LSU, in TSO and then RVWMO, or the other way round by seed. Each
        round reads a fresh line in E and lets a SnpToShared leave it in S.
@@ -3743,20 +3743,20 @@ on that macro across the op's perform, so the write waits past the 12-cycle
 line lock and ``a_lock_bound`` fires.
 
 M036 drops the port share from the hold budget, so every budget runs for 24
-cycles whatever the number of other snoops held. It survives
-``snoop_share_stack`` on seeds 1 to 3. The row was applied by hand to a copy
-of the tree, and ``make mutants`` was not run for it. On the mutant the
-reserved line is held until cycle 23 and answered after 31 cycles, against
-16 on the product. The SC still fails in every round, and the other three
-snoops are answered after 11 to 23 cycles. A reserved line held to the end
-of its budget does not reach the bound by itself (the worst case is 38
-cycles). Exceeding it needs three or four snoops that are held at the same
-time until their budgets end, on lines in E or M. No such case was built,
-because one L1 has only one reservation or line lock and one store buffer
-entry that is partly written, and its after-fill holds end 12 cycles after
-their fills. The row keeps ``snoop_bound_stack`` as its test and is not
-killed.
+cycles whatever the number of other snoops held. No top-level test shows it.
+``snoop_share_stack`` on seeds 1 to 3 passes on it: the reserved line is held
+until cycle 23 and answered after 31 cycles, against 16 on the product, but
+the bound is not reached, because one L1 has only one reservation or line
+lock and one partly written store buffer entry, and its after-fill holds end
+12 cycles after their fills. Exceeding the bound needs three or four snoops
+held at the same time until their budgets end. ``formal_sva_snoop_seq``
+drives the sequencer with holds on every snoop as free inputs and checks each
+slot's spent budget against the budget rule, and it stops at cycle 145 of
+seed 1 on the mutant (``a_slot_matches``), so that bench is the row's test.
 
+M039 and M040 take away the stop of new store buffer entries and the
+passage of a write under way through lookups of its set. M040 is caught by
+``formal_sva_write``, whose write under way then outlasts its duration.
 
 Known issues and limits
 -----------------------
