@@ -589,10 +589,12 @@ module sfl_dcache
   `SFL_ASSERT(a_write_under_way_ends, sb_open_q.valid |-> (32'(open_age_q) <= OpenCycles))
 `endif
 
-  // Check that only the open entry writes in a lookup of its set, and that no
-  // drain word meets the loss of its line
+  // Check that only the open entry writes in a lookup of its set or while a
+  // snoop stops new entries, and that no drain word meets the loss of its
+  // line
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_loss_checks
     `SFL_ASSERT(a_no_accept_in_lookup, drain_in_lookup[bank] && drain_accept_o[bank] |-> drain_under_way[bank])
+    `SFL_ASSERT(a_no_start_in_stop, snoop_stop_any && drain_accept_o[bank] |-> drain_under_way[bank])
     `SFL_ASSERT(a_under_way_on_open_line, drain_under_way[bank] && drain_i.word[bank].valid
                                           |-> (drain_i.word[bank].line == sb_open_q.line))
     `SFL_ASSERT(a_no_accept_of_lost_line,
