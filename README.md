@@ -224,19 +224,22 @@ dv/formal/known_failing.txt):
 Not built or not run:
 - Timing at full size was measured on tree 065b464, which meets both
   corners. This release then changed the snoop unit (a new snoop placed
-  behind the budgets it spends, and the registered stop of new store buffer
-  entries in a snoop's set), the cache's drain accept (that stop, compared
-  by set) and the cache's merge stage (the partial words of an offer merged
-  together). A full-size run of the final RTL was started and had not
-  finished when these results were written. The changed units were
-  synthesized alone on the final RTL. `sfl_mshr` at 4
-  MSHRs meets timing (+55.1 ps at WC, against -27.5 ps before, `make synth
-  SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`). `sfl_dcache` at 4 ways gives
-  -281.8 ps at WC (-259.3 ps before), with its 5 failing endpoints all on
-  paths from the `e3_i` port to output ports, which the unit run times
-  against the port budgets on both ends and which met timing at full size
-  on tree 065b464. Its paths between flops have +256.3 ps or more (`make
-  synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`).
+  behind the budgets it spends, the registered stop of new store buffer
+  entries, the response hold-off), the cache's drain accept (the stop in
+  every set and the write under way priority) and the cache's merge stage.
+  The full-size run of the final RTL has not been made. The changed units
+  were synthesized alone. `sfl_mshr` at 4 MSHRs (tree cd2baa1, the RTL of
+  this release) meets both corners with +28.3 ps at WC and +561.5 ps at BC
+  (52,824 cells), +1,209 ps between flops at WC, and `l2_rsp_ready_o` comes
+  straight from a flop (`make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`).
+  `sfl_dcache` at 4 ways (tree ab6d9ae, whose RTL differs from this
+  release's by one assertion) gives -221.9 ps at WC and +437.0 ps at BC
+  (60,094 cells). Its 5 failing endpoints are all on paths from the `e3_i`
+  port to the output ports `amo_wr_ready_o` and `drain_accept_o`, which the
+  unit run times against the port budgets on both ends and which met
+  timing at full size on tree 065b464. Its paths that end at flops have
+  +266.7 ps or more at WC (`make synth SYNTH_TOP=sfl_dcache
+  SYNTH_BUILD=ways4`).
 - The worst-case snoop answer of the specification (cycle 37 when a store
   buffer entry sends the forced lookup back, 38 when an AMO or SC does) is
   worked out by hand from the RTL's timing. It is checked in every test by
