@@ -232,7 +232,7 @@ Not built or not run:
   this release) meets both corners with +28.3 ps at WC and +561.5 ps at BC
   (52,824 cells), +1,209 ps between flops at WC, and `l2_rsp_ready_o` comes
   straight from a flop (`make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`).
-  `sfl_dcache` at 4 ways (tree ab6d9ae, whose RTL differs from this
+  `sfl_dcache` at 4 ways (tree 154f2d1, whose RTL differs from this
   release's by one assertion) gives -221.9 ps at WC and +437.0 ps at BC
   (60,094 cells). Its 5 failing endpoints are all on paths from the `e3_i`
   port to the output ports `amo_wr_ready_o` and `drain_accept_o`, which the
