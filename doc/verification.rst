@@ -3044,10 +3044,10 @@ task for each harness shows that the assumptions leave its corner case
 reachable, and fails when a cover statement is not reached. ``abc pdr``
 proves a property for every reachable state, so its proofs have no depth. A
 proof that ends in a counterexample is FAIL and is listed, with its reason,
-in ``dv/formal/known_failing.txt``, which lists ``write_bound_prove`` today.
-A proof whose unbounded form is undecided is listed there too, with the
-depth that was decided, and ``make formal`` marks it with a warning when it
-passes (``snoop_seq_bound_bmc``). An error, an
+in ``dv/formal/known_failing.txt``, which lists none today. A property whose
+unbounded proof is undecided runs as a bounded task with its depth
+(``snoop_seq_bound_bmc``, ``write_bound_bmc``), and the README's known issues
+give the miss. An error, an
 unknown status or the wall-clock limit fails ``make formal`` whether or not
 the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), 1,800
 seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
@@ -3212,15 +3212,15 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
        *c* + 2 + 6 (*n* + *a*) >= 23.
      - ``abc pdr``
      - unbounded
-     - proved, 5 s of processor time on RTL with the hold-off; this RTL
-       has none, so the task passes trivially (3 s)
+     - proved, 5 s of processor time on the RTL with the hold-off, 23 s on
+       a loaded machine
    * - ``snoop_seq_bound_bmc``
      - the same, four snoops
      - The answer bound of ``snoop_seq_alone``.
      - ``smtbmc bitwuzla``
      - 45 steps
-     - no counterexample, 131 s of processor time; the unbounded proof
-       is undecided (listed)
+     - no counterexample, 131 s of processor time (614 s on a loaded
+       machine); the unbounded proof is undecided
    * - ``snoop_seq_cover``
      - the same, four snoops
      - A forced lookup is sent back, and a snoop is answered in cycle 30 or
@@ -3228,7 +3228,7 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
      - ``smtbmc boolector``
      - 36 steps
      - reached in steps 8 and 33, 145 s of processor time
-   * - ``write_bound_prove``
+   * - ``write_bound_bmc``
      - ``sfl_dcache`` at 4 ways, two lines of set 0, the data macros cut
        out; loads, fill beats, lookups, ownership checks, atomics lookups
        and one snoop at a time are free inputs within their limits
@@ -3239,9 +3239,12 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
        came before the hold-off. A forced lookup of one snoop is sent back at
        most once. ``writing_o`` names the line of every store buffer entry
        that has written some of its words.
-     - ``smtbmc bitwuzla``, k-induction
-     - unbounded (induction length 20)
-     - counterexample at step 14, 79 s of processor time (listed)
+     - ``smtbmc bitwuzla``
+     - 20 steps
+     - no counterexample, 312 s on a loaded machine; the unbounded proof is
+       undecided (k-induction of length 20 failed its induction step, and
+       abc pdr ran 11 minutes without a result). On the RTL before the
+       write priority it ended in a counterexample at step 14
    * - ``write_bound_cover``
      - the same
      - A write under way lasts 3 cycles after its first word, a forced
@@ -3504,26 +3507,20 @@ sequencer:
 
 A write under way runs from an entry's first word until its last word, or
 the merge write of its last partial words, is written. The harness starts
-in reset and may be reset again in any cycle. ``write_bound_prove`` uses
-k-induction of length 20, and a run with abc pdr on an earlier version of the
-harness had no result after 15 minutes. On this RTL the proof ends in a counterexample and
-is listed in ``dv/formal/known_failing.txt``. In the counterexample (79 s of
-processor time in a bounded run of the same harness) a store buffer entry of
-line 0 in way 0 writes words 2 and 7 in step 9, while loads on banks 0 and 1
-of way 0 refuse words 0 and 1 in steps 9 and 10 and word 5 in step 12. A
-lookup of set 0 then refuses words 5 and 6 in steps 13 and 14, when the write
-should be over (5 cycles after its first word, with no fill beat in way 0).
-An earlier version of the harness found the same with loads alone.
-The write priority of the interface specification removes these
-refusals, so the proof is to be run again on that RTL.
-``formal_sva_write`` in ``make test`` runs the harness for 100,000 cycles and
-fails in the same way (cycle 580, seed 1), so it is listed in
-``dv/known_failing.txt``. A run of the same seed with the two length
-assertions turned into cover statements passed: it started 1,898 entries,
-sent 6 forced lookups back and then served the same snoops, met 221 cycles
-of writes under way in a hold-off, and its longest write under way lasted 6
-cycles after the first word. ``a_forced_back_once`` and
-``a_writing_reported`` held throughout.
+in reset and may be reset again in any cycle. ``write_bound_bmc`` checks
+the harness through step 20, because k-induction of length 20 failed its
+induction step and abc pdr ran 11 minutes without a result. On the RTL
+before the write priority the same harness ended in a counterexample (79 s
+of processor time). There a store buffer entry of line 0 in way 0 writes
+words 2 and 7 in step 9, while loads on banks 0 and 1 of way 0 refuse words
+0 and 1 in steps 9 and 10 and word 5 in step 12. A lookup of set 0 then
+refuses words 5 and 6 in steps 13 and 14, when the write should be over (5
+cycles after its first word, with no fill beat in way 0). The write priority
+of the interface specification removes these refusals. ``formal_sva_write``
+in ``make test`` runs the harness for 100,000 cycles and passes on this
+RTL, with the longest write under way 4 cycles after its first word and 9
+forced lookups sent back and then served. ``a_forced_back_once`` and
+``a_writing_reported`` hold throughout.
 
 Mutants
 -------
