@@ -1075,17 +1075,14 @@ above ended r0=0 r1=1 in 9 runs, r0=1 r1=0 in 8 and r0=1 r1=1 in 58.
 Outcomes
 ~~~~~~~~
 
-The table sums the shards of ``make litmus`` that had finished when these
-results were written (tree e6e9ff3, 42 of the 120 shards, all passed). MP,
-SB and LB had run seeds 1 to 4, so 1,000 iterations per form and mode, and
-IRIW, 2+2W and CoRR seeds 1 to 3, so 750. The full 2,500 iterations per
-form and mode were not reached. Seed 1 of the twelve tests took 782 s of
-processor time, so the whole target needs about 7,800 s, or about 33
-minutes on four free cores. On the loaded machine the 42 shards took 53
-minutes with four at a time. The forbidden column counts the relaxed
-outcome in a form that the mode forbids.
+The table sums the 120 shards of a complete ``make litmus`` run (seeds 1 to
+10 of every test, 2,500 iterations per form and mode, all passed) on tree
+6de135d, whose RTL is that of tree 6ecc112, before the response hold-off and
+the write priority. The run took about 100 minutes on four cores of the
+loaded machine. The forbidden column counts the relaxed outcome in a form
+that the mode forbids.
 
-.. list-table:: Litmus outcomes of a part run of ``make litmus``
+.. list-table:: Litmus outcomes of ``make litmus``
    :header-rows: 1
    :widths: 18 8 8 7 8 9 42
 
@@ -1099,265 +1096,265 @@ outcome in a form that the mode forbids.
    * - ``litmus_mp``
      - plain
      - RVWMO
-     - 1,000
-     - 156
+     - 2,500
+     - 426
      - 0
-     - flag=0 data=0: 393; flag=0 data=1: 236; flag=1 data=0: 156; flag=1 data=1: 215
+     - flag=0 data=0: 944; flag=0 data=1: 580; flag=1 data=0: 426; flag=1 data=1: 550
    * - ``litmus_mp``
      - fence
      - RVWMO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - flag=0 data=0: 351; flag=0 data=1: 578; flag=1 data=1: 71
+     - flag=0 data=0: 936; flag=0 data=1: 1427; flag=1 data=1: 137
    * - ``litmus_mp``
      - plain
      - TSO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - flag=0 data=0: 383; flag=0 data=1: 393; flag=1 data=1: 224
+     - flag=0 data=0: 959; flag=0 data=1: 979; flag=1 data=1: 562
    * - ``litmus_mp``
      - fence
      - TSO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - flag=0 data=0: 465; flag=0 data=1: 489; flag=1 data=1: 46
+     - flag=0 data=0: 1107; flag=0 data=1: 1274; flag=1 data=1: 119
    * - ``litmus_mp_atomic``
      - atomic
      - RVWMO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - flag=0 data=0: 112; flag=0 data=1: 718; flag=1 data=1: 170
+     - flag=0 data=0: 263; flag=0 data=1: 1783; flag=1 data=1: 454
    * - ``litmus_mp_atomic``
      - atomic
      - TSO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - flag=0 data=0: 248; flag=0 data=1: 688; flag=1 data=1: 64
+     - flag=0 data=0: 636; flag=0 data=1: 1717; flag=1 data=1: 147
    * - ``litmus_sb``
      - plain
      - RVWMO
-     - 1,000
-     - 569
+     - 2,500
+     - 1,436
      - 0
-     - r0=0 r1=0: 569; r0=0 r1=1: 171; r0=1 r1=0: 199; r0=1 r1=1: 61
+     - r0=0 r1=0: 1436; r0=0 r1=1: 450; r0=1 r1=0: 463; r0=1 r1=1: 151
    * - ``litmus_sb``
      - fence
      - RVWMO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 92; r0=1 r1=0: 113; r0=1 r1=1: 795
+     - r0=0 r1=1: 266; r0=1 r1=0: 277; r0=1 r1=1: 1957
    * - ``litmus_sb``
      - plain
      - TSO
-     - 1,000
-     - 545
+     - 2,500
+     - 1,422
      - 0
-     - r0=0 r1=0: 545; r0=0 r1=1: 225; r0=1 r1=0: 175; r0=1 r1=1: 55
+     - r0=0 r1=0: 1422; r0=0 r1=1: 500; r0=1 r1=0: 430; r0=1 r1=1: 148
    * - ``litmus_sb``
      - fence
      - TSO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 123; r0=1 r1=0: 103; r0=1 r1=1: 774
+     - r0=0 r1=1: 291; r0=1 r1=0: 278; r0=1 r1=1: 1931
    * - ``litmus_sb_atomic``
      - atomic
      - RVWMO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 88; r0=1 r1=0: 107; r0=1 r1=1: 805
+     - r0=0 r1=1: 238; r0=1 r1=0: 246; r0=1 r1=1: 2016
    * - ``litmus_sb_atomic``
      - atomic
      - TSO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 104; r0=1 r1=0: 88; r0=1 r1=1: 808
+     - r0=0 r1=1: 250; r0=1 r1=0: 259; r0=1 r1=1: 1991
    * - ``litmus_lb``
      - plain
      - RVWMO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 802; r0=0 r1=1: 91; r0=1 r1=0: 107
+     - r0=0 r1=0: 2011; r0=0 r1=1: 255; r0=1 r1=0: 234
    * - ``litmus_lb``
      - fence
      - RVWMO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 994; r0=0 r1=1: 4; r0=1 r1=0: 2
+     - r0=0 r1=0: 2486; r0=0 r1=1: 10; r0=1 r1=0: 4
    * - ``litmus_lb``
      - plain
      - TSO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 863; r0=0 r1=1: 76; r0=1 r1=0: 61
+     - r0=0 r1=0: 2163; r0=0 r1=1: 179; r0=1 r1=0: 158
    * - ``litmus_lb``
      - fence
      - TSO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 995; r0=0 r1=1: 3; r0=1 r1=0: 2
+     - r0=0 r1=0: 2479; r0=0 r1=1: 12; r0=1 r1=0: 9
    * - ``litmus_lb_atomic``
      - atomic
      - RVWMO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 796; r0=0 r1=1: 94; r0=1 r1=0: 110
+     - r0=0 r1=0: 1975; r0=0 r1=1: 274; r0=1 r1=0: 251
    * - ``litmus_lb_atomic``
      - atomic
      - TSO
-     - 1,000
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 830; r0=0 r1=1: 69; r0=1 r1=0: 101
+     - r0=0 r1=0: 2041; r0=0 r1=1: 186; r0=1 r1=0: 273
    * - ``litmus_iriw``
      - plain
      - RVWMO
-     - 750
-     - 17
+     - 2,500
+     - 42
      - 0
-     - x,y=00 y,x=00: 134; x,y=00 y,x=01: 58; x,y=00 y,x=10: 41; x,y=00 y,x=11: 65; x,y=01 y,x=00: 60; x,y=01 y,x=01: 23; x,y=01 y,x=10: 31; x,y=01 y,x=11: 46; x,y=10 y,x=00: 34; x,y=10 y,x=01: 36; x,y=10 y,x=10: 17; x,y=10 y,x=11: 40; x,y=11 y,x=00: 48; x,y=11 y,x=01: 32; x,y=11 y,x=10: 42; x,y=11 y,x=11: 43
+     - x,y=00 y,x=00: 426; x,y=00 y,x=01: 188; x,y=00 y,x=10: 127; x,y=00 y,x=11: 242; x,y=01 y,x=00: 195; x,y=01 y,x=01: 74; x,y=01 y,x=10: 116; x,y=01 y,x=11: 144; x,y=10 y,x=00: 106; x,y=10 y,x=01: 130; x,y=10 y,x=10: 42; x,y=10 y,x=11: 110; x,y=11 y,x=00: 200; x,y=11 y,x=01: 132; x,y=11 y,x=10: 113; x,y=11 y,x=11: 155
    * - ``litmus_iriw``
      - fence
      - RVWMO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x,y=00 y,x=00: 32; x,y=00 y,x=01: 74; x,y=00 y,x=11: 51; x,y=01 y,x=00: 82; x,y=01 y,x=01: 97; x,y=01 y,x=11: 124; x,y=11 y,x=00: 56; x,y=11 y,x=01: 124; x,y=11 y,x=11: 110
+     - x,y=00 y,x=00: 121; x,y=00 y,x=01: 257; x,y=00 y,x=11: 171; x,y=01 y,x=00: 262; x,y=01 y,x=01: 375; x,y=01 y,x=11: 379; x,y=11 y,x=00: 175; x,y=11 y,x=01: 402; x,y=11 y,x=11: 356; x,y=01 y,x=10: 2
    * - ``litmus_iriw``
      - plain
      - TSO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x,y=00 y,x=00: 104; x,y=00 y,x=01: 65; x,y=00 y,x=11: 96; x,y=01 y,x=00: 65; x,y=01 y,x=01: 29; x,y=01 y,x=10: 6; x,y=01 y,x=11: 83; x,y=10 y,x=01: 3; x,y=10 y,x=11: 1; x,y=11 y,x=00: 100; x,y=11 y,x=01: 77; x,y=11 y,x=10: 4; x,y=11 y,x=11: 116; x,y=00 y,x=10: 1
+     - x,y=00 y,x=00: 346; x,y=00 y,x=01: 216; x,y=00 y,x=11: 284; x,y=01 y,x=00: 206; x,y=01 y,x=01: 109; x,y=01 y,x=10: 20; x,y=01 y,x=11: 308; x,y=10 y,x=01: 22; x,y=10 y,x=11: 13; x,y=11 y,x=00: 305; x,y=11 y,x=01: 286; x,y=11 y,x=10: 9; x,y=11 y,x=11: 375; x,y=00 y,x=10: 1
    * - ``litmus_iriw``
      - fence
      - TSO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x,y=00 y,x=00: 36; x,y=00 y,x=01: 63; x,y=00 y,x=11: 59; x,y=01 y,x=00: 59; x,y=01 y,x=01: 112; x,y=01 y,x=11: 134; x,y=11 y,x=00: 48; x,y=11 y,x=01: 142; x,y=11 y,x=11: 96; x,y=01 y,x=10: 1
+     - x,y=00 y,x=00: 115; x,y=00 y,x=01: 240; x,y=00 y,x=11: 173; x,y=01 y,x=00: 228; x,y=01 y,x=01: 385; x,y=01 y,x=11: 405; x,y=11 y,x=00: 159; x,y=11 y,x=01: 430; x,y=11 y,x=11: 360; x,y=01 y,x=10: 2; x,y=10 y,x=11: 3
    * - ``litmus_iriw_atomic``
      - atomic
      - RVWMO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x,y=00 y,x=01: 5; x,y=00 y,x=11: 24; x,y=01 y,x=00: 6; x,y=01 y,x=01: 59; x,y=01 y,x=11: 149; x,y=11 y,x=00: 19; x,y=11 y,x=01: 150; x,y=11 y,x=11: 338
+     - x,y=00 y,x=01: 28; x,y=00 y,x=11: 78; x,y=01 y,x=00: 19; x,y=01 y,x=01: 193; x,y=01 y,x=11: 499; x,y=11 y,x=00: 80; x,y=11 y,x=01: 482; x,y=11 y,x=11: 1121
    * - ``litmus_iriw_atomic``
      - atomic
      - TSO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x,y=00 y,x=01: 12; x,y=00 y,x=11: 24; x,y=01 y,x=00: 4; x,y=01 y,x=01: 73; x,y=01 y,x=11: 131; x,y=11 y,x=00: 17; x,y=11 y,x=01: 140; x,y=11 y,x=11: 349
+     - x,y=00 y,x=01: 29; x,y=00 y,x=11: 81; x,y=01 y,x=00: 22; x,y=01 y,x=01: 213; x,y=01 y,x=11: 468; x,y=11 y,x=00: 71; x,y=11 y,x=01: 482; x,y=11 y,x=11: 1134
    * - ``litmus_2p2w``
      - plain
      - RVWMO
-     - 750
-     - 89
+     - 2,500
+     - 299
      - 0
-     - x=1 y=1: 89; x=1 y=2: 227; x=2 y=1: 221; x=2 y=2: 213
+     - x=1 y=1: 299; x=1 y=2: 724; x=2 y=1: 762; x=2 y=2: 715
    * - ``litmus_2p2w``
      - fence
      - RVWMO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x=1 y=2: 150; x=2 y=1: 233; x=2 y=2: 367
+     - x=1 y=2: 571; x=2 y=1: 686; x=2 y=2: 1243
    * - ``litmus_2p2w``
      - plain
      - TSO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x=1 y=2: 225; x=2 y=1: 258; x=2 y=2: 267
+     - x=1 y=2: 794; x=2 y=1: 803; x=2 y=2: 903
    * - ``litmus_2p2w``
      - fence
      - TSO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x=1 y=2: 247; x=2 y=1: 185; x=2 y=2: 318
+     - x=1 y=2: 730; x=2 y=1: 587; x=2 y=2: 1183
    * - ``litmus_2p2w_atomic``
      - atomic
      - RVWMO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x=1 y=2: 67; x=2 y=1: 53; x=2 y=2: 630
+     - x=1 y=2: 205; x=2 y=1: 213; x=2 y=2: 2082
    * - ``litmus_2p2w_atomic``
      - atomic
      - TSO
-     - 750
+     - 2,500
      - 0
      - 0
-     - x=1 y=2: 90; x=2 y=1: 124; x=2 y=2: 536
+     - x=1 y=2: 321; x=2 y=1: 344; x=2 y=2: 1835
    * - ``litmus_corr``
      - plain
      - RVWMO
-     - 750
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 401; r0=0 r1=1: 1; r0=1 r1=1: 348
+     - r0=0 r1=0: 1384; r0=0 r1=1: 3; r0=1 r1=1: 1113
    * - ``litmus_corr``
      - fence
      - RVWMO
-     - 750
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 324; r0=0 r1=1: 6; r0=1 r1=1: 420
+     - r0=0 r1=0: 1086; r0=0 r1=1: 17; r0=1 r1=1: 1397
    * - ``litmus_corr``
      - plain
      - TSO
-     - 750
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 422; r0=1 r1=1: 327; r0=0 r1=1: 1
+     - r0=0 r1=0: 1418; r0=1 r1=1: 1080; r0=0 r1=1: 2
    * - ``litmus_corr``
      - fence
      - TSO
-     - 750
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 334; r0=0 r1=1: 6; r0=1 r1=1: 410
+     - r0=0 r1=0: 1067; r0=0 r1=1: 18; r0=1 r1=1: 1415
    * - ``litmus_corr_atomic``
      - atomic
      - RVWMO
-     - 750
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 428; r0=0 r1=1: 1; r0=1 r1=1: 321
+     - r0=0 r1=0: 1462; r0=0 r1=1: 4; r0=1 r1=1: 1034
    * - ``litmus_corr_atomic``
      - atomic
      - TSO
-     - 750
+     - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 440; r0=0 r1=1: 3; r0=1 r1=1: 307
+     - r0=0 r1=0: 1504; r0=0 r1=1: 5; r0=1 r1=1: 991
 
 No forbidden outcome was seen, and every round passed the axiom check of
 its mode. MP never relaxed under TSO, in any form, nor in the fenced and
-atomic forms under RVWMO. Plain MP under RVWMO relaxed in 156 of 1,000
+atomic forms under RVWMO. Plain MP under RVWMO relaxed in 426 of 2,500
 runs. RVWMO allows that outcome without a fence, and the test counts it as
 allowed, so the requirement that MP never relax is read as MP with fences
 or AMOs in either mode and every MP form under TSO. Plain SB relaxed in both
-modes (569 and 545 of 1,000), which both modes allow, and never with a
+modes (1,436 and 1,422 of 2,500), which both modes allow, and never with a
 fence or AMOs. Plain IRIW and 2+2W relaxed only under RVWMO, which allows
-them (17 of 750 and 89 of 750). LB never relaxed, although RVWMO allows it
+them (42 and 299 of 2,500). LB never relaxed, although RVWMO allows it
 in the plain form, and CoRR never relaxed.
 
 Program replay
