@@ -1078,7 +1078,7 @@ Outcomes
 The table sums the 120 shards of a complete ``make litmus`` run (seeds 1 to
 10 of every test, 2,500 iterations per form and mode, all passed) on tree
 6de135d, whose RTL is that of tree 6ecc112, before the response hold-off and
-the write priority. The run took about 100 minutes on four cores of the
+the write priority. The shards took 84 minutes, four at a time, on the
 loaded machine. The forbidden column counts the relaxed outcome in a form
 that the mode forbids.
 
