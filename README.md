@@ -183,7 +183,7 @@ converter reads (doc/programs.rst).
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 98.9% after exclusions; 2 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | not rerun as a whole since the snoop proofs were replaced. Before that, 31 of 31 tasks passed. The new tasks, run one by one: snoop sequencer slot match (k-induction) and the bound of one snoop (abc pdr) proved, the bound of four snoops checked through step 44 only, and the write under way proof ends in a counterexample (doc/verification.rst, Formal proofs) | `make formal` |
+| formal proofs | all proved | 34 of 34 tasks pass (tree 9c42d8e): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and its response hold-off rule; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps), the sequencer's answer bound with four snoops (45 steps) and the data cache's writes under way (20 steps); cover checks | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | +41.6 ps / +964.9 ps, no failing endpoint of 87,770, 925,095 cells (tree 065b464, before this release's snoop and merge stage changes); earlier: -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +374 / +16.2 ps and +811 / +20.4 ps; `sfl_agu` +298 / +13.0 ps and +703 / +9.6 ps (tree 4c48892, before the snoop hold budget) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_sq` at 12 entries: router DRC violations, setup / hold slack | none, no negative slack | not finished. First layout stopped in detailed routing with 2,264 violations after its third iteration, +10.4 / +18.8 ps at WC estimated after global routing (tree 6ecc112). Second layout, with more of M2 and M3 held back in global routing: 10,439 and 1,572 violations after its first two iterations (15,265 and 3,074 in the first), +9.2 / +21.5 ps estimated, still routing (tree d145031) | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
