@@ -934,21 +934,29 @@ Layout results
      - 34 min
      - RTL of ``065b464``
    * - ``sfl_amo``, default
-     - 6,706
-     - 7,613, all routed
+     - 6,717
+     - 7,623, all routed
      - 0
-     - +374 ps / +811 ps
-     - +16.2 ps / +20.4 ps
-     - 24 min
-     - ``4c48892``
+     - +479.6 ps / +834.7 ps
+     - +15.7 ps / +19.7 ps
+     - 10 min
+     - ``d145031``
    * - ``sfl_agu``, default
      - 6,812
      - 7,754, all routed
      - 0
-     - +298 ps / +703 ps
+     - +298.3 ps / +703.1 ps
      - +13.0 ps / +9.6 ps
-     - 86 min
-     - ``4c48892``
+     - 9 min
+     - ``d145031``
+   * - ``sfl_sq``, ``sq12``
+     - 42,223
+     - 42,861, all routed
+     - 0
+     - +54.4 ps / +594.1 ps
+     - +22.0 ps / +20.6 ps
+     - 67 min
+     - ``d145031``
    * - ``sfl_mdp``, default, not finished
      - 27,827 in synthesis
      - detailed routing stopped
@@ -965,24 +973,15 @@ Layout results
      - +18.8 ps at WC (estimate), BC not timed
      - stopped after 96 min
      - ``6ecc112``
-   * - ``sfl_sq``, ``sq12``, second layout, not finished
-     - 43,967
-     - 42,861 in global routing, detailed routing under way
-     - 10,439 after the first iteration, 1,572 after the second
-     - +9.2 ps at WC after global routing (estimate), BC not timed
-     - +21.5 ps at WC (estimate), BC not timed
-     - 49 min to the end of the second iteration
-     - ``d145031``
-
-Each of the first three runs passes ``scripts/pnr_check.sh``. The other
+Each of the first four runs passes ``scripts/pnr_check.sh``. The other
 rows are runs that did not reach the check, with the figures they had
 when they stopped. Their slacks come from the flow's estimate after global
 routing at WC and are not signoff figures. The ``sfl_cfg`` run
 took 34 minutes because its detailed routing shared the machine with other
-jobs (7 minutes on tree ``4c48892``). The tree ``4c48892`` has the RTL of
-the other two units before the snoop hold budget, so the
-``sfl_amo`` layout is of the atomics unit without its LR line lock and
-forced snoop terms. The first attempt at ``sfl_agu`` stopped in CTS at the
+jobs (7 minutes on tree ``4c48892``). The RTL of ``sfl_amo``, ``sfl_agu``
+and ``sfl_sq`` in tree ``d145031`` is that of this release. Earlier layouts
+of ``sfl_amo`` and ``sfl_agu`` on tree ``4c48892``, before the snoop hold
+budget, also passed. The first attempt at ``sfl_agu`` stopped in CTS at the
 hold repair's buffer limit (see above). An earlier ``sfl_cfg`` run, with the
 ports timed from the clock source (tree ``600281b``), also passed.
 
@@ -1045,9 +1044,10 @@ left 10,439 violations (15,265 in the first layout), 7,591 of them on M2
 (11,895) and 1,274 on M3 (2,462), while M4 rose from 380 to 917. The
 second iteration took 14 minutes and left 1,572 violations (3,074 in the
 first layout), 1,056 of them on M2, fewer than the first layout had after
-its third. Most of those left on M2 are still end-of-line keep-out
-violations. The run was still in detailed routing when these results were
-written.
+its third. Most of those left on M2 were end-of-line keep-out
+violations. Detailed routing ended with none, 53 minutes after it started
+on three cores of the loaded machine, and the layout passed every check of
+``scripts/pnr_check.sh`` (see the table above).
 
 Gate-level checks
 -----------------
