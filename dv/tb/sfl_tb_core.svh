@@ -229,6 +229,7 @@ class sfl_tb_core;
   logic [47:0] reservation_addr;
   longint unsigned reservation_cycle;
   string reservation_why;
+  bit apply_pending;
   logic [41:0] snoop_line[int];
   logic [63:0] reservation_value;
   int unsigned reservation_bytes;
@@ -1041,6 +1042,15 @@ class sfl_tb_core;
 
   // Watch the L2 port for the events that end a reservation
   function void observe_l2();
+    // A way flush may take the reserved line once the window is over, and the line's WriteBack or
+    // Evict can then reach the L2 port after the failed SC's result
+    if (vif.cfg_apply_req === 1'b1) apply_pending = 1;
+    if (apply_pending && reservation == RES_VALID && sfl_tb_log::cycle >= reservation_cycle + RESERVATION_WINDOW) begin
+      reservation = RES_EITHER;
+      reservation_why = $sformatf(", way flush possible after the window in cycle %0d", sfl_tb_log::cycle);
+    end
+    if (vif.cfg_apply_ack === 1'b1) apply_pending = 0;
+
     // The reserved line is held in E or M, so either snoop takes it
     if (vif.l2_snp_valid === 1'b1 && vif.l2_snp_ready === 1'b1) begin
       snoop_line[int'(vif.l2_snp.id)] = vif.l2_snp.addr;

@@ -57,10 +57,13 @@ class sfl_tb_mdp_tests extends sfl_tb_cfg_tests;
       sfl_tb_op load;
       add_pair(list, addr, at + k * spacing, 30, store, load);
       loads.push_back(load);
+      // Keep filler loads and stores on separate lines, so that only the pairs can replay
       if (filler)
         for (int f = 0; f < 6; f++) begin
-          logic [63:0] other = {16'h0, 42'h2f8_0000 + 42'($urandom_range(15)), 3'($urandom()), 3'b000};
-          if (f % 3 == 2) void'(list.store(other, SIZE_D));
+          bit filler_store = f % 3 == 2;
+          logic [63:0] other = {16'h0, 42'h2f8_0000 + 42'(filler_store ? 8 + $urandom_range(7) : $urandom_range(7)),
+                                3'($urandom()), 3'b000};
+          if (filler_store) void'(list.store(other, SIZE_D));
           else void'(list.load(other, SIZE_D));
         end
     end
