@@ -1463,7 +1463,7 @@ reservation, but the reservation stays valid until one of the events below
 clears it. An SC that performs late therefore succeeds when no such event has
 come, and fails when a snoop has taken the line in the meantime. A line that
 a way flush or a victim eviction takes is gone from that lookup on, and its
-WriteBack or Evict can reach the L2 port only after the result of the SC
+WriteBack or Evict can reach the L2 port after the result of the SC
 that failed because of it.
 
 A way flush never holds up an AMO, LR or SC. An SC that was accepted on the
