@@ -586,11 +586,7 @@ module sfl_dcache
     end
   end
 
-  // The bound holds only for a store buffer that presents refused words again
-  // in the next cycle, so the unit benches with free drain offers leave it out
-`ifndef SFL_FREE_DRAIN_OFFERS
   `SFL_ASSERT(a_write_under_way_ends, sb_open_q.valid |-> (32'(open_age_q) <= OpenCycles))
-`endif
 `endif
 
   // Check that only the open entry writes in a lookup of its set or while a

@@ -1,5 +1,3 @@
-// The cache harness offers drain words at random instead of presenting refused words again
-+define+SFL_FREE_DRAIN_OFFERS
 +incdir+../common
 -F ../../../rtl/common/common.f
 -F ../../../rtl/common/macros/macros_sim.f
