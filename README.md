@@ -222,9 +222,10 @@ dv/formal/known_failing.txt):
 - formal_sva and formal_sva_sb_loss_at_accept fail since the write under
   way passes through lookups of its set. Their cache ownership harness
   offers drain words at random and drives the store buffer busy line
-  without regard to a partly written entry, and a_write_under_way_ends and
-  a_drain_not_coherence_line fire in it. The top-level tests run both
-  assertions with the real store buffer and pass. Whether the harness or
+  without regard to a partly written entry, and a_write_under_way_ends,
+  a_open_line_kept and a_drain_not_coherence_line fire in it. The
+  top-level tests run these assertions with the real store buffer and
+  pass. Whether the harness or
   the RTL is at fault was not traced, so a drain word written into a line
   that a lookup takes is an open question for the cache ownership rule.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
