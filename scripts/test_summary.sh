@@ -36,6 +36,7 @@ done < "$known_file"
 # Report every test
 passed=0
 failed=0
+known_failed=0
 printf '%-32s %-12s %s\n' "test" "result" "detail"
 for name in "$@"; do
   if [ -f "$result_dir/$name.result" ]; then
@@ -54,6 +55,7 @@ for name in "$@"; do
     if [ -n "${known[$name]+set}" ]; then
       detail="known failing: ${known[$name]}"
       result="$result(known)"
+      known_failed=$((known_failed + 1))
     else
       status=1
     fi
@@ -61,5 +63,7 @@ for name in "$@"; do
   printf '%-32s %-12s %s\n' "$name" "$result" "$detail"
 done
 
-echo "$passed passed, $failed failed"
+# Count the listed failures apart, because they do not fail the run
+[ "$known_failed" -eq 0 ] || echo "$known_failed known failing, listed in $known_file"
+echo "$passed passed, $((failed - known_failed)) failed"
 exit "$status"
