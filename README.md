@@ -168,11 +168,11 @@ converter reads (doc/programs.rst).
 | load-to-use, forwarded from the SQ | 5 cycles | 4 cycles | `make test` (lsu_forward) |
 | 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 95.3% / 95.4% | `make test` (lsu_throughput) |
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
-| throughput with every line in way 0, sequential / random | none, stress case | 88.6% / 81.6% | `make test` (lsu_throughput_way0) |
+| throughput with every line in way 0, sequential / random | none, stress case | 78.7% / 80.5% (88.6% / 81.6% before the write under way priority) | `make test` (lsu_throughput_way0) |
 | largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 38 cycles (snoop_stack_random_mh, mh_atomics and lrsc_progress_mh; 29 in mh_random, 28 in mh_random seed 5) | `make test` |
 | largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 37 / 36 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
 | largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,921 to 2,093 snoops each | `make test` (snoop_stack_random_mh) |
-| SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 6 of 166 (3.6%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
+| SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 8 of 168 (4.8%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
 | largest snoop response in the hold budget review cases: SC lookup swept past a reservation refusal / three store buffer lines held / forced lookup beside an eviction in its set, three seeds each | 40 cycles | 38 / 26 / 19 cycles | `make test` (snoop_sc_after_refusal, snoop_three_sb_lines, snoop_forced_set_eviction) |
 | largest snoop response with a store buffer entry of five to eight partial words started around the end of the snoop's budget, both modes, three seeds | 40 cycles | 21 cycles on every seed, over 820 snoops each | `make test` (snoop_late_partial_entry) |
 | largest snoop response during a way flush | 40 cycles | 25 cycles | `make test` (cfg_flush_snoop_all) |
@@ -181,15 +181,15 @@ converter reads (doc/programs.rst).
 | largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 80 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 18 / 25 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
-| replays of one random program, predictor on / off | none set | 129 / 191 | `make test` (mdp_replay_count) |
-| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 98.9% after exclusions; 2 points listed as misses with their reasons | `make coverage` |
+| replays of one random program, predictor on / off | none set | 153 / 224 | `make test` (mdp_replay_count) |
+| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree acbcff8); 2 points listed as misses with their reasons | `make coverage` |
 | formal proofs | all proved | 34 of 34 tasks pass (tree 9c42d8e): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and its response hold-off rule; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps), the sequencer's answer bound with four snoops (45 steps) and the data cache's writes under way (20 steps); cover checks | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | +41.6 ps / +964.9 ps, no failing endpoint of 87,770, 925,095 cells (tree 065b464, before this release's snoop and merge stage changes); earlier: -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +479.6 / +15.7 ps and +834.7 / +19.7 ps; `sfl_agu` +298.3 / +13.0 ps and +703.1 / +9.6 ps (tree d145031, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations) | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
-| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 5,960 s (99 minutes) on two cores (`taskset -c 4,5`) and 11,656 s of processor time, every stage passed (tree 6c43859); not run on eight cores | `.ci/run` |
+| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,155 s (19 minutes) on eight cores shared with a layout on three of them, 5,395 s of processor time (tree acbcff8, every stage passed but make test, whose two failures are now listed); 5,960 s on two cores (tree 6c43859, before this release) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 3 to 179 s each on a loaded machine (tree b61bc03); the two pipeline runs keep one snoop outstanding and let the L1 hold off the response channel while a snoop waits (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 6de135d, whose RTL is that of 6ecc112, before the response hold-off and the write priority; doc/verification.rst) | `make litmus` |
 
@@ -197,9 +197,9 @@ The way-0 stress case places every line in way 0 of an empty cache, so the
 loads and the drain share 4 of the 32 data macros. It has no target, because
 the throughput target applies to traffic spread over the warm cache, and the
 test reports both figures without a pass line. Its random loss is mostly two
-loads that need the same macro. Its sequential loss comes from the drain,
-which after a refused word presents only the refused words and leaves a cycle
-empty after a second refusal.
+loads that need the same macro. Its sequential loss comes from the drain. A
+store buffer entry that has begun writing takes its macros ahead of loads,
+so in one way it now sends more loads back to replay than before.
 
 ## Known issues
 
