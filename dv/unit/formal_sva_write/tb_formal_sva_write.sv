@@ -7,22 +7,12 @@ module tb_formal_sva_write;
   localparam int unsigned WatchdogCycles = Cycles + 1000;
   localparam int unsigned PhaseCycles = 500;
 
-  logic        clk;
-  logic        rst_n;
-  int unsigned cycle = 0;
   int unsigned failures = 0;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "sfl_unit_clock.svh"
 
-  // Count cycles and stop a hung run
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= WatchdogCycles) begin
-      $display("WATCHDOG: no end after %0d cycles", cycle);
-      $fatal(1, "watchdog expired");
-    end
-  end
+  // Count the cycles that the reports name
+  always @(posedge clk) cycle <= cycle + 1;
 
   // Bias of the current phase, in percent
   int unsigned load_rate;
@@ -188,7 +178,6 @@ module tb_formal_sva_write;
   `include "sfl_unit_check_seen.svh"
 
   initial begin
-    int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) begin
       $display("seed %0d", seed);
       void'($urandom(seed));
