@@ -163,14 +163,15 @@ $(foreach t,$(CFG_IDEAL),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal))
 $(foreach t,$(CFG_IDEAL4),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal4))
 $(foreach t,$(CFG_IDEAL) $(CFG_IDEAL4),$(eval TOP_tb_ideal_$(t) := sfl_tb_top)$(eval ARGS_tb_ideal_$(t) := +TEST=$(t)))
 
-# Random traffic at the store buffer and DTLB sizes of the layout builds
-# (rtl/builds/sb4.f and dtlb16.f), which CI does not test. They join the run
-# with SLOW=1.
-LAYOUT_SIZE_TESTS := lsu_sb4_random lsu_dtlb16_random
+# Random traffic at the store buffer, DTLB and LQ sizes of the layout builds
+# (rtl/builds/sb4.f, dtlb16.f and lq8.f), which CI does not test. They join
+# the run with SLOW=1.
+LAYOUT_SIZE_TESTS := lsu_sb4_random lsu_dtlb16_random lsu_lq8_random
 SLOW_TESTS += $(LAYOUT_SIZE_TESTS)
 $(foreach t,$(LAYOUT_SIZE_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=lsu_random))
 VFLAGS_lsu_sb4_random := +define+SFL_SB_DEPTH=4
 VFLAGS_lsu_dtlb16_random := +define+SFL_DTLB_ENTRIES=16
+VFLAGS_lsu_lq8_random := -GLQ_DEPTH=8
 
 # Multi-hart tests join the run with SLOW=1
 ifeq ($(SLOW),1)

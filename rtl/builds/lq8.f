@@ -1,0 +1,2 @@
+-F ../sfl_lsu.f
+-GLQ_DEPTH=8
