@@ -820,8 +820,8 @@ Unit sizes
 
 The sizes below come from unit runs of
 ``make synth SYNTH_TOP=<unit> SYNTH_BUILD=<build>`` on the RTL of this
-release. The LQ, SQ, MSHRs and cache are taken at the smallest sizes that
-the builds in ``rtl/builds`` support.
+release. The SQ, MSHRs and cache are taken at the smallest sizes that the
+builds in ``rtl/builds`` support.
 
 The store buffer and the DTLB are still too large at their only supported
 sizes, so two build lists shrink them for layout alone. ``sb4.f`` sets
@@ -841,6 +841,22 @@ window follow the depth (a quarter of the entries below full, and a quarter
 of the entries), so at 4 entries the drain turns urgent at 3 entries and
 only the oldest entry asks again for a lost line. The ``sb4`` cell count
 above was taken before that change.
+
+The LQ is also too large at 16 entries, its smallest supported depth, so
+``lq8.f`` sets ``LQ_DEPTH=8`` for layout alone. The depth is a parameter of
+the top, so the list sets it the way ``lq16.f`` does, and the RTL needed no
+change. The pointers wrap at the last index, so the depth need not be a
+power of two, and the age matrix, the replay pick and the CAMs are sized
+by the depth. LQ_LIMIT resets to the depth and accepts 1 to the depth, and
+the AGU clamps dispatch to the depth. The ``lq8`` run was made on tree ``6a49085``. It has 35,337 cells
+against 65,705 at 16 entries, and +455.2 ps of setup slack at WC and
++765.1 ps at BC. The worst path at both corners runs from the
+``sq_order_block_i`` port to the ``info_o`` port, which the unit run times
+against the port budgets on both ends, and the worst path between flops
+has +1,100.3 ps at WC. The random test ``lsu_lq8_random`` runs
+``lsu_random`` at 8 entries on the one-LSU bench with ``SLOW=1``, like the
+two tests above, and is not part of CI. It passes on seeds 1 to 5 on tree
+``6a49085``. Lint reads ``lq8.f`` like every other list.
 
 .. list-table:: Unit runs of ``make synth`` for layout
    :header-rows: 1
@@ -870,6 +886,11 @@ above was taken before that change.
      - 27,827
      - 3
      - +303 ps
+   * - ``sfl_lq``
+     - ``lq8``
+     - 35,337
+     - 0
+     - +455 ps
    * - ``sfl_sb``
      - ``sb4``
      - 37,370

@@ -148,10 +148,12 @@ a top-level test verilates only its own LSU library and relinks the compiled
 testbench of the main build with it. Every C++ compile goes through ccache
 when it is installed. Use `make -j N` to bound all jobs.
 The builds in rtl/builds cover LQ 16 and 64, SQ 12 and 48, MSHR 4 and 12,
-4 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4 ways). Two
-more exist for layout only: sb4 has a 4-entry store buffer and dtlb16 a
-16-entry DTLB. CI lints them, and the random tests
-lsu_sb4_random and lsu_dtlb16_random run at those sizes with `SLOW=1`.
+4 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4 ways). Three
+more exist for layout only, because these units are too large to route
+here at their supported sizes: sb4 has a 4-entry store buffer, dtlb16 a
+16-entry DTLB and lq8 an 8-entry LQ. CI lints them, and the random tests
+lsu_sb4_random, lsu_dtlb16_random and lsu_lq8_random run at those sizes
+with `SLOW=1`.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Rumur
 (Debian package rumur) for `make model`, the OpenROAD flow scripts for
@@ -266,12 +268,12 @@ Not built or not run:
   2 hours 20 minutes on three cores, with 1,760 violations left after its
   third iteration, and a layout with the new setting had just started when
   these results were written. The MSHRs, cache, LQ, DTLB and store buffer
-  are not laid out. The store buffer and the DTLB can be laid out only at
-  sizes that no supported build uses (the sb4 and dtlb16 lists, 37,370 and
-  45,381 cells in their unit runs with +769.6 and +251.1 ps of setup
-  slack). The layout writes no GDS, so only the router's DRC count is
-  checked, and one flop's clock latency stands in for every neighbouring
-  block.
+  are not laid out. The store buffer, the DTLB and the LQ can be laid out
+  only at sizes that no supported build uses (the sb4, dtlb16 and lq8
+  lists, 37,370, 45,381 and 35,337 cells in their unit runs with +769.6,
+  +251.1 and +455.2 ps of setup slack at WC). The layout writes no GDS,
+  so only the router's DRC count is checked, and one flop's clock latency
+  stands in for every neighbouring block.
 - The gate-level checks run on unit netlists only (`sfl_cfg`, `sfl_amo`
   and `sfl_agu`), because the whole LSU's netlist is too large to simulate
   here. The reset check holds the valid and request inputs idle and drives
