@@ -978,7 +978,15 @@ Layout results
      - +22.0 ps / +20.6 ps
      - 67 min
      - ``d145031``
-   * - ``sfl_mdp``, default, not finished
+   * - ``sfl_mdp``, default
+     - 28,672 and 3 macros
+     - 28,902, all routed
+     - 0
+     - +74.3 ps / +575.3 ps
+     - +16.7 ps / +17.7 ps
+     - 31 min on five cores
+     - ``bbac5c7``
+   * - ``sfl_mdp``, default, first layout, not finished
      - 27,827 in synthesis
      - detailed routing stopped
      - 1,760 after the third iteration
@@ -994,7 +1002,7 @@ Layout results
      - +18.8 ps at WC (estimate), BC not timed
      - stopped after 96 min
      - ``6ecc112``
-Each of the first four runs passes ``scripts/pnr_check.sh``. The other
+Each of the first five runs passes ``scripts/pnr_check.sh``. The other
 rows are runs that did not reach the check, with the figures they had
 when they stopped. Their slacks come from the flow's estimate after global
 routing at WC and are not signoff figures. The ``sfl_cfg`` run
@@ -1011,7 +1019,11 @@ took 20 minutes from synthesis to the end of clock tree synthesis. After
 global routing the flow's estimate gave +50.6 ps of setup slack at WC.
 Detailed routing left 10,955 violations after its first iteration and 1,952
 after its second, 90 minutes after it started, and 1,760 after its third.
-The run was stopped there after 2 hours 20 minutes on three cores.
+The run was stopped there after 2 hours 20 minutes on three cores. The
+second layout (tree ``bbac5c7``, the RTL of this release) used the large
+units' global routing setting. Detailed routing left 7,650, 1,265, 790 and 14
+violations after its first four iterations and none after the fifth, and
+the whole run took 31 minutes on five cores.
 
 The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
 PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
