@@ -542,6 +542,107 @@ module formal_cache_own
     end
   end
 
+  // Follow the store buffer entry that has begun to write and not finished,
+  // and the words of it that were refused
+  logic                         open_q;
+  logic                         open_line_q;
+  logic        [      1:0]      open_rank_q;
+  drain_word_t [BANKS-1:0]      refused_q;
+  logic                         open_d;
+  logic                         open_line_d;
+  logic        [      1:0]      open_rank_d;
+  logic        [Lines-1:0]      line_offered;
+  logic        [Lines-1:0]      line_any;
+  logic        [Lines-1:0]      line_whole;
+  logic        [Lines-1:0]      line_last;
+  logic        [Lines-1:0][1:0] line_rank;
+
+  always_comb begin
+    line_offered = '0;
+    line_any     = '0;
+    line_whole   = '1;
+    line_last    = '0;
+    line_rank    = '0;
+    for (int l = 0; l < Lines; l++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (drain_i.word[b].valid && is_line(drain_i.word[b].line, l[0])) begin
+          line_offered[l] = 1'b1;
+          line_rank[l]    = drain_i.word[b].rank;
+          if (drain_accept[b]) line_any[l] = 1'b1;
+          else line_whole[l] = 1'b0;
+          if (drain_i.word[b].last) line_last[l] = 1'b1;
+        end
+      end
+    end
+
+    open_d      = open_q && !(line_any[open_line_q] && line_whole[open_line_q] && line_last[open_line_q]);
+    open_line_d = open_line_q;
+    open_rank_d = open_rank_q;
+    for (int l = 0; l < Lines; l++) begin
+      if (line_any[l] && !(line_whole[l] && line_last[l])) begin
+        open_d      = 1'b1;
+        open_line_d = l[0];
+        open_rank_d = line_rank[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= 1'b0;
+      open_line_q <= 1'b0;
+      open_rank_q <= '0;
+      refused_q   <= '0;
+    end else begin
+      open_q      <= open_d;
+      open_line_q <= open_line_d;
+      open_rank_q <= open_rank_d;
+      for (int b = 0; b < BANKS; b++) begin
+        refused_q[b] <= (open_d && drain_i.word[b].valid && !drain_accept[b] &&
+                         is_line(drain_i.word[b].line, open_line_d)) ? drain_i.word[b] : '0;
+      end
+    end
+  end
+
+  // Keep the store buffer to its drain rules. The entry that has begun to
+  // write is the busy line, offers its words in every cycle at the lowest
+  // rank, and presents a refused word again in the next cycle. Otherwise the
+  // first entry offered is the busy line. The buffer offers nothing while an
+  // AMO, LR or SC asks for its line or holds it.
+  logic entry_ok;
+
+  always_comb begin
+    entry_ok = 1'b1;
+    if ((lock_q || (req_valid_i[COH_CLIENT_AMO] && (req_op_i[COH_CLIENT_AMO] == COH_ATOMIC))) &&
+        (open_q || (line_offered != '0))) begin
+      entry_ok = 1'b0;
+    end
+    if (open_q) begin
+      if (!(sb_busy_line_i.valid && is_line(sb_busy_line_i.line, open_line_q))) entry_ok = 1'b0;
+      if (sb_owned_q[open_line_q] && !line_offered[open_line_q]) entry_ok = 1'b0;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      logic       open_word;
+      logic [1:0] rank;
+      open_word = is_line(drain_i.word[b].line, open_line_q);
+      rank      = drain_i.word[b].rank;
+      if (drain_i.word[b].valid && open_q && (open_word ? (rank != open_rank_q) : (rank <= open_rank_q))) begin
+        entry_ok = 1'b0;
+      end
+      if (drain_i.word[b].valid && !open_q && (rank == 2'd0) &&
+          !(sb_busy_line_i.valid && (sb_busy_line_i.line == drain_i.word[b].line))) begin
+        entry_ok = 1'b0;
+      end
+      if (refused_q[b].valid && sb_owned_q[open_line_q] &&
+          !(drain_i.word[b].valid && (drain_i.word[b].line == refused_q[b].line) &&
+            (drain_i.word[b].way == refused_q[b].way) && (drain_i.word[b].word == refused_q[b].word) &&
+            (rank == refused_q[b].rank) && (drain_i.word[b].data == refused_q[b].data) &&
+            (drain_i.word[b].mask == refused_q[b].mask))) begin
+        entry_ok = 1'b0;
+      end
+    end
+  end
+
   // Hold a refused request and a refused atomic write
   coh_req_t    [COH_CLIENTS-1:0] req_q;
   logic        [COH_CLIENTS-1:0] req_valid_q;
@@ -584,7 +685,7 @@ module formal_cache_own
       (!req_valid_i[COH_CLIENT_AMO] || req_op_i[COH_CLIENT_AMO] inside {COH_ATOMIC, COH_LOOKUP, COH_EVICT}) &&
       (!req_valid_i[COH_CLIENT_AMO] || !lock_q) &&
       fill_ok &&
-      victim_ok && install_ok && drain_ok && amo_ok;
+      victim_ok && install_ok && drain_ok && entry_ok && amo_ok;
 
   // Check the state found after a take, the writes around a take, and the
   // state after a write

@@ -831,34 +831,42 @@ module tb_formal_sva;
   // ---------------------------------------------------------------------------
   localparam int unsigned CacheWays = 4;
 
-  mem_model_e                     cache_model;
-  tag_t                           cache_tag0;
-  tag_t                           cache_tag1;
-  logic         [COH_CLIENTS-1:0] cache_req_valid;
-  coh_op_e      [COH_CLIENTS-1:0] cache_req_op;
-  logic         [COH_CLIENTS-1:0] cache_req_line;
-  logic         [COH_CLIENTS-1:0] cache_req_forced;
-  logic         [            1:0] cache_victim_way;
-  drain_write_t                   cache_drain;
-  drain_word_t                    cache_amo_wr;
-  logic                           cache_lock_drop;
-  line_event_t                    cache_sb_busy;
-  line_event_t                    cache_reserve;
-  logic                           cache_fill_valid;
-  logic                           cache_fill_beat;
-  logic         [            1:0] cache_fill_way;
-  logic                           cache_install_valid;
-  logic                           cache_install_line;
-  logic         [            1:0] cache_install_way;
-  mesi_e                          cache_install_state;
-  logic                           cache_alloc_drop;
-  set_idx_t                       cache_victim_set;
-  way_mask_t                      cache_victim_exclude;
-  int unsigned                    cache_drain_writes;
-  int unsigned                    cache_amo_writes;
-  int unsigned                    cache_modified_takes;
-  int unsigned                    cache_written_lookups;
-  int unsigned                    cache_takes_after_write;
+  mem_model_e                                     cache_model;
+  tag_t                                           cache_tag0;
+  tag_t                                           cache_tag1;
+  logic         [COH_CLIENTS-1:0]                 cache_req_valid;
+  coh_op_e      [COH_CLIENTS-1:0]                 cache_req_op;
+  logic         [COH_CLIENTS-1:0]                 cache_req_line;
+  logic         [COH_CLIENTS-1:0]                 cache_req_forced;
+  logic         [            1:0]                 cache_victim_way;
+  drain_write_t                                   cache_drain;
+  drain_word_t                                    cache_amo_wr;
+  logic                                           cache_lock_drop;
+  line_event_t                                    cache_sb_busy;
+  line_event_t                                    cache_reserve;
+  logic                                           cache_fill_valid;
+  logic                                           cache_fill_beat;
+  logic         [            1:0]                 cache_fill_way;
+  logic                                           cache_install_valid;
+  logic                                           cache_install_line;
+  logic         [            1:0]                 cache_install_way;
+  mesi_e                                          cache_install_state;
+  logic                                           cache_alloc_drop;
+  set_idx_t                                       cache_victim_set;
+  way_mask_t                                      cache_victim_exclude;
+  int unsigned                                    cache_drain_writes;
+  int unsigned                                    cache_amo_writes;
+  int unsigned                                    cache_modified_takes;
+  int unsigned                                    cache_written_lookups;
+  int unsigned                                    cache_takes_after_write;
+
+  // Store buffer entry of each line: the words left to write, whether it has
+  // written any, and the rank it began with
+  logic         [            1:0][LINE_WORDS-1:0] entry_left;
+  logic         [            1:0]                 entry_begun;
+  logic         [            1:0][           1:0] entry_rank;
+  byte_mask_t   [            1:0][LINE_WORDS-1:0] entry_mask;
+  xdata_t       [            1:0][LINE_WORDS-1:0] entry_data;
 
   formal_cache_own #(
     .NUM_WAYS(CacheWays)
@@ -916,13 +924,73 @@ module tb_formal_sva;
     cache_amo_wr        = '0;
     cache_drain         = '0;
     cache_install_valid = 1'b0;
+    entry_left          = '0;
+    entry_begun         = '0;
+    entry_rank          = '0;
+  endtask
+
+  // Fill a new entry with random words and byte masks
+  task automatic new_cache_entry(int line);
+    entry_left[line]  = LINE_WORDS'($urandom_range((1 << LINE_WORDS) - 1, 1));
+    entry_begun[line] = 1'b0;
+    for (int w = 0; w < LINE_WORDS; w++) begin
+      entry_data[line][w] = {$urandom, $urandom};
+      entry_mask[line][w] = ($urandom_range(3) == 0) ? byte_mask_t'($urandom_range(254, 1)) : '1;
+    end
+  endtask
+
+  // Offer the next word of the entry in each free bank, marked last when
+  // no word of the entry is left behind them
+  task automatic offer_cache_entry(int line, logic [1:0] rank);
+    logic [LINE_WORDS-1:0] left;
+    logic [LINE_WORDS-1:0] offered;
+    left    = entry_left[line];
+    offered = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (!cache_drain.word[b].valid && (left[b] || left[b+BANKS])) begin
+        int unsigned w;
+        w = left[b] ? b : b + BANKS;
+        offered[w] = 1'b1;
+        cache_drain.word[b].valid = 1'b1;
+        cache_drain.word[b].line = u_cache.line_addr[line];
+        cache_drain.word[b].way = way_t'(u_cache.sb_way_q[line]);
+        cache_drain.word[b].word = 3'(w);
+        cache_drain.word[b].rank = rank;
+        cache_drain.word[b].data = entry_data[line][w];
+        cache_drain.word[b].mask = entry_mask[line][w];
+      end
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      if (cache_drain.word[b].valid && cache_drain.word[b].line == u_cache.line_addr[line]) begin
+        cache_drain.word[b].last = (offered == left);
+      end
+    end
+  endtask
+
+  // Take the accepted words out of their entries before the clock edge
+  task automatic note_cache_accepts();
+    if (!rst_n) return;
+    for (int b = 0; b < BANKS; b++) begin
+      if (cache_drain.word[b].valid && u_cache.drain_accept[b]) begin
+        int line;
+        line = u_cache.is_line(cache_drain.word[b].line, 1'b1) ? 1 : 0;
+        entry_left[line][cache_drain.word[b].word] = 1'b0;
+        if (!entry_begun[line]) entry_rank[line] = cache_drain.word[b].rank;
+        entry_begun[line] = 1'b1;
+      end
+    end
   endtask
 
   // Drive the coherence clients, the MSHR installs and the two writers
   // within the harness's contracts
   task automatic drive_cache();
-    logic victim_line;
-    logic found;
+    logic       victim_line;
+    logic       found;
+    int         open_line;
+    logic       atomic_held;
+    logic       store_pause;
+    int         first;
+    logic [1:0] rank;
 
     // Keep a refused request, or draw a new one
     for (int c = 0; c < COH_CLIENTS; c++) begin
@@ -949,6 +1017,15 @@ module tb_formal_sva;
     end
     cache_req_valid[COH_CLIENT_FLUSH] = 1'b0;
     if (u_cache.lock_q) cache_req_valid[COH_CLIENT_AMO] = 1'b0;
+
+    // Start an AMO, LR or SC only with the store buffer empty, and keep the
+    // buffer empty while the op holds its line
+    if (!(u_cache.req_valid_q[COH_CLIENT_AMO] && !u_cache.req_ready_q[COH_CLIENT_AMO]) &&
+        cache_req_op[COH_CLIENT_AMO] == COH_ATOMIC && entry_left != '0) begin
+      cache_req_valid[COH_CLIENT_AMO] = 1'b0;
+    end
+    atomic_held = u_cache.lock_q ||
+        (cache_req_valid[COH_CLIENT_AMO] && cache_req_op[COH_CLIENT_AMO] == COH_ATOMIC);
 
     // Allocate a line that is in no way into a way no MSHR holds
     if (!(u_cache.req_valid_q[COH_CLIENT_VICTIM] && !u_cache.req_ready_q[COH_CLIENT_VICTIM])) begin
@@ -1006,24 +1083,33 @@ module tb_formal_sva;
     end
     cache_alloc_drop     = ($urandom_range(31) == 0);
 
-    // Offer drain words of the lines the store buffer owns
+    // Offer the entries of the lines the store buffer owns. An entry that
+    // has begun to write offers the rest of its words in every cycle, alone
+    // and at its first rank, as the store buffer does with refused words.
     cache_drain          = '0;
     cache_drain.in_order = (cache_model == MODEL_TSO);
     cache_drain.urgent   = ($urandom_range(3) == 0);
+    open_line            = -1;
     for (int l = 0; l < 2; l++) begin
-      if (u_cache.sb_owned_q[l] && $urandom_range(1) == 0) begin
-        for (int b = 0; b < BANKS; b++) begin
-          if (!cache_drain.word[b].valid && $urandom_range(1) == 0) begin
-            cache_drain.word[b].valid = 1'b1;
-            cache_drain.word[b].line = l == 0 ? u_cache.line_addr[0] : u_cache.line_addr[1];
-            cache_drain.word[b].way = way_t'(u_cache.sb_way_q[l]);
-            cache_drain.word[b].word = {1'($urandom), 2'(b)};
-            cache_drain.word[b].rank = 2'(l);
-            cache_drain.word[b].last = ($urandom_range(1) == 0);
-            cache_drain.word[b].data = {$urandom, $urandom};
-            cache_drain.word[b].mask = ($urandom_range(3) == 0) ?
-                byte_mask_t'($urandom_range(254, 1)) : '1;
-          end
+      if (entry_begun[l] && entry_left[l] != '0) open_line = l;
+    end
+    if (open_line >= 0) begin
+      if (u_cache.sb_owned_q[open_line]) offer_cache_entry(open_line, entry_rank[open_line]);
+    end else if (!atomic_held) begin
+      // Start no new entry in one window of three, so that the buffer
+      // empties and atomic ops can go
+      store_pause = ((cycle / 200) % 3 == 0);
+      first       = $urandom_range(1);
+      rank        = '0;
+      for (int k = 0; k < 2; k++) begin
+        int l;
+        l = k ^ first;
+        if (u_cache.sb_owned_q[l] && $urandom_range(
+                1
+            ) == 0 && !(store_pause && entry_left[l] == '0)) begin
+          if (entry_left[l] == '0) new_cache_entry(l);
+          offer_cache_entry(l, rank);
+          rank++;
         end
       end
     end
@@ -1043,11 +1129,24 @@ module tb_formal_sva;
         cache_amo_wr.mask  = '1;
       end
     end
-    cache_lock_drop     = !cache_amo_wr.valid && ($urandom_range(15) == 0);
+    cache_lock_drop = !cache_amo_wr.valid && ($urandom_range(15) == 0);
 
-    // Name busy and reserved lines now and then, and write fill beats
-    cache_sb_busy.valid = ($urandom_range(3) == 0);
-    cache_sb_busy.line  = $urandom_range(1) == 0 ? u_cache.line_addr[0] : u_cache.line_addr[1];
+    // Name the entry that has begun to write as the busy line, or else the
+    // first entry offered
+    cache_sb_busy   = '0;
+    if (open_line >= 0) begin
+      cache_sb_busy.valid = 1'b1;
+      cache_sb_busy.line  = u_cache.line_addr[open_line];
+    end else begin
+      for (int b = BANKS - 1; b >= 0; b--) begin
+        if (cache_drain.word[b].valid && cache_drain.word[b].rank == 2'd0) begin
+          cache_sb_busy.valid = 1'b1;
+          cache_sb_busy.line  = cache_drain.word[b].line;
+        end
+      end
+    end
+
+    // Name reserved lines now and then, and write fill beats
     cache_reserve.valid = ($urandom_range(7) == 0);
     cache_reserve.line  = $urandom_range(1) == 0 ? u_cache.line_addr[0] : u_cache.line_addr[1];
     cache_fill_valid    = 1'b0;
@@ -1183,6 +1282,7 @@ module tb_formal_sva;
       // Sample the acknowledge before the edge
       #6;
       ack_seen = u_cfg.apply_ack;
+      note_cache_accepts();
       @(posedge clk);
       #1;
       if (i % 5000 == 0) begin
