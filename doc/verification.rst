@@ -3036,15 +3036,25 @@ SC write, drain and atomic words written into the data cache, a modified
 line taken by a snoop, a lookup of a written line, and a line taken right
 after a write).
 
-``formal_sva`` and ``formal_sva_sb_loss_at_accept`` fail on this RTL and are
-listed in ``dv/known_failing.txt``. The cache ownership harness offers drain
-words at random and drives the store buffer busy line without regard to a
-partly written entry, while a write under way now writes through lookups of
-its set on the strength of that busy line. ``a_write_under_way_ends`` fires
-at cycle 845 of seed 1, and with it left out ``a_open_line_kept`` and
-``a_drain_not_coherence_line`` fire. Whether the harness or the RTL is at
-fault was not traced. Every top-level test runs these assertions with the
-real store buffer and passes.
+``formal_sva`` and ``formal_sva_sb_loss_at_accept`` failed once the write
+under way took priority, and the cause was their cache ownership harness,
+not the cache. It offered drain words at random, so a partly written entry
+could go for cycles without its remaining words (``a_write_under_way_ends``
+at time 845 of seed 1, cycle 84 of the bench), and it drove the store
+buffer busy line at random, so it did not name that entry. A forced snoop
+then took the line of the write under way in the cycle in which the cache
+accepted a word of it (``a_open_line_kept``, ``a_drain_not_coherence_line``
+and the harness's ``a_no_write_at_take``, first at time 1075 of seed 1 with
+``+sb_loss_after_accept``). The interface specification forbids both: the
+busy line names an entry that has written some of its words and not all,
+and the store buffer presents a refused word again in the next cycle. The
+harness also wrote atomic words while the store buffer held entries, which
+the specification rules out because an AMO, LR or SC performs only with the
+buffer empty. The harness now follows each store buffer entry to its last
+word, and both tests pass. With the forced snoop's hold on a started entry
+removed from ``sfl_dcache_coh`` by hand (and put back), both tests fail
+with ``a_open_line_kept`` and ``a_no_write_at_take``, so the harness still
+finds a lookup that takes the line of a write under way.
 
 Every clocked harness starts in reset and may be reset again at any step. A cover
 task for each harness shows that the assumptions leave its corner case
@@ -3372,20 +3382,27 @@ The harnesses leave these cases out:
   snoop, and the cache asserts the rule (``a_install_not_coherence_line``).
   The store buffer presents drain words, one entry per rank and a non-empty
   mask, only for a line that its last ownership check found in E or M, in
-  that way, until ``line_lost`` names the line. The atomics unit writes only
+  that way, until ``line_lost`` names the line. The entry that has begun to
+  write is the busy line and offers its words in every cycle at the lowest
+  rank, with every refused word presented again unchanged. Otherwise the
+  first entry offered is the busy line. The buffer offers nothing while an
+  atomic op asks for its line or holds it. The atomics unit writes only
   under the line lock of its ``COH_ATOMIC`` once the answer was E or M.
-  Requests are held until taken. The busy lines, the reservation and the
-  forced flag of snoops are free. The proof does not show that the answers
-  of loads, the victim choice or the flush engine keep ownership.
+  Requests are held until taken. The atomics unit's busy line, the
+  reservation and the forced flag of snoops are free. The proof does not
+  show that the answers of loads, the victim choice or the flush engine
+  keep ownership.
 * The data cache proof is bounded at 10 steps. Within them the cover task
   reaches the first drain word written (step 9), and a separate cover run
   reached a line in E or M taken by a lookup in step 8. An atomic write, a
   lookup of a written line and a take right after a write need more steps
   (a cover run had reached none of them by step 9), so these cases are
   checked only in ``formal_sva``. Its
-  seed-1 run wrote 1,765 drain and 230 atomic words, took 1,731 modified
-  lines, looked up 1,439 written lines and took 783 lines right after a
-  write.
+  seed-1 run wrote drain words in 1,208 cycles and 51 atomic words, took
+  1,715 modified lines, looked up 871 written lines and took 523 lines
+  right after a write (``formal_sva_sb_loss_at_accept``: 1,321, 43, 1,686,
+  876 and 531). The store buffer starts no entry in one window of 200
+  cycles out of three, so that it empties and atomic ops can go.
 
 The age-order and replay harnesses share one queue environment
 (``dv/formal/common/formal_lq_queue.sv``). It holds the head and count

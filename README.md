@@ -219,15 +219,11 @@ dv/formal/known_failing.txt):
   unbounded: k-induction of length 20 failed its induction step, and abc
   pdr ran 11 minutes without a result. formal_sva_write runs the same
   properties in simulation and passes.
-- formal_sva and formal_sva_sb_loss_at_accept fail since the write under
-  way passes through lookups of its set. Their cache ownership harness
-  offers drain words at random and drives the store buffer busy line
-  without regard to a partly written entry, and a_write_under_way_ends,
-  a_open_line_kept and a_drain_not_coherence_line fire in it. The
-  top-level tests run these assertions with the real store buffer and
-  pass. Whether the harness or
-  the RTL is at fault was not traced, so a drain word written into a line
-  that a lookup takes is an open question for the cache ownership rule.
+- formal_sva fails on seeds 4, 6 and 11, which CI does not run (it runs
+  seed 1). The FIFO harnesses' a_idle_in_reset fires at the first clock
+  edge, because the bench's reset can start low from the random initial
+  state, so its falling edge never comes and the FIFO flops are reset only
+  at that edge. The bench was not changed for it.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
@@ -281,7 +277,18 @@ Not built or not run:
   high-water level is never reached. The cache ownership proof is bounded at
   10 steps with two lines of one set, no loads and an idle flush engine; an
   atomic write, a lookup of a written line and a take right after a write
-  need about 14 steps and are checked only in formal_sva. The SQ hand-off
+  need about 14 steps and are checked only in formal_sva. formal_sva and
+  formal_sva_sb_loss_at_accept had failed since the write under way took
+  priority, because their cache ownership harness broke the store
+  buffer's drain rules, not because of the cache. It left a partly written
+  entry without its remaining words (a_write_under_way_ends), and its
+  random busy line did not name that entry, so a forced snoop took the
+  line in the cycle in which a word of it was written (a_open_line_kept,
+  a_drain_not_coherence_line and the harness's a_no_write_at_take). The
+  harness and the proof's environment now keep to those rules, and both
+  tests and cache_own_prove pass. The harness writes fewer atomic words
+  (51 in its seed-1 run), because the store buffer must be empty while an
+  atomic op holds its line. The SQ hand-off
   proof still takes about 1,100 s of processor time. The configuration
   apply proof with the way mask changing is bounded at 16 steps, which no
   flushing apply reaches. The RTL's own assertions are not part of any
