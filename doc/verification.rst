@@ -3348,8 +3348,8 @@ The harnesses leave these cases out:
   11. The cover task uses boolector, which reached every cover in 56
   seconds of processor time, against 383 seconds for bitwuzla. The harness numbers its commits with 4 bits, which is more
   than 13 steps can use. ``formal_sva`` runs the same harness at the
-  build's 16 entries, where its seed-1 run wrote watched bytes 255 times
-  and checked 37 drained runs. The harness takes no CBO, fill error or
+  build's 16 entries, where its seed-1 run wrote watched bytes 256 times
+  and checked 40 drained runs. The harness takes no CBO, fill error or
   load.
   It follows ownership through the answers that the store buffer sees at
   its ports, so it shows that the buffer writes only what the L1 reported
@@ -3400,8 +3400,8 @@ The harnesses leave these cases out:
   checked only in ``formal_sva``. Its
   seed-1 run wrote drain words in 1,208 cycles and 51 atomic words, took
   1,715 modified lines, looked up 871 written lines and took 523 lines
-  right after a write (``formal_sva_sb_loss_at_accept``: 1,321, 43, 1,686,
-  876 and 531). The store buffer starts no entry in one window of 200
+  right after a write (``formal_sva_sb_loss_at_accept``: 1,231, 57, 1,710,
+  840 and 571). The store buffer starts no entry in one window of 200
   cycles out of three, so that it empties and atomic ops can go.
 
 The age-order and replay harnesses share one queue environment

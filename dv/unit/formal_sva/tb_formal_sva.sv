@@ -1169,6 +1169,14 @@ module tb_formal_sva;
 
   initial begin
     int unsigned seed;
+
+    // Start out of reset, so that the first reset has a falling edge. A
+    // reset that starts low from the random initial state would clear the
+    // asynchronously reset flops only at the first clock edge.
+    rst_n    = 1'b1;
+    sb_rst_n = 1'b1;
+    #1;
+
     if ($value$plusargs("seed=%d", seed)) begin
       $display("seed %0d", seed);
       void'($urandom(seed));

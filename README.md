@@ -219,11 +219,6 @@ dv/formal/known_failing.txt):
   unbounded: k-induction of length 20 failed its induction step, and abc
   pdr ran 11 minutes without a result. formal_sva_write runs the same
   properties in simulation and passes.
-- formal_sva fails on seeds 4, 6 and 11, which CI does not run (it runs
-  seed 1). The FIFO harnesses' a_idle_in_reset fires at the first clock
-  edge, because the bench's reset can start low from the random initial
-  state, so its falling edge never comes and the FIFO flops are reset only
-  at that edge. The bench was not changed for it.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
