@@ -3348,8 +3348,8 @@ The harnesses leave these cases out:
   11. The cover task uses boolector, which reached every cover in 56
   seconds of processor time, against 383 seconds for bitwuzla. The harness numbers its commits with 4 bits, which is more
   than 13 steps can use. ``formal_sva`` runs the same harness at the
-  build's 16 entries, where its seed-1 run wrote watched bytes 256 times
-  and checked 40 drained runs. The harness takes no CBO, fill error or
+  build's 16 entries, where its seed-1 run wrote watched bytes 238 times
+  and checked 35 drained runs. The harness takes no CBO, fill error or
   load.
   It follows ownership through the answers that the store buffer sees at
   its ports, so it shows that the buffer writes only what the L1 reported
@@ -3398,11 +3398,15 @@ The harnesses leave these cases out:
   lookup of a written line and a take right after a write need more steps
   (a cover run had reached none of them by step 9), so these cases are
   checked only in ``formal_sva``. Its
-  seed-1 run wrote drain words in 1,208 cycles and 51 atomic words, took
-  1,715 modified lines, looked up 871 written lines and took 523 lines
-  right after a write (``formal_sva_sb_loss_at_accept``: 1,231, 57, 1,710,
-  840 and 571). The store buffer starts no entry in one window of 200
-  cycles out of three, so that it empties and atomic ops can go.
+  seed-1 run wrote drain words in 1,194 cycles and 53 atomic words, took
+  1,704 modified lines, looked up 860 written lines and took 556 lines
+  right after a write (``formal_sva_sb_loss_at_accept``: 1,186, 59, 1,655,
+  855 and 553). The store buffer starts no entry in one window of 200
+  cycles out of three, so that it empties and atomic ops can go. It offers
+  the other line's entry behind a write under way, but the cache takes
+  such an entry rarely (in 2 cycles of the seed-1 run and 1 with
+  ``+sb_loss_after_accept``), so the run reports the count and does not
+  require it.
 
 The age-order and replay harnesses share one queue environment
 (``dv/formal/common/formal_lq_queue.sv``). It holds the head and count

@@ -859,6 +859,7 @@ module tb_formal_sva;
   int unsigned                                    cache_modified_takes;
   int unsigned                                    cache_written_lookups;
   int unsigned                                    cache_takes_after_write;
+  int unsigned                                    cache_writes_behind;
 
   // Store buffer entry of each line: the words left to write, whether it has
   // written any, and the rank it began with
@@ -967,18 +968,27 @@ module tb_formal_sva;
     end
   endtask
 
-  // Take the accepted words out of their entries before the clock edge
+  // Take the accepted words out of their entries before the clock edge, and
+  // count the cycles that write an entry behind a write under way
   task automatic note_cache_accepts();
+    logic [1:0] open;
+    logic       behind;
     if (!rst_n) return;
+    behind = 1'b0;
+    for (int l = 0; l < 2; l++) begin
+      open[l] = entry_begun[l] && (entry_left[l] != '0);
+    end
     for (int b = 0; b < BANKS; b++) begin
       if (cache_drain.word[b].valid && u_cache.drain_accept[b]) begin
         int line;
         line = u_cache.is_line(cache_drain.word[b].line, 1'b1) ? 1 : 0;
+        if (open[1-line]) behind = 1'b1;
         entry_left[line][cache_drain.word[b].word] = 1'b0;
         if (!entry_begun[line]) entry_rank[line] = cache_drain.word[b].rank;
         entry_begun[line] = 1'b1;
       end
     end
+    if (behind) cache_writes_behind++;
   endtask
 
   // Drive the coherence clients, the MSHR installs and the two writers
@@ -987,6 +997,8 @@ module tb_formal_sva;
     logic       victim_line;
     logic       found;
     int         open_line;
+    int         other_line;
+    logic       behind;
     logic       atomic_held;
     logic       store_pause;
     int         first;
@@ -1095,6 +1107,15 @@ module tb_formal_sva;
     end
     if (open_line >= 0) begin
       if (u_cache.sb_owned_q[open_line]) offer_cache_entry(open_line, entry_rank[open_line]);
+
+      // Offer the other line's entry behind it now and then
+      other_line = 1 - open_line;
+      behind     = u_cache.sb_owned_q[open_line] && u_cache.sb_owned_q[other_line] &&
+          entry_rank[open_line] != 2'd3 && ($urandom_range(3) != 0);
+      if (behind) begin
+        if (entry_left[other_line] == '0) new_cache_entry(other_line);
+        offer_cache_entry(other_line, entry_rank[open_line] + 2'd1);
+      end
     end else if (!atomic_held) begin
       // Start no new entry in one window of three, so that the buffer
       // empties and atomic ops can go
@@ -1336,6 +1357,10 @@ module tb_formal_sva;
     check_seen("cache modified lines taken", cache_modified_takes);
     check_seen("cache lookups of written lines", cache_written_lookups);
     check_seen("cache takes right after a write", cache_takes_after_write);
+
+    // Report the writes behind a write under way without requiring them,
+    // because an entry goes behind one only in a few cycles of a run
+    $display("[%0d] cache writes behind a write under way: %0d", cycle, cache_writes_behind);
 
     if (failures == 0) begin
       $display("TEST PASSED");

@@ -282,7 +282,7 @@ Not built or not run:
   a_drain_not_coherence_line and the harness's a_no_write_at_take). The
   harness and the proof's environment now keep to those rules, and both
   tests and cache_own_prove pass. The harness writes fewer atomic words
-  (51 in its seed-1 run), because the store buffer must be empty while an
+  (53 in its seed-1 run), because the store buffer must be empty while an
   atomic op holds its line. The SQ hand-off
   proof still takes about 1,100 s of processor time. The configuration
   apply proof with the way mask changing is bounded at 16 steps, which no
