@@ -201,13 +201,13 @@ module sfl_dcache
     end
   end
 
-  assign amo_wr_ready_o = amo_wr_i.valid && array_accept[amo_wr_i.word[BANK_W-1:0]];
+  // Take the AMO ready from the urgent accept, which no load holds back
+  logic [BANKS-1:0] urgent_accept;
+  assign amo_wr_ready_o = amo_wr_i.valid && urgent_accept[amo_wr_i.word[BANK_W-1:0]];
   assign drain_accept_o = amo_wr_i.valid ? '0 : array_accept;
 
   // Stop every entry that has not begun writing while a snoop nears the end
-  // of its budget. A write under way takes a way ahead of the coherence read,
-  // so an entry started in another set could otherwise delay the line read of
-  // that snoop's forced lookup.
+  // of its budget, so that no write started then delays the snoop's line read.
   always_comb begin
     snoop_stop_any = 1'b0;
     for (int s = 0; s < SNOOP_MAX; s++) begin
@@ -312,6 +312,7 @@ module sfl_dcache
     .drain_i        (array_wr),
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
+    .urgent_accept_o(urgent_accept),
     .drain_blocked_i(drain_blocked),
     .drain_under_way_i(drain_under_way),
     .merge_line_o   (merge_line),

@@ -16,6 +16,7 @@ module sfl_dcache_data
   input  drain_write_t                                drain_i,
   input  logic                                        drain_hold_i,
   output logic         [     BANKS-1:0]               drain_accept_o,
+  output logic         [     BANKS-1:0]               urgent_accept_o,
   input  logic         [     BANKS-1:0]               drain_blocked_i,
   input  logic         [     BANKS-1:0]               drain_under_way_i,
   output line_event_t                                 merge_line_o,
@@ -149,8 +150,7 @@ module sfl_dcache_data
     assign drain_full[bank] = drain_i.word[bank].mask == '1;
     assign drain_partial[bank] = drain_i.word[bank].valid && !drain_full[bank];
     assign drain_free[bank] = drain_i.word[bank].valid && !drain_blocked_i[bank] && active_i && !way_used
-                              && !(merge_valid_q[bank] && (merge_way_q == drain_i.word[bank].way))
-                              && (urgent || drain_under_way_i[bank] || !load_on[bank][way_index]);
+                              && !(merge_valid_q[bank] && (merge_way_q == drain_i.word[bank].way));
   end
 
   // Let the partial words of the lowest rank have the merge stage. A later
@@ -198,8 +198,8 @@ module sfl_dcache_data
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_accept
     assign merge_take[bank] = drain_partial[bank] && merge_pick[bank] && merge_free;
-    assign drain_accept_o[bank] = drain_free[bank] && rank_ok[drain_i.word[bank].rank]
-                                  && (drain_full[bank] || merge_take[bank]);
+    assign urgent_accept_o[bank] = drain_free[bank] && rank_ok[drain_i.word[bank].rank]
+                                   && (drain_full[bank] || merge_take[bank]);
   end
 
   assign merge_taken    = merge_take & drain_accept_o;
@@ -297,6 +297,35 @@ module sfl_dcache_data
     assign load_go[pipe] = load_read_i[pipe] && !load_conflict_o[pipe];
   end
 
+  // Keep the words off the macros that loads read, unless the offer is
+  // urgent or the word belongs to a write under way. A word that yields also
+  // holds back every word whose rank waits for it: under TSO the words of
+  // later ranks, under RVWMO the rest of its own rank past rank 0. The load
+  // term enters after the rank order, because it comes from the E3 tag
+  // compare and the accept leaves the unit.
+  logic [BANKS-1:0]            load_block;
+  logic [BANKS-1:0][BANKS-1:0] accept_needs;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      load_block[bank] = !urgent && !drain_under_way_i[bank]
+                         && load_on[bank][drain_i.word[bank].way[WayIdxW-1:0]];
+      accept_needs[bank] = BANKS'(1) << bank;
+      for (int other = 0; other < BANKS; other++) begin
+        if (drain_i.word[other].valid && (drain_i.in_order
+            ? (drain_i.word[other].rank < drain_i.word[bank].rank)
+            : ((drain_i.word[bank].rank != '0)
+               && (drain_i.word[other].rank == drain_i.word[bank].rank)))) begin
+          accept_needs[bank][other] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_block
+    assign drain_accept_o[bank] = urgent_accept_o[bank] && ((load_block & accept_needs[bank]) == '0);
+  end
+
   // Drive each macro from its highest requester
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
@@ -376,6 +405,7 @@ module sfl_dcache_data
   `SFL_ASSERT(a_drain_spares_loads, !urgent && !fill_valid_i && !coh_read_go_o && (merge_valid_q == '0)
                                     && (drain_under_way_i == '0)
                                     |-> ((load_conflict_o & ~load_lost_load) == '0))
+  `SFL_ASSERT(a_urgent_accept_whole, urgent |-> (drain_accept_o == urgent_accept_o))
   `SFL_ASSERT(a_coh_way_in_range, coh_read_i |-> (32'(coh_way_i) < NUM_WAYS))
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_0, load_way_i[0])
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_1, load_way_i[1])
