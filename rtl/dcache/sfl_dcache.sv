@@ -243,7 +243,7 @@ module sfl_dcache
     assign drain_way[bank] = array_wr.word[bank].way;
 
     // Name the remaining words of the open entry
-    assign drain_under_way[bank] = sb_open_q.valid && (drain_i.word[bank].rank == drain_first_rank)
+    assign drain_under_way[bank] = sb_open_q.valid && in_first_rank(drain_i.word, bank)
                                    && (drain_i.word[bank].line == sb_open_q.line) && !amo_wr_i.valid;
 
     // Find a wait register on the word's set and way, and a snoop that stops
@@ -274,6 +274,18 @@ module sfl_dcache
     assign drain_blocked[bank] = (drain_in_lookup[bank] && !drain_under_way[bank]) || drain_lost[bank]
                                  || (drain_stopped[bank] && !amo_wr_i.valid);
   end
+
+  // Tell whether no valid word of the offer has a lower rank than this one.
+  // The pairwise compares stand in for drain_first_rank, which is too slow
+  // for the accept.
+  function automatic logic in_first_rank(drain_word_t [BANKS-1:0] words, int unsigned bank);
+    in_first_rank = 1'b1;
+    for (int other = 0; other < BANKS; other++) begin
+      if (words[other].valid && (words[other].rank < words[bank].rank)) begin
+        in_first_rank = 1'b0;
+      end
+    end
+  endfunction
 
   // Find a held snoop on the line of the busy SB entry
   always_comb begin
@@ -596,6 +608,8 @@ module sfl_dcache
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_loss_checks
     `SFL_ASSERT(a_no_accept_in_lookup, drain_in_lookup[bank] && drain_accept_o[bank] |-> drain_under_way[bank])
     `SFL_ASSERT(a_no_start_in_stop, snoop_stop_any && drain_accept_o[bank] |-> drain_under_way[bank])
+    `SFL_ASSERT(a_first_rank_word, drain_i.word[bank].valid
+                                   |-> (in_first_rank(drain_i.word, bank) == (drain_i.word[bank].rank == drain_first_rank)))
     `SFL_ASSERT(a_under_way_on_open_line, drain_under_way[bank] && drain_i.word[bank].valid
                                           |-> (drain_i.word[bank].line == sb_open_q.line))
     `SFL_ASSERT(a_no_accept_of_lost_line,

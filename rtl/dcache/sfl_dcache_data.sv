@@ -43,8 +43,8 @@ module sfl_dcache_data
   logic       [     BANKS-1:0]                               merge_pick;
   logic       [     BANKS-1:0]                               merge_take;
   logic       [     BANKS-1:0]                               merge_taken;
-  logic       [           3:0]                               rank_ok;
-  logic       [           3:0]                               rank_whole;
+  logic       [     BANKS-1:0]                               word_whole;
+  logic       [     BANKS-1:0][BANKS-1:0]                    word_waits;
   logic       [           3:0]                               rank_partial;
   logic       [  NUM_WAYS-1:0]                               fill_on_way;
   logic       [  NUM_WAYS-1:0]                               coh_on_way;
@@ -177,28 +177,28 @@ module sfl_dcache_data
   // ranks before it goes and those ranks complete their entries. Under RVWMO
   // the entries need no order, so a later rank goes whole or not at all,
   // which still leaves rank 0 the only entry that can be partly written.
+  // Each word masks the words it waits for, so the accept decodes no rank.
   always_comb begin
-    rank_ok    = '0;
-    rank_whole = '1;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (drain_i.word[bank].valid) begin
-        if (!(drain_free[bank] && (drain_full[bank] || (merge_pick[bank] && merge_free)))) begin
-          rank_whole[drain_i.word[bank].rank] = 1'b0;
-        end
-        if (!drain_i.word[bank].last) begin
-          rank_whole[drain_i.word[bank].rank] = 1'b0;
+      word_whole[bank] = drain_free[bank] && drain_i.word[bank].last
+                         && (drain_full[bank] || (merge_pick[bank] && merge_free));
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int other = 0; other < BANKS; other++) begin
+        if (drain_i.in_order) begin
+          word_waits[bank][other] = drain_i.word[other].valid
+                                    && (drain_i.word[other].rank < drain_i.word[bank].rank);
+        end else begin
+          word_waits[bank][other] = drain_i.word[other].valid && (drain_i.word[bank].rank != '0)
+                                    && (drain_i.word[other].rank == drain_i.word[bank].rank);
         end
       end
-    end
-    rank_ok[0] = 1'b1;
-    for (int rank = 1; rank < 4; rank++) begin
-      rank_ok[rank] = drain_i.in_order ? (rank_ok[rank-1] && rank_whole[rank-1]) : rank_whole[rank];
     end
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_accept
     assign merge_take[bank] = drain_partial[bank] && merge_pick[bank] && merge_free;
-    assign urgent_accept_o[bank] = drain_free[bank] && rank_ok[drain_i.word[bank].rank]
+    assign urgent_accept_o[bank] = drain_free[bank] && ((word_waits[bank] & ~word_whole) == '0)
                                    && (drain_full[bank] || merge_take[bank]);
   end
 
@@ -299,31 +299,16 @@ module sfl_dcache_data
 
   // Keep the words off the macros that loads read, unless the offer is
   // urgent or the word belongs to a write under way. A word that yields also
-  // holds back every word whose rank waits for it: under TSO the words of
-  // later ranks, under RVWMO the rest of its own rank past rank 0. The load
-  // term enters after the rank order, because it comes from the E3 tag
-  // compare and the accept leaves the unit.
-  logic [BANKS-1:0]            load_block;
-  logic [BANKS-1:0][BANKS-1:0] accept_needs;
-
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      load_block[bank] = !urgent && !drain_under_way_i[bank]
-                         && load_on[bank][drain_i.word[bank].way[WayIdxW-1:0]];
-      accept_needs[bank] = BANKS'(1) << bank;
-      for (int other = 0; other < BANKS; other++) begin
-        if (drain_i.word[other].valid && (drain_i.in_order
-            ? (drain_i.word[other].rank < drain_i.word[bank].rank)
-            : ((drain_i.word[bank].rank != '0)
-               && (drain_i.word[other].rank == drain_i.word[bank].rank)))) begin
-          accept_needs[bank][other] = 1'b1;
-        end
-      end
-    end
-  end
+  // holds back the words that wait for it. The load term enters after the
+  // rank order, because it comes from the E3 tag compare and the accept
+  // leaves the unit.
+  logic [BANKS-1:0] load_block;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_block
-    assign drain_accept_o[bank] = urgent_accept_o[bank] && ((load_block & accept_needs[bank]) == '0);
+    assign load_block[bank] = !urgent && !drain_under_way_i[bank]
+                              && load_on[bank][drain_i.word[bank].way[WayIdxW-1:0]];
+    assign drain_accept_o[bank] = urgent_accept_o[bank]
+                                  && ((load_block & (word_waits[bank] | (BANKS'(1) << bank))) == '0);
   end
 
   // Drive each macro from its highest requester
