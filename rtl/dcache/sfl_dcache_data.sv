@@ -111,13 +111,13 @@ module sfl_dcache_data
   assign coh_read_go_o = coh_read_i && !(fill_valid_i && (fill_i.way == coh_way_i))
                          && !write_on_way[coh_way_i[WayIdxW-1:0]];
 
-  // Mark the macros that loads read in this cycle, from the E3 tag compare
+  // Mark the macros that loads read in this cycle, from the E3 tag compare.
+  // A load way is set only when the load reads, so the hit test stays off.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_on_bank
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_load_on_way
       logic [LOAD_PIPES-1:0] reads;
       for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
-        assign reads[pipe] = load_read_i[pipe] && load_way_i[pipe][way]
-                             && (load_bank_i[pipe] == bank_idx_t'(bank));
+        assign reads[pipe] = load_way_i[pipe][way] && (load_bank_i[pipe] == bank_idx_t'(bank));
       end
       assign load_on[bank][way] = reads != '0;
       assign fixed[bank][way]   = fill_on_way[way] || coh_on_way[way];

@@ -56,7 +56,7 @@ module sfl_dcache_load_pipe
   tag_t        [  RowSets-1:0][NUM_WAYS-1:0] e3_tags_q;
   logic        [TAG_ROW_W-1:0]               e3_row_q;
   logic                                      e3_tags_valid_q;
-  tag_t        [ NUM_WAYS-1:0]               set_tags;
+  logic        [  RowSets-1:0][NUM_WAYS-1:0] row_hit;
   logic        [ NUM_WAYS-1:0]               hit_way;
   logic                                      e3_needs_data;
   logic                                      e3_killed;
@@ -138,19 +138,19 @@ module sfl_dcache_load_pipe
     end
   end
 
-  // Compare the tags of the set that PA[12] picks, with its valid bits read in E2
+  // Pick the hits of the set that PA[12] names. Both sets of the row are
+  // compared first, because PA[12] arrives with the tag.
   assign lookup_row_o = tag_row_q;
-  assign set_tags     = e3_tags_q[e3_i.pa[TagLo-1]];
 
-  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_compare
-    assign hit_way[way] = way_valid_i[e3_i.pa[TagLo-1]][way] && (set_tags[way] == e3_i.pa[PA_W-1:TagLo]);
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_pick
+    assign hit_way[way] = row_hit[e3_i.pa[TagLo-1]][way];
   end
 
   // Request the data macro for a cacheable load with a hit
   assign e3_needs_data = e3_i.req.valid && (e3_i.req.mtype == MOP_LOAD) && !e3_i.req.fault.valid
                          && !e3_i.fault.valid && !e3_i.tlb_miss && e3_i.cacheable;
   assign read_o = e3_needs_data && (hit_way != '0);
-  assign read_way_o = hit_way;
+  assign read_way_o = e3_needs_data ? hit_way : '0;
   assign read_bank_o = e3_i.pa[LINE_OFF_W-2:WORD_OFF_W];
   assign read_row_o = {e3_i.pa[TagLo-1:LINE_OFF_W], e3_i.pa[RowBit]};
   assign e3_killed = killed(e3_i.req.rob);
@@ -203,6 +203,15 @@ module sfl_dcache_load_pipe
       for (int way = 0; way < NUM_WAYS; way++) begin
         cache_word |= rdata_i[bank][way] & {XLEN{e4_bank_q[bank] && e4_way_q[way]}};
       end
+    end
+  end
+
+  // Compare the E3 tag with both sets of the row, with their valid bits read
+  // in E2
+  for (genvar row_set = 0; row_set < RowSets; row_set++) begin : g_compare
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+      assign row_hit[row_set][way] = way_valid_i[row_set][way]
+                                     && (e3_tags_q[row_set][way] == e3_i.pa[PA_W-1:TagLo]);
     end
   end
 
