@@ -577,6 +577,7 @@ module sfl_dcache
   `SFL_ASSERT(a_victim_in_mask, victim_found_o |-> victim_eligible[victim_way_o[WayIdxW-1:0]])
   `SFL_ASSERT(a_line_lost_one_slot, !line_lost_o[1].valid)
   `SFL_ASSERT(a_accept_owned_line, (array_accept & ~drain_owned) == '0)
+  `SFL_ASSERT(a_amo_ready_written, amo_wr_ready_o |-> array_accept[amo_wr_i.word[BANK_W-1:0]])
   `SFL_ASSERT_ONEHOT0(a_one_track_pick, track_pick)
   `SFL_ASSERT(a_track_pick_on_accept, (drain_accept_o != '0) |-> (track_pick != '0))
 
@@ -608,8 +609,9 @@ module sfl_dcache
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_loss_checks
     `SFL_ASSERT(a_no_accept_in_lookup, drain_in_lookup[bank] && drain_accept_o[bank] |-> drain_under_way[bank])
     `SFL_ASSERT(a_no_start_in_stop, snoop_stop_any && drain_accept_o[bank] |-> drain_under_way[bank])
-    `SFL_ASSERT(a_first_rank_word, drain_i.word[bank].valid
-                                   |-> (in_first_rank(drain_i.word, bank) == (drain_i.word[bank].rank == drain_first_rank)))
+    `SFL_ASSERT(a_first_rank_word,
+                drain_i.word[bank].valid |-> (in_first_rank(drain_i.word, bank)
+                                              == (drain_i.word[bank].rank == drain_first_rank)))
     `SFL_ASSERT(a_under_way_on_open_line, drain_under_way[bank] && drain_i.word[bank].valid
                                           |-> (drain_i.word[bank].line == sb_open_q.line))
     `SFL_ASSERT(a_no_accept_of_lost_line,

@@ -112,7 +112,7 @@ module sfl_dcache_data
                          && !write_on_way[coh_way_i[WayIdxW-1:0]];
 
   // Mark the macros that loads read in this cycle, from the E3 tag compare.
-  // A load way is set only when the load reads, so the hit test stays off.
+  // The load pipe sets a way only for a load that reads, so no hit test.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_on_bank
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_load_on_way
       logic [LOAD_PIPES-1:0] reads;
