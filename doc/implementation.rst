@@ -722,6 +722,68 @@ run was not repeated. The path from the DTLB's E3 register through the accept
 into the store buffer fits in the same way. No figure here is from the
 reduced or full-size build, which were not run on this tree.
 
+The write under way priority brought the ``e3_i`` paths back. The unit run
+of tree ``154f2d1`` gave -221.9 ps at WC on 5 endpoints, all from ``e3_i``
+through the tag compare, the load check of each drain word, the rank order
+of the accept and the AMO select to ``amo_wr_ready_o`` and
+``drain_accept_o``. A layout times these ports with the same 781 ps budgets,
+so the paths must fit with every port at 781 ps, not only with ``e3_i`` at
+100 ps as above. Four changes make them fit:
+
+- The accept is first worked out as if no load read a macro
+  (``urgent_accept``). A drain word is then withdrawn when a load reads its
+  macro, or the macro of a word that must be accepted with it. Under TSO
+  these are the words of every earlier rank, and under RVWMO, past rank 0,
+  the other words of its own rank. The load check therefore no longer
+  passes through the rank order.
+- ``amo_wr_ready_o`` takes the urgent accept, because an AMO word is always
+  urgent and no load holds it back, so the E3 load does not reach it at all.
+- The rank order is one mask per word instead of a chain over the four
+  ranks, and the words of the open entry (``drain_under_way``) are found by
+  pairwise rank compares instead of through the lowest rank number.
+- The load pipe compares the E3 tag with both sets of the tag row and lets
+  PA[12] pick the set after the compare. It gives its hit way only for a
+  load that reads the macros, so the load check does not wait for the hit
+  test.
+
+None of the changes is meant to alter when a drain word is accepted or a
+load is replayed. Yosys (``equiv_make`` and ``equiv_simple``, with the macros
+removed) proved the accept of the data module equivalent to that of tree
+``bbac5c7`` before the load pipe change, the assertion ``a_first_rank_word``
+checks the pairwise rank pick in every test, and ``a_amo_ready_written``
+checks that the AMO ready always matches the real accept.
+
+.. list-table:: Unit run of ``sfl_dcache``, ``ways4``, tree ``76ff708``, every port at 781 ps
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells
+     - 59,815 and 31 macros
+   * - setup slack, WC
+     - +20.1 ps, no failing endpoint of 9,609 (-221.9 ps on tree ``154f2d1``)
+   * - setup slack, BC
+     - +553.6 ps
+   * - hold slack before clock tree synthesis, WC / BC
+     - -24.0 ps / -24.0 ps, on input ports that reach macro pins directly
+   * - worst path from ``e3_i``
+     - +103.2 ps, to ``drain_accept_o``, and no path to ``amo_wr_ready_o``
+   * - worst path from ``drain_i``
+     - +127.3 ps, to ``drain_accept_o``
+   * - worst path from ``amo_wr_i``
+     - +20.1 ps, to ``drain_accept_o``, through the AMO select of the drain
+       word and the set compares of the accept
+   * - worst path that ends at a flop
+     - +429.4 ps
+
+The figures come from ``make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4``,
+and the three port paths from ``report_checks -from`` on the same netlist.
+The margin on the ``amo_wr_i`` path is small, and the cache has not been
+laid out, so whether it holds after placement and routing is not known.
+``lsu_throughput`` gives 95.3% random and 98.1% sequential under RVWMO and
+95.4% and 98.1% under TSO, and ``lsu_throughput_way0`` 80.5% random and
+78.7% sequential, the same as before the change.
+
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives
 the whole design as one netlist and did not finish within an hour.

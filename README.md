@@ -241,14 +241,14 @@ Not built or not run:
   this release) meets both corners with +28.3 ps at WC and +561.5 ps at BC
   (52,824 cells), +1,209 ps between flops at WC, and `l2_rsp_ready_o` comes
   straight from a flop (`make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`).
-  `sfl_dcache` at 4 ways (tree 154f2d1, whose RTL differs from this
-  release's by one assertion) gives -221.9 ps at WC and +437.0 ps at BC
-  (60,094 cells). Its 5 failing endpoints are all on paths from the `e3_i`
-  port to the output ports `amo_wr_ready_o` and `drain_accept_o`, which the
-  unit run times against the port budgets on both ends and which met
-  timing at full size on tree 065b464. Its paths that end at flops have
-  +266.7 ps or more at WC (`make synth SYNTH_TOP=sfl_dcache
-  SYNTH_BUILD=ways4`).
+  `sfl_dcache` at 4 ways (tree 76ff708) meets both corners with +20.1 ps
+  at WC and +553.6 ps at BC (59,815 cells), with every port timed against
+  its 781 ps budget. Its worst path runs from `amo_wr_i` to
+  `drain_accept_o`, the worst path from `e3_i` has +103.2 ps, and its paths
+  that end at flops have +429.4 ps or more at WC (`make synth
+  SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`). Tree 154f2d1 gave -221.9 ps on
+  5 paths from `e3_i` to `amo_wr_ready_o` and `drain_accept_o`, before the
+  load check of the drain accept was moved behind its rank order.
 - The worst-case snoop answer of the specification (cycle 37 when a store
   buffer entry sends the forced lookup back, 38 when an AMO or SC does) is
   worked out by hand from the RTL's timing. It is checked in every test by
