@@ -765,7 +765,9 @@ checks that the AMO ready always matches the real accept.
    * - setup slack, BC
      - +553.6 ps
    * - hold slack before clock tree synthesis, WC / BC
-     - -24.0 ps / -24.0 ps, on input ports that reach macro pins directly
+     - -24.0 ps / -24.0 ps on 70 and 198 endpoints, input ports that reach
+       macro pins directly, which ``make synth`` does not judge before clock
+       tree synthesis
    * - worst path from ``e3_i``
      - +103.2 ps, to ``drain_accept_o``, and no path to ``amo_wr_ready_o``
    * - worst path from ``drain_i``
