@@ -201,13 +201,13 @@ module sfl_dcache
     end
   end
 
-  assign amo_wr_ready_o = amo_wr_i.valid && array_accept[amo_wr_i.word[BANK_W-1:0]];
+  // Take the AMO ready from the urgent accept, which no load holds back
+  logic [BANKS-1:0] urgent_accept;
+  assign amo_wr_ready_o = amo_wr_i.valid && urgent_accept[amo_wr_i.word[BANK_W-1:0]];
   assign drain_accept_o = amo_wr_i.valid ? '0 : array_accept;
 
   // Stop every entry that has not begun writing while a snoop nears the end
-  // of its budget. A write under way takes a way ahead of the coherence read,
-  // so an entry started in another set could otherwise delay the line read of
-  // that snoop's forced lookup.
+  // of its budget, so that no write started then delays the snoop's line read.
   always_comb begin
     snoop_stop_any = 1'b0;
     for (int s = 0; s < SNOOP_MAX; s++) begin
@@ -243,7 +243,7 @@ module sfl_dcache
     assign drain_way[bank] = array_wr.word[bank].way;
 
     // Name the remaining words of the open entry
-    assign drain_under_way[bank] = sb_open_q.valid && (drain_i.word[bank].rank == drain_first_rank)
+    assign drain_under_way[bank] = sb_open_q.valid && in_first_rank(drain_i.word, bank)
                                    && (drain_i.word[bank].line == sb_open_q.line) && !amo_wr_i.valid;
 
     // Find a wait register on the word's set and way, and a snoop that stops
@@ -274,6 +274,18 @@ module sfl_dcache
     assign drain_blocked[bank] = (drain_in_lookup[bank] && !drain_under_way[bank]) || drain_lost[bank]
                                  || (drain_stopped[bank] && !amo_wr_i.valid);
   end
+
+  // Tell whether no valid word of the offer has a lower rank than this one.
+  // The pairwise compares stand in for drain_first_rank, which is too slow
+  // for the accept.
+  function automatic logic in_first_rank(drain_word_t [BANKS-1:0] words, int unsigned bank);
+    in_first_rank = 1'b1;
+    for (int other = 0; other < BANKS; other++) begin
+      if (words[other].valid && (words[other].rank < words[bank].rank)) begin
+        in_first_rank = 1'b0;
+      end
+    end
+  endfunction
 
   // Find a held snoop on the line of the busy SB entry
   always_comb begin
@@ -312,6 +324,7 @@ module sfl_dcache
     .drain_i        (array_wr),
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
+    .urgent_accept_o(urgent_accept),
     .drain_blocked_i(drain_blocked),
     .drain_under_way_i(drain_under_way),
     .merge_line_o   (merge_line),
@@ -564,6 +577,7 @@ module sfl_dcache
   `SFL_ASSERT(a_victim_in_mask, victim_found_o |-> victim_eligible[victim_way_o[WayIdxW-1:0]])
   `SFL_ASSERT(a_line_lost_one_slot, !line_lost_o[1].valid)
   `SFL_ASSERT(a_accept_owned_line, (array_accept & ~drain_owned) == '0)
+  `SFL_ASSERT(a_amo_ready_written, amo_wr_ready_o |-> array_accept[amo_wr_i.word[BANK_W-1:0]])
   `SFL_ASSERT_ONEHOT0(a_one_track_pick, track_pick)
   `SFL_ASSERT(a_track_pick_on_accept, (drain_accept_o != '0) |-> (track_pick != '0))
 
@@ -595,6 +609,9 @@ module sfl_dcache
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_loss_checks
     `SFL_ASSERT(a_no_accept_in_lookup, drain_in_lookup[bank] && drain_accept_o[bank] |-> drain_under_way[bank])
     `SFL_ASSERT(a_no_start_in_stop, snoop_stop_any && drain_accept_o[bank] |-> drain_under_way[bank])
+    `SFL_ASSERT(a_first_rank_word,
+                drain_i.word[bank].valid |-> (in_first_rank(drain_i.word, bank)
+                                              == (drain_i.word[bank].rank == drain_first_rank)))
     `SFL_ASSERT(a_under_way_on_open_line, drain_under_way[bank] && drain_i.word[bank].valid
                                           |-> (drain_i.word[bank].line == sb_open_q.line))
     `SFL_ASSERT(a_no_accept_of_lost_line,

@@ -16,6 +16,7 @@ module sfl_dcache_data
   input  drain_write_t                                drain_i,
   input  logic                                        drain_hold_i,
   output logic         [     BANKS-1:0]               drain_accept_o,
+  output logic         [     BANKS-1:0]               urgent_accept_o,
   input  logic         [     BANKS-1:0]               drain_blocked_i,
   input  logic         [     BANKS-1:0]               drain_under_way_i,
   output line_event_t                                 merge_line_o,
@@ -42,8 +43,8 @@ module sfl_dcache_data
   logic       [     BANKS-1:0]                               merge_pick;
   logic       [     BANKS-1:0]                               merge_take;
   logic       [     BANKS-1:0]                               merge_taken;
-  logic       [           3:0]                               rank_ok;
-  logic       [           3:0]                               rank_whole;
+  logic       [     BANKS-1:0]                               word_whole;
+  logic       [     BANKS-1:0][BANKS-1:0]                    word_waits;
   logic       [           3:0]                               rank_partial;
   logic       [  NUM_WAYS-1:0]                               fill_on_way;
   logic       [  NUM_WAYS-1:0]                               coh_on_way;
@@ -110,13 +111,13 @@ module sfl_dcache_data
   assign coh_read_go_o = coh_read_i && !(fill_valid_i && (fill_i.way == coh_way_i))
                          && !write_on_way[coh_way_i[WayIdxW-1:0]];
 
-  // Mark the macros that loads read in this cycle, from the E3 tag compare
+  // Mark the macros that loads read in this cycle, from the E3 tag compare.
+  // The load pipe sets a way only for a load that reads, so no hit test.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_on_bank
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_load_on_way
       logic [LOAD_PIPES-1:0] reads;
       for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
-        assign reads[pipe] = load_read_i[pipe] && load_way_i[pipe][way]
-                             && (load_bank_i[pipe] == bank_idx_t'(bank));
+        assign reads[pipe] = load_way_i[pipe][way] && (load_bank_i[pipe] == bank_idx_t'(bank));
       end
       assign load_on[bank][way] = reads != '0;
       assign fixed[bank][way]   = fill_on_way[way] || coh_on_way[way];
@@ -149,8 +150,7 @@ module sfl_dcache_data
     assign drain_full[bank] = drain_i.word[bank].mask == '1;
     assign drain_partial[bank] = drain_i.word[bank].valid && !drain_full[bank];
     assign drain_free[bank] = drain_i.word[bank].valid && !drain_blocked_i[bank] && active_i && !way_used
-                              && !(merge_valid_q[bank] && (merge_way_q == drain_i.word[bank].way))
-                              && (urgent || drain_under_way_i[bank] || !load_on[bank][way_index]);
+                              && !(merge_valid_q[bank] && (merge_way_q == drain_i.word[bank].way));
   end
 
   // Let the partial words of the lowest rank have the merge stage. A later
@@ -177,29 +177,29 @@ module sfl_dcache_data
   // ranks before it goes and those ranks complete their entries. Under RVWMO
   // the entries need no order, so a later rank goes whole or not at all,
   // which still leaves rank 0 the only entry that can be partly written.
+  // Each word masks the words it waits for, so the accept decodes no rank.
   always_comb begin
-    rank_ok    = '0;
-    rank_whole = '1;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (drain_i.word[bank].valid) begin
-        if (!(drain_free[bank] && (drain_full[bank] || (merge_pick[bank] && merge_free)))) begin
-          rank_whole[drain_i.word[bank].rank] = 1'b0;
-        end
-        if (!drain_i.word[bank].last) begin
-          rank_whole[drain_i.word[bank].rank] = 1'b0;
+      word_whole[bank] = drain_free[bank] && drain_i.word[bank].last
+                         && (drain_full[bank] || (merge_pick[bank] && merge_free));
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int other = 0; other < BANKS; other++) begin
+        if (drain_i.in_order) begin
+          word_waits[bank][other] = drain_i.word[other].valid
+                                    && (drain_i.word[other].rank < drain_i.word[bank].rank);
+        end else begin
+          word_waits[bank][other] = drain_i.word[other].valid && (drain_i.word[bank].rank != '0)
+                                    && (drain_i.word[other].rank == drain_i.word[bank].rank);
         end
       end
-    end
-    rank_ok[0] = 1'b1;
-    for (int rank = 1; rank < 4; rank++) begin
-      rank_ok[rank] = drain_i.in_order ? (rank_ok[rank-1] && rank_whole[rank-1]) : rank_whole[rank];
     end
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_accept
     assign merge_take[bank] = drain_partial[bank] && merge_pick[bank] && merge_free;
-    assign drain_accept_o[bank] = drain_free[bank] && rank_ok[drain_i.word[bank].rank]
-                                  && (drain_full[bank] || merge_take[bank]);
+    assign urgent_accept_o[bank] = drain_free[bank] && ((word_waits[bank] & ~word_whole) == '0)
+                                   && (drain_full[bank] || merge_take[bank]);
   end
 
   assign merge_taken    = merge_take & drain_accept_o;
@@ -297,6 +297,20 @@ module sfl_dcache_data
     assign load_go[pipe] = load_read_i[pipe] && !load_conflict_o[pipe];
   end
 
+  // Keep the words off the macros that loads read, unless the offer is
+  // urgent or the word belongs to a write under way. A word that yields also
+  // holds back the words that wait for it. The load term enters after the
+  // rank order, because it comes from the E3 tag compare and the accept
+  // leaves the unit.
+  logic [BANKS-1:0] load_block;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_block
+    assign load_block[bank] = !urgent && !drain_under_way_i[bank]
+                              && load_on[bank][drain_i.word[bank].way[WayIdxW-1:0]];
+    assign drain_accept_o[bank] = urgent_accept_o[bank]
+                                  && ((load_block & (word_waits[bank] | (BANKS'(1) << bank))) == '0);
+  end
+
   // Drive each macro from its highest requester
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
@@ -376,6 +390,7 @@ module sfl_dcache_data
   `SFL_ASSERT(a_drain_spares_loads, !urgent && !fill_valid_i && !coh_read_go_o && (merge_valid_q == '0)
                                     && (drain_under_way_i == '0)
                                     |-> ((load_conflict_o & ~load_lost_load) == '0))
+  `SFL_ASSERT(a_urgent_accept_whole, urgent |-> (drain_accept_o == urgent_accept_o))
   `SFL_ASSERT(a_coh_way_in_range, coh_read_i |-> (32'(coh_way_i) < NUM_WAYS))
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_0, load_way_i[0])
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_1, load_way_i[1])
