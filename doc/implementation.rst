@@ -1050,6 +1050,14 @@ Layout results
      - +16.7 ps / +17.7 ps
      - 31 min on five cores
      - ``bbac5c7``
+   * - ``sfl_dtlb``, ``dtlb16``
+     - 47,859
+     - 49,629, all routed
+     - 0
+     - +44.1 ps / +985.4 ps
+     - +9.9 ps / +11.7 ps
+     - 47 min on five cores
+     - ``6889f9f``
    * - ``sfl_mdp``, default, first layout, not finished
      - 27,827 in synthesis
      - detailed routing stopped
@@ -1066,7 +1074,7 @@ Layout results
      - +18.8 ps at WC (estimate), BC not timed
      - stopped after 96 min
      - ``6ecc112``
-Each of the first five runs passes ``scripts/pnr_check.sh``. The other
+Each of the first six runs passes ``scripts/pnr_check.sh``. The other
 rows are runs that did not reach the check, with the figures they had
 when they stopped. Their slacks come from the flow's estimate after global
 routing at WC and are not signoff figures. The ``sfl_cfg`` run
@@ -1087,7 +1095,10 @@ The run was stopped there after 2 hours 20 minutes on three cores. The
 second layout (tree ``bbac5c7``, the RTL of this release) used the large
 units' global routing setting. Detailed routing left 7,650, 1,265, 790 and 14
 violations after its first four iterations and none after the fifth, and
-the whole run took 31 minutes on five cores.
+the whole run took 31 minutes on five cores. The DTLB at 16 entries (tree
+``6889f9f``, whose DTLB RTL is that of this release) needed seven
+iterations, with 10,753 violations after the first and 4 after the fifth
+and sixth.
 
 The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
 PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
