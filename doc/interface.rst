@@ -1068,28 +1068,30 @@ line lock ahead of a forced lookup, and no snoop that the budget did not
 count goes ahead of one.
 
 Store buffer entries obey the budget too. From the cycle before a snoop's
-budget is spent (counted as above) until a lookup of that snoop is performed
-without being sent back, and after that lookup until its line read has
-ended when it reads the line, the data cache accepts no word of a store
-buffer entry that has not yet written a word, in any set. The entry that has written some of its words
-goes on. An entry of another set must be stopped too, because once it has
-written a word it takes the macros of its way ahead of the snoop's line
-read. The stop begins one cycle early when the L2 held off the snoop
-response channel or a snoop was answered in the cycle before.
+budget is spent (counted as above) through the cycle in which the coherence
+port answers a lookup of that snoop that is not sent back, the data cache
+accepts no word of a store buffer entry that has not yet written a word, in
+any set. The port answers a lookup in the cycle after it, or, when the lookup
+reads the line, in the second cycle after the line's second row is read. The
+entry that has written some of its words goes on. An entry of another set
+must be stopped too, because once it has written a word it takes the macros
+of its way ahead of the snoop's line read. The stop begins one cycle early
+when the L2 held off the snoop response channel or a snoop was answered in
+the cycle before.
 
 A store buffer entry that has written some of its words and not all is a
 write under way, until the merge write of its last partial words. Its
 remaining words and merge writes take their macros ahead of loads and
 coherence reads, and they are accepted through lookups, ownership checks and
-line losses in its set. A lookup never takes the line of a write under way,
-because the store buffer busy line sends back every lookup that would change
-it. A coherence read waits for a write under way in its way. No entry that has
-not yet written a word starts in a way that the coherence port reads or waits
-to read, and while the stop above holds for any snoop, no such entry starts in
-any set, so a line read never waits for a write that started after the stop
-began. Only a fill beat that the L1 has already accepted goes ahead of a
-write under way, and the response hold-off below ends such beats before a
-snoop's budget is spent.
+the losses of other lines in its set. A lookup never takes the line of a
+write under way, because the store buffer busy line sends back every lookup
+that would change it. A coherence read waits for a write under way in its
+way. No entry that has not yet written a word starts in a way that the
+coherence port reads or waits to read, and while the stop above holds for any
+snoop, no such entry starts in any set, so a line read never waits for a
+write that started after the stop began. Only a fill beat that the L1 has
+already accepted goes ahead of a write under way, and the response hold-off
+below ends such beats before a snoop's budget is spent.
 
 Response hold-off
 ^^^^^^^^^^^^^^^^^
@@ -1098,19 +1100,19 @@ Fill beats are not buffered. To keep them away from a write under way and
 from the line read of a forced lookup, the L1 holds off the response channel
 while a snoop nears the end of its budget. ``l2_rsp_ready_o`` comes from a
 register. It is low in cycle *t* + 1 when, in cycle *t*, a snoop that the L1
-holds waits for its lookup or for its line read and either its budget is
-spent or *c* + 2 + 6 (*n* + *a*) is at least 23. Here *c* is the cycle of
-that snoop's answer time, *n* the number of other snoops held in cycle *t*
-and *a* is 1 when the L1 accepts a snoop in cycle *t* and 0 otherwise. The
-hold-off therefore begins by the cycle before the budget is spent. The
-exception is a budget spent by a snoop accepted in the cycle before, which
-happens only for budgets spent by cycle 22, and the hold-off then begins in
-the cycle in which the budget is spent. ``l2_rsp_ready_o`` is never low in
-the cycle after the L1 accepted a beat with ``last`` low, except in a reset,
-so the two beats of a response always go through together and no snoop ever
-waits on a held beat. The last beat accepted before the hold-off is written
-by the cycle in which the budget is spent, or one cycle later in the
-exception.
+holds waits for its lookup or for the port's answer to it, the answer cycle
+included, and either its budget is spent or *c* + 2 + 6 (*n* + *a*) is at
+least 23. Here *c* is the cycle of that snoop's answer time, *n* the number
+of other snoops held in cycle *t* and *a* is 1 when the L1 accepts a snoop in
+cycle *t* and 0 otherwise. The hold-off therefore begins by the cycle before
+the budget is spent. The exception is a budget spent by a snoop accepted in
+the cycle before, which happens only for budgets spent by cycle 22, and the
+hold-off then begins in the cycle in which the budget is spent.
+``l2_rsp_ready_o`` is never low in the cycle after the L1 accepted a beat
+with ``last`` low, except in a reset, so the two beats of a response always
+go through together and no snoop ever waits on a held beat. The last beat
+accepted before the hold-off is written by the cycle in which the budget is
+spent, or one cycle later in the exception.
 
 The L2 sees the hold-off as ordinary backpressure. Snoops that the L2
 presents during a hold-off can keep it going. Four snoops of lines in E or
@@ -1168,9 +1170,24 @@ lookup sent back in cycle *L*, where the budget is spent in cycle *c*.
        spent, so the op's request was taken by cycle *c* - 2, or by *c* - 1
        when a snoop accepted in cycle *c* - 1 spent the budget, which happens
        only for *c* up to 22. Its read is answered 5 cycles after the take,
-       so *E* is at most *c* + 6, or *c* + 7, and never later than cycle 29.
-       No fill beat is written after cycle *c* + 1, so none delays the word
-       past cycle *c* + 2.
+       and one cycle later for every cycle in which a row of the read waits
+       for a fill beat or a held merge in its way. No fill beat is written
+       after cycle *c*, and a held merge waits only for fill beats, so the
+       rows are read by cycle *c* + 3 and *A* is at most *c* + 5. *E* is
+       therefore at most *c* + 8, or *c* + 9 when the fill beats end one
+       cycle later, and never later than cycle 31. The word is refused in a
+       cycle in which a fill beat, a held merge or a coherence read takes
+       its way, a lookup is in its set or the loss of a line of its set is
+       reported. For a snoop alone, when the read is answered by cycle
+       *c* + 2, the lookups, line losses and line reads of requests taken by
+       cycle *c* - 2 can refuse the word up to cycle *c* + 3, and the forced
+       lookup in one more cycle, so *E* is at most *c* + 6. When the read is
+       answered later, the port has served only the op since cycle *c* - 2
+       and only snoops since *c* - 1. The forced lookup is then performed in
+       cycle *A*, as soon as the read leaves the port, and the lock sends it
+       back until *E*, so nothing refuses the word in cycle *A* + 2. For
+       stacked snoops, every such refusal falls in a cycle charged to the
+       port share of the snoop that causes it.
    * - an LR whose read of the line has been answered in cycle *A*
      - *E* = *A* + 2, when its reservation is set, and the forced snoop then
        takes the line
@@ -1179,10 +1196,18 @@ A forced lookup that a write sends back is performed again in cycle *E* + 2,
 and not before cycle *L* + 3. No new word write of the line can start before
 it. The coherence port takes no atomics request while the snoop waits, the
 store buffer is empty while an AMO, LR or SC holds its line and takes no
-store before ``amo_done``, and after an entry of the line has held the snoop
-the store buffer writes no later entry of the line until a snoop of the line
-has been served or the line has left. So a forced lookup is sent back at
-most once, and the second one always takes the line.
+store before ``amo_done``, and no store buffer entry starts while the
+snoop's stop of new entries holds. So a forced lookup is sent back at most
+once, and the second one always takes the line.
+
+A snoop whose budget is not yet spent can be sent back by more than one
+entry of its line. From the cycle after the entry that sent it back is no
+longer under way, the data cache accepts no word of a later entry of the line until a
+snoop lookup of the line is served or the line has left. A later entry can
+still start in the cycle in which the holding entry's last words are taken
+(under TSO as a later rank of the same offer), or while the merge write of
+those words waits. It then sends the snoop back again, which costs hold
+budget only.
 
 Held snoops on several lines that store buffer entries are writing wait
 separately. The coherence port follows the entry of each such line in a wait
@@ -1263,7 +1288,10 @@ line reads, so the same count holds for each of them.
 
 A forced lookup that waits for the fill of its own line instead is taken in
 cycle *c* + 4 = 27 and answered by cycle 35. An AMO or SC write ends by cycle
-29 and the snoop answers by cycle 38. Only the cycles in which the
+31 when fill beats and a held merge keep the op's line read waiting until
+cycle *c* + 1, and the snoop then answers by cycle 40, the limit itself.
+Without such waits the write ends by cycle 29 and the answer comes by cycle
+38. Only the cycles in which the
 L2 holds off the snoop response channel are left out of the count, and the
 count holds whatever fills, loads, coherence requests and store buffer
 entries the L1 has in flight.
@@ -1426,7 +1454,7 @@ or way flush of the held line is retried at the coherence port and served
 after the write. No request from another client changes the line in between,
 so the read and the write are atomic. A forced snoop can meet the lock
 before the read's answer when the op's request was taken just before the
-port closed for the snoop, and the lock then ends by cycle 29 of the snoop's
+port closed for the snoop, and the lock then ends by cycle 31 of the snoop's
 answer time (see Snoop answer time).
 While a snoop whose budget is spent waits for its lookup, the coherence port
 takes no AMO, LR or SC request, so no lock starts between the end of a

@@ -785,7 +785,8 @@ A coherence read waits for a write under way in its way, so a word of an
 entry that has not begun to write keeps off a way that the port reads or waits
 to read, and a read never waits for a write that started after it. For the
 same reason no entry starts in any set, not only in the snoop's set, while a
-snoop's ``snoop_stop`` is valid, which lasts until its lookup has been served.
+snoop's ``snoop_stop`` is valid, which lasts through the port's answer to its
+lookup.
 The line read of a forced lookup then meets at most the one write that was
 under way when the stop began, and that write ends by the cycle in which the
 budget is spent plus 5.
@@ -979,8 +980,9 @@ line: the open SB entry (``sb_open``), the held merge, or the locked AMO
 line.
 
 The snoop unit reports every waiting slot's line on ``snoop_wait`` and, from
-the cycle before its budget is spent until its lookup is served, on
-``snoop_stop``. The stop flag is a register loaded a cycle ahead from the
+the cycle before its budget is spent through the port's answer to its
+lookup (``coh_rsp``), on ``snoop_stop``. The stop flag is a register loaded
+a cycle ahead from the
 age and slot count as if the age advanced and a snoop were accepted, so it
 can rise one cycle early. The data cache refuses every drain word of a set
 on ``snoop_stop`` except those of rank 0 while an entry is open, which keeps
