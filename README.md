@@ -75,9 +75,9 @@ written in SystemVerilog for the ASAP7 PDK.
   type. Every snoop has one 24-cycle hold budget from its presentation,
   shared by all holds and shortened by 6 cycles for each other snoop held,
   after which its lookup is forced past every hold but a word write under
-  way. From the cycle before a budget ends until that snoop's line read, no
-  new store buffer entry starts in any set, and the response channel is
-  held off from a register, never between the two beats of a response, so
+  way. From the cycle before a budget ends until the cache answers that
+  snoop's lookup, no new store buffer entry starts in any set, and the
+  response channel is held off from a register, never between the two beats of a response, so
   no fill beat reaches a write under way or a forced line read. The partly
   written store buffer entry takes its data macros ahead of loads,
   coherence reads and lookups of its set, so a write under way ends within
@@ -85,7 +85,9 @@ written in SystemVerilog for the ASAP7 PDK.
   coherence port serves only snoops whose budgets are spent, and a forced
   lookup sent back waits for the write to end, so it is sent back at most
   once. Snoops are looked up and answered oldest first, and the worked
-  worst case is an answer in cycle 38.
+  worst case is an answer in cycle 40, when fill beats and a held merge
+  delay the line read of an AMO or SC at the end of a budget, and 38
+  otherwise.
 - RV64A AMOs, LR and SC at the SQ head, the LR holding its line from its
   read until its reservation takes over, with a 64-cycle reservation window
   that a kill of younger ops or a way flush does not break, CBO.CLEAN,
@@ -250,9 +252,11 @@ Not built or not run:
   +266.7 ps or more at WC (`make synth SYNTH_TOP=sfl_dcache
   SYNTH_BUILD=ways4`).
 - The worst-case snoop answer of the specification (cycle 37 when a store
-  buffer entry sends the forced lookup back, 38 when an AMO or SC does) is
-  worked out by hand from the RTL's timing. It is checked in every test by
-  a_snoop_bound, a_forced_refused_once, a_write_under_way_ends,
+  buffer entry sends the forced lookup back, 38 when an AMO or SC does, and
+  40 when fill beats and a held merge in the op's way also delay the AMO or
+  SC line read) is worked out by hand from the RTL's timing. No test
+  produces the 40-cycle case, which leaves no margin. The bound is checked
+  in every test by a_snoop_bound, a_forced_refused_once, a_write_under_way_ends,
   a_no_fill_after_spent and a_fill_wait_ends, and by the proofs above as
   far as they reach.
 - Four units have been laid out to the end (`make pnr`): the configuration
@@ -403,6 +407,21 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
 - Under TSO, when snoops keep taking lines from waiting entries, the store
   buffer drains about four entries per L2 round trip. The specification
   does not bound that drain.
+- While a snoop nears the end of its budget, no store buffer entry starts
+  in any set. An L2 that keeps four snoops outstanding and presents a new
+  one as each slot frees keeps this stop up in nearly every cycle, because
+  with three other snoops held a budget nears its end from cycle 3. Entries
+  that have not started then wait for a gap in the snoop stream. An entry
+  starts in the first cycle in which no held snoop is near its budget end,
+  so the L1 itself does not hang, but nothing bounds how long the L2 keeps
+  the stream up. The L2 rule that pauses snoops after a response has
+  waited 40 cycles applies only while a response to this L1 is held off,
+  which an entry that already owns its line does not need. No test
+  measures the wait.
+- The line lock of an AMO or SC is checked to end within 12 cycles
+  (a_lock_bound in sfl_amo), but the op's line read waits for fill beats
+  and a held merge in its way, so a burst of three or more fills into that
+  way during the read would fire the assertion. No test has shown it.
 - With plain loads, a snoop in the cycle of an older load's E4 result still
   names the younger load on the replay output. That load has not retired,
   so it costs one replay, which the specification allows.
