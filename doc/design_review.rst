@@ -849,3 +849,84 @@ lands. The status column is updated whenever the test suite runs.
      - ``a_accept_owned_line``, ``a_no_accept_of_lost_line`` and
        ``a_no_loss_at_accept`` in every test; not run for this review
      - no fault found
+   * - WR-1
+     - Review of the write under way. The word of an AMO or SC is refused
+       by lookups of its set, by line losses reported in its set and by
+       coherence reads of its way, while the table of word writes named
+       only fill beats. Worked for a snoop alone with *c* = 23, these
+       refusals never fall on the word in the worst case, because the port
+       serves only the op from cycle 21 and only snoops from 22, and the
+       forced lookup meets the lock as soon as the read leaves the port.
+       The op's line read, however, waits for fill beats and held merges in
+       its way. The SC of line X in way 2 is taken in cycle 21 and looked up
+       in 22. Fill beats of another set are written into way 2 in 22 and 23,
+       and a merge held by them is written in 24. The rows are read in 25
+       and 26, the answer *A* is in 28 and the word in 30, so *E* is 31, not
+       29. The forced lookup in 28 is sent back, the repeat is in 33 and the
+       last beat in 40, not 38.
+     - medium
+     - Specification changed. The AMO and SC row gives *A* at most *c* + 5
+       and *E* at most *c* + 8, or *c* + 9 when a snoop accepted in cycle
+       *c* - 1 spent the budget, and never past cycle 31, with the word's
+       refusals worked out. The worst case is an answer in cycle 40, at the
+       limit. No RTL change.
+     - ``a_snoop_bound`` and ``a_forced_refused_once`` in every test;
+       ``snoop_sc_after_refusal``, ``mh_atomics`` and ``lrsc_progress_mh``
+       (largest answer 38)
+     - specification fixed; no test puts fill beats and a held merge into
+       the op's way at the end of a budget, and no test was run for this
+       change
+   * - WR-2
+     - Review of the write under way. Under TSO, entry E1 of line X sends a
+       snoop of X back and writes its last words in cycle *t*. The wait
+       register blocks later entries of X only from the cycle after E1 is
+       no longer under way, because it reads the open entry of cycle *t*,
+       so entry E2 of X can start in *t* as rank 1 of the same offer, or
+       while E1's last merge write waits. E2 then sends the snoop back
+       again. The specification said that no later entry of the line is
+       written until a snoop of the line is served.
+     - low
+     - Specification changed to the RTL's rule. The later entry costs hold
+       budget only, because no entry starts while a snoop's stop holds, so
+       a forced lookup is still sent back once at most. No RTL change.
+     - ``a_forced_refused_once`` and ``a_stop_after_entry`` in every test;
+       ``snoop_three_sb_lines``, ``snoop_late_partial_entry``
+     - specification fixed; no test was run for this change
+   * - WR-3
+     - Review of the write under way. The specification said that the words
+       of a write under way are accepted through line losses in their set.
+       The data cache refuses them when the lost line is their own line
+       (``lost_open_line``).
+     - low
+     - Specification changed to the RTL's rule: they are accepted through
+       the losses of other lines in their set. The own line is never lost
+       while an entry writes it, because the busy line sends back every
+       lookup that would change it. No RTL change.
+     - ``a_open_line_kept`` and ``a_no_accept_of_lost_line`` in every test
+     - specification fixed; no test was run for this change
+   * - WR-4
+     - Review of the write under way. The stop of new store buffer entries
+       and the response hold-off last while the snoop is in its check or
+       lookup phase, that is through the coherence port's answer to its
+       lookup, two cycles past the end of its line read. The specification
+       ended them when the line read ends.
+     - low
+     - Specification changed to the RTL's rule, with the cycle of the
+       port's answer defined. Stopping longer only keeps more entries and
+       fill beats away from the line read. No RTL change.
+     - the L2 model's hold-off check in every test;
+       ``snoop_holdoff_stream_mh``, ``snoop_next_entry_way``
+     - specification fixed; no test was run for this change
+   * - WR-5
+     - Review of the write under way, by reasoning. With three other snoops
+       held, a budget is within two cycles of its end from cycle 3, so an
+       L2 that keeps four snoops outstanding and refills each slot as it
+       frees keeps the stop of new entries up in every set in nearly every
+       cycle. Store buffer entries that have not started wait for a gap in
+       the snoop stream.
+     - low
+     - None. The L1 does not hang, since an entry starts in the first cycle
+       without a stop, but nothing bounds the L2's stream. Listed as a
+       weakness in the README.
+     - none
+     - open, not measured
