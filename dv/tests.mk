@@ -384,10 +384,11 @@ $(foreach t,$(CORNER_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s))
 
 # Response hold-off and write priority: a forced snoop sent back by an entry
 # with the next entry of another set in the same way, a snoop accepted in the
-# cycle before another's budget end beside a fill's first beat, four snoops of
-# M lines streamed while misses wait (four LSUs), and resets with responses in
-# flight, each on seeds 1 to 3
-HOLDOFF_TESTS := snoop_next_entry_way snoop_late_accept_fill reset_rsp_in_flight
+# cycle before another's budget end beside a fill's first beat, an SC line
+# read beside fill beats in its way, four snoops of M lines streamed while
+# misses wait (four LSUs), and resets with responses in flight, each on seeds
+# 1 to 3
+HOLDOFF_TESTS := snoop_next_entry_way snoop_late_accept_fill snoop_sc_read_fill reset_rsp_in_flight
 HOLDOFF4_TESTS := snoop_holdoff_stream_mh
 TESTS += $(HOLDOFF_TESTS) $(HOLDOFF4_TESTS)
 $(foreach t,$(HOLDOFF_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))

@@ -17,6 +17,7 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
     case (name)
       "snoop_next_entry_way": next_entry_way();
       "snoop_late_accept_fill": late_accept_fill();
+      "snoop_sc_read_fill": sc_read_fill();
       "snoop_holdoff_stream_mh": holdoff_stream_mh();
       "reset_rsp_in_flight": reset_rsp_in_flight();
       default: begin
@@ -219,6 +220,102 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
     foreach (largest_by[k]) sfl_tb_log::info($sformatf("next entry: %s: largest answer %0d", k, largest_by[k]));
     sfl_tb_log::info($sformatf("next entry: %0d answers above 30 cycles", answers_over_30));
     report("forced lookup sent back by an entry, next entry of another set in the same way");
+    report_response_wait();
+    finish_run();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // SC line read beside fill beats in its way
+  // -------------------------------------------------------------------------
+
+  // One way is enabled, so every line of a round shares the way. An LR of a
+  // cold line X reserves it while its SC waits for data, and a lone snoop of
+  // X is presented as soon as X's fill is done, so the after-fill hold and
+  // the reservation send it back until its budget runs out. The SC's data
+  // comes 0 to 35 cycles after the snoop, which sweeps the SC's read past
+  // the budget end in cycle 23. The fill of a prefetched cold line, sent
+  // ahead of the LR, is presented so that its last beat is written into the
+  // way in cycle 23, one cycle before it or one after, or no fill is sent.
+  task sc_read_fill();
+    int way = (int'(seed) + 4) % 8;
+    int unsigned largest_by[string];
+    new_env();
+    quiet_core(0);
+    env.cores[0].knobs.commit_idle_pct = 0;
+    env.l2.knobs.snp_rsp_stall_pct = 0;
+    start();
+    cfg_init();
+    apply_ways(0, 8'(1 << way));
+    sfl_tb_log::info($sformatf("sc read fill: only way %0d enabled", way));
+    for (int shift = -2; shift <= 1; shift++) begin
+      bit with_fill = shift != -2;
+      for (int delay = 0; delay < 36; delay++) begin
+        logic [41:0] line = fresh_line();
+        logic [41:0] cold[$];
+        l2_snp_op_e op = (delay + shift) % 2 == 0 ? SNP_TO_INVALID : SNP_TO_SHARED;
+        sfl_tb_list_stimulus list = new();
+        sfl_tb_op lr;
+        sfl_tb_op sc;
+        sfl_tb_op sc_done;
+        sfl_tb_l2_txn fills[$];
+        int unsigned first = env.l2.waits.size();
+        longint unsigned begin_cycle;
+        longint unsigned inject_cycle = 0;
+        longint unsigned budget_end;
+        int unsigned largest;
+        string key;
+        string label;
+        string result;
+        rounds++;
+        key = with_fill ? $sformatf("last fill beat in cycle %0d", 23 + shift) : string'("no fill");
+        label = $sformatf("%s, %s, SC data %0d cycles after the snoop", key, op.name(), delay);
+
+        // Prefetch a cold line, reserve X and hold the SC's data
+        if (with_fill) begin
+          cold.push_back(fresh_line());
+          void'(add_prefetch(list, {16'h0, cold[0], 6'h8}, 0, 0));
+        end
+        lr = add_lr(list, {16'h0, line, 6'h0}, SIZE_D);
+        sc = list.add(MOP_SC, {16'h0, line, 6'h0}, SIZE_D, sfl_tb_random::word(), 0, hold);
+        start_list(0, list);
+        begin_cycle = sfl_tb_log::cycle;
+        if (with_fill) hold_fills(0, cold, label, fills);
+        if (env.stopped) return;
+
+        // Snoop X once its fill is done
+        while (inject_cycle == 0) begin
+          tick();
+          if (env.stopped) return;
+          if (sfl_tb_log::cycle - begin_cycle > 2000) begin
+            sfl_tb_log::error($sformatf("sc read fill: %s: the fill of line %h did not finish", label, line));
+            env.watchdog("the LR's fill did not finish");
+            return;
+          end
+          if (!env.l2.fill_done_cycle.exists(line) || env.l2.fill_done_cycle[line] <= begin_cycle) continue;
+          if (env.l2.inject(0, line, op, "reserved line")) inject_cycle = sfl_tb_log::cycle;
+        end
+
+        // Set the SC and the fill against the budget end
+        budget_end = inject_cycle + 1 + 23;
+        foreach (fills[i]) fills[i].eligible = budget_end - 2 + longint'(shift);
+        release_data(0, sc, inject_cycle + longint'(delay));
+        settle(first, line, inject_cycle, label);
+        if (env.stopped) return;
+
+        // Record the answers and the SC result
+        largest = check_round(first, inject_cycle, label);
+        count_long(first, inject_cycle);
+        if (!largest_by.exists(key) || largest > largest_by[key]) largest_by[key] = largest;
+        sc_done = retired_op(0, sc);
+        result = sc_done == null ? "SC missing" : sc_done.seen == 0 ? "SC success" : "SC failure";
+        sfl_tb_log::info($sformatf("sc read fill: %s: %s in cycle %0d, largest answer %0d", label, result,
+                                   sc_done == null ? 0 : int'(sc_done.done_cycle - inject_cycle), largest));
+        quiet();
+      end
+    end
+    foreach (largest_by[k]) sfl_tb_log::info($sformatf("sc read fill: %s: largest answer %0d", k, largest_by[k]));
+    sfl_tb_log::info($sformatf("sc read fill: %0d answers above 30 cycles", answers_over_30));
+    report("SC line read beside fill beats in its way");
     report_response_wait();
     finish_run();
   endtask
