@@ -870,12 +870,13 @@ lands. The status column is updated whenever the test suite runs.
        *c* - 1 spent the budget, and never past cycle 31, with the word's
        refusals worked out. The worst case is an answer in cycle 40, at the
        limit. No RTL change.
-     - ``a_snoop_bound`` and ``a_forced_refused_once`` in every test;
-       ``snoop_sc_after_refusal``, ``mh_atomics`` and ``lrsc_progress_mh``
-       (largest answer 38)
-     - specification fixed; no test puts fill beats and a held merge into
-       the op's way at the end of a budget, and no test was run for this
-       change
+     - ``snoop_sc_read_fill`` (seeds 1 to 3, one way enabled, a fill
+       beside the SC's read); ``a_snoop_bound`` and
+       ``a_forced_refused_once`` in every test
+     - specification fixed. ``snoop_sc_read_fill`` passes on seeds 1 to 3
+       with a largest answer of 39 cycles when the fill's last beat is
+       written in cycle 23, and 38 without it. No test reaches the held
+       merge, so the 40-cycle case is worked by hand only
    * - WR-2
      - Review of the write under way. Under TSO, entry E1 of line X sends a
        snoop of X back and writes its last words in cycle *t*. The wait

@@ -892,6 +892,27 @@ and of the self-checks on the behavioral LSU.
        the first beat came in their planned cycles in 18 of 18 rounds,
        largest answer 24 cycles. The hold-off RTL held the fill off in 6, 6
        and 4 rounds, and the largest response wait was 4 cycles
+   * - ``snoop_sc_read_fill``, ``_seed2``, ``_seed3``
+     - One LSU with one way enabled (way 5, 6 or 7 by seed), so that every
+       line of a round sits in the same way. An LR of a cold line X reserves
+       it while its SC waits for data, and a lone SnpToInvalid or
+       SnpToShared of X is presented as soon as X's fill is done, so the
+       after-fill hold and the reservation send it back until its budget is
+       spent in cycle 23. The SC's data comes 0 to 35 cycles after the
+       snoop. In three of four groups of 36 rounds, the fill of a
+       PREFETCH.R of a cold line, sent ahead of the LR, is presented so that
+       its last beat is written into the way in cycle 22, 23 or 24, where it
+       can hold up the SC's line read. Every answer must be within the
+       bound. Reports the largest answer by group. A byte store between the
+       LR and the SC, meant to leave a merge write waiting in the way, was
+       tried and dropped, because it delays the SC past the reservation's 8
+       cycles and every such SC failed, so the held merge of the worst case
+       is not reached.
+     - WR-1
+     - passes on seeds 1, 2 and 3, about 22,000 cycles each: largest answer
+       39 cycles with the last fill beat in cycle 23 (SC data 17 to 19
+       cycles after the snoop), and 38 with it in cycle 22 or 24 or with no
+       fill
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,

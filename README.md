@@ -180,6 +180,7 @@ converter reads (doc/programs.rst).
 | largest snoop response during a way flush | 40 cycles | 25 cycles | `make test` (cfg_flush_snoop_all) |
 | largest snoop response with fill bursts of up to 24 beats, coherence reads and ownership checks aimed at the sets of partly written store buffer entries, four LSUs, five seeds | 40 cycles | 33 cycles (29, 28, 31, 33 and 30 by seed), 6,139 to 7,985 cycles of response hold-off per run | `make test` (snoop_fill_storm_mh) |
 | largest snoop response in the hold-off review cases: next entry in the way of a forced line read / snoop accepted in the cycle before a budget ends, beside a fill / four-snoop stream on four LSUs, three seeds each | 40 cycles | 31 / 24 / 27 cycles | `make test` (snoop_next_entry_way, snoop_late_accept_fill, snoop_holdoff_stream_mh) |
+| largest snoop response with an SC line read beside a fill beat written into its way in the cycle the budget ends, one way enabled, three seeds | 40 cycles | 39 cycles on every seed (38 with the beat a cycle earlier or later, or with no fill) | `make test` (snoop_sc_read_fill) |
 | largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 80 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 18 / 25 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
@@ -254,11 +255,12 @@ Not built or not run:
 - The worst-case snoop answer of the specification (cycle 37 when a store
   buffer entry sends the forced lookup back, 38 when an AMO or SC does, and
   40 when fill beats and a held merge in the op's way also delay the AMO or
-  SC line read) is worked out by hand from the RTL's timing. No test
-  produces the 40-cycle case, which leaves no margin. The bound is checked
-  in every test by a_snoop_bound, a_forced_refused_once, a_write_under_way_ends,
-  a_no_fill_after_spent and a_fill_wait_ends, and by the proofs above as
-  far as they reach.
+  SC line read) is worked out by hand from the RTL's timing.
+  snoop_sc_read_fill produces the 39-cycle case of a fill beat alone, but no
+  test produces the 40-cycle case, which leaves no margin. The bound is
+  checked in every test by a_snoop_bound, a_forced_refused_once,
+  a_write_under_way_ends, a_no_fill_after_spent and a_fill_wait_ends, and
+  by the proofs above as far as they reach.
 - Four units have been laid out to the end (`make pnr`): the configuration
   controller (RTL of tree 065b464), and the atomics unit, the AGU and the
   SQ at 12 entries (tree d145031, whose RTL of these units is that of this
