@@ -880,8 +880,8 @@ lands. The status column is updated whenever the test suite runs.
    * - WR-2
      - Review of the write under way. Under TSO, entry E1 of line X sends a
        snoop of X back and writes its last words in cycle *t*. The wait
-       register blocks later entries of X only from the cycle after E1 is
-       no longer under way, because it reads the open entry of cycle *t*,
+       register blocks later entries of X only from the cycle in which E1
+       is no longer under way, because it reads the open entry of cycle *t*,
        so entry E2 of X can start in *t* as rank 1 of the same offer, or
        while E1's last merge write waits. E2 then sends the snoop back
        again. The specification said that no later entry of the line is

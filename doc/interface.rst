@@ -1200,14 +1200,14 @@ store before ``amo_done``, and no store buffer entry starts while the
 snoop's stop of new entries holds. So a forced lookup is sent back at most
 once, and the second one always takes the line.
 
-A snoop whose budget is not yet spent can be sent back by more than one
-entry of its line. From the cycle after the entry that sent it back is no
-longer under way, the data cache accepts no word of a later entry of the line until a
-snoop lookup of the line is served or the line has left. A later entry can
-still start in the cycle in which the holding entry's last words are taken
-(under TSO as a later rank of the same offer), or while the merge write of
-those words waits. It then sends the snoop back again, which costs hold
-budget only.
+A snoop whose budget is not yet spent can be sent back by more than one entry
+of its line. From the cycle in which the entry that sent it back is no longer
+under way, the data cache accepts no word of a later entry of the line until
+a snoop lookup of the line is served or the line has left. A later entry can
+still start before that, in the cycle in which the holding entry's last words
+are taken (under TSO as a later rank of the same offer) or while the merge
+write of those words is pending. It then sends the snoop back again, which
+costs hold budget only.
 
 Held snoops on several lines that store buffer entries are writing wait
 separately. The coherence port follows the entry of each such line in a wait
