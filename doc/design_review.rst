@@ -931,3 +931,17 @@ lands. The status column is updated whenever the test suite runs.
        weakness in the README.
      - none
      - open, not measured
+   * - WR-6
+     - Found while working WR-1. The line read of an AMO, LR or SC waits for
+       every fill beat and held merge in its way, and fills are held off
+       only near the end of a snoop's budget. Three fills written back to
+       back into the SC's way while its read waits keep the line lock for
+       more than 12 cycles, which the Line lock text and ``a_lock_bound``
+       in ``sfl_amo`` rule out. The snoop bound is not affected, because a
+       forced lookup waits for the lock only after the hold-off has ended
+       the beats.
+     - low
+     - None yet. Either the bound of the lock must allow for the read's
+       waits, or the read must not wait. Listed as a known failing test.
+     - ``snoop_sc_read_fill_burst`` (seed 1)
+     - fails: ``a_lock_bound`` fires at cycle 1919 in the first round

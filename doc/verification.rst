@@ -913,6 +913,17 @@ and of the self-checks on the behavioral LSU.
        39 cycles with the last fill beat in cycle 23 (SC data 17 to 19
        cycles after the snoop), and 38 with it in cycle 22 or 24 or with no
        fill
+   * - ``snoop_sc_read_fill_burst``
+     - As ``snoop_sc_read_fill`` on seed 1, with three fills presented back
+       to back in each group instead of one, their last beat written in
+       cycle 22, 15 or 8 of the snoop's answer time, so that an SC read
+       earlier in the budget waits for six beats. Every answer must be
+       within the bound, and the RTL's assertions run as in every test.
+     - WR-6
+     - fails (listed in ``dv/known_failing.txt``): ``a_lock_bound`` in
+       ``sfl_amo`` fires in the first round, at cycle 1919, because the
+       SC's line lock lasts more than 12 cycles while its read waits for
+       the beats
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,

@@ -395,3 +395,9 @@ $(foreach t,$(HOLDOFF_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(HOLDOFF4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
 $(foreach t,$(HOLDOFF_TESTS) $(HOLDOFF4_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 $(foreach t,$(HOLDOFF_TESTS) $(HOLDOFF4_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
+
+# Three fills into an SC's way during its line read, on seed 1 only
+TESTS += snoop_sc_read_fill_burst
+BENCH_snoop_sc_read_fill_burst := dv/tests/lsu
+TOP_snoop_sc_read_fill_burst := sfl_tb_top
+ARGS_snoop_sc_read_fill_burst := +TEST=snoop_sc_read_fill_burst

@@ -159,7 +159,7 @@ class sfl_tb_tests;
         extension.run_corner();
       end
       "snoop_next_entry_way", "snoop_late_accept_fill", "snoop_holdoff_stream_mh", "reset_rsp_in_flight",
-          "snoop_sc_read_fill": begin
+          "snoop_sc_read_fill", "snoop_sc_read_fill_burst": begin
         sfl_tb_holdoff_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_holdoff();

@@ -17,7 +17,8 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
     case (name)
       "snoop_next_entry_way": next_entry_way();
       "snoop_late_accept_fill": late_accept_fill();
-      "snoop_sc_read_fill": sc_read_fill();
+      "snoop_sc_read_fill": sc_read_fill(0);
+      "snoop_sc_read_fill_burst": sc_read_fill(1);
       "snoop_holdoff_stream_mh": holdoff_stream_mh();
       "reset_rsp_in_flight": reset_rsp_in_flight();
       default: begin
@@ -236,7 +237,10 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
   // the budget end in cycle 23. The fill of a prefetched cold line, sent
   // ahead of the LR, is presented so that its last beat is written into the
   // way in cycle 23, one cycle before it or one after, or no fill is sent.
-  task sc_read_fill();
+  // With burst set, three fills are presented back to back in each group,
+  // their last beat written 1, 8 or 15 cycles before the budget end, so that
+  // an earlier SC read waits for six beats.
+  task sc_read_fill(bit burst);
     int way = (int'(seed) + 4) % 8;
     int unsigned largest_by[string];
     new_env();
@@ -247,8 +251,10 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
     cfg_init();
     apply_ways(0, 8'(1 << way));
     sfl_tb_log::info($sformatf("sc read fill: only way %0d enabled", way));
-    for (int shift = -2; shift <= 1; shift++) begin
+    for (int shift = burst ? -1 : -2; shift <= 1; shift++) begin
       bit with_fill = shift != -2;
+      int unsigned fill_count = burst ? 3 : 1;
+      int lead = burst ? 2 * (fill_count - 1) + 8 * (shift + 1) : 0;
       for (int delay = 0; delay < 36; delay++) begin
         logic [41:0] line = fresh_line();
         logic [41:0] cold[$];
@@ -267,13 +273,16 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
         string label;
         string result;
         rounds++;
-        key = with_fill ? $sformatf("last fill beat in cycle %0d", 23 + shift) : string'("no fill");
+        key = with_fill ? $sformatf("%s, last beat in cycle %0d", burst ? string'("three fills") : string'("one fill"),
+                                    23 + shift - lead + 2 * (int'(fill_count) - 1)) : string'("no fill");
         label = $sformatf("%s, %s, SC data %0d cycles after the snoop", key, op.name(), delay);
 
-        // Prefetch a cold line, reserve X and hold the SC's data
+        // Prefetch cold lines, reserve X and hold the SC's data
         if (with_fill) begin
-          cold.push_back(fresh_line());
-          void'(add_prefetch(list, {16'h0, cold[0], 6'h8}, 0, 0));
+          for (int i = 0; i < int'(fill_count); i++) begin
+            cold.push_back(fresh_line());
+            void'(add_prefetch(list, {16'h0, cold[i], 6'h8}, 0, 0));
+          end
         end
         lr = add_lr(list, {16'h0, line, 6'h0}, SIZE_D);
         sc = list.add(MOP_SC, {16'h0, line, 6'h0}, SIZE_D, sfl_tb_random::word(), 0, hold);
@@ -295,9 +304,10 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
           if (env.l2.inject(0, line, op, "reserved line")) inject_cycle = sfl_tb_log::cycle;
         end
 
-        // Set the SC and the fill against the budget end
+        // Set the SC and the fills against the budget end
         budget_end = inject_cycle + 1 + 23;
-        foreach (fills[i]) fills[i].eligible = budget_end - 2 + longint'(shift);
+        foreach (fills[i])
+          fills[i].eligible = budget_end - 2 + longint'(shift) - longint'(lead) + longint'(2 * i);
         release_data(0, sc, inject_cycle + longint'(delay));
         settle(first, line, inject_cycle, label);
         if (env.stopped) return;

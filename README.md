@@ -231,6 +231,12 @@ dv/formal/known_failing.txt):
   pass. Whether the harness or
   the RTL is at fault was not traced, so a drain word written into a line
   that a lookup takes is an open question for the cache ownership rule.
+- snoop_sc_read_fill_burst fails. The line lock of an AMO, LR or SC is
+  checked to end within 12 cycles (a_lock_bound in sfl_amo), but the op's
+  line read waits for every fill beat in its way, and three fills written
+  into that way during the read keep the lock longer, so the assertion
+  fires. The snoop bound is not affected, because the response hold-off
+  ends such beats before a forced lookup meets the lock.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
@@ -420,10 +426,6 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   waited 40 cycles applies only while a response to this L1 is held off,
   which an entry that already owns its line does not need. No test
   measures the wait.
-- The line lock of an AMO or SC is checked to end within 12 cycles
-  (a_lock_bound in sfl_amo), but the op's line read waits for fill beats
-  and a held merge in its way, so a burst of three or more fills into that
-  way during the read would fire the assertion. No test has shown it.
 - With plain loads, a snoop in the cycle of an older load's E4 result still
   names the younger load on the replay output. That load has not retired,
   so it costs one replay, which the specification allows.
