@@ -75,9 +75,9 @@ written in SystemVerilog for the ASAP7 PDK.
   type. Every snoop has one 24-cycle hold budget from its presentation,
   shared by all holds and shortened by 6 cycles for each other snoop held,
   after which its lookup is forced past every hold but a word write under
-  way. From the cycle before a budget ends until that snoop's line read, no
-  new store buffer entry starts in any set, and the response channel is
-  held off from a register, never between the two beats of a response, so
+  way. From the cycle before a budget ends until the cache answers that
+  snoop's lookup, no new store buffer entry starts in any set, and the
+  response channel is held off from a register, never between the two beats of a response, so
   no fill beat reaches a write under way or a forced line read. The partly
   written store buffer entry takes its data macros ahead of loads,
   coherence reads and lookups of its set, so a write under way ends within
@@ -85,7 +85,9 @@ written in SystemVerilog for the ASAP7 PDK.
   coherence port serves only snoops whose budgets are spent, and a forced
   lookup sent back waits for the write to end, so it is sent back at most
   once. Snoops are looked up and answered oldest first, and the worked
-  worst case is an answer in cycle 38.
+  worst case is an answer in cycle 40, when fill beats and a held merge
+  delay the line read of an AMO or SC at the end of a budget, and 38
+  otherwise.
 - RV64A AMOs, LR and SC at the SQ head, the LR holding its line from its
   read until its reservation takes over, with a 64-cycle reservation window
   that a kill of younger ops or a way flush does not break, CBO.CLEAN,
@@ -180,6 +182,7 @@ converter reads (doc/programs.rst).
 | largest snoop response during a way flush | 40 cycles | 25 cycles | `make test` (cfg_flush_snoop_all) |
 | largest snoop response with fill bursts of up to 24 beats, coherence reads and ownership checks aimed at the sets of partly written store buffer entries, four LSUs, five seeds | 40 cycles | 33 cycles (29, 28, 31, 33 and 30 by seed), 6,139 to 7,985 cycles of response hold-off per run | `make test` (snoop_fill_storm_mh) |
 | largest snoop response in the hold-off review cases: next entry in the way of a forced line read / snoop accepted in the cycle before a budget ends, beside a fill / four-snoop stream on four LSUs, three seeds each | 40 cycles | 31 / 24 / 27 cycles | `make test` (snoop_next_entry_way, snoop_late_accept_fill, snoop_holdoff_stream_mh) |
+| largest snoop response with an SC line read beside a fill beat written into its way in the cycle the budget ends, one way enabled, three seeds | 40 cycles | 39 cycles on every seed (38 with the beat a cycle earlier or later, or with no fill) | `make test` (snoop_sc_read_fill) |
 | largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 80 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 18 / 25 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
@@ -223,6 +226,12 @@ dv/formal/known_failing.txt):
   unbounded: k-induction of length 20 failed its induction step, and abc
   pdr ran 11 minutes without a result. formal_sva_write runs the same
   properties in simulation and passes.
+- snoop_sc_read_fill_burst fails. The line lock of an AMO, LR or SC is
+  checked to end within 12 cycles (a_lock_bound in sfl_amo), but the op's
+  line read waits for every fill beat in its way, and three fills written
+  into that way during the read keep the lock longer, so the assertion
+  fires. The snoop bound is not affected, because the response hold-off
+  ends such beats before a forced lookup meets the lock.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
@@ -245,11 +254,14 @@ Not built or not run:
   5 paths from `e3_i` to `amo_wr_ready_o` and `drain_accept_o`, before the
   load check of the drain accept was moved behind its rank order.
 - The worst-case snoop answer of the specification (cycle 37 when a store
-  buffer entry sends the forced lookup back, 38 when an AMO or SC does) is
-  worked out by hand from the RTL's timing. It is checked in every test by
-  a_snoop_bound, a_forced_refused_once, a_write_under_way_ends,
-  a_no_fill_after_spent and a_fill_wait_ends, and by the proofs above as
-  far as they reach.
+  buffer entry sends the forced lookup back, 38 when an AMO or SC does, and
+  40 when fill beats and a held merge in the op's way also delay the AMO or
+  SC line read) is worked out by hand from the RTL's timing.
+  snoop_sc_read_fill produces the 39-cycle case of a fill beat alone, but no
+  test produces the 40-cycle case, which leaves no margin. The bound is
+  checked in every test by a_snoop_bound, a_forced_refused_once,
+  a_write_under_way_ends, a_no_fill_after_spent and a_fill_wait_ends, and
+  by the proofs above as far as they reach.
 - Six units have been laid out to the end (`make pnr`): the configuration
   controller (RTL of tree 065b464), the atomics unit, the AGU and the SQ at
   12 entries (tree d145031, whose RTL of these units is that of this
@@ -409,6 +421,17 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
 - Under TSO, when snoops keep taking lines from waiting entries, the store
   buffer drains about four entries per L2 round trip. The specification
   does not bound that drain.
+- While a snoop nears the end of its budget, no store buffer entry starts
+  in any set. An L2 that keeps four snoops outstanding and presents a new
+  one as each slot frees keeps this stop up in nearly every cycle, because
+  with three other snoops held a budget nears its end from cycle 3. Entries
+  that have not started then wait for a gap in the snoop stream. An entry
+  starts in the first cycle in which no held snoop is near its budget end,
+  so the L1 itself does not hang, but nothing bounds how long the L2 keeps
+  the stream up. The L2 rule that pauses snoops after a response has
+  waited 40 cycles applies only while a response to this L1 is held off,
+  which an entry that already owns its line does not need. No test
+  measures the wait.
 - With plain loads, a snoop in the cycle of an older load's E4 result still
   names the younger load on the replay output. That load has not retired,
   so it costs one replay, which the specification allows.
