@@ -394,3 +394,11 @@ $(foreach t,$(HOLDOFF_TESTS),$(eval BENCH_$(t) := dv/tests/lsu))
 $(foreach t,$(HOLDOFF4_TESTS),$(eval BENCH_$(t) := dv/tests/lsu4))
 $(foreach t,$(HOLDOFF_TESTS) $(HOLDOFF4_TESTS),$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 $(foreach t,$(HOLDOFF_TESTS) $(HOLDOFF4_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
+
+# A store to the line of a store buffer entry committed around the cycle in
+# which that entry and another are picked together, with a snoop in the other
+# entry's set and a forced snoop of the joined line, on seeds 1 to 3
+JOIN_TESTS := sb_join_at_pick
+TESTS += $(JOIN_TESTS)
+$(foreach t,$(JOIN_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(JOIN_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))

@@ -14,6 +14,7 @@ typedef class sfl_tb_storm_tests;
 typedef class sfl_tb_review_tests;
 typedef class sfl_tb_corner_tests;
 typedef class sfl_tb_holdoff_tests;
+typedef class sfl_tb_join_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -162,6 +163,11 @@ class sfl_tb_tests;
         sfl_tb_holdoff_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_holdoff();
+      end
+      "sb_join_at_pick": begin
+        sfl_tb_join_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_join();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1186,3 +1192,4 @@ endclass
 `include "sfl_tb_tests_review.svh"
 `include "sfl_tb_tests_corner.svh"
 `include "sfl_tb_tests_holdoff.svh"
+`include "sfl_tb_tests_join.svh"
