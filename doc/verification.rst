@@ -932,6 +932,33 @@ and of the self-checks on the behavioral LSU.
        after a first beat; 70, 66 and 62 beats were dropped. On the merged
        hold-off and write priority RTL four resets of each seed came with a
        beat held off, and 74, 70 and 66 beats were dropped
+   * - ``sb_join_at_pick``, ``_seed2``, ``_seed3``
+     - One LSU in RVWMO. Each round owns lines X and Y of two sets in M.
+       Entry A (X, words 0 and 1) and entry C (Y, words 2 and 3) wait behind
+       a store to a cold line and a store fence, and the test releases that
+       line's fill, so A and C start in one pick about 19 cycles later. A
+       store to X word 6, whose data is held, commits 8 to 26 cycles after
+       the release, so it joins A before, at or after the pick. From 3
+       cycles before to 1 cycle after that commit the L2 snoops Y itself or
+       another line Z of the set of Y, so that the lookup meets the offer
+       after the pick, then SnpToInvalid of X 1 to 4 cycles later and two
+       snoops of other owned lines, which spend the budget of X in cycle 5
+       of its answer time. Z is owned on seeds 1 and 3 and not present on
+       seed 2, and seed 3 stalls 10% of the snoop responses. Every snoop
+       must be answered within the bound, and the final memory must match
+       the reference model. Counts the rounds in which the data of X
+       returned by its snoop holds words 0 and 1 and not word 6. The ports
+       do not show which words the drain offers or the data cache accepts.
+     -
+     - pass on seeds 1, 2 and 3, 760 rounds and 3,040 snoops each, largest
+       answer 21, 22 and 21 cycles, no assertion fired. The data of X held
+       words 0 and 1 without word 6 in 288, 280 and 288 rounds, all with the
+       store to word 6 committed 18 to 25 cycles after the release, where
+       it took an entry of its own. Up to 17 cycles it always went with A,
+       and X came back with all three words or with none of them. So the
+       join in the pick cycle lies at 17 or 18 cycles. The ports do not
+       show whether any round had A accepted and C refused in one offer, so
+       it is not known whether the test reached that case
 
 Litmus tests
 ------------
