@@ -402,3 +402,19 @@ TESTS += snoop_sc_read_fill_burst
 BENCH_snoop_sc_read_fill_burst := dv/tests/lsu
 TOP_snoop_sc_read_fill_burst := sfl_tb_top
 ARGS_snoop_sc_read_fill_burst := +TEST=snoop_sc_read_fill_burst
+
+# A store to the line of a store buffer entry committed around the cycle in
+# which that entry and another are picked together, with a snoop in the other
+# entry's set and a forced snoop of the joined line, on seeds 1 to 3
+JOIN_TESTS := sb_join_at_pick
+TESTS += $(JOIN_TESTS)
+$(foreach t,$(JOIN_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(JOIN_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
+
+# Seeds 2 and 3 of the join sweep take about 170 s each, so they run only with
+# SLOW=1
+JOIN_SLOW := $(foreach s,2 3,sb_join_at_pick_seed$(s))
+ifneq ($(SLOW),1)
+TESTS := $(filter-out $(JOIN_SLOW),$(TESTS))
+SLOW_TESTS += $(JOIN_SLOW)
+endif
