@@ -965,7 +965,8 @@ and of the self-checks on the behavioral LSU.
        hold-off and write priority RTL four resets of each seed came with a
        beat held off, and 74, 70 and 66 beats were dropped
    * - ``sb_join_at_pick``, ``_seed2``, ``_seed3``
-     - One LSU in RVWMO. Each round owns lines X and Y of two sets in M.
+     - One LSU in RVWMO. Seeds 2 and 3 run only with ``SLOW=1``, because
+       each takes about 170 s. Each round owns lines X and Y of two sets in M.
        Entry A (X, words 0 and 1) and entry C (Y, words 2 and 3) wait behind
        a store to a cold line and a store fence, and the test releases that
        line's fill, so A and C start in one pick about 19 cycles later. A
