@@ -1058,6 +1058,14 @@ Layout results
      - +9.9 ps / +11.7 ps
      - 47 min on five cores
      - ``6889f9f``
+   * - ``sfl_mshr``, ``mshr4``, first layout, not finished
+     - 52,824 in synthesis
+     - 58,447 in global routing, detailed routing stopped
+     - not reached
+     - -90.3 ps at WC after global routing (estimate), BC not timed
+     - not timed
+     - stopped after 26 min
+     - ``6889f9f``
    * - ``sfl_mdp``, default, first layout, not finished
      - 27,827 in synthesis
      - detailed routing stopped
@@ -1099,6 +1107,15 @@ the whole run took 31 minutes on five cores. The DTLB at 16 entries (tree
 ``6889f9f``, whose DTLB RTL is that of this release) needed seven
 iterations, with 10,753 violations after the first and 4 after the fifth
 and sixth.
+
+The first layout of the MSHRs at 4 entries (``make pnr PNR_TOP=sfl_mshr
+PNR_BUILD=mshr4``, tree ``6889f9f``) missed setup before detailed routing.
+The repair after clock tree synthesis left -73.5 ps at WC and the repair
+after global routing -90.3 ps, on 3 endpoints of the output port
+``amo_miss_rsp_o``. These are port-to-port paths from the AMO's miss request
+through the allocation to its response, timed against the 781 ps budgets
+at both ends, and the unit synthesis had given them +28.3 ps. The run was
+stopped when detailed routing began, because it could no longer pass.
 
 The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
 PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
