@@ -1149,16 +1149,20 @@ lookup sent back in cycle *L*, where the budget is spent in cycle *c*.
      - no longer under way
    * - a store buffer entry of the line that has written some of its words
      - in the cycle after its last word is written, or after the merge write
-       of its last words when they are partial. A remaining word is refused
-       only while a fill beat is written or a merge of the entry's own
-       earlier word holds its macro, and the store buffer presents a refused
-       word again in the next cycle. The entry takes its words one offer a
-       row, and a partial word is read and merged in one cycle and written
-       in the next, so its last words are taken by 3 cycles after the later
-       of its first word and the last fill beat, and *E* follows at most 2
-       cycles after that. The entry wrote its first word by cycle *c* - 2,
-       because no entry starts from the cycle before the budget is spent, and
-       no fill beat is written after cycle *c*. So *E* is at most *c* + 5.
+       of its last words when they are partial. From its first word on,
+       the store buffer offers the entry in every cycle ahead of every other
+       entry until each of its words is taken, including a word that a store
+       added in the cycle in which the entry was chosen. A remaining word is
+       refused only while a fill beat is written or a merge of the entry's
+       own earlier word holds its macro, and the store buffer presents a
+       refused word again in the next cycle. The entry takes its words one
+       offer a row, and a partial word is read and merged in one cycle and
+       written in the next, so its last words are taken by 3 cycles after
+       the later of its first word and the last fill beat, and *E* follows
+       at most 2 cycles after that. The entry wrote its first word by cycle
+       *c* - 2, because no entry starts from the cycle before the budget is
+       spent, and no fill beat is written after cycle *c*. So *E* is at most
+       *c* + 5.
        When a snoop accepted in cycle *c* - 1 spent the budget, which happens
        only for *c* up to 22, fill beats can be written up to cycle *c* + 1,
        so *E* is at most *c* + 6 and never later than cycle 28.

@@ -164,6 +164,23 @@ module sfl_sb_drain
     end
   end
 
+  // Lead with the partly written entry when a repeated offer does not. That
+  // entry had every presented word taken but has words left, because a store
+  // joined it in the choosing cycle, while a later rank was refused. The
+  // chosen offer continues it at rank 0, and its later ranks are dropped
+  // because they were chosen as if the refused words were written.
+  slot_t [BANKS-1:0] lead_slot;
+  logic              lead_missing;
+
+  always_comb begin
+    lead_slot = next_q;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      lead_slot[bank].valid = next_q[bank].valid && (next_q[bank].rank == '0);
+    end
+  end
+
+  assign lead_missing = !all_taken_q && ((partial_i & ~retry_first_q) != '0);
+
   // Find whether a store that joined the entry in the choosing cycle wrote a
   // word outside the offer. Bytes of a presented word are read with it, so
   // only such a word keeps the entry from finishing.
@@ -176,12 +193,25 @@ module sfl_sb_drain
     end
   end
 
-  assign slot = all_taken_q ? next_q : repeat_slot;
-  assign slot_entries = all_taken_q ? next_entries_q : retry_entries_q;
-  assign slot_whole = all_taken_q ? next_whole_q : repeat_whole;
+  always_comb begin
+    if (all_taken_q) begin
+      slot         = next_q;
+      slot_entries = next_entries_q;
+      slot_whole   = next_whole_q;
+    end else if (lead_missing) begin
+      slot         = lead_slot;
+      slot_entries = next_entries_q & partial_i;
+      slot_whole   = next_whole_q & partial_i;
+    end else begin
+      slot         = repeat_slot;
+      slot_entries = retry_entries_q;
+      slot_whole   = repeat_whole;
+    end
+  end
+
   assign retry_started = (retry_first_q & partial_i) != '0;
   assign joined_outside = joined_q && ((joined_words_q & ~joined_offered) != '0);
-  assign present = (all_taken_q || !retried_q || retry_started)
+  assign present = (all_taken_q || lead_missing || !retried_q || retry_started)
                    && ((slot_entries & ~owned_i) == '0);
   assign entry_live = present ? slot_entries : '0;
   assign entry_whole = present ? (slot_whole & ~(joined_outside ? joined_entry_q : '0)) : '0;
@@ -479,6 +509,9 @@ module sfl_sb_drain
   end
   `SFL_ASSERT(a_accept_live, (accept_i & ~live) == '0)
   `SFL_ASSERT_ONEHOT0(a_one_started, started)
+  `SFL_ASSERT(
+      a_partial_leads,
+      (partial_i != '0) |-> (live != '0) && ((slot[first_live_bank].entry & partial_i) != '0))
   `SFL_ASSERT_KNOWN(a_offer_known, {live, all_taken_q, urgent_q})
 
 endmodule
