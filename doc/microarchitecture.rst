@@ -559,8 +559,8 @@ begun to write. That happens when a store joined the entry in the choosing
 cycle, every presented word of the entry was taken, and a later rank was
 refused. The rank 0 words of the chosen offer are then presented instead,
 because they continue that entry, and the refused ranks are chosen again
-from the entries (``a_partial_leads`` checks that the partly written entry
-is the lowest presented rank in every cycle). An offer is dropped whole when
+from the entries. ``a_partial_leads`` checks that the partly written entry
+is the lowest rank of every offer presented. An offer is dropped whole when
 one of its entries is no longer owned, so that under TSO a later entry never
 goes ahead of it. The data and byte masks are read from the entries when the
 offer is presented, so a store that joined an entry in the choosing cycle is

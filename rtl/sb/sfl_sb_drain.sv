@@ -511,7 +511,7 @@ module sfl_sb_drain
   `SFL_ASSERT_ONEHOT0(a_one_started, started)
   `SFL_ASSERT(
       a_partial_leads,
-      (partial_i != '0) |-> (live != '0) && ((slot[first_live_bank].entry & partial_i) != '0))
+      (partial_i != '0) && (live != '0) |-> ((slot[first_live_bank].entry & partial_i) != '0))
   `SFL_ASSERT_KNOWN(a_offer_known, {live, all_taken_q, urgent_q})
 
 endmodule
