@@ -554,17 +554,19 @@ offer that can never be taken is not repeated. The cycle is not left empty
 when the first entry of the refused words has begun to write. The data cache
 refuses the words of such an entry only for fill beats and held merges, so
 they are presented again in every cycle until they are taken, and the write
-keeps its bound. The refused words may also leave out an entry that has
-begun to write. That happens when a store joined the entry in the choosing
-cycle, every presented word of the entry was taken, and a later rank was
-refused. The rank 0 words of the chosen offer are then presented instead,
-because they continue that entry, and the refused ranks are chosen again
-from the entries. ``a_partial_leads`` checks that the partly written entry
-is the lowest rank of every offer presented. An offer is dropped whole when
-one of its entries is no longer owned, so that under TSO a later entry never
-goes ahead of it. The data and byte masks are read from the entries when the
-offer is presented, so a store that joined an entry in the choosing cycle is
-written too. That store clears the ``last`` mark of its entry in the offer
+keeps its bound. An entry that has begun to write is presented in every
+cycle as the lowest rank until it finishes. The chosen offer continues it at
+rank 0, so only that rank is presented when the refused words leave the
+entry out, which happens when a store joined it in the choosing cycle,
+every presented word of it was taken and a later rank was refused. Only
+rank 0 is presented, too, when a later entry of the chosen offer has lost
+its line, and a repeated offer of the entry's refused words drops its later
+ranks for the same reason. The dropped ranks are chosen again from the
+entries. ``a_partial_leads`` checks the rule in every cycle. Otherwise an
+offer is dropped whole when one of its entries is no longer owned, so that
+under TSO a later entry never goes ahead of it. The data and byte masks are
+read from the entries when the offer is presented, so a store that joined an
+entry in the choosing cycle is written too. That store clears the ``last`` mark of its entry in the offer
 when it wrote a word that is not in the offer, because that word is still to
 be written. A store that wrote only presented words leaves the mark, so the
 data cache sees the entry finish in the same cycle as the SB.

@@ -164,22 +164,62 @@ module sfl_sb_drain
     end
   end
 
-  // Lead with the partly written entry when a repeated offer does not. That
-  // entry had every presented word taken but has words left, because a store
-  // joined it in the choosing cycle, while a later rank was refused. The
-  // chosen offer continues it at rank 0, and its later ranks are dropped
-  // because they were chosen as if the refused words were written.
-  slot_t [BANKS-1:0] lead_slot;
-  logic              lead_missing;
+  // Keep the partly written entry on the banks in every cycle. The chosen
+  // offer continues it at rank 0, so only that rank is presented when a later
+  // entry of the chosen offer lost its line, or when a repeated offer leaves
+  // the entry out. The second happens when a store joined the entry in the
+  // choosing cycle, every presented word of it was taken, and a later rank
+  // was refused. A repeated offer of the entry's refused words likewise drops
+  // its later ranks when one of them lost its line. The dropped ranks are
+  // chosen again from the entries.
+  slot_t      [BANKS-1:0] lead_slot;
+  slot_t      [BANKS-1:0] first_slot;
+  logic                   next_lead;
+  logic                   retry_lead;
+  logic                   first_only;
+  slot_t      [BANKS-1:0] chosen_slot;
+  entry_vec_t             chosen_entries;
+  entry_vec_t             chosen_whole;
+  slot_t      [BANKS-1:0] repeated_slot;
+  entry_vec_t             repeated_entries;
+  entry_vec_t             repeated_whole;
 
   always_comb begin
-    lead_slot = next_q;
+    lead_slot  = next_q;
+    first_slot = repeat_slot;
     for (int bank = 0; bank < BANKS; bank++) begin
-      lead_slot[bank].valid = next_q[bank].valid && (next_q[bank].rank == '0);
+      lead_slot[bank].valid  = next_q[bank].valid && (next_q[bank].rank == '0);
+      first_slot[bank].valid = repeat_slot[bank].valid && (repeat_slot[bank].rank == retry_rank_q);
     end
   end
 
-  assign lead_missing = !all_taken_q && ((partial_i & ~retry_first_q) != '0);
+  assign next_lead  = (partial_i != '0) && ((next_entries_q & ~owned_i) != '0);
+  assign retry_lead = (partial_i & ~retry_first_q) != '0;
+  assign first_only = retry_started && ((retry_entries_q & ~owned_i) != '0);
+
+  always_comb begin
+    chosen_slot    = next_q;
+    chosen_entries = next_entries_q;
+    chosen_whole   = next_whole_q;
+    if (next_lead) begin
+      chosen_slot    = lead_slot;
+      chosen_entries = next_entries_q & partial_i;
+      chosen_whole   = next_whole_q & partial_i;
+    end
+
+    repeated_slot    = repeat_slot;
+    repeated_entries = retry_entries_q;
+    repeated_whole   = repeat_whole;
+    if (retry_lead) begin
+      repeated_slot    = lead_slot;
+      repeated_entries = next_entries_q & partial_i;
+      repeated_whole   = next_whole_q & partial_i;
+    end else if (first_only) begin
+      repeated_slot    = first_slot;
+      repeated_entries = retry_first_q;
+      repeated_whole   = repeat_whole & retry_first_q;
+    end
+  end
 
   // Find whether a store that joined the entry in the choosing cycle wrote a
   // word outside the offer. Bytes of a presented word are read with it, so
@@ -193,25 +233,12 @@ module sfl_sb_drain
     end
   end
 
-  always_comb begin
-    if (all_taken_q) begin
-      slot         = next_q;
-      slot_entries = next_entries_q;
-      slot_whole   = next_whole_q;
-    end else if (lead_missing) begin
-      slot         = lead_slot;
-      slot_entries = next_entries_q & partial_i;
-      slot_whole   = next_whole_q & partial_i;
-    end else begin
-      slot         = repeat_slot;
-      slot_entries = retry_entries_q;
-      slot_whole   = repeat_whole;
-    end
-  end
-
+  assign slot = all_taken_q ? chosen_slot : repeated_slot;
+  assign slot_entries = all_taken_q ? chosen_entries : repeated_entries;
+  assign slot_whole = all_taken_q ? chosen_whole : repeated_whole;
   assign retry_started = (retry_first_q & partial_i) != '0;
   assign joined_outside = joined_q && ((joined_words_q & ~joined_offered) != '0);
-  assign present = (all_taken_q || lead_missing || !retried_q || retry_started)
+  assign present = (all_taken_q || retry_lead || !retried_q || retry_started)
                    && ((slot_entries & ~owned_i) == '0);
   assign entry_live = present ? slot_entries : '0;
   assign entry_whole = present ? (slot_whole & ~(joined_outside ? joined_entry_q : '0)) : '0;
@@ -511,7 +538,7 @@ module sfl_sb_drain
   `SFL_ASSERT_ONEHOT0(a_one_started, started)
   `SFL_ASSERT(
       a_partial_leads,
-      (partial_i != '0) && (live != '0) |-> ((slot[first_live_bank].entry & partial_i) != '0))
+      (partial_i != '0) |-> (live != '0) && ((slot[first_live_bank].entry & partial_i) != '0))
   `SFL_ASSERT_KNOWN(a_offer_known, {live, all_taken_q, urgent_q})
 
 endmodule
