@@ -400,6 +400,48 @@ lands. The status column is updated whenever the test suite runs.
        (``make test``). The top-level tests listed print TEST PASSED with
        the new assertions on, but their bench crashes while it writes its
        coverage file at exit, so ``make test`` records them as failed
+   * - SB-2
+     - Under RVWMO, entry A holds words 0 and 1 of line X and entry C words
+       2 and 3 of line Y, in another set, and both own their lines. The
+       drain chooses A at rank 0 and C at rank 1, both whole, in the cycle in
+       which a store to word 6 of X joins A, so A is presented without its
+       last mark. The L1 takes A's words and refuses C for a lookup in Y's
+       set. The repeated offer held only C's words at rank 1, so A was left
+       partly written but no longer offered. The L1 dropped its open entry,
+       the every-set stop of a snoop then refused word 6, and a forced
+       SnpToInvalid took X from A (``a_no_loss_when_partial``). Another hart
+       could see A half written, and the bound of a write under way no longer
+       held. TSO cannot reach it, because a store joins only the youngest
+       entry there. A later entry that lost its line left a partly written
+       entry out of the offer for one cycle in both modes, because the whole
+       offer was dropped.
+     - high
+     - The store buffer presents the entry that has begun to write in every
+       cycle as the lowest rank. When the repeated offer leaves it out, or a
+       later entry of the chosen offer has lost its line, only rank 0 of the
+       chosen offer is presented, which continues the entry. A repeated offer
+       of the entry's own refused words drops its later ranks when one of
+       them has lost its line. The dropped ranks are chosen again from the
+       entries. ``a_partial_leads`` (``sfl_sb_drain``) checks the rule in
+       every cycle, and the specification states it under Forced lookups.
+     - ``sb_join_at_pick``; a probe bench of ``sfl_sb`` with ``sfl_dcache``
+       swept over the join and lookup cycles (625 points, 15 of which reach
+       the join at the pick), one of ``sfl_sb`` alone with a scripted accept
+       (1,323 points, 90 reach it), and two directed probes of a later entry
+       that loses its line; ``a_partial_leads`` in every test and in the
+       ``sb_drain`` proof
+     - ``sb_join_at_pick`` was not run with the fix. Before the fix the first
+       probe fired ``a_no_loss_when_partial`` at one point and left the L1
+       without its open entry at two, the second offered a later line ahead
+       of the partly written entry at 24 points, and each loss probe left
+       the entry unoffered for one cycle. With the fix no probe fails.
+       ``sb``, ``formal_sva``, ``formal_sva_sb_loss_at_accept``,
+       ``lsu_random`` (seeds 1 to 3), ``lsu_sb4_random``, ``mh_random``,
+       ``snoop_stack_random_mh``, ``snoop_fill_storm_mh``,
+       ``snoop_late_partial_entry``, ``snoop_next_entry_way``,
+       ``snoop_three_sb_lines``, ``lsu_throughput`` (figures unchanged) and
+       ``lsu_throughput_way0`` pass (``make test``), and the ``sb_drain``
+       and ``write_bound`` tasks of ``make formal`` pass
    * - LO-1
      - Under TSO an AMO, LR or SC reports its result on ``amo_done_o`` in
        cycle *A*, and a snoop takes the line of a younger performed load in
