@@ -428,8 +428,7 @@ lands. The status column is updated whenever the test suite runs.
        swept over the join and lookup cycles (625 points, 15 of which reach
        the join at the pick), one of ``sfl_sb`` alone with a scripted accept
        (1,323 points, 90 reach it), and two directed probes of a later entry
-       that loses its line; ``a_partial_leads`` in every test and in the
-       ``sb_drain`` proof
+       that loses its line; ``a_partial_leads`` in every test
      - ``sb_join_at_pick`` was not run with the fix. Before the fix the first
        probe fired ``a_no_loss_when_partial`` at one point and left the L1
        without its open entry at two, the second offered a later line ahead

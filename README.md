@@ -432,15 +432,6 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   waited 40 cycles applies only while a response to this L1 is held off,
   which an entry that already owns its line does not need. No test
   measures the wait.
-- A store that joins a drain entry in the cycle in which the drain picks it
-  together with an entry of another set, with a lookup in that set in the
-  next cycle, can leave the first entry partly written while the data
-  cache no longer holds it as a write under way. A forced SnpToInvalid then
-  takes its line and a_no_loss_when_partial fires. This has been seen only
-  with the store buffer and data cache driven alone. sb_join_at_pick
-  sweeps that timing at the ports and passes on three seeds, but the ports
-  do not show whether any round reached the offer in which the first entry
-  is accepted and the other refused.
 - With plain loads, a snoop in the cycle of an older load's E4 result still
   names the younger load on the replay output. That load has not retired,
   so it costs one replay, which the specification allows.
