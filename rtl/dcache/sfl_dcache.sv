@@ -251,8 +251,8 @@ module sfl_dcache
     always_comb begin
       drain_stopped[bank] = snoop_stop_any && !drain_under_way[bank];
       for (int w = 0; w < SB_SNOOP_WAITS; w++) begin
-        if (drain_stop_valid[w] && (drain_set[bank] == drain_stop_set[w])
-            && (drain_way[bank] == drain_stop_way[w])) begin
+        if (drain_stop_valid[w] && (drain_i.word[bank].line[SET_W-1:0] == drain_stop_set[w])
+            && (drain_i.word[bank].way == drain_stop_way[w])) begin
           drain_stopped[bank] = 1'b1;
         end
       end
@@ -261,19 +261,31 @@ module sfl_dcache
     // Let the open entry write through lookups and line losses of other
     // lines in its set. A lookup never takes the open line, because the busy
     // line sends every such lookup back.
-    assign drain_in_lookup[bank] = coh_lookup_active && (drain_set[bank] == coh_lookup_set);
+    assign drain_in_lookup[bank] = coh_lookup_active && (drain_i.word[bank].line[SET_W-1:0] == coh_lookup_set);
 
     // Hold drains off the set of a lost line for one more cycle, because the
     // SB learns of the loss only from line_lost and may still offer the line.
     // This stands in for a look at the line state, which is too slow for the
     // accept.
     assign drain_lost[bank] = line_lost_o[0].valid
-                              && (drain_set[bank] == line_lost_o[0].line[SET_W-1:0])
+                              && (drain_i.word[bank].line[SET_W-1:0] == line_lost_o[0].line[SET_W-1:0])
                               && !(drain_under_way[bank] && !lost_open_line);
 
     assign drain_blocked[bank] = (drain_in_lookup[bank] && !drain_under_way[bank]) || drain_lost[bank]
-                                 || (drain_stopped[bank] && !amo_wr_i.valid);
+                                 || drain_stopped[bank];
   end
+
+  // Compare the set of the AMO word apart from the drain words and select
+  // after the compares, so that the AMO select does not lead into them. No
+  // snoop stops an AMO word and it never belongs to the open entry.
+  set_idx_t         amo_set;
+  logic             amo_blocked;
+  logic [BANKS-1:0] offer_blocked;
+
+  assign amo_set = amo_wr_i.line[SET_W-1:0];
+  assign amo_blocked = (coh_lookup_active && (amo_set == coh_lookup_set))
+                       || (line_lost_o[0].valid && (amo_set == line_lost_o[0].line[SET_W-1:0]));
+  assign offer_blocked = amo_wr_i.valid ? {BANKS{amo_blocked}} : drain_blocked;
 
   // Tell whether no valid word of the offer has a lower rank than this one.
   // The pairwise compares stand in for drain_first_rank, which is too slow
@@ -325,7 +337,7 @@ module sfl_dcache
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
     .urgent_accept_o(urgent_accept),
-    .drain_blocked_i(drain_blocked),
+    .drain_blocked_i(offer_blocked),
     .drain_under_way_i(drain_under_way),
     .merge_line_o   (merge_line),
     .merge_way_o    (merge_way),
