@@ -239,8 +239,8 @@ module sfl_dcache
 
   // Hold drains off a set while the coherence port decides on it
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain
-    assign drain_set[bank] = array_wr.word[bank].line[SET_W-1:0];
-    assign drain_way[bank] = array_wr.word[bank].way;
+    logic in_lookup_set;
+    logic in_lost_set;
 
     // Name the remaining words of the open entry
     assign drain_under_way[bank] = sb_open_q.valid && in_first_rank(drain_i.word, bank)
@@ -261,31 +261,38 @@ module sfl_dcache
     // Let the open entry write through lookups and line losses of other
     // lines in its set. A lookup never takes the open line, because the busy
     // line sends every such lookup back.
-    assign drain_in_lookup[bank] = coh_lookup_active && (drain_i.word[bank].line[SET_W-1:0] == coh_lookup_set);
+    assign drain_in_lookup[bank] = coh_lookup_active && in_lookup_set;
 
     // Hold drains off the set of a lost line for one more cycle, because the
     // SB learns of the loss only from line_lost and may still offer the line.
     // This stands in for a look at the line state, which is too slow for the
     // accept.
     assign drain_lost[bank] = line_lost_o[0].valid
-                              && (drain_i.word[bank].line[SET_W-1:0] == line_lost_o[0].line[SET_W-1:0])
+                              && in_lost_set
                               && !(drain_under_way[bank] && !lost_open_line);
 
     assign drain_blocked[bank] = (drain_in_lookup[bank] && !drain_under_way[bank]) || drain_lost[bank]
-                                 || drain_stopped[bank];
+                                 || (drain_stopped[bank] && !amo_wr_i.valid);
+
+    // Compare the sets of the drain word and of the AMO word apart and pick
+    // the results with gates, not a mux, because Yosys (opt_share) moves such
+    // a mux ahead of the compares and the AMO select would lead into them.
+    set_idx_t word_set;
+    set_idx_t amo_set;
+    set_idx_t lost_set;
+
+    assign word_set = drain_i.word[bank].line[SET_W-1:0];
+    assign amo_set = amo_wr_i.line[SET_W-1:0];
+    assign lost_set = line_lost_o[0].line[SET_W-1:0];
+    assign in_lookup_set = (amo_wr_i.valid && (amo_set == coh_lookup_set))
+                           || (!amo_wr_i.valid && (word_set == coh_lookup_set));
+    assign in_lost_set = (amo_wr_i.valid && (amo_set == lost_set))
+                         || (!amo_wr_i.valid && (word_set == lost_set));
+
+    // Name the word's set and way for the line state
+    assign drain_set[bank] = array_wr.word[bank].line[SET_W-1:0];
+    assign drain_way[bank] = array_wr.word[bank].way;
   end
-
-  // Compare the set of the AMO word apart from the drain words and select
-  // after the compares, so that the AMO select does not lead into them. No
-  // snoop stops an AMO word and it never belongs to the open entry.
-  set_idx_t         amo_set;
-  logic             amo_blocked;
-  logic [BANKS-1:0] offer_blocked;
-
-  assign amo_set = amo_wr_i.line[SET_W-1:0];
-  assign amo_blocked = (coh_lookup_active && (amo_set == coh_lookup_set))
-                       || (line_lost_o[0].valid && (amo_set == line_lost_o[0].line[SET_W-1:0]));
-  assign offer_blocked = amo_wr_i.valid ? {BANKS{amo_blocked}} : drain_blocked;
 
   // Tell whether no valid word of the offer has a lower rank than this one.
   // The pairwise compares stand in for drain_first_rank, which is too slow
@@ -337,7 +344,7 @@ module sfl_dcache
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
     .urgent_accept_o(urgent_accept),
-    .drain_blocked_i(offer_blocked),
+    .drain_blocked_i(drain_blocked),
     .drain_under_way_i(drain_under_way),
     .merge_line_o   (merge_line),
     .merge_way_o    (merge_way),
