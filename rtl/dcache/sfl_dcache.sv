@@ -199,25 +199,25 @@ module sfl_dcache
       array_wr.urgent = 1'b1;
       array_wr.word[amo_wr_i.word[BANK_W-1:0]] = amo_wr_i;
     end
+
+    // Select the line and data by the bank of the AMO word alone. Only the
+    // fields that the accept reads follow the AMO valid, which keeps its
+    // fanout, and so its buffer tree, small.
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (amo_wr_i.valid && (amo_wr_i.word[BANK_W-1:0] == BANK_W'(bank))) begin
+        array_wr.word[bank].line = amo_wr_i.line;
+        array_wr.word[bank].data = amo_wr_i.data;
+      end else begin
+        array_wr.word[bank].line = drain_i.word[bank].line;
+        array_wr.word[bank].data = drain_i.word[bank].data;
+      end
+    end
   end
 
   // Take the AMO ready from the urgent accept, which no load holds back
   logic [BANKS-1:0] urgent_accept;
   assign amo_wr_ready_o = amo_wr_i.valid && urgent_accept[amo_wr_i.word[BANK_W-1:0]];
   assign drain_accept_o = amo_wr_i.valid ? '0 : array_accept;
-
-  // Stop every entry that has not begun writing while a snoop nears the end
-  // of its budget, so that no write started then delays the snoop's line read.
-  always_comb begin
-    snoop_stop_any = 1'b0;
-    for (int s = 0; s < SNOOP_MAX; s++) begin
-      snoop_stop_any = snoop_stop_any || snoop_stop_i[s].valid;
-    end
-  end
-
-  // The open entry's line is never lost while it writes, so this compare
-  // only keeps the rule that no word meets the loss of its own line
-  assign lost_open_line = line_lost_o[0].line == sb_open_q.line;
 
   // Find the lowest rank of the offer. While an entry is open, its words are
   // that rank: rank 0 of a new offer, or the first entry of refused words,
@@ -293,6 +293,19 @@ module sfl_dcache
     assign drain_set[bank] = array_wr.word[bank].line[SET_W-1:0];
     assign drain_way[bank] = array_wr.word[bank].way;
   end
+
+  // Stop every entry that has not begun writing while a snoop nears the end
+  // of its budget, so that no write started then delays the snoop's line read.
+  always_comb begin
+    snoop_stop_any = 1'b0;
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      snoop_stop_any = snoop_stop_any || snoop_stop_i[s].valid;
+    end
+  end
+
+  // The open entry's line is never lost while it writes, so this compare
+  // only keeps the rule that no word meets the loss of its own line
+  assign lost_open_line = line_lost_o[0].line == sb_open_q.line;
 
   // Tell whether no valid word of the offer has a lower rank than this one.
   // The pairwise compares stand in for drain_first_rank, which is too slow
