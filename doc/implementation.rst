@@ -753,38 +753,66 @@ removed) proved the accept of the data module equivalent to that of tree
 checks the pairwise rank pick in every test, and ``a_amo_ready_written``
 checks that the AMO ready always matches the real accept.
 
-.. list-table:: Unit run of ``sfl_dcache``, ``ways4``, tree ``76ff708``, every port at 781 ps
+.. list-table:: Unit runs of ``sfl_dcache``, ``ways4``, every port at 781 ps
    :header-rows: 1
 
    * - figure
-     - value
+     - tree ``76ff708``
+     - tree ``f6e42e2``
    * - cells
      - 59,815 and 31 macros
+     - 60,665 and 31 macros
    * - setup slack, WC
-     - +20.1 ps, no failing endpoint of 9,609 (-221.9 ps on tree ``154f2d1``)
+     - +20.1 ps, no failing endpoint of 9,609
+     - +173.4 ps, no failing endpoint of 9,609
    * - setup slack, BC
      - +553.6 ps
-   * - hold slack before clock tree synthesis, WC / BC
-     - -24.0 ps / -24.0 ps on 70 and 198 endpoints, input ports that reach
-       macro pins directly, which ``make synth`` does not judge before clock
-       tree synthesis
+     - +629.0 ps
+   * - hold slack before clock tree synthesis, WC
+     - -24.0 ps on 70 endpoints
+     - -24.0 ps on 70 endpoints
+   * - hold slack before clock tree synthesis, BC
+     - -24.0 ps on 198 endpoints
+     - -24.0 ps on 454 endpoints
    * - worst path from ``e3_i``
-     - +103.2 ps, to ``drain_accept_o``, and no path to ``amo_wr_ready_o``
+     - +103.2 ps, to ``drain_accept_o``
+     - +173.4 ps, to ``drain_accept_o``
    * - worst path from ``drain_i``
      - +127.3 ps, to ``drain_accept_o``
+     - +176.5 ps, to ``drain_accept_o``, and +186.1 ps to ``amo_wr_ready_o``
    * - worst path from ``amo_wr_i``
-     - +20.1 ps, to ``drain_accept_o``, through the AMO select of the drain
-       word and the set compares of the accept
+     - +20.1 ps, to ``drain_accept_o``
+     - +181.4 ps, to ``drain_accept_o``, and +190.2 ps to ``amo_wr_ready_o``
    * - worst path that ends at a flop
      - +429.4 ps
+     - +576.1 ps
 
 The figures come from ``make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4``,
-and the three port paths from ``report_checks -from`` on the same netlist.
-The margin on the ``amo_wr_i`` path is small, and the cache has not been
-laid out, so whether it holds after placement and routing is not known.
+and the port paths from ``report_checks -from`` on the same netlist. No path
+runs from ``e3_i`` to ``amo_wr_ready_o``. Every failing hold check starts at
+an input port and ends at a macro pin, which ``make synth`` does not judge
+before clock tree synthesis.
+
+On tree ``76ff708`` the worst path ran from the AMO valid through the AMO
+select of the drain words and the set compares of the accept. The AMO valid
+selected every field of the four words, so it drove a buffer tree of about
+180 ps ahead of the select. Two changes on tree ``f6e42e2`` shorten the
+path, and neither alters what is seen at a port:
+
+- The set of each drain word and the set of the AMO word are compared with
+  the coherence lookup and the lost line apart, and gates pick the results.
+  A mux is not used there, because Yosys (``opt_share``) moves a mux whose
+  inputs are compares with a shared operand ahead of the compares.
+- The line and data of each word are selected by the bank of the AMO word.
+  The AMO valid selects only the narrow fields that the accept reads, so its
+  fanout stays small. The words other than the AMO word keep the drain
+  line and data, which nothing reads while they are not valid.
+
+The margin of about 170 ps on every port path is meant for the wire delay
+of the layout, which has not been run on this tree.
 ``lsu_throughput`` gives 95.3% random and 98.1% sequential under RVWMO and
 95.4% and 98.1% under TSO, and ``lsu_throughput_way0`` 80.5% random and
-78.7% sequential, the same as before the change.
+78.7% sequential, on both trees.
 
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives

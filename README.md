@@ -235,14 +235,15 @@ Not built or not run:
   this release) meets both corners with +28.3 ps at WC and +561.5 ps at BC
   (52,824 cells), +1,209 ps between flops at WC, and `l2_rsp_ready_o` comes
   straight from a flop (`make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`).
-  `sfl_dcache` at 4 ways (tree 76ff708) meets both corners with +20.1 ps
-  at WC and +553.6 ps at BC (59,815 cells), with every port timed against
-  its 781 ps budget. Its worst path runs from `amo_wr_i` to
-  `drain_accept_o`, the worst path from `e3_i` has +103.2 ps, and its paths
-  that end at flops have +429.4 ps or more at WC (`make synth
-  SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`). Tree 154f2d1 gave -221.9 ps on
-  5 paths from `e3_i` to `amo_wr_ready_o` and `drain_accept_o`, before the
-  load check of the drain accept was moved behind its rank order.
+  `sfl_dcache` at 4 ways (tree f6e42e2) meets both corners with +173.4 ps
+  at WC and +629.0 ps at BC (60,665 cells), with every port timed against
+  its 781 ps budget. The worst paths from `e3_i`, `drain_i` and `amo_wr_i`
+  have +173.4 ps, +176.5 ps and +181.4 ps at WC, and its paths that end at
+  flops have +576.1 ps or more (`make synth SYNTH_TOP=sfl_dcache
+  SYNTH_BUILD=ways4`). Tree 76ff708 gave +20.1 ps, from `amo_wr_i` through
+  the AMO select of the drain words, and tree 154f2d1 gave -221.9 ps on 5
+  paths from `e3_i`, before the load check of the drain accept was moved
+  behind its rank order. The cache has not been laid out on this tree.
 - The worst-case snoop answer of the specification (cycle 37 when a store
   buffer entry sends the forced lookup back, 38 when an AMO or SC does) is
   worked out by hand from the RTL's timing. It is checked in every test by
