@@ -199,25 +199,25 @@ module sfl_dcache
       array_wr.urgent = 1'b1;
       array_wr.word[amo_wr_i.word[BANK_W-1:0]] = amo_wr_i;
     end
+
+    // Select the line and data by the bank of the AMO word alone. Only the
+    // fields that the accept reads follow the AMO valid, which keeps its
+    // fanout, and so its buffer tree, small.
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (amo_wr_i.valid && (amo_wr_i.word[BANK_W-1:0] == BANK_W'(bank))) begin
+        array_wr.word[bank].line = amo_wr_i.line;
+        array_wr.word[bank].data = amo_wr_i.data;
+      end else begin
+        array_wr.word[bank].line = drain_i.word[bank].line;
+        array_wr.word[bank].data = drain_i.word[bank].data;
+      end
+    end
   end
 
   // Take the AMO ready from the urgent accept, which no load holds back
   logic [BANKS-1:0] urgent_accept;
   assign amo_wr_ready_o = amo_wr_i.valid && urgent_accept[amo_wr_i.word[BANK_W-1:0]];
   assign drain_accept_o = amo_wr_i.valid ? '0 : array_accept;
-
-  // Stop every entry that has not begun writing while a snoop nears the end
-  // of its budget, so that no write started then delays the snoop's line read.
-  always_comb begin
-    snoop_stop_any = 1'b0;
-    for (int s = 0; s < SNOOP_MAX; s++) begin
-      snoop_stop_any = snoop_stop_any || snoop_stop_i[s].valid;
-    end
-  end
-
-  // The open entry's line is never lost while it writes, so this compare
-  // only keeps the rule that no word meets the loss of its own line
-  assign lost_open_line = line_lost_o[0].line == sb_open_q.line;
 
   // Find the lowest rank of the offer. While an entry is open, its words are
   // that rank: rank 0 of a new offer, or the first entry of refused words,
@@ -239,8 +239,8 @@ module sfl_dcache
 
   // Hold drains off a set while the coherence port decides on it
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain
-    assign drain_set[bank] = array_wr.word[bank].line[SET_W-1:0];
-    assign drain_way[bank] = array_wr.word[bank].way;
+    logic in_lookup_set;
+    logic in_lost_set;
 
     // Name the remaining words of the open entry
     assign drain_under_way[bank] = sb_open_q.valid && in_first_rank(drain_i.word, bank)
@@ -251,8 +251,8 @@ module sfl_dcache
     always_comb begin
       drain_stopped[bank] = snoop_stop_any && !drain_under_way[bank];
       for (int w = 0; w < SB_SNOOP_WAITS; w++) begin
-        if (drain_stop_valid[w] && (drain_set[bank] == drain_stop_set[w])
-            && (drain_way[bank] == drain_stop_way[w])) begin
+        if (drain_stop_valid[w] && (drain_i.word[bank].line[SET_W-1:0] == drain_stop_set[w])
+            && (drain_i.word[bank].way == drain_stop_way[w])) begin
           drain_stopped[bank] = 1'b1;
         end
       end
@@ -261,19 +261,51 @@ module sfl_dcache
     // Let the open entry write through lookups and line losses of other
     // lines in its set. A lookup never takes the open line, because the busy
     // line sends every such lookup back.
-    assign drain_in_lookup[bank] = coh_lookup_active && (drain_set[bank] == coh_lookup_set);
+    assign drain_in_lookup[bank] = coh_lookup_active && in_lookup_set;
 
     // Hold drains off the set of a lost line for one more cycle, because the
     // SB learns of the loss only from line_lost and may still offer the line.
     // This stands in for a look at the line state, which is too slow for the
     // accept.
     assign drain_lost[bank] = line_lost_o[0].valid
-                              && (drain_set[bank] == line_lost_o[0].line[SET_W-1:0])
+                              && in_lost_set
                               && !(drain_under_way[bank] && !lost_open_line);
 
     assign drain_blocked[bank] = (drain_in_lookup[bank] && !drain_under_way[bank]) || drain_lost[bank]
                                  || (drain_stopped[bank] && !amo_wr_i.valid);
+
+    // Compare the sets of the drain word and of the AMO word apart and pick
+    // the results with gates, not a mux, because Yosys (opt_share) moves such
+    // a mux ahead of the compares and the AMO select would lead into them.
+    set_idx_t word_set;
+    set_idx_t amo_set;
+    set_idx_t lost_set;
+
+    assign word_set = drain_i.word[bank].line[SET_W-1:0];
+    assign amo_set = amo_wr_i.line[SET_W-1:0];
+    assign lost_set = line_lost_o[0].line[SET_W-1:0];
+    assign in_lookup_set = (amo_wr_i.valid && (amo_set == coh_lookup_set))
+                           || (!amo_wr_i.valid && (word_set == coh_lookup_set));
+    assign in_lost_set = (amo_wr_i.valid && (amo_set == lost_set))
+                         || (!amo_wr_i.valid && (word_set == lost_set));
+
+    // Name the word's set and way for the line state
+    assign drain_set[bank] = array_wr.word[bank].line[SET_W-1:0];
+    assign drain_way[bank] = array_wr.word[bank].way;
   end
+
+  // Stop every entry that has not begun writing while a snoop nears the end
+  // of its budget, so that no write started then delays the snoop's line read.
+  always_comb begin
+    snoop_stop_any = 1'b0;
+    for (int s = 0; s < SNOOP_MAX; s++) begin
+      snoop_stop_any = snoop_stop_any || snoop_stop_i[s].valid;
+    end
+  end
+
+  // The open entry's line is never lost while it writes, so this compare
+  // only keeps the rule that no word meets the loss of its own line
+  assign lost_open_line = line_lost_o[0].line == sb_open_q.line;
 
   // Tell whether no valid word of the offer has a lower rank than this one.
   // The pairwise compares stand in for drain_first_rank, which is too slow
