@@ -1114,6 +1114,13 @@ go through together and no snoop ever waits on a held beat. The last beat
 accepted before the hold-off is written by the cycle in which the budget is
 spent, or one cycle later in the exception.
 
+The channel is held off for a line lock as well. ``l2_rsp_ready_o`` is low
+in cycle *t* + 1 when an AMO, LR or SC holds its line in cycle *t* (see Line
+lock), again except in the cycle after a beat with ``last`` low. The op's
+line read and word write wait for every fill beat in their way, so without
+this hold-off the L2 could keep the line locked for as long as it sends fills
+into that way.
+
 The L2 sees the hold-off as ordinary backpressure. Snoops that the L2
 presents during a hold-off can keep it going. Four snoops of lines in E or
 M, each presented as soon as a snoop slot is free, keep the coherence port
@@ -1121,12 +1128,16 @@ busy with lookups and line reads, and in every cycle one of them, at cycle 3
 or later of its answer time with three other snoops held, waits for its
 lookup or line read. The channel then stays held off for as long as the L2
 goes on. The L2 therefore presents no new snoop while a response has waited
-40 cycles, every held snoop is answered within 40 more cycles, and a
-response is accepted at most 80 cycles after it was first presented. The L2
-can check the rule from the channels alone, because in every cycle *t* + 1
-from the second cycle after reset in which ``l2_rsp_ready_o`` is low, some
-snoop presented before cycle *t* has no response presented by cycle *t* and
-met the condition above in cycle *t*.
+40 cycles, and every held snoop is answered within 40 more cycles. A line
+lock that holds the channel off at that point lasts at most 12 cycles, and
+the channel opens by the second cycle after its end, so a response is
+accepted at most 93 cycles after it was first presented. The L2 can check
+the rule from its own channels and the dispatch, kill and ``amo_done_o``
+ports. In every cycle *t* + 1 from the second cycle after reset in which
+``l2_rsp_ready_o`` is low, either some snoop presented before cycle *t* has
+no response presented by cycle *t* and met the condition above in cycle *t*,
+or an AMO, LR or SC accepted on the dispatch port before cycle *t* was
+neither killed nor answered on ``amo_done_o`` before cycle *t*.
 
 Forced lookups
 ^^^^^^^^^^^^^^
@@ -1460,6 +1471,15 @@ While a snoop whose budget is spent waits for its lookup, the coherence port
 takes no AMO, LR or SC request, so no lock starts between the end of a
 snoop's budget and its forced lookup, and the lock delays a forced snoop by
 one repeat at most (see Snoop answer time).
+
+While the lock is held, the L1 holds off the L2 response channel (see
+Response hold-off). For a lock that starts in cycle *R*, the last fill beat
+is written into the line's way by cycle *R* + 2 and a merge write that waited
+for fill beats by *R* + 3. The read's two rows are then read by cycle
+*R* + 5, its answer comes by *R* + 7 and the word is written by *R* + 9,
+unless a lookup or a line loss in the line's set or a line read of its way
+refuses the word, which leaves 2 cycles of the 12. Without fill beats the
+answer comes in cycle *R* + 4 and the word is written in *R* + 6.
 
 Reservation
 ~~~~~~~~~~~

@@ -122,13 +122,34 @@ interface sfl_lsu_if
                        3'(l2_snp_rsp_valid && l2_snp_rsp_ready && l2_snp_rsp.last);
   end
 
-  // Check the response hold-off: never after a first beat, and only with a snoop held in the cycle before
+  // Follow every atomic op from its dispatch to its result or kill, because only such an op can hold a line lock
+  localparam int unsigned RobValues = 2 ** $bits(rob_idx_t);
+  logic [RobValues-1:0] atomic_pending_q;
+  logic                 atomic_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) atomic_pending_q <= '0;
+    else begin
+      for (int r = 0; r < RobValues; r++) begin
+        if (kill_valid && (rob_older(kill.rob, rob_idx_t'(r)) || (kill.inclusive && kill.rob == rob_idx_t'(r))))
+          atomic_pending_q[r] <= 1'b0;
+      end
+      for (int i = 0; i < DISPATCH_W; i++) begin
+        if (dispatch_valid[i] && i < int'(dispatch_ready) && dispatch_uop[i].mtype inside {MOP_AMO, MOP_LR, MOP_SC})
+          atomic_pending_q[dispatch_uop[i].rob] <= 1'b1;
+      end
+      if (amo_done_valid) atomic_pending_q[amo_done.rob] <= 1'b0;
+    end
+  end
+  assign atomic_open = atomic_pending_q != '0;
+
+  // Check the response hold-off: never after a first beat, and only with a snoop held or an atomic op open in the
+  // cycle before
   a_rsp_ready_second_beat : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
     l2_rsp_valid && l2_rsp_ready && !l2_rsp.last |=> l2_rsp_ready)
     else $error("TEST FAILED: l2_rsp_ready_o low in the cycle after a first response beat was accepted");
   a_rsp_hold_off_snoop : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
-    out_of_reset_q && !l2_rsp_ready |-> $past(snoops_held_q) != 3'd0)
-    else $error("TEST FAILED: l2_rsp_ready_o low after reset with no snoop held in the cycle before");
+    out_of_reset_q && !l2_rsp_ready |-> $past(snoops_held_q) != 3'd0 || $past(atomic_open))
+    else $error("TEST FAILED: l2_rsp_ready_o low after reset with no snoop held and no atomic op open in the cycle before");
 
   // Check that LSU-driven valids hold with a stable payload until accepted
   a_l2_req_hold : assert property (@(posedge clk) disable iff (!checks_on || !rst_n)

@@ -20,7 +20,7 @@ class sfl_tb_l2_knobs;
   int unsigned snoop_writeback_weight = 2;
   int unsigned snoop_absent_weight = 1;
   int unsigned snoop_stop_wait = 40;
-  int unsigned rsp_wait_limit = 80;
+  int unsigned rsp_wait_limit = 93;
   int unsigned grant_modified_pct = 30;
   int unsigned awaited_limit = 64;
   bit          awaited_strict = 0;
@@ -764,7 +764,7 @@ class sfl_tb_l2;
         if (knobs.hold_check)
           sfl_tb_log::error($sformatf("l2 %0d: l2_rsp_ready_o low in cycle %0d, %s", port.hart, sfl_tb_log::cycle,
                                       port.first_beat_taken ? "after a first beat was accepted" :
-                                      "though no held snoop met the hold-off condition in the cycle before"));
+                                      "though no held snoop met the hold-off condition and no atomic op was open in the cycle before"));
       end
     end else if (sfl_tb_log::cycle > port.reset_cycle + 1 && port.hold_allowed && !port.first_beat_taken) begin
       rsp_open_when_allowed++;
@@ -780,6 +780,9 @@ class sfl_tb_l2;
       if (presented) continue;
       if (snoop.spent || answer_cycle + 2 + 6 * (held - 1 + accepting) >= 23) allowed = 1;
     end
+
+    // An atomic op between its dispatch and its result may hold its line lock, which holds the channel off too
+    if (vif.atomic_open === 1'b1) allowed = 1;
     port.hold_allowed = allowed;
   endfunction
 

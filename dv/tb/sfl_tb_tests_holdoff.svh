@@ -3,7 +3,6 @@
 class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
   localparam longint unsigned NEVER = 64'h0000_00ff_ffff_ffff;
   localparam int unsigned NEVER_LATENCY = 32'h0fff_ffff;
-  localparam int unsigned RSP_WAIT_LIMIT = 80;
 
   int unsigned answers_over_30;
 
@@ -93,7 +92,7 @@ class sfl_tb_holdoff_tests extends sfl_tb_review_tests;
 
   function void report_response_wait();
     $display("MEASURE largest L2 response wait: %0d cycles (limit %0d), %0d cycles with a snoop deferred behind a waiting response",
-             env.l2.max_rsp_wait, RSP_WAIT_LIMIT, env.l2.snoops_deferred);
+             env.l2.max_rsp_wait, env.l2.knobs.rsp_wait_limit, env.l2.snoops_deferred);
   endfunction
 
   function sfl_tb_op store_fence(sfl_tb_list_stimulus list);

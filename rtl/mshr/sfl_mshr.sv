@@ -61,7 +61,8 @@ module sfl_mshr
   input  logic      [RELEASE_CREDIT_W-1:0] flush_pending_i,
   input  logic                             cbo_evict_valid_i,
   output logic      [RELEASE_CREDIT_W-1:0] release_credit_o,
-  output logic                             release_space_o
+  output logic                             release_space_o,
+  input  logic                             amo_lock_i
 );
 
   `include "sfl_assert.svh"
@@ -137,6 +138,7 @@ module sfl_mshr
   track_idx_t                          ack_idx;
   logic                                free_event_q;
   logic                                response_holdoff;
+  logic                                fill_holdoff;
 
   // Ports open from the second cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -329,13 +331,17 @@ module sfl_mshr
     .l2_req_o           (l2_req_o)
   );
 
+  // Hold off L2 responses while an atomic op holds its line as well, because
+  // its line read and word write wait for every fill beat in their way
+  assign fill_holdoff = response_holdoff || amo_lock_i;
+
   sfl_mshr_fill #(
     .MSHR_COUNT(MSHR_COUNT)
   ) u_fill (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .alive_i        (alive_q),
-    .holdoff_i      (response_holdoff),
+    .holdoff_i      (fill_holdoff),
     .l2_rsp_valid_i (l2_rsp_valid_i),
     .l2_rsp_ready_o (l2_rsp_ready_o),
     .l2_rsp_i       (l2_rsp_i),
@@ -438,7 +444,7 @@ module sfl_mshr
   `SFL_ASSERT_INIT(a_mshr_count_range, (MSHR_COUNT >= 4) && (MSHR_COUNT <= MSHR_COUNT_MAX))
   `SFL_ASSERT_INIT(a_ways_range, (NUM_WAYS >= 4) && (NUM_WAYS <= WAYS_MAX))
   `SFL_ASSERT(a_rsp_closed_in_reset, !alive_q |-> !l2_rsp_ready_o)
-  `SFL_ASSERT(a_rsp_ready_after_reset, alive_q && !l2_rsp_ready_o |-> $past(response_holdoff))
+  `SFL_ASSERT(a_rsp_ready_after_reset, alive_q && !l2_rsp_ready_o |-> $past(fill_holdoff))
   `SFL_ASSERT(a_rsp_no_holdoff_between_beats,
               l2_rsp_valid_i && l2_rsp_ready_o && !l2_rsp_i.last |=> l2_rsp_ready_o)
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_request_checks

@@ -534,7 +534,8 @@ module sfl_lsu
     .flush_pending_i   (flush_pending),
     .cbo_evict_valid_i (cbo_evict_valid),
     .release_credit_o  (release_credit),
-    .release_space_o   (release_space)
+    .release_space_o   (release_space),
+    .amo_lock_i        (amo_lock)
   );
 
   // Let the MSHRs see a CBO eviction that waits for the coherence port
