@@ -941,7 +941,17 @@ lands. The status column is updated whenever the test suite runs.
        forced lookup waits for the lock only after the hold-off has ended
        the beats.
      - low
-     - None yet. Either the bound of the lock must allow for the read's
-       waits, or the read must not wait. Listed as a known failing test.
-     - ``snoop_sc_read_fill_burst`` (seed 1)
-     - fails: ``a_lock_bound`` fires at cycle 1919 in the first round
+     - RTL and specification changed. The L1 also holds off the response
+       channel in the cycle after every cycle in which an AMO, LR or SC
+       holds its line, never between the two beats of a response. For a
+       lock that starts in cycle *R*, the last beat is written into the
+       op's way by *R* + 2 and a held merge by *R* + 3, so the read is
+       answered by *R* + 7 and the word written by *R* + 9, within the 12
+       cycles. The hold-off rule and the L2 model's check name the lock,
+       and the largest response wait of the L2 rule rises from 80 to 93
+       cycles. The worst-case snoop answer stays at 40, because the beats
+       of that case are accepted by the cycle in which the lock starts.
+     - ``snoop_sc_read_fill_burst`` (seed 1); ``a_lock_bound`` and the
+       L2 model's hold-off check in every test
+     - fixed. ``snoop_sc_read_fill_burst`` passes on seed 1 with a largest
+       answer of 38 cycles and a largest response wait of 15 cycles

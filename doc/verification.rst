@@ -48,7 +48,10 @@ the models in a fixed order, which keeps a run deterministic for a seed.
        response channels (bounded runs of stalls) and error responses are
        settable. It takes ``l2_rsp_ready_o`` as backpressure: a held beat
        stays with its payload, and the second beat of a response follows in
-       the cycle after the first was accepted. Two knobs, off by default,
+       the cycle after the first was accepted. Every cycle in which the L1
+       holds the channel off is checked against the hold-off rule, in which
+       an AMO, LR or SC between its dispatch and its result or kill counts as
+       a possible line lock. Two knobs, off by default,
        bunch the fills. ``fill_burst`` keeps ready responses back until that
        many have gathered or the oldest has waited ``fill_burst_wait``
        cycles, and then queues them together, so that up to 24 beats go back
@@ -68,7 +71,7 @@ the models in a fixed order, which keeps a run deterministic for a seed.
        while the L1 is in reset. A beat owed before a reset and accepted
        after it is an error. The model presents no new snoop to an L1 while
        a response to it has waited 40 cycles or more, and fails a response
-       that is not accepted within 80 cycles of its first presentation. The
+       that is not accepted within 93 cycles of its first presentation. The
        largest response wait is reported at the end of the run.
    * - ``sfl_tb_walker``
      - Sv39 and Sv48 walker over sparse memory, with page mapping per ASID,
@@ -920,10 +923,10 @@ and of the self-checks on the behavioral LSU.
        earlier in the budget waits for six beats. Every answer must be
        within the bound, and the RTL's assertions run as in every test.
      - WR-6
-     - fails (listed in ``dv/known_failing.txt``): ``a_lock_bound`` in
-       ``sfl_amo`` fires in the first round, at cycle 1919, because the
-       SC's line lock lasts more than 12 cycles while its read waits for
-       the beats
+     - passes on seed 1, about 19,000 cycles: largest answer 38 cycles
+       (37 with the last beat in cycle 8), largest response wait 15 cycles.
+       Before the line lock held off the response channel, ``a_lock_bound``
+       in ``sfl_amo`` fired in the first round, at cycle 1919
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,
@@ -936,7 +939,7 @@ and of the self-checks on the behavioral LSU.
        harts run in TSO and two in RVWMO, swapped between rounds. Every
        hart must have four snoops open in at least 40 cycles. The L2 model
        defers new snoops while a response has waited 40 cycles and fails a
-       response not accepted within 80 cycles and an answer above 40.
+       response not accepted within 93 cycles and an answer above 40.
        Reports the largest response wait and the largest answer.
      - HB-17
      - pass on seeds 1, 2 and 3, about 2,400 cycles each. On the RTL

@@ -78,16 +78,21 @@ written in SystemVerilog for the ASAP7 PDK.
   way. From the cycle before a budget ends until the cache answers that
   snoop's lookup, no new store buffer entry starts in any set, and the
   response channel is held off from a register, never between the two beats of a response, so
-  no fill beat reaches a write under way or a forced line read. The partly
+  no fill beat reaches a write under way or a forced line read. The channel
+  is held off in the same way while an AMO, LR or SC holds its line, so
+  only beats accepted before that hold-off takes effect can delay the op's
+  line read and word write, and the lock ends within 12 cycles. The partly
   written store buffer entry takes its data macros ahead of loads,
   coherence reads and lookups of its set, so a write under way ends within
   5 cycles of its first word. Until a forced lookup is served the
   coherence port serves only snoops whose budgets are spent, and a forced
   lookup sent back waits for the write to end, so it is sent back at most
   once. Snoops are looked up and answered oldest first, and the worked
-  worst case is an answer in cycle 40, when fill beats and a held merge
-  delay the line read of an AMO or SC at the end of a budget, and 38
-  otherwise.
+  worst case is an answer in cycle 40, when fill beats accepted just before
+  the budget's hold-off and a merge held by them delay the line read of an
+  AMO or SC taken at the end of a budget, and 38 otherwise. The hold-off of
+  the line lock does not shorten this case, because those beats are
+  accepted by the cycle in which the lock starts.
 - RV64A AMOs, LR and SC at the SQ head, the LR holding its line from its
   read until its reservation takes over, with a 64-cycle reservation window
   that a kill of younger ops or a way flush does not break, CBO.CLEAN,
@@ -183,7 +188,7 @@ converter reads (doc/programs.rst).
 | largest snoop response with fill bursts of up to 24 beats, coherence reads and ownership checks aimed at the sets of partly written store buffer entries, four LSUs, five seeds | 40 cycles | 33 cycles (29, 28, 31, 33 and 30 by seed), 6,139 to 7,985 cycles of response hold-off per run | `make test` (snoop_fill_storm_mh) |
 | largest snoop response in the hold-off review cases: next entry in the way of a forced line read / snoop accepted in the cycle before a budget ends, beside a fill / four-snoop stream on four LSUs, three seeds each | 40 cycles | 31 / 24 / 27 cycles | `make test` (snoop_next_entry_way, snoop_late_accept_fill, snoop_holdoff_stream_mh) |
 | largest snoop response with an SC line read beside a fill beat written into its way in the cycle the budget ends, one way enabled, three seeds | 40 cycles | 39 cycles on every seed (38 with the beat a cycle earlier or later, or with no fill) | `make test` (snoop_sc_read_fill) |
-| largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 80 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
+| largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 93 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 18 / 25 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 153 / 224 | `make test` (mdp_replay_count) |
@@ -226,12 +231,6 @@ dv/formal/known_failing.txt):
   unbounded: k-induction of length 20 failed its induction step, and abc
   pdr ran 11 minutes without a result. formal_sva_write runs the same
   properties in simulation and passes.
-- snoop_sc_read_fill_burst fails. The line lock of an AMO, LR or SC is
-  checked to end within 12 cycles (a_lock_bound in sfl_amo), but the op's
-  line read waits for every fill beat in its way, and three fills written
-  into that way during the read keep the lock longer, so the assertion
-  fires. The snoop bound is not affected, because the response hold-off
-  ends such beats before a forced lookup meets the lock.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
