@@ -974,6 +974,14 @@ the cycle after. ``a_no_fill_after_spent`` and ``a_fill_wait_ends`` in
 WriteBack acknowledges and grants share the channel and are held off with
 the data beats.
 
+The MSHR top also closes the channel while the atomics unit holds its line
+lock (``lock_o``, which reaches ``sfl_mshr`` as ``amo_lock_i``), by ORing it
+into the fill stage's hold-off input. The lock is a register, so the path
+from it to the ready register stays short. A beat accepted in the lock's
+first cycle and the second beat of its response are the last to be written,
+which keeps the op's line read and word write within the lock's 12 cycles
+(``a_lock_bound`` in ``sfl_amo``).
+
 A snoop whose forced lookup is sent back is picked again only once
 ``writing`` from the coherence port names no word write under way on its
 line: the open SB entry (``sb_open``), the held merge, or the locked AMO

@@ -178,7 +178,7 @@ converter reads (doc/programs.rst).
 | 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 95.3% / 95.4% | `make test` (lsu_throughput) |
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
 | throughput with every line in way 0, sequential / random | none, stress case | 78.7% / 80.5% (88.6% / 81.6% before the write under way priority) | `make test` (lsu_throughput_way0) |
-| largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 38 cycles (snoop_stack_random_mh, mh_atomics and lrsc_progress_mh; 29 in mh_random, 28 in mh_random seed 5) | `make test` |
+| largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 38 cycles (snoop_stack_random_mh, mh_atomics and lrsc_progress_mh; 26 in mh_random and 27 to 29 on its seeds 2 to 5) | `make test` |
 | largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 37 / 36 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
 | largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,921 to 2,093 snoops each | `make test` (snoop_stack_random_mh) |
 | SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 8 of 168 (4.8%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
@@ -312,7 +312,8 @@ Not built or not run:
   adds no reachable state, because its L2 already presents each beat after
   any gap. A copy that also held off between the two beats of a response
   reached the same states, so the rule that the L1 never does so is not
-  model-checked.
+  model-checked. The hold-off during a line lock is not in the models, and
+  `make model` was not run again for it.
 - Litmus: `make litmus` ran in full (2,500 iterations per form and mode) on
   the RTL before the response hold-off and the write priority, not on the
   RTL of this release. Plain MP relaxes under RVWMO (426 of 2,500 runs),
