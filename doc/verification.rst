@@ -946,7 +946,8 @@ and of the self-checks on the behavioral LSU.
        before the hold-off no response waited and the largest answer was 27
        cycles. On the merged hold-off and write priority RTL the largest
        response wait was 65 cycles (limit 80), the L2 deferred a snoop in
-       480 cycles, and the largest answer was 27 cycles
+       480 cycles, and the largest answer was 27 cycles. With the line lock
+       hold-off the three seeds give the same figures (limit 93)
    * - ``reset_rsp_in_flight``, ``_seed2``, ``_seed3``
      - One LSU, twelve resets of 1 to 4 cycles. A third of the resets come
        while the L2 streams SnpToInvalid of 16 owned lines and presents the
