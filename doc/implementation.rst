@@ -1086,6 +1086,14 @@ Layout results
      - +9.9 ps / +11.7 ps
      - 47 min on five cores
      - ``6889f9f``
+   * - ``sfl_lq``, ``lq8``
+     - 36,631
+     - 37,678, all routed
+     - 0
+     - +187.0 ps / +674.5 ps
+     - +15.1 ps / +16.2 ps
+     - 33 min on five cores
+     - ``e962201``
    * - ``sfl_mshr``, ``mshr4``, first layout, not finished
      - 52,824 in synthesis
      - 58,447 in global routing, detailed routing stopped
@@ -1110,7 +1118,7 @@ Layout results
      - +18.8 ps at WC (estimate), BC not timed
      - stopped after 96 min
      - ``6ecc112``
-Each of the first six runs passes ``scripts/pnr_check.sh``. The other
+Each of the first seven runs passes ``scripts/pnr_check.sh``. The other
 rows are runs that did not reach the check, with the figures they had
 when they stopped. Their slacks come from the flow's estimate after global
 routing at WC and are not signoff figures. The ``sfl_cfg`` run
@@ -1136,6 +1144,10 @@ the whole run took 31 minutes on five cores. The DTLB at 16 entries (tree
 iterations, with 10,753 violations after the first and 4 after the fifth
 and sixth.
 
+The LQ at 8 entries (tree ``e962201``, whose LQ RTL is that of this
+release) routed in five iterations, with 6,880 violations after the first
+and none after the fifth.
+
 The first layout of the MSHRs at 4 entries (``make pnr PNR_TOP=sfl_mshr
 PNR_BUILD=mshr4``, tree ``6889f9f``) missed setup before detailed routing.
 The repair after clock tree synthesis left -73.5 ps at WC and the repair
@@ -1144,6 +1156,15 @@ after global routing -90.3 ps, on 3 endpoints of the output port
 through the allocation to its response, timed against the 781 ps budgets
 at both ends, and the unit synthesis had given them +28.3 ps. The run was
 stopped when detailed routing began, because it could no longer pass.
+A unit synthesis of the same RTL shows that the paths start at a load
+pipe's ``miss_req_i`` rather than at the AMO request, because the atomics
+unit is served last and its answer passes every other requester's line
+compare, grouping and grant count. Answering the AMO from a register in the
+next cycle was tried and left out of this release: it moved the worst path
+to the load pipes' ``miss_rsp_o`` at +55.9 ps in synthesis, which the
+layout would lose. Taking the writeback tracker's line compares out of the
+allocation decision gave +111.8 ps in a trial. Both change how a miss is
+admitted, so they need a design review first.
 
 The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
 PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
