@@ -1162,9 +1162,11 @@ unit is served last and its answer passes every other requester's line
 compare, grouping and grant count. Answering the AMO from a register in the
 next cycle was tried and left out of this release: it moved the worst path
 to the load pipes' ``miss_rsp_o`` at +55.9 ps in synthesis, which the
-layout would lose. Taking the writeback tracker's line compares out of the
-allocation decision gave +111.8 ps in a trial. Both change how a miss is
-admitted, so they need a design review first.
+layout would lose. A trial copy that left the writeback tracker's line
+compares out of the allocation decision, which is not a working design,
+reached only +111.8 ps. A fix that holds the read of such a miss until its
+line's release is acknowledged changes how a miss is admitted, so it needs
+a design review first.
 
 The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
 PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
