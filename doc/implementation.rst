@@ -338,6 +338,29 @@ entries in a snoop's set, and in the cache, whose drain accept compares the
 drain word's set with those stops and whose merge stage takes the partial
 words of one entry together. Both units were synthesized alone on that RTL.
 
+Full-size run with the snoop hold-off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on the default build of tree ``bbac5c7``, which has the
+response hold-off, the stop of new store buffer entries in every set and
+the write under way priority, took 9,129 s of synthesis on two cores shared
+with a layout and the tests. It gave 923,302 cells and 62 macros, -65.3 ps
+of setup slack at WC with 183 of 88,223 endpoints violating, all in
+``u_sb``, and +964.9 ps at BC. Hold slack before clock tree synthesis is
++7.1 ps at WC and +1.1 ps at BC.
+
+Every failing path runs from the store buffer's ``ctrl_q`` through the
+drain offer (790 ps), the cache's set compares and accept (1,234 ps) and
+back into the store buffer's ``wait_q`` (628 ps). The next unit, ``u_amo``,
+has +94.2 ps on a path of the same start, and ``u_dcache`` +189.6 ps. The
+RTL changed after this run on both sides of the path. The cache's accept
+now takes the load check behind its rank order and compares the AMO set
+apart, which gave its port paths +176.5 ps at 4 ways where they had -221.9
+ps. The store buffer's offer now keeps a partly written entry leading,
+which cost about 240 ps on its paths from ``ctrl_q`` at 4 entries. The
+final RTL has not been synthesized at full size, so whether the path now
+meets is not known.
+
 .. list-table:: Unit runs of the final RTL (``make synth SYNTH_TOP=<unit>``)
    :header-rows: 1
 

@@ -194,7 +194,7 @@ converter reads (doc/programs.rst).
 | replays of one random program, predictor on / off | none set | 153 / 224 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree acbcff8); 2 points listed as misses with their reasons | `make coverage` |
 | formal proofs | all proved | 34 of 34 tasks pass (tree 9c42d8e): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and its response hold-off rule; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps), the sequencer's answer bound with four snoops (45 steps) and the data cache's writes under way (20 steps); cover checks | `make formal` |
-| setup slack at 384 MHz, slow / fast corner, full size | no negative slack | +41.6 ps / +964.9 ps, no failing endpoint of 87,770, 925,095 cells (tree 065b464, before this release's snoop and merge stage changes); earlier: -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
+| setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -65.3 ps / +964.9 ps, 183 of 88,223 endpoints fail at WC, all in the store buffer, 923,302 cells (tree bbac5c7, before the cache accept and drain offer changes of this release); earlier: +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +479.6 / +15.7 ps and +834.7 / +19.7 ps; `sfl_agu` +298.3 / +13.0 ps and +703.1 / +9.6 ps (tree d145031, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7) | `make pnr PNR_TOP=sfl_mdp` |
 | layout of `sfl_dtlb` at 16 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,629 nets routed, no DRC violation, +44.1 / +9.9 ps at WC and +985.4 / +11.7 ps at BC, 47,859 cells (tree 6889f9f) | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
@@ -232,15 +232,23 @@ dv/formal/known_failing.txt):
   unbounded: k-induction of length 20 failed its induction step, and abc
   pdr ran 11 minutes without a result. formal_sva_write runs the same
   properties in simulation and passes.
+- Full-size timing misses WC by -65.3 ps on tree bbac5c7 (183 endpoints,
+  store buffer drain offer through the cache's accept and back). The final
+  RTL has not been synthesized at full size.
+- The first layout of `sfl_mshr` at 4 entries misses setup at WC (-90.3 ps
+  after global routing) on the port paths to `amo_miss_rsp_o`, and the
+  cache and the store buffer have not yet been laid out.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
-- Timing at full size was measured on tree 065b464, which meets both
-  corners. This release then changed the snoop unit (a new snoop placed
-  behind the budgets it spends, the registered stop of new store buffer
-  entries, the response hold-off), the cache's drain accept (the stop in
-  every set and the write under way priority) and the cache's merge stage.
-  The full-size run of the final RTL has not been made. The changed units
+- Timing at full size was last measured on tree bbac5c7, with the snoop
+  hold-off, the stop of new store buffer entries and the write under way
+  priority. It misses WC by -65.3 ps on 183 endpoints, all in the store
+  buffer, from its `ctrl_q` through the drain offer and the cache's accept
+  back into its `wait_q`. BC has +964.9 ps (923,302 cells, `make synth`).
+  The cache's accept and the store buffer's offer have changed since, in
+  opposite directions for this path, and the final RTL has not been
+  synthesized at full size (doc/implementation.rst). The changed units
   were synthesized alone. `sfl_mshr` at 4 MSHRs (tree cd2baa1, the RTL of
   this release) meets both corners with +28.3 ps at WC and +561.5 ps at BC
   (52,824 cells), +1,209 ps between flops at WC, and `l2_rsp_ready_o` comes
