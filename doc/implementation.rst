@@ -1117,6 +1117,14 @@ Layout results
      - +15.1 ps / +16.2 ps
      - 33 min on five cores
      - ``e962201``
+   * - ``sfl_sb``, ``sb4``
+     - 37,458
+     - 37,650, all routed
+     - 0
+     - +238.6 ps / +994.3 ps
+     - +37.6 ps / +24.5 ps
+     - 40 min on five cores
+     - ``bbdaba5``
    * - ``sfl_mshr``, ``mshr4``, first layout, not finished
      - 52,824 in synthesis
      - 58,447 in global routing, detailed routing stopped
@@ -1141,7 +1149,7 @@ Layout results
      - +18.8 ps at WC (estimate), BC not timed
      - stopped after 96 min
      - ``6ecc112``
-Each of the first seven runs passes ``scripts/pnr_check.sh``. The other
+Each of the first eight runs passes ``scripts/pnr_check.sh``. The other
 rows are runs that did not reach the check, with the figures they had
 when they stopped. Their slacks come from the flow's estimate after global
 routing at WC and are not signoff figures. The ``sfl_cfg`` run
@@ -1169,6 +1177,11 @@ and sixth.
 
 The LQ at 8 entries (tree ``e962201``, whose LQ RTL is that of this
 release) routed in five iterations, with 6,880 violations after the first
+and none after the fifth.
+
+The store buffer at 4 entries (tree ``bbdaba5``, with the drain that keeps
+a partly written entry leading every offer, the store buffer RTL of this
+release) routed in five iterations, with 8,676 violations after the first
 and none after the fifth.
 
 The first layout of the MSHRs at 4 entries (``make pnr PNR_TOP=sfl_mshr

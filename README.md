@@ -199,6 +199,7 @@ converter reads (doc/programs.rst).
 | layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7) | `make pnr PNR_TOP=sfl_mdp` |
 | layout of `sfl_dtlb` at 16 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,629 nets routed, no DRC violation, +44.1 / +9.9 ps at WC and +985.4 / +11.7 ps at BC, 47,859 cells (tree 6889f9f) | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
 | layout of `sfl_lq` at 8 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,678 nets routed, no DRC violation, +187.0 / +15.1 ps at WC and +674.5 / +16.2 ps at BC, 36,631 cells (tree e962201) | `make pnr PNR_TOP=sfl_lq PNR_BUILD=lq8` |
+| layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,650 nets routed, no DRC violation, +238.6 / +37.6 ps at WC and +994.3 / +24.5 ps at BC, 37,458 cells (tree bbdaba5) | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
 | layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations) | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
@@ -237,7 +238,7 @@ dv/formal/known_failing.txt):
   RTL has not been synthesized at full size.
 - The first layout of `sfl_mshr` at 4 entries misses setup at WC (-90.3 ps
   after global routing) on the port paths to `amo_miss_rsp_o`, and the
-  cache and the store buffer have not yet been laid out.
+  cache has not yet been laid out.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
@@ -271,12 +272,14 @@ Not built or not run:
   checked in every test by a_snoop_bound, a_forced_refused_once,
   a_write_under_way_ends, a_no_fill_after_spent and a_fill_wait_ends, and
   by the proofs above as far as they reach.
-- Seven units have been laid out to the end (`make pnr`): the
+- Eight units have been laid out to the end (`make pnr`): the
   configuration controller (RTL of tree 065b464), the atomics unit, the AGU
-  and the SQ at 12 entries (tree d145031, whose RTL of these units is that
-  of this release), the dependence predictor (tree bbac5c7), the DTLB at 16
-  entries (tree 6889f9f) and the LQ at 8 entries (tree e962201). The SQ needed the large units' new global routing setting,
-  which holds back 70% of M2 and 60% of M3. Its first layout on tree
+  and the SQ at 12 entries (tree d145031), the dependence predictor (tree
+  bbac5c7), the DTLB at 16 entries (tree 6889f9f), the LQ at 8 entries
+  (tree e962201) and the store buffer at 4 entries (tree bbdaba5). The RTL
+  of each of these units in the tree named is that of this release. The SQ
+  needed the large units' new global routing setting, which holds back 70%
+  of M2 and 60% of M3. Its first layout on tree
   6ecc112, without it, was stopped in detailed routing after 96 minutes
   with 2,264 violations, two thirds of them on M2. The first layout of
   `sfl_mdp` (tree 862ac12, before that setting) was stopped in detailed
@@ -284,8 +287,8 @@ Not built or not run:
   passed in 31 minutes. The first layout of the MSHRs at 4
   entries (tree 6889f9f) was stopped before detailed routing with -90.3 ps
   of setup slack at WC on the port paths to `amo_miss_rsp_o` (see
-  doc/implementation.rst), and the cache and the store buffer are not laid
-  out. The store buffer, the DTLB and the LQ can be laid out
+  doc/implementation.rst). A layout of the cache at 4 ways on the final
+  RTL (tree 62b2e60) was started last and is not part of these results. The store buffer, the DTLB and the LQ can be laid out
   only at sizes that no supported build uses (the sb4, dtlb16 and lq8
   lists, 37,370, 45,381 and 35,337 cells in their unit runs with +769.6,
   +251.1 and +455.2 ps of setup slack at WC). The layout writes no GDS,
