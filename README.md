@@ -272,28 +272,28 @@ Not built or not run:
   checked in every test by a_snoop_bound, a_forced_refused_once,
   a_write_under_way_ends, a_no_fill_after_spent and a_fill_wait_ends, and
   by the proofs above as far as they reach.
-- Eight units have been laid out to the end (`make pnr`): the
-  configuration controller (RTL of tree 065b464), the atomics unit, the AGU
-  and the SQ at 12 entries (tree d145031), the dependence predictor (tree
-  bbac5c7), the DTLB at 16 entries (tree 6889f9f), the LQ at 8 entries
-  (tree e962201) and the store buffer at 4 entries (tree bbdaba5). The RTL
-  of each of these units in the tree named is that of this release. The SQ
-  needed the large units' new global routing setting, which holds back 70%
-  of M2 and 60% of M3. Its first layout on tree
-  6ecc112, without it, was stopped in detailed routing after 96 minutes
-  with 2,264 violations, two thirds of them on M2. The first layout of
-  `sfl_mdp` (tree 862ac12, before that setting) was stopped in detailed
-  routing with 1,760 violations left, and its second, with the setting,
-  passed in 31 minutes. The first layout of the MSHRs at 4
+- Eight units have been laid out to the end (`make pnr`): the configuration
+  controller (RTL of tree 065b464), the atomics unit, the AGU and the SQ at
+  12 entries (tree d145031), the dependence predictor (tree bbac5c7), the
+  DTLB at 16 entries (tree 6889f9f), the LQ at 8 entries (tree e962201) and
+  the store buffer at 4 entries (tree bbdaba5). The RTL of each of these
+  units in the tree named is that of this release. The SQ needed the large
+  units' new global routing setting, which holds back 70% of M2 and 60% of
+  M3. Its first layout on tree 6ecc112, without it, was stopped in detailed
+  routing after 96 minutes with 2,264 violations, two thirds of them on M2.
+  The first layout of `sfl_mdp` (tree 862ac12, before that setting) was
+  stopped in detailed routing with 1,760 violations left, and its second,
+  with the setting, passed in 31 minutes. The first layout of the MSHRs at 4
   entries (tree 6889f9f) was stopped before detailed routing with -90.3 ps
   of setup slack at WC on the port paths to `amo_miss_rsp_o` (see
-  doc/implementation.rst). A layout of the cache at 4 ways on the final
-  RTL (tree 62b2e60) was started last and is not part of these results. The store buffer, the DTLB and the LQ can be laid out
-  only at sizes that no supported build uses (the sb4, dtlb16 and lq8
-  lists, 37,370, 45,381 and 35,337 cells in their unit runs with +769.6,
-  +251.1 and +455.2 ps of setup slack at WC). The layout writes no GDS,
-  so only the router's DRC count is checked, and one flop's clock latency
-  stands in for every neighbouring block.
+  doc/implementation.rst). A layout of the cache at 4 ways on the final RTL
+  (tree 62b2e60) was started last and is not part of these results. The
+  store buffer, the DTLB and the LQ can be laid out only at sizes that no
+  supported build uses (the sb4, dtlb16 and lq8 lists, 37,370, 45,381 and
+  35,337 cells in their unit runs with +769.6, +251.1 and +455.2 ps of setup
+  slack at WC). The layout writes no GDS, so only the router's DRC count is
+  checked, and one flop's clock latency stands in for every neighbouring
+  block.
 - The gate-level checks run on unit netlists only (`sfl_cfg`, `sfl_amo`
   and `sfl_agu`), because the whole LSU's netlist is too large to simulate
   here. The reset check holds the valid and request inputs idle and drives
