@@ -1125,6 +1125,14 @@ Layout results
      - +37.6 ps / +24.5 ps
      - 40 min on five cores
      - ``bbdaba5``
+   * - ``sfl_dcache``, ``ways4``, first layout, not finished
+     - 31 macros
+     - not reached
+     - not reached
+     - not timed
+     - not timed
+     - failed in floorplan after 4 min
+     - ``62b2e60``
    * - ``sfl_mshr``, ``mshr4``, first layout, not finished
      - 52,824 in synthesis
      - 58,447 in global routing, detailed routing stopped
@@ -1183,6 +1191,14 @@ The store buffer at 4 entries (tree ``bbdaba5``, with the drain that keeps
 a partly written entry leading every offer, the store buffer RTL of this
 release) routed in five iterations, with 8,676 violations after the first
 and none after the fifth.
+
+The first layout of the cache at 4 ways (tree ``62b2e60``) failed in the
+floorplan. With the block's 2 um macro halo at 40% utilization, the power
+grid left a channel on M2 between two macros that it could not repair
+(PDN-0179). A floorplan-only trial of the same netlist at 30% utilization
+with a 5 um halo passed the power grid, and a 10 um halo at 40% left too
+little room for the cells (MPL-0065). A per-unit setting for the cache is
+the next step, and no full layout has been run with it.
 
 The first layout of the MSHRs at 4 entries (``make pnr PNR_TOP=sfl_mshr
 PNR_BUILD=mshr4``, tree ``6889f9f``) missed setup before detailed routing.

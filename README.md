@@ -238,7 +238,8 @@ dv/formal/known_failing.txt):
   RTL has not been synthesized at full size.
 - The first layout of `sfl_mshr` at 4 entries misses setup at WC (-90.3 ps
   after global routing) on the port paths to `amo_miss_rsp_o`, and the
-  cache has not yet been laid out.
+  first layout of the cache failed in the floorplan (power grid channel
+  between macros).
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
@@ -286,8 +287,9 @@ Not built or not run:
   with the setting, passed in 31 minutes. The first layout of the MSHRs at 4
   entries (tree 6889f9f) was stopped before detailed routing with -90.3 ps
   of setup slack at WC on the port paths to `amo_miss_rsp_o` (see
-  doc/implementation.rst). A layout of the cache at 4 ways on the final RTL
-  (tree 62b2e60) was started last and is not part of these results. The
+  doc/implementation.rst). The first layout of the cache at 4 ways (tree
+  62b2e60) failed in the floorplan, because the power grid could not repair
+  a channel between two macros at the block's 2 um macro halo. The
   store buffer, the DTLB and the LQ can be laid out only at sizes that no
   supported build uses (the sb4, dtlb16 and lq8 lists, 37,370, 45,381 and
   35,337 cells in their unit runs with +769.6, +251.1 and +455.2 ps of setup
