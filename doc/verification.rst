@@ -1141,10 +1141,12 @@ Outcomes
 
 The table sums the 120 shards of a complete ``make litmus`` run (seeds 1 to
 10 of every test, 2,500 iterations per form and mode, all passed) on tree
-6de135d, whose RTL is that of tree 6ecc112, before the response hold-off and
-the write priority. The shards took 84 minutes, four at a time, on the
-loaded machine. The forbidden column counts the relaxed outcome in a form
-that the mode forbids.
+62b2e60, with the response hold-off, the write under way priority, the
+drain that keeps a partly written entry leading and the hold-off during a
+line lock. The shards took 36 minutes, three at a time, on a machine that
+was also running a layout. An earlier complete run on tree 6de135d, before
+those changes, also saw no forbidden outcome. The forbidden column counts
+the relaxed outcome in a form that the mode forbids.
 
 .. list-table:: Litmus outcomes of ``make litmus``
    :header-rows: 1
@@ -1161,264 +1163,264 @@ that the mode forbids.
      - plain
      - RVWMO
      - 2,500
-     - 426
+     - 410
      - 0
-     - flag=0 data=0: 944; flag=0 data=1: 580; flag=1 data=0: 426; flag=1 data=1: 550
+     - flag=0 data=0: 942; flag=0 data=1: 562; flag=1 data=0: 410; flag=1 data=1: 586
    * - ``litmus_mp``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 936; flag=0 data=1: 1427; flag=1 data=1: 137
+     - flag=0 data=0: 911; flag=0 data=1: 1450; flag=1 data=1: 139
    * - ``litmus_mp``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 959; flag=0 data=1: 979; flag=1 data=1: 562
+     - flag=0 data=0: 918; flag=0 data=1: 1007; flag=1 data=1: 575
    * - ``litmus_mp``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 1107; flag=0 data=1: 1274; flag=1 data=1: 119
+     - flag=0 data=0: 983; flag=0 data=1: 1389; flag=1 data=1: 128
    * - ``litmus_mp_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 263; flag=0 data=1: 1783; flag=1 data=1: 454
+     - flag=0 data=0: 264; flag=0 data=1: 1781; flag=1 data=1: 455
    * - ``litmus_mp_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 636; flag=0 data=1: 1717; flag=1 data=1: 147
+     - flag=0 data=0: 619; flag=0 data=1: 1715; flag=1 data=1: 166
    * - ``litmus_sb``
      - plain
      - RVWMO
      - 2,500
-     - 1,436
+     - 1,439
      - 0
-     - r0=0 r1=0: 1436; r0=0 r1=1: 450; r0=1 r1=0: 463; r0=1 r1=1: 151
+     - r0=0 r1=0: 1439; r0=0 r1=1: 454; r0=1 r1=0: 463; r0=1 r1=1: 144
    * - ``litmus_sb``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 266; r0=1 r1=0: 277; r0=1 r1=1: 1957
+     - r0=0 r1=1: 282; r0=1 r1=0: 278; r0=1 r1=1: 1940
    * - ``litmus_sb``
      - plain
      - TSO
      - 2,500
-     - 1,422
+     - 1,351
      - 0
-     - r0=0 r1=0: 1422; r0=0 r1=1: 500; r0=1 r1=0: 430; r0=1 r1=1: 148
+     - r0=0 r1=0: 1351; r0=0 r1=1: 494; r0=1 r1=0: 482; r0=1 r1=1: 173
    * - ``litmus_sb``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 291; r0=1 r1=0: 278; r0=1 r1=1: 1931
+     - r0=0 r1=1: 293; r0=1 r1=0: 265; r0=1 r1=1: 1942
    * - ``litmus_sb_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 238; r0=1 r1=0: 246; r0=1 r1=1: 2016
+     - r0=0 r1=1: 243; r0=1 r1=0: 243; r0=1 r1=1: 2014
    * - ``litmus_sb_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 250; r0=1 r1=0: 259; r0=1 r1=1: 1991
+     - r0=0 r1=1: 251; r0=1 r1=0: 269; r0=1 r1=1: 1980
    * - ``litmus_lb``
      - plain
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2011; r0=0 r1=1: 255; r0=1 r1=0: 234
+     - r0=0 r1=0: 2005; r0=0 r1=1: 259; r0=1 r1=0: 236
    * - ``litmus_lb``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2486; r0=0 r1=1: 10; r0=1 r1=0: 4
+     - r0=0 r1=0: 2485; r0=0 r1=1: 7; r0=1 r1=0: 8
    * - ``litmus_lb``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2163; r0=0 r1=1: 179; r0=1 r1=0: 158
+     - r0=0 r1=0: 2180; r0=0 r1=1: 170; r0=1 r1=0: 150
    * - ``litmus_lb``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2479; r0=0 r1=1: 12; r0=1 r1=0: 9
+     - r0=0 r1=0: 2472; r0=0 r1=1: 14; r0=1 r1=0: 14
    * - ``litmus_lb_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1975; r0=0 r1=1: 274; r0=1 r1=0: 251
+     - r0=0 r1=0: 1963; r0=0 r1=1: 280; r0=1 r1=0: 257
    * - ``litmus_lb_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2041; r0=0 r1=1: 186; r0=1 r1=0: 273
+     - r0=0 r1=0: 2028; r0=0 r1=1: 175; r0=1 r1=0: 297
    * - ``litmus_iriw``
      - plain
      - RVWMO
      - 2,500
-     - 42
+     - 43
      - 0
-     - x,y=00 y,x=00: 426; x,y=00 y,x=01: 188; x,y=00 y,x=10: 127; x,y=00 y,x=11: 242; x,y=01 y,x=00: 195; x,y=01 y,x=01: 74; x,y=01 y,x=10: 116; x,y=01 y,x=11: 144; x,y=10 y,x=00: 106; x,y=10 y,x=01: 130; x,y=10 y,x=10: 42; x,y=10 y,x=11: 110; x,y=11 y,x=00: 200; x,y=11 y,x=01: 132; x,y=11 y,x=10: 113; x,y=11 y,x=11: 155
+     - x,y=00 y,x=00: 415; x,y=00 y,x=01: 186; x,y=00 y,x=10: 130; x,y=00 y,x=11: 244; x,y=01 y,x=00: 190; x,y=01 y,x=01: 71; x,y=01 y,x=10: 131; x,y=01 y,x=11: 148; x,y=10 y,x=00: 108; x,y=10 y,x=01: 142; x,y=10 y,x=10: 43; x,y=10 y,x=11: 88; x,y=11 y,x=00: 199; x,y=11 y,x=01: 131; x,y=11 y,x=10: 111; x,y=11 y,x=11: 163
    * - ``litmus_iriw``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=00: 121; x,y=00 y,x=01: 257; x,y=00 y,x=11: 171; x,y=01 y,x=00: 262; x,y=01 y,x=01: 375; x,y=01 y,x=11: 379; x,y=11 y,x=00: 175; x,y=11 y,x=01: 402; x,y=11 y,x=11: 356; x,y=01 y,x=10: 2
+     - x,y=00 y,x=00: 120; x,y=00 y,x=01: 216; x,y=00 y,x=11: 183; x,y=01 y,x=00: 219; x,y=01 y,x=01: 405; x,y=01 y,x=10: 2; x,y=01 y,x=11: 423; x,y=10 y,x=01: 1; x,y=11 y,x=00: 158; x,y=11 y,x=01: 421; x,y=11 y,x=10: 2; x,y=11 y,x=11: 350
    * - ``litmus_iriw``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=00: 346; x,y=00 y,x=01: 216; x,y=00 y,x=11: 284; x,y=01 y,x=00: 206; x,y=01 y,x=01: 109; x,y=01 y,x=10: 20; x,y=01 y,x=11: 308; x,y=10 y,x=01: 22; x,y=10 y,x=11: 13; x,y=11 y,x=00: 305; x,y=11 y,x=01: 286; x,y=11 y,x=10: 9; x,y=11 y,x=11: 375; x,y=00 y,x=10: 1
+     - x,y=00 y,x=00: 292; x,y=00 y,x=01: 204; x,y=00 y,x=11: 294; x,y=01 y,x=00: 236; x,y=01 y,x=01: 128; x,y=01 y,x=10: 23; x,y=01 y,x=11: 291; x,y=10 y,x=01: 25; x,y=10 y,x=11: 6; x,y=11 y,x=00: 297; x,y=11 y,x=01: 299; x,y=11 y,x=10: 9; x,y=11 y,x=11: 396
    * - ``litmus_iriw``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=00: 115; x,y=00 y,x=01: 240; x,y=00 y,x=11: 173; x,y=01 y,x=00: 228; x,y=01 y,x=01: 385; x,y=01 y,x=11: 405; x,y=11 y,x=00: 159; x,y=11 y,x=01: 430; x,y=11 y,x=11: 360; x,y=01 y,x=10: 2; x,y=10 y,x=11: 3
+     - x,y=00 y,x=00: 119; x,y=00 y,x=01: 246; x,y=00 y,x=11: 158; x,y=01 y,x=00: 231; x,y=01 y,x=01: 398; x,y=01 y,x=11: 407; x,y=10 y,x=01: 1; x,y=10 y,x=11: 1; x,y=11 y,x=00: 171; x,y=11 y,x=01: 415; x,y=11 y,x=11: 353
    * - ``litmus_iriw_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=01: 28; x,y=00 y,x=11: 78; x,y=01 y,x=00: 19; x,y=01 y,x=01: 193; x,y=01 y,x=11: 499; x,y=11 y,x=00: 80; x,y=11 y,x=01: 482; x,y=11 y,x=11: 1121
+     - x,y=00 y,x=01: 29; x,y=00 y,x=11: 77; x,y=01 y,x=00: 20; x,y=01 y,x=01: 206; x,y=01 y,x=11: 500; x,y=11 y,x=00: 78; x,y=11 y,x=01: 449; x,y=11 y,x=11: 1141
    * - ``litmus_iriw_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=01: 29; x,y=00 y,x=11: 81; x,y=01 y,x=00: 22; x,y=01 y,x=01: 213; x,y=01 y,x=11: 468; x,y=11 y,x=00: 71; x,y=11 y,x=01: 482; x,y=11 y,x=11: 1134
+     - x,y=00 y,x=01: 31; x,y=00 y,x=11: 62; x,y=01 y,x=00: 33; x,y=01 y,x=01: 192; x,y=01 y,x=11: 482; x,y=11 y,x=00: 64; x,y=11 y,x=01: 493; x,y=11 y,x=11: 1143
    * - ``litmus_2p2w``
      - plain
      - RVWMO
      - 2,500
-     - 299
+     - 284
      - 0
-     - x=1 y=1: 299; x=1 y=2: 724; x=2 y=1: 762; x=2 y=2: 715
+     - x=1 y=1: 284; x=1 y=2: 713; x=2 y=1: 800; x=2 y=2: 703
    * - ``litmus_2p2w``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 571; x=2 y=1: 686; x=2 y=2: 1243
+     - x=1 y=2: 603; x=2 y=1: 612; x=2 y=2: 1285
    * - ``litmus_2p2w``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 794; x=2 y=1: 803; x=2 y=2: 903
+     - x=1 y=2: 751; x=2 y=1: 865; x=2 y=2: 884
    * - ``litmus_2p2w``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 730; x=2 y=1: 587; x=2 y=2: 1183
+     - x=1 y=2: 753; x=2 y=1: 542; x=2 y=2: 1205
    * - ``litmus_2p2w_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 205; x=2 y=1: 213; x=2 y=2: 2082
+     - x=1 y=2: 199; x=2 y=1: 209; x=2 y=2: 2092
    * - ``litmus_2p2w_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 321; x=2 y=1: 344; x=2 y=2: 1835
+     - x=1 y=2: 293; x=2 y=1: 345; x=2 y=2: 1862
    * - ``litmus_corr``
      - plain
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1384; r0=0 r1=1: 3; r0=1 r1=1: 1113
+     - r0=0 r1=0: 1392; r0=0 r1=1: 2; r0=1 r1=1: 1106
    * - ``litmus_corr``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1086; r0=0 r1=1: 17; r0=1 r1=1: 1397
+     - r0=0 r1=0: 1128; r0=0 r1=1: 27; r0=1 r1=1: 1345
    * - ``litmus_corr``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1418; r0=1 r1=1: 1080; r0=0 r1=1: 2
+     - r0=0 r1=0: 1410; r0=0 r1=1: 1; r0=1 r1=1: 1089
    * - ``litmus_corr``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1067; r0=0 r1=1: 18; r0=1 r1=1: 1415
+     - r0=0 r1=0: 1126; r0=0 r1=1: 13; r0=1 r1=1: 1361
    * - ``litmus_corr_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1462; r0=0 r1=1: 4; r0=1 r1=1: 1034
+     - r0=0 r1=0: 1470; r0=0 r1=1: 6; r0=1 r1=1: 1024
    * - ``litmus_corr_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1504; r0=0 r1=1: 5; r0=1 r1=1: 991
+     - r0=0 r1=0: 1480; r0=0 r1=1: 2; r0=1 r1=1: 1018
 
 No forbidden outcome was seen, and every round passed the axiom check of
 its mode. MP never relaxed under TSO, in any form, nor in the fenced and
-atomic forms under RVWMO. Plain MP under RVWMO relaxed in 426 of 2,500
+atomic forms under RVWMO. Plain MP under RVWMO relaxed in 410 of 2,500
 runs. RVWMO allows that outcome without a fence, and the test counts it as
 allowed, so the requirement that MP never relax is read as MP with fences
 or AMOs in either mode and every MP form under TSO. Plain SB relaxed in both
-modes (1,436 and 1,422 of 2,500), which both modes allow, and never with a
+modes (1,439 and 1,351 of 2,500), which both modes allow, and never with a
 fence or AMOs. Plain IRIW and 2+2W relaxed only under RVWMO, which allows
-them (42 and 299 of 2,500). LB never relaxed, although RVWMO allows it
+them (43 and 284 of 2,500). LB never relaxed, although RVWMO allows it
 in the plain form, and CoRR never relaxed.
 
 Program replay

@@ -205,7 +205,7 @@ converter reads (doc/programs.rst).
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,260 s (21 minutes) on eight cores shared with a layout on five of them and a synthesis, 5,783 s of processor time, every stage passed, 349 tests (tree 62b2e60); 5,960 s on two cores (tree 6c43859, before this release) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 4 runs pass, 66,600 to 3,964,155 states, 3 to 179 s each on a loaded machine (tree b61bc03); the two pipeline runs keep one snoop outstanding and let the L1 hold off the response channel while a snoop waits (doc/protocol_model.rst) | `make model` |
-| litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 6de135d, whose RTL is that of 6ecc112, before the response hold-off and the write priority; doc/verification.rst) | `make litmus` |
+| litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 62b2e60; doc/verification.rst) | `make litmus` |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
 loads and the drain share 4 of the 32 data macros. It has no target, because
@@ -332,15 +332,14 @@ Not built or not run:
   reached the same states, so the rule that the L1 never does so is not
   model-checked. The hold-off during a line lock is not in the models, and
   `make model` was not run again for it.
-- Litmus: `make litmus` ran in full (2,500 iterations per form and mode) on
-  the RTL before the response hold-off and the write priority, not on the
-  RTL of this release. Plain MP relaxes under RVWMO (426 of 2,500 runs),
-  which RVWMO allows. MP never relaxed under TSO or with fences or AMOs
-  under RVWMO, which is how the requirement that MP never relaxes is read
-  here. Plain SB relaxes under both modes, which both models allow, and
-  never relaxed with a fence or AMOs. Plain LB never relaxed, although
-  RVWMO allows it, so that outcome of the axiom check is not exercised by
-  the LSU.
+- Litmus: `make litmus` ran in full (2,500 iterations per form and mode)
+  on tree 62b2e60. Plain MP relaxes under RVWMO (410 of 2,500 runs), which
+  RVWMO allows. MP never relaxed under TSO or with fences or AMOs under
+  RVWMO, which is how the requirement that MP never relaxes is read here.
+  Plain SB relaxes under both modes, which both models allow, and never
+  relaxed with a fence or AMOs. Plain LB never relaxed, although RVWMO
+  allows it, so that outcome of the axiom check is not exercised by the
+  LSU.
 - Cover points: two are listed as misses in dv/coverage/cover_misses.txt
   with their reasons. The first corner case with all four events in one
   cycle cannot occur under the specification, because an SC performs only
