@@ -30,7 +30,7 @@ MACROS = fakeram_256x64 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # Corners. The macro Liberty files have one corner, so both corners use it.
 export CORNER = WC
@@ -51,6 +51,15 @@ export SYNTH_MINIMUM_KEEP_SIZE = 20000
 # Layout. A unit has a few hundred to a few thousand ports on a small core,
 # so a low utilization leaves the edge long enough for the pins.
 export CORE_UTILIZATION ?= 40
+
+# Place the cache at 30% with a 5 um halo round its macros. At 40% and 2 um
+# the power grid could not connect the M2 channels left between the macros
+# (PDN-0179), and a 10 um halo at 40% left the macro placer no legal spot
+# (MPL-0065).
+ifeq ($(SYNTH_TOP),sfl_dcache)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 5 5
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
