@@ -952,6 +952,10 @@ The L2 must obey these rules:
   arrive in the order the L2 sent them, and the L2 sends such a snoop only
   after the response's last beat was accepted.
 * It keeps at most four snoops outstanding to one L1.
+* It accepts every snoop response within bounded time, and never makes that
+  acceptance wait for one of its own responses to the L1 to be accepted,
+  because the L1 may hold off the response channel until a snoop is
+  answered.
 
 The L1 obeys these:
 

@@ -425,10 +425,11 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
 - If a later entry of a repeated drain offer loses its line, the store
   buffer drops the whole offer for a cycle, which would lengthen a write
   under way by one cycle past a_write_under_way_ends. No test has shown it.
-- The specification does not say whether a snoop's line read may wait while
-  the L2 holds off the snoop response channel. An L2 that accepts snoop
-  responses only after its own held-off response goes through would
-  deadlock against the response hold-off.
+- An L2 that accepted snoop responses only after its own held-off response
+  went through would deadlock against the response hold-off. The L2 rules
+  of the interface specification now forbid it, and the L2 model stalls the
+  snoop response channel independently of its responses, but no test
+  checks that a snoop's line read may wait on the snoop response channel.
 - The L2 model checks that the response hold-off never comes too early or
   lasts too long, but it never requires one, and it takes "waits for its
   lookup or line read" as "has no response presented yet", so a hold-off
