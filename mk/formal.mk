@@ -43,9 +43,11 @@ FORMAL_TIMEOUT_snoop_seq_alone ?= 900
 FORMAL_TIMEOUT_snoop_seq_bound_bmc ?= 900
 FORMAL_TIMEOUT_snoop_seq_cover ?= 900
 
-# Data cache writes under way and forced lookups
-FORMAL_PROOFS += write_bound/bmc write_bound/cover
-FORMAL_TIMEOUT_write_bound_bmc ?= 900
+# Data cache writes under way and forced lookups. The prove task is a
+# k-induction of length 2, which closes because the harness also asserts the
+# invariants of the cache and its environment
+FORMAL_PROOFS += write_bound/prove write_bound/cover
+FORMAL_TIMEOUT_write_bound_prove ?= 900
 FORMAL_TIMEOUT_write_bound_cover ?= 900
 
 formal_name = $(subst /,_,$(1))

@@ -625,6 +625,388 @@ module formal_write_bound
       entry_line_q
   )));
 
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+  // These hold in every reachable state. They are proved with the properties
+  // and let the induction step start only from such states.
+  typedef struct packed {
+    coh_client_e client;
+    logic        hit;
+    logic        retry;
+    way_t        way;
+    mesi_e       state;
+    line_addr_t  line;
+  } stage_answer_t;
+
+  logic                                 lookup_valid;
+  logic                                 answer_valid;
+  logic                                 read_valid;
+  logic                                 capture_valid;
+  logic                                 line_answer_valid;
+  coh_client_e                          lookup_client;
+  coh_req_t                             lookup_req;
+  stage_answer_t                        answer;
+  stage_answer_t                        read_answer;
+  stage_answer_t                        line_answer;
+  mesi_e         [            3:0]      set_state;
+  tag_t          [            3:0]      coh_tags;
+  logic          [          191:0]      coh_tag_row;
+
+  logic          [COH_CLIENTS-1:0]      in_lookup;
+  logic          [COH_CLIENTS-1:0]      in_answer;
+  logic          [COH_CLIENTS-1:0]      in_read;
+  logic          [COH_CLIENTS-1:0]      in_capture;
+  logic          [COH_CLIENTS-1:0]      in_line_answer;
+  logic          [COH_CLIENTS-1:0]      in_line_stages;
+  logic          [COH_CLIENTS-1:0][2:0] stages;
+  coh_req_t                             snoop_req_sent;
+  logic                                 lookup_req_kept;
+  logic                                 snoop_emptied;
+
+  logic                                 pipe_kept;
+  logic                                 snoop_kept;
+  logic                                 back_kept;
+  logic                                 entry_kept;
+  logic                                 state_kept;
+  logic                                 live_kept;
+  logic                                 snoop_answer_kept;
+  logic                                 tags_kept;
+  logic                                 waits_kept;
+  logic                                 fill_kept;
+  logic                                 merge_kept;
+  logic                                 track_kept;
+  logic                                 finish_kept;
+
+  function automatic logic line_named(line_addr_t line);
+    return line == line_of(pick_of(line));
+  endfunction
+
+  // Copy the port stages and the states of set 0
+  assign lookup_valid      = u_dcache.u_coh.lookup_q;
+  assign answer_valid      = u_dcache.u_coh.rsp_valid_q;
+  assign read_valid        = u_dcache.u_coh.read_valid_q;
+  assign capture_valid     = u_dcache.u_coh.capture_q && u_dcache.u_coh.capture_half_q;
+  assign line_answer_valid = u_dcache.u_coh.read_rsp_valid_q;
+  assign lookup_client     = u_dcache.u_coh.client_q;
+  assign lookup_req        = u_dcache.u_coh.req_q;
+
+  always_comb begin
+    answer.client      = u_dcache.u_coh.rsp_q.client;
+    answer.hit         = u_dcache.u_coh.rsp_q.hit;
+    answer.retry       = u_dcache.u_coh.rsp_q.retry;
+    answer.way         = u_dcache.u_coh.rsp_q.way;
+    answer.state       = u_dcache.u_coh.rsp_q.state;
+    answer.line        = u_dcache.u_coh.rsp_q.line;
+    read_answer.client = u_dcache.u_coh.read_rsp_q.client;
+    read_answer.hit    = u_dcache.u_coh.read_rsp_q.hit;
+    read_answer.retry  = u_dcache.u_coh.read_rsp_q.retry;
+    read_answer.way    = u_dcache.u_coh.read_rsp_q.way;
+    read_answer.state  = u_dcache.u_coh.read_rsp_q.state;
+    read_answer.line   = u_dcache.u_coh.read_rsp_q.line;
+    line_answer.client = u_dcache.u_coh.capture_rsp_q.client;
+    line_answer.hit    = u_dcache.u_coh.capture_rsp_q.hit;
+    line_answer.retry  = u_dcache.u_coh.capture_rsp_q.retry;
+    line_answer.way    = u_dcache.u_coh.capture_rsp_q.way;
+    line_answer.state  = u_dcache.u_coh.capture_rsp_q.state;
+    line_answer.line   = u_dcache.u_coh.capture_rsp_q.line;
+    for (int way = 0; way < 4; way++) begin
+      set_state[way] = u_dcache.u_state.state_q[0][way];
+    end
+  end
+
+  // Find each client's request in the stages of the coherence port
+  always_comb begin
+    for (int client = 0; client < COH_CLIENTS; client++) begin
+      in_lookup[client] = lookup_valid && (lookup_client == coh_client_e'(client));
+      in_answer[client] = answer_valid && (answer.client == coh_client_e'(client));
+      in_read[client] = read_valid && (read_answer.client == coh_client_e'(client));
+      in_capture[client] = capture_valid && (line_answer.client == coh_client_e'(client));
+      in_line_answer[client] = line_answer_valid && (line_answer.client == coh_client_e'(client));
+      in_line_stages[client] = in_read[client] || in_capture[client] || in_line_answer[client];
+      stages[client] = 3'(in_lookup[client]) + 3'(in_answer[client]) + 3'(in_read[client])
+                       + 3'(in_capture[client]) + 3'(in_line_answer[client]);
+    end
+  end
+
+  // Check the request in the lookup stage against the client that sent it
+  always_comb begin
+    snoop_req_sent        = req[COH_CLIENT_SNOOP];
+    snoop_req_sent.forced = snoop_forced_q;
+    unique case (lookup_client)
+      COH_CLIENT_SNOOP:  lookup_req_kept = lookup_req == snoop_req_sent;
+      COH_CLIENT_VICTIM: lookup_req_kept = lookup_req == req[COH_CLIENT_VICTIM];
+      COH_CLIENT_AMO:    lookup_req_kept = lookup_req == req[COH_CLIENT_AMO];
+      COH_CLIENT_SB: begin
+        lookup_req_kept = (lookup_req.op == COH_OWN_CHECK) && line_named(lookup_req.line);
+        lookup_req_kept = lookup_req_kept && !lookup_req.forced && !lookup_req.by_way;
+        lookup_req_kept = lookup_req_kept && (lookup_req.set == '0) && (lookup_req.way == '0);
+        lookup_req_kept = lookup_req_kept && !lookup_req.new_tag_valid && (lookup_req.new_tag == '0);
+      end
+      default: lookup_req_kept = 1'b0;
+    endcase
+  end
+
+  // Check the port stages. Each client has at most one request in them, a
+  // lookup that reads a line keeps the next request out until its last row is
+  // read, and only snoops and atomics lookups read a line.
+  always_comb begin
+    pipe_kept = !lookup_valid || (lookup_req_kept && (u_dcache.u_coh.set_q == '0));
+    pipe_kept = pipe_kept && (stages[COH_CLIENT_SNOOP] == 3'(snoop_flight_q));
+    pipe_kept = pipe_kept && (stages[COH_CLIENT_VICTIM] == 3'(victim_wait_q));
+    pipe_kept = pipe_kept && (stages[COH_CLIENT_AMO] == 3'(atomic_wait_q));
+    pipe_kept = pipe_kept && (atomic_op_q inside {COH_ATOMIC, COH_LOOKUP});
+
+    // Stages that never meet
+    if (read_valid && (lookup_valid || answer_valid || capture_valid || line_answer_valid)) begin
+      pipe_kept = 1'b0;
+    end
+    if (answer_valid && line_answer_valid) pipe_kept = 1'b0;
+    if (u_dcache.u_coh.capture_q && (lookup_valid || answer_valid)) pipe_kept = 1'b0;
+
+    // A request is taken behind a lookup only when that lookup reads no state
+    if (answer_valid && lookup_valid && !in_answer[COH_CLIENT_SB]
+        && !(in_answer[COH_CLIENT_AMO] && (atomic_op_q == COH_LOOKUP))) begin
+      pipe_kept = 1'b0;
+    end
+
+    // Lines and clients of the answers
+    if (answer_valid && !line_named(answer.line)) pipe_kept = 1'b0;
+    if (read_valid && !(line_named(read_answer.line) && (u_dcache.u_coh.read_set_q == '0))) begin
+      pipe_kept = 1'b0;
+    end
+    if ((capture_valid || line_answer_valid) && !line_named(line_answer.line)) pipe_kept = 1'b0;
+    if (read_valid && !(in_read[COH_CLIENT_SNOOP] || in_read[COH_CLIENT_AMO])) pipe_kept = 1'b0;
+    if (capture_valid && !(in_capture[COH_CLIENT_SNOOP] || in_capture[COH_CLIENT_AMO])) begin
+      pipe_kept = 1'b0;
+    end
+    if (line_answer_valid && !(in_line_answer[COH_CLIENT_SNOOP] || in_line_answer[COH_CLIENT_AMO])) begin
+      pipe_kept = 1'b0;
+    end
+
+    // An ownership check that found its line owned still finds it so
+    if (in_answer[COH_CLIENT_SB] && answer.hit && !answer.retry && (answer.state inside {MESI_E, MESI_M})
+        && !((answer.way == way_t'(pick_of(
+            answer.line
+        ))) && (set_state[pick_of(
+            answer.line
+        )] inside {MESI_E, MESI_M}))) begin
+      pipe_kept = 1'b0;
+    end
+  end
+
+  // Check the snoop, its forced lookups and the refusal it has met. Once a
+  // forced lookup has been sent back, no atomics lookup is in the port and the
+  // lookup is presented again only with no write of its line under way.
+  always_comb begin
+    snoop_kept = snoop_valid_q || !(snoop_spent_q || snoop_req_q || snoop_flight_q || snoop_back_q);
+    snoop_kept = snoop_kept && ((2'(snoop_req_q) + 2'(snoop_flight_q) + 2'(snoop_back_q)) <= 2'd1);
+    snoop_kept = snoop_kept && (!snoop_back_q || snoop_spent_q);
+    snoop_kept = snoop_kept && (!(snoop_flight_q && snoop_forced_q) || snoop_spent_q);
+
+    back_kept = 1'b1;
+    if (back_once_q) begin
+      back_kept = snoop_spent_q && !atomic_wait_q;
+      back_kept = back_kept && (snoop_back_q || snoop_req_q || (snoop_flight_q && snoop_forced_q));
+      if (!snoop_back_q && (snoop_line_writing
+                            || (entry_valid_q && entry_started_q && (entry_line_q == snoop_line_q)))) begin
+        back_kept = 1'b0;
+      end
+    end
+  end
+
+  // Check the store buffer entry against the open entry of the cache, its
+  // line and the atomics unit
+  always_comb begin
+    entry_kept = u_dcache.sb_open_q.valid == (entry_valid_q && entry_started_q);
+    if (u_dcache.sb_open_q.valid && (u_dcache.sb_open_q.line != line_of(entry_line_q)))
+      entry_kept = 1'b0;
+    if (entry_started_q && !entry_valid_q) entry_kept = 1'b0;
+    if (entry_valid_q && ((entry_left_q == '0) || (entry_way_q != way_t'(entry_line_q))))
+      entry_kept = 1'b0;
+    if (entry_valid_q && entry_started_q && !(owned_q[entry_line_q] && !lost[entry_line_q])) begin
+      entry_kept = 1'b0;
+    end
+    if (entry_valid_q && atomic_busy) entry_kept = 1'b0;
+    if ((2'(atomic_req_q) + 2'(atomic_wait_q) + 2'(lock_q)) > 2'd1) entry_kept = 1'b0;
+
+    // The ready outputs open one cycle after reset, before any request
+    if (!u_dcache.active_q && (entry_valid_q || track_q || snoop_valid_q || atomic_busy || lookup_valid
+                               || read_valid || (u_dcache.u_data.merge_valid_q != '0))) begin
+      entry_kept = 1'b0;
+    end
+  end
+
+  // Check the line states of set 0. Lines sit only in the way of their own
+  // number, and an owned line is in E or M until its loss is reported.
+  always_comb begin
+    state_kept = (set_state[2] == MESI_I) && (set_state[3] == MESI_I);
+    for (int l = 0; l < Lines; l++) begin
+      if (owned_q[l] && !lost[l] && !(set_state[l] inside {MESI_E, MESI_M})) state_kept = 1'b0;
+    end
+  end
+
+  // Check the ways that hold lines against the harness. A way is prepared by
+  // an eviction only while it holds no line.
+  always_comb begin
+    live_kept = way_live_q[3:2] == '0;
+    for (int l = 0; l < Lines; l++) begin
+      if ((set_state[l] != MESI_I) && !way_live_q[l]) live_kept = 1'b0;
+      if (alloc_q[l] && (way_live_q[l] || (set_state[l] != MESI_I))) live_kept = 1'b0;
+    end
+    if ((victim_req_q || victim_wait_q)
+        && (way_live_q[victim_line_q] || alloc_q[victim_line_q] || (set_state[victim_line_q] != MESI_I))) begin
+      live_kept = 1'b0;
+    end
+    if (victim_req_q && victim_wait_q) live_kept = 1'b0;
+  end
+
+  // Check the answer of the snoop in flight. A snoop to I that took its line
+  // has emptied the way, and the harness learns of it from the answer.
+  assign snoop_emptied = snoop_invalid_q && ((in_answer[COH_CLIENT_SNOOP] && answer.hit && !answer.retry)
+                                             || in_line_stages[COH_CLIENT_SNOOP]);
+
+  always_comb begin
+    snoop_answer_kept = !in_answer[COH_CLIENT_SNOOP] || (answer.line == line_of(snoop_line_q));
+    if (in_read[COH_CLIENT_SNOOP] && !((read_answer.line == line_of(
+            snoop_line_q
+        )) && read_answer.hit && !read_answer.retry)) begin
+      snoop_answer_kept = 1'b0;
+    end
+    if ((in_capture[COH_CLIENT_SNOOP] || in_line_answer[COH_CLIENT_SNOOP])
+        && !((line_answer.line == line_of(
+            snoop_line_q
+        )) && line_answer.hit && !line_answer.retry)) begin
+      snoop_answer_kept = 1'b0;
+    end
+    if (snoop_emptied
+        && !((set_state[snoop_line_q] == MESI_I) && way_live_q[snoop_line_q] && !alloc_q[snoop_line_q])) begin
+      snoop_answer_kept = 1'b0;
+    end
+  end
+
+  // Check the tags of set 0 in the coherence port copy. They are read straight
+  // from row 0 of its register file macros, whose first three columns hold
+  // the slots of ways 0 to 3, because the macros have no reset and the
+  // induction step would otherwise start from any tag.
+  assign coh_tag_row = {
+    u_dcache.u_coh.u_tags.u_rf.g_macros.g_row[0].g_column[2].g_shallow.u_macro.memory_q[0],
+    u_dcache.u_coh.u_tags.u_rf.g_macros.g_row[0].g_column[1].g_shallow.u_macro.memory_q[0],
+    u_dcache.u_coh.u_tags.u_rf.g_macros.g_row[0].g_column[0].g_shallow.u_macro.memory_q[0]
+  };
+
+  always_comb begin
+    for (int way = 0; way < 4; way++) begin
+      coh_tags[way] = coh_tag_row[way*TAG_W+:TAG_W];
+    end
+
+    // The tag write of an eviction lands with its answer
+    tags_kept = !u_dcache.u_coh.tag_write_valid_q || in_answer[COH_CLIENT_VICTIM];
+    if (u_dcache.u_coh.tag_write_valid_q
+        && !((u_dcache.u_coh.tag_write_set_q == '0) && (u_dcache.u_coh.tag_write_way_q == way_t'(victim_line_q))
+             && (u_dcache.u_coh.tag_write_tag_q == tag_t'(victim_line_q)))) begin
+      tags_kept = 1'b0;
+    end
+    if (in_answer[COH_CLIENT_VICTIM] && (u_dcache.u_coh.tag_write_valid_q == answer.retry))
+      tags_kept = 1'b0;
+
+    // A way that holds or will hold a line has its tag, in the macro and in
+    // the lookup stage
+    for (int l = 0; l < Lines; l++) begin
+      if (((set_state[l] != MESI_I) || alloc_q[l]) && (coh_tags[l] != tag_t'(l))) tags_kept = 1'b0;
+      if (lookup_valid && (set_state[l] != MESI_I) && (u_dcache.u_coh.set_tags[l] != tag_t'(l))) begin
+        tags_kept = 1'b0;
+      end
+    end
+  end
+
+  // Check the snoop wait registers. Only one snoop is held, so only the first
+  // register is used, and it is freed by the lookup that is not sent back.
+  always_comb begin
+    waits_kept = u_dcache.u_coh.wait_valid_q[SB_SNOOP_WAITS-1:1] == '0;
+    if (u_dcache.u_coh.wait_valid_q[0]) begin
+      waits_kept = waits_kept && snoop_valid_q &&
+          (u_dcache.u_coh.wait_line_q[0] == line_of(snoop_line_q));
+      waits_kept = waits_kept && (u_dcache.u_coh.wait_set_q[0] == '0);
+      waits_kept = waits_kept && (u_dcache.u_coh.wait_way_q[0] == way_t'(snoop_line_q));
+      waits_kept = waits_kept && !in_line_stages[COH_CLIENT_SNOOP];
+      waits_kept = waits_kept && !(in_answer[COH_CLIENT_SNOOP] && !answer.retry);
+      if (u_dcache.u_coh.wait_block_q[0] && u_dcache.sb_open_q.valid
+          && (u_dcache.sb_open_q.line == u_dcache.u_coh.wait_line_q[0])) begin
+        waits_kept = 1'b0;
+      end
+    end
+  end
+
+  // Check the fill beats. A fill goes only into a way that holds no line, and
+  // no beat is pending once the hold-off has lasted a cycle.
+  always_comb begin
+    fill_kept = accept_second_q == write_first_q;
+    if ((accept_second_q || write_first_q || write_second_q)
+        && !((32'(fill_way_q) < NUM_WAYS) && (set_state[fill_way_q[1:0]] == MESI_I)
+             && !way_live_q[fill_way_q[1:0]])) begin
+      fill_kept = 1'b0;
+    end
+    if (holdoff_q && (accept_second_q || write_first_q)) fill_kept = 1'b0;
+    if (holdoff_q && (holdoff_cycles_q != '0) && write_second_q) fill_kept = 1'b0;
+  end
+
+  // Check the merge stage. It holds words of a line in M in the way of its
+  // number, for one cycle only, because no fill goes into that way.
+  always_comb begin
+    merge_kept = 1'b1;
+    if (u_dcache.u_data.merge_valid_q != '0) begin
+      merge_kept = line_named(u_dcache.u_data.merge_line_q) && u_dcache.u_data.merge_first_q;
+      merge_kept = merge_kept &&
+          (u_dcache.u_data.merge_way_q == way_t'(pick_of(u_dcache.u_data.merge_line_q)));
+      merge_kept = merge_kept && (set_state[pick_of(u_dcache.u_data.merge_line_q)] == MESI_M);
+    end
+  end
+
+  // Check the count of a write under way against the words it has left.
+  // Each bank takes one word a cycle, the lowest row first, and a partial word
+  // holds its bank for one more cycle while it is merged.
+  always_comb begin
+    track_kept = 1'b1;
+    if (entry_valid_q && entry_started_q
+        && !(track_q && (track_way_q == entry_way_q) && (free_cycles_q != '0))) begin
+      track_kept = 1'b0;
+    end
+    if (under_way && !first_word && (free_cycles_q == '0)) track_kept = 1'b0;
+  end
+
+  always_comb begin
+    finish_kept = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      int slot;
+      int last;
+      slot = 0;
+      last = 0;
+      if (u_dcache.u_data.merge_valid_q[bank] && entry_valid_q
+          && (u_dcache.u_data.merge_way_q == entry_way_q)) begin
+        slot = 1;
+      end
+      for (int row = 0; row < 2; row++) begin
+        if (entry_valid_q && entry_started_q && entry_left_q[row*BANKS+bank]) begin
+          if (entry_full_q[row*BANKS+bank]) begin
+            last = slot;
+            slot = slot + 1;
+          end else begin
+            last = slot + 1;
+            slot = slot + 2;
+          end
+        end
+      end
+      if (under_way && !first_word && ((32'(free_cycles_q) + last) >= WriteCycles))
+        finish_kept = 1'b0;
+    end
+
+    // A hold-off that began after the first word is shorter than the count
+    if (under_way && !first_word && before_holdoff_q && holdoff_q && (holdoff_cycles_q >= free_cycles_q)) begin
+      finish_kept = 1'b0;
+    end
+  end
+
   logic unused_outputs;
   assign unused_outputs = ^{line_lost, line_write, mshr_busy_set, amo_wr_ready, snoop_answer_retry};
 
@@ -639,6 +1021,20 @@ module formal_write_bound
   assert property (@(posedge clk_i) !rst_ni || !holdoff_too_long);
   assert property (@(posedge clk_i) !rst_ni || !back_twice);
   assert property (@(posedge clk_i) !rst_ni || !writing_unreported);
+
+  assert property (@(posedge clk_i) !rst_ni || pipe_kept);
+  assert property (@(posedge clk_i) !rst_ni || snoop_kept);
+  assert property (@(posedge clk_i) !rst_ni || back_kept);
+  assert property (@(posedge clk_i) !rst_ni || entry_kept);
+  assert property (@(posedge clk_i) !rst_ni || state_kept);
+  assert property (@(posedge clk_i) !rst_ni || tags_kept);
+  assert property (@(posedge clk_i) !rst_ni || waits_kept);
+  assert property (@(posedge clk_i) !rst_ni || fill_kept);
+  assert property (@(posedge clk_i) !rst_ni || merge_kept);
+  assert property (@(posedge clk_i) !rst_ni || track_kept);
+  assert property (@(posedge clk_i) !rst_ni || finish_kept);
+  assert property (@(posedge clk_i) !rst_ni || live_kept);
+  assert property (@(posedge clk_i) !rst_ni || snoop_answer_kept);
 
   cover property (@(posedge clk_i) rst_ni && under_way && (free_cycles_q == CountW'(3)));
   cover property (@(posedge clk_i) rst_ni && forced_back);
@@ -655,6 +1051,45 @@ module formal_write_bound
 
   a_writing_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !writing_unreported);
+
+  a_pipe_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_kept);
+
+  a_snoop_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_kept);
+
+  a_back_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) back_kept);
+
+  a_entry_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_kept);
+
+  a_state_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_kept);
+
+  a_tags_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tags_kept);
+
+  a_waits_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waits_kept);
+
+  a_fill_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_kept);
+
+  a_merge_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_kept);
+
+  a_track_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_kept);
+
+  a_finish_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish_kept);
+
+  a_live_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_kept);
+
+  a_snoop_answer_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_answer_kept);
 `endif
 
 endmodule

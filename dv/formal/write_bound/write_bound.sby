@@ -1,18 +1,18 @@
 [tasks]
-bmc
+prove
 pdr
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 20
+prove: mode prove
+prove: depth 2
 pdr: mode prove
 cover: mode cover
 cover: depth 22
 vcd_sim on
 
 [engines]
-bmc: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 pdr: abc pdr
 cover: smtbmc boolector
 
