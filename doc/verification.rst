@@ -3129,8 +3129,7 @@ proves a property for every reachable state, so its proofs have no depth. A
 proof that ends in a counterexample is FAIL and is listed, with its reason,
 in ``dv/formal/known_failing.txt``, which lists none today. A property whose
 unbounded proof is undecided runs as a bounded task with its depth
-(``snoop_seq_bound_bmc``, ``write_bound_bmc``), and the README's known issues
-give the miss. An error, an
+(``snoop_seq_bound_bmc``), and the README's known issues give the miss. An error, an
 unknown status or the wall-clock limit fails ``make formal`` whether or not
 the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), 1,800
 seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
@@ -3311,7 +3310,7 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
      - ``smtbmc boolector``
      - 36 steps
      - reached in steps 8 and 33, 145 s of processor time
-   * - ``write_bound_bmc``
+   * - ``write_bound_prove``
      - ``sfl_dcache`` at 4 ways, two lines of set 0, the data macros cut
        out; loads, fill beats, lookups, ownership checks, atomics lookups
        and one snoop at a time are free inputs within their limits
@@ -3321,13 +3320,13 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
        response channel has been held off for 6 cycles when its first word
        came before the hold-off. A forced lookup of one snoop is sent back at
        most once. ``writing_o`` names the line of every store buffer entry
-       that has written some of its words.
-     - ``smtbmc bitwuzla``
-     - 20 steps
-     - no counterexample, 312 s on a loaded machine; the unbounded proof is
-       undecided (k-induction of length 20 failed its induction step, and
-       abc pdr ran 11 minutes without a result). On the RTL before the
-       write priority it ended in a counterexample at step 14
+       that has written some of its words. The harness invariants of the
+       table below hold as well.
+     - ``smtbmc bitwuzla``, k-induction
+     - unbounded (induction length 2)
+     - proved, 17 s (15 s of processor time) on a loaded machine. On the
+       RTL before the write priority the bounded form of this proof ended
+       in a counterexample at step 14
    * - ``write_bound_cover``
      - the same
      - A write under way lasts 3 cycles after its first word, a forced
@@ -3601,20 +3600,101 @@ sequencer:
 
 A write under way runs from an entry's first word until its last word, or
 the merge write of its last partial words, is written. The harness starts
-in reset and may be reset again in any cycle. ``write_bound_bmc`` checks
-the harness through step 20, because k-induction of length 20 failed its
-induction step and abc pdr ran 11 minutes without a result. On the RTL
-before the write priority the same harness ended in a counterexample (79 s
-of processor time). There a store buffer entry of line 0 in way 0 writes
+in reset and may be reset again in any cycle.
+
+``write_bound_prove`` proves the properties for every reachable state by
+k-induction of length 2. The properties alone are not inductive, because the
+induction step may start from a state that no run from reset reaches. Before
+the invariants were added, such steps began, for example, with the snoop's
+forced flag set and a refusal recorded while its budget was not yet spent,
+with a write count of 4 while fill beats went into the entry's own way, or
+with fill beats going into a way whose line was valid. The harness therefore
+asserts the invariants of the table below, which hold in every reachable
+state, so the induction step starts only from states that keep them. They
+are proved with the properties and are never assumed. They read the
+harness's models, registers of ``sfl_dcache``, ``sfl_dcache_coh``,
+``sfl_dcache_data`` and ``sfl_dcache_state``, and the tags of set 0 in the
+register file macros of the coherence port's tag copy, which have no reset.
+
+.. list-table:: Write under way invariants
+   :header-rows: 1
+   :widths: 25 75
+
+   * - assertion
+     - holds that
+   * - ``a_pipe_kept``
+     - The snoop, the eviction and the atomics lookup are each in at most
+       one stage of the coherence port, and in one exactly while the harness
+       waits for the answer. The lookup stage holds the request that its
+       client sent. Stages that cannot be busy together are not, only snoops
+       and atomics lookups read a line, and an ownership check that found
+       its line in E or M still finds it so.
+   * - ``a_snoop_kept``
+     - The snoop's request, flight and refusal flags are exclusive and set
+       only while the snoop is held. A forced lookup or a refusal of one
+       comes only after the budget is spent.
+   * - ``a_back_kept``
+     - After a forced lookup has been sent back, no atomics lookup is in the
+       port, and the lookup is presented again only with no write of its
+       line under way.
+   * - ``a_entry_kept``
+     - The open entry of the cache is the started store buffer entry of the
+       harness, and its line is owned and not being lost. The store buffer
+       entry and the atomics unit never hold lines together, and nothing is
+       busy in the cycle before the ready outputs open.
+   * - ``a_state_kept``
+     - Ways 2 and 3 of set 0 hold no line, and an owned line is in E or M
+       until its loss is reported.
+   * - ``a_live_kept``
+     - A way that holds a line is live in the harness, and an eviction
+       prepares only a way that holds none.
+   * - ``a_snoop_answer_kept``
+     - An answer in flight names the snoop's line, and a snoop to I that
+       took its line has left the way empty.
+   * - ``a_tags_kept``
+     - A way that holds a line, or is prepared for one, has the line's tag
+       in the macro and in the lookup stage. The tag write of an eviction
+       lands with its answer.
+   * - ``a_waits_kept``
+     - Only the first snoop wait register is used, for the snoop's line and
+       way, until a lookup of the snoop is not sent back. It never blocks
+       the open entry.
+   * - ``a_fill_kept``
+     - Pending fill beats go into a way that holds no line, and none is
+       pending after the first cycle of a hold-off.
+   * - ``a_merge_kept``
+     - The merge stage holds words of a line in M, in the way of its
+       number, and writes them in the next cycle.
+   * - ``a_track_kept``
+     - The started entry is tracked in its way with a count above 0.
+   * - ``a_finish_kept``
+     - The count of a write under way plus the cycles that its remaining
+       words need stays within the bound. Each bank takes one word a cycle,
+       and a partial word holds its bank for one more cycle. A hold-off that
+       began after the first word is shorter than the count.
+
+With the invariants, length 2 is the shortest induction that closes, and
+length 1 fails its induction step. Without them, k-induction of length 20
+failed its induction step and abc pdr ran 11 minutes without a result.
+With them, abc pdr (the ``pdr`` task of ``write_bound.sby``) also proves
+the properties and the invariants, in 533 s (145 s of processor time) on a
+loaded machine. One of its processes needs 1.8 GB of memory, against
+0.13 GB for the k-induction, so only ``write_bound_prove`` runs in ``make
+formal``.
+
+On the RTL before the write priority the bounded form of this proof, which
+checked the harness through step 20, ended in a counterexample (79 s of
+processor time). There a store buffer entry of line 0 in way 0 writes
 words 2 and 7 in step 9, while loads on banks 0 and 1 of way 0 refuse words
 0 and 1 in steps 9 and 10 and word 5 in step 12. A lookup of set 0 then
 refuses words 5 and 6 in steps 13 and 14, when the write should be over (5
 cycles after its first word, with no fill beat in way 0). The write priority
 of the interface specification removes these refusals. ``formal_sva_write``
-in ``make test`` runs the harness for 100,000 cycles and passes on this
-RTL, with the longest write under way 4 cycles after its first word and 9
-forced lookups sent back and then served. ``a_forced_back_once`` and
-``a_writing_reported`` hold throughout.
+in ``make test`` runs the harness, invariants included, for 100,000 cycles
+and passes on this RTL, with the longest write under way 4 cycles after its
+first word and 9 forced lookups sent back and then served.
+``a_forced_back_once``, ``a_writing_reported`` and the invariants hold
+throughout.
 
 Mutants
 -------

@@ -193,7 +193,7 @@ converter reads (doc/programs.rst).
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 153 / 224 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 98.9% after exclusions (tree 62b2e60); 2 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | 34 of 34 tasks pass (tree 62b2e60): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and its response hold-off rule; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps), the sequencer's answer bound with four snoops (45 steps) and the data cache's writes under way (20 steps); cover checks | `make formal` |
+| formal proofs | all proved | 34 of 34 tasks pass (tree 62b2e60): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and its response hold-off rule; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps), the sequencer's answer bound with four snoops (45 steps) and the data cache's writes under way (20 steps); cover checks. The writes under way have since been proved for every reachable state (write_bound_prove, k-induction of length 2, 17 s, in place of write_bound_bmc), run alone and not yet in a full `make formal` | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -65.3 ps / +964.9 ps, 183 of 88,223 endpoints fail at WC, all in the store buffer, 923,302 cells (tree bbac5c7, before the cache accept and drain offer changes of this release); earlier: +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +479.6 / +15.7 ps and +834.7 / +19.7 ps; `sfl_agu` +298.3 / +13.0 ps and +703.1 / +9.6 ps (tree d145031, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7) | `make pnr PNR_TOP=sfl_mdp` |
@@ -227,12 +227,6 @@ dv/formal/known_failing.txt):
   and 3 to its bound. Two attempts did not decide it unbounded: abc pdr ran
   25 minutes without a result, and k-induction of length 44 failed its
   induction step from an unreachable state.
-- The data cache proof that a write under way ends within its duration and
-  that a forced lookup is sent back at most once is checked from reset
-  through step 20 (write_bound_bmc). Two attempts did not decide it
-  unbounded: k-induction of length 20 failed its induction step, and abc
-  pdr ran 11 minutes without a result. formal_sva_write runs the same
-  properties in simulation and passes.
 - Full-size timing misses WC by -65.3 ps on tree bbac5c7 (183 endpoints,
   store buffer drain offer through the cache's accept and back). The final
   RTL has not been synthesized at full size.
