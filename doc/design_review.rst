@@ -765,14 +765,15 @@ lands. The status column is updated whenever the test suite runs.
        an entry of partial words of it started 8 to 0 cycles before the
        budget end, prefetch fills into the way, and an owned entry of
        another set next in order); ``snoop_fill_storm_mh``; proofs
-       ``snoop_seq_bound_bmc`` and ``write_bound_bmc``
+       ``snoop_seq_bound_bmc`` and ``write_bound_prove``
      - ``snoop_next_entry_way`` passes on seeds 1 to 3 on the RTL before
        the change and on the merged hold-off and write priority RTL,
        largest answer 31 cycles. The ports do not show whether a forced
        lookup was sent back. ``snoop_fill_storm_mh`` passes on seeds 1 to
        5, largest answer 33 cycles. ``snoop_seq_bound_bmc`` holds through
-       step 44 and ``write_bound_bmc`` through step 20, both from reset,
-       and neither is decided unbounded
+       step 44 from reset and is not decided unbounded. ``write_bound_prove``
+       holds for every reachable state (k-induction of length 2, one snoop,
+       one store buffer entry, two lines of one set)
    * - HB-15
      - Review of the response hold-off. Same snoop A and entry E1, with A's
        last lookup that a hold may send back in cycle 23 and the forced
@@ -790,13 +791,13 @@ lands. The status column is updated whenever the test suite runs.
        next cycle with no empty cycle. *E* is at most *c* + 5 again, and the
        worst case is 37.
      - ``snoop_fill_storm_mh`` (24 beats ending in cycle *c* into the
-       entry's way, first word in *c* - 2); proof ``write_bound_bmc``;
+       entry's way, first word in *c* - 2); proof ``write_bound_prove``;
        ``a_write_under_way_ends`` and ``a_snoop_bound`` in every test;
        ``snoop_next_entry_way`` (two fills into the entry's way 3 and 1
        cycles before the budget end)
      - ``snoop_next_entry_way`` passes (see HB-14), and so does
-       ``snoop_fill_storm_mh`` on seeds 1 to 5. ``write_bound_bmc`` holds
-       through step 20 from reset and is not decided unbounded
+       ``snoop_fill_storm_mh`` on seeds 1 to 5. ``write_bound_prove``
+       holds for every reachable state
    * - HB-16
      - Review of the response hold-off. Snoop A is sent back by holds from
        cycle 0 on, and snoop B is presented in A's cycle 16, so A's budget is
