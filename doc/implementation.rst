@@ -1133,6 +1133,14 @@ Layout results
      - not timed
      - failed in floorplan after 4 min
      - ``62b2e60``
+   * - ``sfl_dcache``, ``ways4``, second layout, not finished
+     - 68,863 after clock tree synthesis, and 31 macros
+     - all routed in global routing, no overflow; detailed routing stopped
+     - not reached
+     - -143.2 ps at WC after global routing (estimate), BC not timed
+     - -22.4 ps at WC after global routing (estimate), BC not timed
+     - stopped after 66 min on five cores
+     - ``9c64905``
    * - ``sfl_mshr``, ``mshr4``, first layout, not finished
      - 52,824 in synthesis
      - 58,447 in global routing, detailed routing stopped
@@ -1199,6 +1207,27 @@ grid left a channel on M2 between two macros that it could not repair
 with a 5 um halo passed the power grid, and a 10 um halo at 40% left too
 little room for the cells (MPL-0065). A per-unit setting for the cache is
 the next step, and no full layout has been run with it.
+
+The second layout of the cache (tree ``9c64905``) placed it at 30%
+utilization with a 5 um halo, a setting of ``syn/config.mk`` for this unit
+alone. The floorplan and the power grid passed, and global routing finished
+with no overflow and 1,231,732 um of wire. Setup at WC did not close. The
+repair after clock tree synthesis left -131.4 ps and the repair after global
+routing -143.2 ps (-579.3 ps in total), on 16 endpoints of the output port
+``drain_accept_o``. These are port-to-port paths from a load pipe's ``e3_i``
+through its tag compare and read way into the data banks' accept of the
+drain word, timed against the 781 ps budgets at both ends. The unit
+synthesis of the same RTL had given them +173.4 ps, so the layout adds about
+316 ps to them, because at 30% the core is larger and the pins, the tag
+compare and the 31 macros are far apart. Hold at WC also missed by -22.4 ps
+on paths from ``drain_i`` into the write data of the data macros, because
+the clock tree reaches the macros with 406 to 721 ps of latency (307 ps of
+setup skew between two macros). The run was stopped when detailed routing
+began, because it could no longer pass. This is the cache's second attempt,
+and it is listed as a known issue with these figures. Closing the setup
+paths needs a drain accept that no longer waits for the load's way, for
+example one that refuses the drain word on any load of its bank, which
+costs drain bandwidth and was not made for this release.
 
 The first layout of the MSHRs at 4 entries (``make pnr PNR_TOP=sfl_mshr
 PNR_BUILD=mshr4``, tree ``6889f9f``) missed setup before detailed routing.
