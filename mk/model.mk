@@ -8,15 +8,17 @@ MODEL_CFLAGS := -O2 -mcx16
 MODEL_TIMEOUT ?= 300
 
 # Size of each run: model, then its constants as NAME=VALUE. The pipeline
-# runs keep one snoop outstanding, and the TSO run holds a snoop at the
-# reservation for one cycle. Larger forms did not finish within the limit on
-# a shared machine.
+# runs keep one snoop outstanding. The two store buffer runs have no atomic
+# ops, and the atomics run has a store buffer of one entry. Larger forms did
+# not finish within the limit on a shared machine.
 MODEL_RUN_l2_messages_3x1 := sfl_l2_messages L1_COUNT=3 LINE_COUNT=1 WB_DEPTH=1 TRACKER_DEPTH=1 ERROR_RESPONSES=true
 MODEL_RUN_l2_messages_2x2 := sfl_l2_messages L1_COUNT=2 LINE_COUNT=2 WB_DEPTH=1 TRACKER_DEPTH=1 ERROR_RESPONSES=false
-MODEL_RUN_l1_pipeline_tso := sfl_l1_pipeline SB_MODE=TSO SNOOP_LIMIT=1 RESERVATION_RELEASE=1
-MODEL_RUN_l1_pipeline_rvwmo := sfl_l1_pipeline SB_MODE=RVWMO SNOOP_LIMIT=1
+MODEL_RUN_l1_pipeline_tso := sfl_l1_pipeline SB_MODE=TSO SNOOP_LIMIT=1 ATOMICS=false
+MODEL_RUN_l1_pipeline_rvwmo := sfl_l1_pipeline SB_MODE=RVWMO SNOOP_LIMIT=1 ATOMICS=false
+MODEL_RUN_l1_pipeline_atomics := sfl_l1_pipeline SB_DEPTH=1 SNOOP_LIMIT=1 ATOMICS=true
 
-MODEL_RUNS := l2_messages_3x1 l2_messages_2x2 l1_pipeline_tso l1_pipeline_rvwmo
+MODEL_RUNS := l2_messages_3x1 l2_messages_2x2 l1_pipeline_tso l1_pipeline_rvwmo \
+  l1_pipeline_atomics
 
 # Write the sized copy, generate the verifier, compile it and run it. A
 # run passes only with exit status 0 and the verifier's "No error found".
@@ -80,6 +82,9 @@ model-l1_pipeline_tso: model-tools model-l2_messages_2x2
 
 model-l1_pipeline_rvwmo: model-tools model-l1_pipeline_tso
 	$(call model_check,l1_pipeline_rvwmo)
+
+model-l1_pipeline_atomics: model-tools model-l1_pipeline_rvwmo
+	$(call model_check,l1_pipeline_atomics)
 
 model: $(addprefix model-,$(MODEL_RUNS))
 	@echo "model: all runs passed"

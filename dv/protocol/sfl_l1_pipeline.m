@@ -6,11 +6,14 @@ type
 const
   SB_DEPTH : 2;
   HOLD_MAX : 1;
-  SNOOP_BUDGET : 4;
+  SNOOP_BUDGET : 5;
   RESERVATION_RELEASE : 2;
   SNOOP_LIMIT : 2;
   SB_MODE : TSO;
   RESPONSE_HOLD_WAIT : 0;
+  LOCK_MAX : 4;
+  ATOMIC_STOP_WAIT : 1;
+  ATOMICS : true;
 
 type
   line_t : scalarset(2);
@@ -20,12 +23,15 @@ type
   request_t : enum { ReadShared, ReadUnique, Upgrade, WriteBack, Evict };
   snoop_t : enum { SnpToShared, SnpToInvalid };
   mshr_phase_t : enum { MshrFree, MshrPending, MshrSent, MshrBeat, MshrWrite, MshrHold };
-  event_t : enum { NoEvent, Store, Load, LoadReserved, StoreConditional, Expire, WayOff, WayOn };
+  event_t : enum { NoEvent, Store, Load, AtomicOp, LoadReserved, StoreConditional, Expire, WayOff, WayOn };
+  atomic_op_t : enum { Amo, Lr, Sc };
+  atomic_phase_t : enum { AtomicIdle, AtomicWait, AtomicRead, AtomicWrite };
   busy_t : enum { DirIdle, DirOurRead, DirOtherRead, DirOtherWrite };
   sb_index_t : 0..SB_DEPTH - 1;
   sb_count_t : 0..SB_DEPTH;
   wait_t : 0..SNOOP_BUDGET;
   hold_t : 0..HOLD_MAX;
+  lock_age_t : 0..LOCK_MAX;
 
   sb_entry_t : record
     line : line_t;
@@ -43,6 +49,14 @@ type
     grant : state_t;
     has_data : boolean;
     data : value_t;
+  end;
+
+  atomic_t : record
+    phase : atomic_phase_t;
+    op : atomic_op_t;
+    line : line_t;
+    age : lock_age_t;
+    filled : boolean;
   end;
 
   release_t : record
@@ -88,10 +102,14 @@ type
     snoop : array [line_t] of snoop_reg_t;
     snoop_resp : array [line_t] of snoop_resp_t;
     request : request_msg_t;
+    atomic : atomic_t;
+    lock_held : boolean;
+    beat_write : boolean;
   end;
 
   response_in_t : record
     valid : boolean;
+    foreign : boolean;
     line : line_t;
     last : boolean;
     grant : state_t;
@@ -160,6 +178,11 @@ begin
   return c.reserved & c.reservation = x;
 end;
 
+function locked_on(var c : l1_t; x : line_t) : boolean;
+begin
+  return (c.atomic.phase = AtomicRead | c.atomic.phase = AtomicWrite) & c.atomic.line = x;
+end;
+
 function released(var c : l1_t; x : line_t) : boolean;
 begin
   return (c.wb.valid & c.wb.line = x) | c.tracked[x];
@@ -194,13 +217,18 @@ begin
 end;
 
 -- The L1 may hold off the response channel while a snoop that has waited
--- RESPONSE_HOLD_WAIT cycles or more is not yet served, but never between the
--- two beats of one response. The ready is registered, so the choice is made
--- on the state at the start of the cycle.
+-- RESPONSE_HOLD_WAIT cycles or more is not yet served, and must hold it off
+-- in the cycle after every cycle in which an atomic op holds its line. The
+-- ready is registered, so both are decided on the state at the start of the
+-- cycle. A last beat on the channel always follows a first beat taken in the
+-- cycle before, and it is never held.
 function response_hold_allowed(var c : l1_t) : boolean;
 begin
-  if !response_in.valid | c.mshr.phase = MshrBeat then
+  if !response_in.valid | response_in.last then
     return false;
+  end;
+  if c.lock_held then
+    return true;
   end;
   for y : line_t do
     if c.snoop[y].valid then
@@ -212,6 +240,26 @@ begin
   return false;
 end;
 
+function response_hold_required(var c : l1_t) : boolean;
+begin
+  return response_in.valid & !response_in.last & c.lock_held;
+end;
+
+-- Atomic ops are taken on the coherence port only while no snoop nears the
+-- end of its wait, which stands for the closing of the port to atomics
+-- before a snoop's budget is spent.
+function atomic_port_open(var c : l1_t) : boolean;
+begin
+  for y : line_t do
+    if c.snoop[y].valid then
+      if c.snoop[y].wait >= ATOMIC_STOP_WAIT then
+        return false;
+      end;
+    end;
+  end;
+  return true;
+end;
+
 function snoop_blocked(var c : l1_t; x : line_t) : boolean;
 begin
   if mshr_on(c, x) & (c.mshr.phase = MshrWrite | c.mshr.phase = MshrHold) then
@@ -221,6 +269,9 @@ begin
     return true;
   end;
   if reserved_on(c, x) & c.snoop[x].wait < RESERVATION_RELEASE then
+    return true;
+  end;
+  if locked_on(c, x) then
     return true;
   end;
   return false;
@@ -235,6 +286,35 @@ begin
       end;
     end;
   end;
+end;
+
+procedure free_atomic();
+begin
+  l1.atomic.phase := AtomicIdle;
+  undefine l1.atomic.op;
+  undefine l1.atomic.line;
+  undefine l1.atomic.age;
+  undefine l1.atomic.filled;
+end;
+
+-- Put the second beat of a response on the channel in the cycle its first
+-- beat was taken, as the L2 must.
+procedure send_last_beat(x : line_t);
+begin
+  response_in.valid := true;
+  response_in.foreign := false;
+  response_in.line := x;
+  response_in.last := true;
+  response_in.grant := dir[x].grant;
+  response_in.has_data := dir[x].has_data;
+  if dir[x].has_data then
+    response_in.data := dir[x].data;
+  end;
+  dir[x].busy := DirIdle;
+  dir[x].beats := 0;
+  undefine dir[x].grant;
+  undefine dir[x].has_data;
+  undefine dir[x].data;
 end;
 
 procedure free_mshr();
@@ -254,7 +334,7 @@ end;
 function allocate(var c : l1_t; x : line_t; k : request_t; with_load : boolean) : boolean;
 var v : line_t;
 begin
-  if c.mshr.phase != MshrFree then
+  if c.mshr.phase != MshrFree | l1.mshr.phase != MshrFree then
     return false;
   end;
   if present(c, x) then
@@ -271,6 +351,7 @@ begin
       -- Skip the line of the entry the drain selects and of the snoop
       -- served in this cycle as well.
       if draining_on(c, v) | draining_on(l1, v) | reserved_on(c, v) | c.wb.valid
+         | locked_on(c, v) | locked_on(l1, v)
          | (c.snoop[v].valid & !l1.snoop[v].valid) then
         cover "victim selection skips a busy line" true;
         return false;
@@ -344,7 +425,7 @@ begin
     l1.snoop_resp[x].data := Stale;
   end;
   if response_in.valid & !isundefined(response_in.data) then
-    if response_in.line = x then
+    if !response_in.foreign & response_in.line = x then
       response_in.data := Stale;
     end;
   end;
@@ -357,7 +438,7 @@ end;
 function quiescent() : boolean;
 begin
   if l1.sb_count != 0 | l1.mshr.phase != MshrFree | l1.wb.valid | l1.request.valid
-     | l1.flushing | response_in.valid | ack_in.valid then
+     | l1.flushing | l1.atomic.phase != AtomicIdle | response_in.valid | ack_in.valid then
     return false;
   end;
   for x : line_t do
@@ -392,6 +473,9 @@ begin
   undefine l1.request.line;
   undefine l1.request.kind;
   undefine l1.request.data;
+  free_atomic();
+  l1.lock_held := false;
+  l1.beat_write := false;
   for x : line_t do
     l1.tracked[x] := false;
     l1.snoop[x].valid := false;
@@ -415,6 +499,7 @@ begin
     drained[x] := 0;
   end;
   response_in.valid := false;
+  undefine response_in.foreign;
   undefine response_in.line;
   undefine response_in.last;
   undefine response_in.grant;
@@ -429,10 +514,16 @@ end;
 
 ruleset ev : event_t; el : line_t; port_pick : line_t; replay : boolean; hold_response : boolean do
 rule "cycle"
-  !(quiet & (ev = Store | ev = Load | ev = LoadReserved | ev = StoreConditional | ev = WayOff))
+  !(quiet & (ev = Store | ev = Load | ev = AtomicOp | ev = LoadReserved | ev = StoreConditional
+              | ev = WayOff))
   & (!replay | l1.mshr.phase = MshrHold)
   & (!hold_response | response_hold_allowed(l1))
+  & (hold_response | !response_hold_required(l1))
   & (port_pick = el | (l1.snoop[el].valid & l1.snoop[port_pick].valid))
+  & (ev != Store | l1.atomic.phase = AtomicIdle)
+  & (ATOMICS | !(ev = AtomicOp | ev = LoadReserved | ev = StoreConditional | ev = Expire))
+  & (!(ev = AtomicOp | ev = LoadReserved | ev = StoreConditional)
+     | (l1.atomic.phase = AtomicIdle & l1.sb_count = 0))
 ==>
 var
   c : l1_t;
@@ -445,11 +536,33 @@ var
   head : sb_count_t;
   ok : boolean;
   store_seq : seq_t;
+  first_beat : boolean;
+  other_set : boolean;
 begin
   c := l1;
   store_seq := (drained[el] + count_on(c, el) + 1) % 2;
   port := false;
   freed := false;
+  l1.beat_write := false;
+
+  -- Reach the atomic op cases
+  --
+  -- Runs without atomic ops pass these covers at once, and the document
+  -- names the run that reaches them.
+  cover "fill beat written into a locked way"
+    !ATOMICS | (c.atomic.phase = AtomicRead & c.beat_write);
+  cover "response held for a line lock"
+    !ATOMICS | (response_in.valid & !response_in.last & hold_response & c.lock_held);
+  cover "snoop waits for the line lock"
+    !ATOMICS | exists y : line_t do c.snoop[y].valid & locked_on(c, y) end;
+  cover "snoop waits for the reservation"
+    !ATOMICS | exists y : line_t do
+      c.snoop[y].valid & reserved_on(c, y) & c.snoop[y].wait < RESERVATION_RELEASE
+    end;
+  cover "SC waits with its reservation lost"
+    !ATOMICS | (c.atomic.phase = AtomicWait & c.atomic.op = Sc & !reserved_on(c, c.atomic.line));
+  cover "atomic op requests ownership"
+    !ATOMICS | (c.atomic.phase = AtomicWait & mshr_on(c, c.atomic.line) & c.mshr.kind != ReadShared);
 
   -- Write the last fill beat into the array
   if c.mshr.phase = MshrWrite then
@@ -487,39 +600,94 @@ begin
     end;
   end;
 
-  -- Take a response beat unless the L1 holds off the channel
-  if response_in.valid & hold_response then
-    cover "response held while a snoop waits" true;
-  end;
-  if response_in.valid & !hold_response then
-    x := response_in.line;
-    if !mshr_on(c, x) then
-      error "response without an MSHR";
-    end;
-    if response_in.last then
-      if c.mshr.phase != MshrBeat then
-        error "last beat out of order";
+  -- Read the locked line once no fill beat is written into its way
+  --
+  -- The hold-off starts in the cycle after the lock is taken, and a second
+  -- beat still goes through then, so the last beat is written two cycles
+  -- after the take.
+  if c.atomic.phase = AtomicRead then
+    if c.beat_write then
+      if c.atomic.age > 2 then
+        error "fill beat written into a locked way after the hold-off";
       end;
-      l1.mshr.phase := MshrWrite;
-      l1.mshr.grant := response_in.grant;
-      l1.mshr.has_data := response_in.has_data;
-      if response_in.has_data then
-        l1.mshr.data := response_in.data;
-      elsif c.state != S then
-        error "Upgrade grant without data for a lost copy";
+      if c.atomic.age + 1 >= LOCK_MAX then
+        error "line lock held past its bound";
       end;
     else
-      if c.mshr.phase != MshrSent then
-        error "first beat without a request";
+      l1.atomic.phase := AtomicWrite;
+    end;
+    l1.atomic.age := c.atomic.age + 1;
+  end;
+
+  -- Write the word, or set the reservation, and end the lock
+  if c.atomic.phase = AtomicWrite then
+    x := c.atomic.line;
+    assert present(c, x) & owned(c.state) "atomic op writes a line it does not own";
+    if c.atomic.op = Lr then
+      l1.reserved := true;
+      l1.reservation := x;
+    else
+      stale_copies(x);
+      l1.data := Fresh;
+      l1.state := M;
+      if c.atomic.op = Sc then
+        l1.reserved := false;
+        undefine l1.reservation;
       end;
-      l1.mshr.phase := MshrBeat;
+    end;
+    free_atomic();
+  end;
+
+  -- Take a response beat unless the L1 holds off the channel
+  if response_in.valid & hold_response then
+    if !c.lock_held then
+      cover "response held while a snoop waits" true;
+    end;
+  end;
+  if response_in.valid & !hold_response then
+    l1.beat_write := c.atomic.phase != AtomicIdle;
+    first_beat := !response_in.last;
+    other_set := response_in.foreign;
+    if !other_set then
+      x := response_in.line;
+      if !mshr_on(c, x) then
+        error "response without an MSHR";
+      end;
+      if response_in.last then
+        if c.mshr.phase != MshrBeat then
+          error "last beat out of order";
+        end;
+        l1.mshr.phase := MshrWrite;
+        l1.mshr.grant := response_in.grant;
+        l1.mshr.has_data := response_in.has_data;
+        if response_in.has_data then
+          l1.mshr.data := response_in.data;
+        elsif c.state != S then
+          error "Upgrade grant without data for a lost copy";
+        end;
+      else
+        if c.mshr.phase != MshrSent then
+          error "first beat without a request";
+        end;
+        l1.mshr.phase := MshrBeat;
+      end;
     end;
     response_in.valid := false;
+    undefine response_in.foreign;
     undefine response_in.line;
     undefine response_in.last;
     undefine response_in.grant;
     undefine response_in.has_data;
     undefine response_in.data;
+    if first_beat then
+      if other_set then
+        response_in.valid := true;
+        response_in.foreign := true;
+        response_in.last := true;
+      else
+        send_last_beat(x);
+      end;
+    end;
   end;
 
   -- Serve the oldest ready snoop on the coherence port
@@ -545,9 +713,6 @@ begin
       end;
       if draining_on(c, y) then
         cover "snoop waits for the store buffer write" true;
-      end;
-      if reserved_on(c, y) then
-        cover "snoop waits for the reservation" true;
       end;
       if c.snoop[y].wait = SNOOP_BUDGET then
         error "snoop held past its budget";
@@ -584,6 +749,10 @@ begin
           cover "snoop takes a line from a waiting store" true;
         end;
         clear_owned(x);
+        if reserved_on(c, x) then
+          l1.reserved := false;
+          undefine l1.reservation;
+        end;
       end;
       if c.snoop[x].kind = SnpToShared then
         if c.state != M then
@@ -682,7 +851,8 @@ begin
   if c.flushing & !port then
     if c.state != I then
       x := c.tag;
-      if mshr_on(c, x) | draining_on(c, x) | draining_on(l1, x) | reserved_on(c, x) | c.wb.valid then
+      if mshr_on(c, x) | draining_on(c, x) | draining_on(l1, x) | reserved_on(c, x) | locked_on(c, x)
+         | c.wb.valid then
         cover "flush engine waits at a busy line" true;
       else
         port := true;
@@ -729,6 +899,20 @@ begin
     end;
   end;
 
+  -- Take the atomic op on the coherence port
+  if c.atomic.phase = AtomicWait & !port & atomic_port_open(c) then
+    x := c.atomic.line;
+    if c.atomic.op = Sc & !reserved_on(c, x) then
+      free_atomic();
+    elsif present(c, x) & owned(c.state) then
+      port := true;
+      l1.atomic.phase := AtomicRead;
+      l1.atomic.age := 1;
+    elsif allocate(c, x, ownership_kind(c, x), false) then
+      port := true;
+    end;
+  end;
+
   -- Core event
   x := el;
   switch ev
@@ -758,27 +942,23 @@ begin
     else
       ok := allocate(c, x, ReadShared, true);
     end;
+  case AtomicOp:
+    l1.atomic.phase := AtomicWait;
+    l1.atomic.op := Amo;
+    l1.atomic.line := x;
+    l1.atomic.filled := false;
   case LoadReserved:
-    if !port then
-      if present(c, x) & owned(c.state) then
-        port := true;
-        l1.reserved := true;
-        l1.reservation := x;
-      elsif c.mshr.phase = MshrFree then
-        if allocate(c, x, ownership_kind(c, x), false) then
-          port := true;
-        end;
-      end;
-    end;
+    l1.atomic.phase := AtomicWait;
+    l1.atomic.op := Lr;
+    l1.atomic.line := x;
+    l1.atomic.filled := false;
   case StoreConditional:
-    if !port & c.reserved & c.sb_count = 0 then
-      x := c.reservation;
-      if present(c, x) & owned(c.state) then
-        port := true;
-        stale_copies(x);
-        l1.data := Fresh;
-        l1.state := M;
-      end;
+    if reserved_on(c, x) then
+      l1.atomic.phase := AtomicWait;
+      l1.atomic.op := Sc;
+      l1.atomic.line := x;
+      l1.atomic.filled := false;
+    else
       l1.reserved := false;
       undefine l1.reservation;
     end;
@@ -807,6 +987,10 @@ begin
   if l1.state = I & l1.mshr.phase = MshrFree then
     undefine l1.tag;
   end;
+
+  -- Register the lock for the hold-off of the next cycle
+  l1.lock_held := c.atomic.phase = AtomicRead | c.atomic.phase = AtomicWrite
+                  | l1.atomic.phase = AtomicRead;
 
   -- Retire the written entry
   if freed then
@@ -902,6 +1086,7 @@ ruleset x : line_t do
     dir[x].beats := 2;
     if !response_in.valid then
       response_in.valid := true;
+      response_in.foreign := false;
       response_in.line := x;
       response_in.last := false;
       dir[x].beats := 1;
@@ -912,25 +1097,15 @@ ruleset x : line_t do
     undefine l1.request.data;
   end;
 
-  rule "L2 sends beat"
-    dir[x].busy = DirOurRead & !response_in.valid
+  rule "L2 sends first beat"
+    dir[x].busy = DirOurRead & dir[x].beats = 2 & !response_in.valid
   ==>
   begin
     response_in.valid := true;
+    response_in.foreign := false;
     response_in.line := x;
-    response_in.last := (dir[x].beats = 1);
-    if dir[x].beats = 1 then
-      response_in.grant := dir[x].grant;
-      response_in.has_data := dir[x].has_data;
-      if dir[x].has_data then
-        response_in.data := dir[x].data;
-      end;
-      dir[x].busy := DirIdle;
-      undefine dir[x].grant;
-      undefine dir[x].has_data;
-      undefine dir[x].data;
-    end;
-    dir[x].beats := dir[x].beats - 1;
+    response_in.last := false;
+    dir[x].beats := 1;
   end;
 
   rule "L2 sends acknowledge"
@@ -946,7 +1121,8 @@ ruleset x : line_t do
   ruleset write : boolean do
   rule "other agent requests"
     !quiet & dir[x].busy = DirIdle & (write | dir[x].other = I)
-    & !(response_in.valid & response_in.line = x) & snoops_out() < SNOOP_LIMIT
+    & !(response_in.valid & !response_in.foreign & response_in.line = x)
+    & snoops_out() < SNOOP_LIMIT
   ==>
   begin
     if dir[x].ours = E | (write & dir[x].ours = S) then
@@ -998,6 +1174,23 @@ ruleset x : line_t do
 
 end;
 
+-- Send one fill of another set into the L1's one way around the take of an
+-- atomic op, while no fill of the model's lines is under way. Elsewhere such
+-- a fill only delays the channel, as any gap of the L2 does.
+rule "L2 sends a fill of another set"
+  !quiet & !response_in.valid
+  & (l1.atomic.phase = AtomicRead
+     | (l1.atomic.phase = AtomicWait & present(l1, l1.atomic.line) & owned(l1.state)))
+  & !l1.atomic.filled
+  & forall x : line_t do dir[x].busy != DirOurRead end
+==>
+begin
+  response_in.valid := true;
+  response_in.foreign := true;
+  response_in.last := false;
+  l1.atomic.filled := true;
+end;
+
 -- Deadlock check
 --
 -- From any state the core and the other agent may stop starting work.
@@ -1035,3 +1228,10 @@ invariant "every committed store is in the store buffer until written"
     i < l1.sb_count ->
       l1.sb[i].seq = (drained[l1.sb[i].line] + count_upto(l1, l1.sb[i].line, i)) % 2
   end;
+
+invariant "the reservation keeps its line in E or M"
+  l1.reserved -> present(l1, l1.reservation) & owned(l1.state);
+
+invariant "a locked line stays in E or M"
+  (l1.atomic.phase = AtomicRead | l1.atomic.phase = AtomicWrite)
+    -> present(l1, l1.atomic.line) & owned(l1.state);
