@@ -169,8 +169,8 @@ the start of the cycle and computes the next state from that copy only, so
 two actions in one cycle see the same registered state, as they do in the
 RTL. Where the RTL must compare against a decision made in the same cycle,
 the model reads the next state, and the rule is written down below. The
-rule's parameters choose one core event a cycle (store commit, load, LR,
-SC, reservation expiry, way disable, way enable) and the line it uses.
+rule's parameters choose one core event a cycle (store commit, load, AMO,
+LR, SC, reservation expiry, way disable, way enable) and the line it uses.
 
 The L1 has one set with one way and two lines, so every miss needs a
 victim. Its tables are:
@@ -199,6 +199,15 @@ victim. Its tables are:
    * - reservation
      - one
      - line
+   * - atomics unit
+     - one op
+     - AMO, LR or SC, line, phase (waiting for the port, line read, word
+       write), cycles since the take, and whether a fill of another set was
+       sent for it
+   * - lock register
+     - one flag
+     - the lock was held in the cycle before, which holds off the response
+       channel
    * - snoop registers
      - one per line
      - snoop kind, cycles waited
@@ -214,17 +223,22 @@ the cycle:
    merged load the MSHR moves to the merged-load hold.
 #. In the hold, the merged loads replay in this cycle or a later one, and
    at the latest after ``HOLD_MAX`` cycles. The replay must hit.
+#. The atomic op that holds its line reads it in the first cycle in which
+   no fill beat is written into the way, and in the next cycle writes the
+   word (AMO, SC) or sets the reservation (LR) and ends the lock.
 #. A response beat is taken unless the L1 holds off the response channel
-   in this cycle. The last beat moves the MSHR to its array-write phase.
+   in this cycle. Every beat taken is written into the way in the next
+   cycle. The last beat moves the MSHR to its array-write phase.
 #. The oldest snoop that nothing holds is served on the coherence port.
    A snoop waits while its line's fill is written or its merged loads have
    not replayed, while a store-buffer entry of its line is draining, and
    while the reservation holds its line and the snoop has waited less than
-   ``RESERVATION_RELEASE`` cycles. A line in the writeback buffer or the
-   tracker is answered invalid without data. Any other snoop is answered
-   from the current state, which covers an outstanding request and an
-   Upgrade in flight. Taking E or M clears the owned bits of the line, and
-   SnpToInvalid clears the reservation.
+   ``RESERVATION_RELEASE`` cycles, and while an atomic op holds its line. A
+   line in the writeback buffer or the tracker is answered invalid without
+   data. Any other snoop is answered from the current state, which covers
+   an outstanding request and an Upgrade in flight. Taking E or M clears
+   the owned bits and the reservation of the line, and SnpToInvalid clears
+   the reservation whatever the state.
 #. The draining store-buffer entry writes its line and leaves the buffer.
    The drain stage then selects the next entry: the head under TSO, or the
    oldest owned entry with no older entry for its line under RVWMO. It
@@ -234,32 +248,45 @@ the cycle:
    snoop response for its line was taken), and otherwise the MSHR request
    unless its line is in the writeback buffer or tracker.
 #. If the coherence port is free, the flush engine evicts the line of a
-   disabled way, waiting while the line has a live MSHR, a draining entry
-   or the reservation.
+   disabled way, waiting while the line has a live MSHR, a draining entry,
+   the reservation or the line lock.
 #. If the coherence port is free, the store-buffer entry at the drain
    point requests ownership again when its owned bit is clear.
+#. If the coherence port is free and no snoop has waited
+   ``ATOMIC_STOP_WAIT`` cycles, the waiting atomic op is taken. An SC whose
+   reservation is gone fails without a lock. An op whose line is in E or M
+   takes the lock, and any other op requests ownership through the MSHR
+   and is taken again after the fill.
 #. The core event runs. A store commit takes a new entry and requests
    ownership at once if the port is free. A load hits, merges into the
-   MSHR or allocates it. LR sets the reservation on an owned line or
-   requests ownership. SC writes the reserved line when it is owned and
-   the store buffer is empty.
+   MSHR or allocates it. An AMO, LR or SC starts only with the store buffer
+   empty, and no store commits while it is under way. An SC without a
+   reservation of its line fails at once and clears the reservation.
 
 Allocation picks the victim and writes the new tag with state I. It skips a
-victim line that is draining, reserved, taken by the drain stage or served
-by a snoop in the same cycle, and it waits while the writeback buffer is
-full or the way is disabled.
+victim line that is draining, reserved, locked, taken by the drain stage or
+served by a snoop in the same cycle, and it waits while the writeback buffer
+is full or the way is disabled. Only one allocation is made in a cycle.
 
-The L1 may hold off the response channel (``l2_rsp_ready_o`` low) in any
-cycle that starts with a snoop waiting for at least ``RESPONSE_HOLD_WAIT``
-cycles, but never while its MSHR has taken the first beat of a response
-and waits for the second. The choice is free in every such cycle and is
-made from the state at the start of the cycle, as a registered ready is.
-The specification allows the hold-off only after a snoop's budget is spent
-and while its lookup or line read is pending, so the model, with
+The L1 must hold off the response channel (``l2_rsp_ready_o`` low) in the
+cycle after every cycle in which an atomic op holds its line, from the
+cycle of the take to the cycle of the word write. It may also hold it off
+in any cycle that starts with a snoop waiting for at least
+``RESPONSE_HOLD_WAIT`` cycles. Neither applies in the cycle after a first
+beat was taken, so the second beat always goes through. Both are decided
+from the state at the start of the cycle, as a registered ready is. The
+specification allows the snoop hold-off only after a snoop's budget is
+spent and while its lookup or line read is pending, so the model, with
 ``RESPONSE_HOLD_WAIT`` at 0, allows it in more cycles than the RTL uses.
 
-The abstract L2 takes requests and releases, answers with two beats with
-any gap, and acknowledges releases. It snoops the L1 for the other agent,
+The abstract L2 takes requests and releases, answers with two beats after
+any delay, and acknowledges releases. It presents the second beat in the
+cycle after the L1 took the first, as the specification requires. With one
+way, no fill of the model's two lines can be under way while an atomic op
+holds its line, so the L2 also sends fills of lines of other sets into the
+same way. It sends one such fill for each atomic op, while the op waits
+with its line in E or M or holds the lock, and only while no fill of the
+model's lines is under way. It snoops the L1 for the other agent,
 which reads (SnpToShared when the L1 owns the line) or writes
 (SnpToInvalid when the L1 holds the line). It keeps at most
 ``SNOOP_LIMIT`` snoops outstanding to the L1 and snoops a line only after
@@ -277,7 +304,14 @@ sequence bit per line.
 The model checks these properties:
 
 * Ownership: the drain writes only a line that is present in E or M and
-  whose entry has its owned bit set. SC writes only an owned line.
+  whose entry has its owned bit set. An AMO or SC writes only an owned
+  line. A locked line and the reserved line stay in E or M in every
+  state.
+* Line lock: no fill beat is written into the locked line's way from the
+  third cycle after the take on, and the lock ends within ``LOCK_MAX``
+  cycles of the take. The specification lets the beats taken by the first
+  cycle of the hold-off be written, so a beat in the first two cycles after
+  the take is allowed.
 * Single writer: while the L1 holds a line in E or M, the other agent holds
   it in I.
 * Data: every valid line in the L1 is fresh, the other agent never reads
@@ -289,7 +323,8 @@ The model checks these properties:
   store that has not been written is in the store buffer in commit order.
   Under TSO the drain takes only the head.
 * Snoop wait: a snoop that is still held after ``SNOOP_BUDGET`` cycles is
-  an error.
+  an error. This also checks that a snoop held by the line lock is
+  answered.
 * Deadlock: as in the message model, the core and the other agent may stop
   starting work, after which every reachable state must reach quiescence.
 * Message checks as in the message model, including a response without an
@@ -301,8 +336,13 @@ write, for merged loads, for a store-buffer write and for the reservation,
 SnpToInvalid taking S under an Upgrade, snoops to the writeback buffer and
 to the tracker, a snoop while a request is outstanding, a request held
 behind a writeback, victim selection skipping a busy line, the flush engine
-waiting at a busy line, ownership requested again at the drain point, and a
-snoop taking a line from a waiting store.
+waiting at a busy line, ownership requested again at the drain point, a
+snoop taking a line from a waiting store, a snoop waiting for the line lock,
+a fill beat written into a locked way, the response channel held off for a
+line lock, an atomic op requesting ownership, and an SC that waits after
+its reservation is gone. The store buffer runs have no atomic ops and pass
+the covers of the atomic op cases at once, so only the atomics run reaches
+them.
 
 The bounds are scaled down to keep the state count small. The table gives
 the constants of the model and the figure each one stands for.
@@ -317,16 +357,26 @@ the constants of the model and the figure each one stands for.
      - 1 (loads replay within 2 cycles of the fill write)
      - 12 cycles after the fill
    * - ``RESERVATION_RELEASE``
-     - 2 cycles (RVWMO run), 1 cycle (TSO run)
+     - 2 cycles
      - 8 cycles from the first refusal
+   * - ``LOCK_MAX``
+     - 4 cycles from the take to the word write (two cycles of fill beats,
+       the read and the write)
+     - 12 cycles
+   * - ``ATOMIC_STOP_WAIT``
+     - 1 (no op is taken once a snoop has waited one cycle)
+     - no atomics request from the cycle before a snoop's budget is spent
    * - ``SNOOP_BUDGET``
-     - 4 cycles (fill write, merged-load hold, one cycle behind the other snoop)
+     - 4 cycles in the store buffer runs (fill write, merged-load hold, one
+       cycle behind the other snoop), 5 in the atomics run (a lock of up to
+       4 cycles taken while the snoop had waited less than
+       ``ATOMIC_STOP_WAIT``)
      - a hold budget of 24 cycles within an answer time of 40
    * - ``SNOOP_LIMIT``
      - 1
      - 4
    * - ``SB_DEPTH``
-     - 2
+     - 2 (store buffer runs), 1 (atomics run)
      - 16
    * - ``RESPONSE_HOLD_WAIT``
      - 0 (from the first cycle a snoop waits)
@@ -404,10 +454,12 @@ Counterexamples and directed tests
 
 Each counterexample found while the models were written is a directed test
 of ``make test`` on the one-LSU bench, named in the table below. Cases
-MSG-1 to PIPE-3 failed the models before the rule above was added. Cases PROBE-1 and PROBE-2 were run on modified copies of
-the models in ``build/model`` (deliberate test changes, never part of the
-models) to confirm that the models catch the loss of a rule the
-specification already has. In the pipeline cases, enable one way of the
+MSG-1 to PIPE-3 failed the models before the rule above was added. Cases
+PROBE-1 to PROBE-3 were run on modified copies of the models in the build
+folder (deliberate test changes, never part of the models) to confirm that
+the models catch the loss of a rule the specification already has. Case
+PROBE-4 failed a first form of the line lock model that lacked such a
+rule, before the rule was added. In the pipeline cases, enable one way of the
 set through the way mask so that the victim is forced.
 
 .. list-table::
@@ -455,6 +507,23 @@ set through the way mask so that the victim is forced.
        last beat and the array write, SnpToInvalid to X is served before
        the merged load replays, and the replay misses again.
      - test_mshr_fill_hold_reader_progress
+   * - PROBE-3
+     - Copy without the line lock hold-off, atomics run. An AMO of X is
+       taken while X is in M, in the cycle the last beat of a fill of
+       another set is taken. The L2 presents a second fill of another set
+       in the next cycle, and the L1 takes both of its beats. The last beat
+       is written into the way in the third cycle after the take, while the
+       AMO's read still waits. Found after 65,396 states in 11 s.
+     - ``snoop_sc_read_fill_burst``
+   * - PROBE-4
+     - Form without the closing of the port to atomic ops. A load misses on
+       X, and the fill is written in E with the load merged. A SnpToShared
+       of X waits for the merged load, and in that cycle an LR of X is
+       taken. A fill of another set is written into the way in the next two
+       cycles, the LR reads X in the third and sets the reservation in the
+       fourth, so the snoop is held for a fifth cycle, past its budget of
+       four cycles at the time.
+     - ``snoop_share_stack`` (the rule, not this trace)
 
 What the models leave out
 -------------------------
@@ -475,44 +544,79 @@ The pipeline model leaves out these parts of the L1:
   load-load ordering and the replay on invalidation are not checked;
 * store-buffer combining, fences and epochs (RVWMO runs as one epoch), and
   the forwarding search;
-* AMOs other than SC, the AMO lock and CBO line operations;
+* the ALU of an AMO, the result and fault paths of atomic ops, and CBO
+  line operations;
 * error responses, which only the message model checks;
-* more than one way, more than one live MSHR, and set conflicts between
-  fills;
+* more than one way and more than one live MSHR. Fills of other sets into
+  the way are sent only around an atomic op, one for each op;
 * reconfiguration other than disabling and enabling the one way, which
   stands for one pass of the flush engine;
 * the L2's snoop data beats, and a second outstanding snoop;
 * an other agent that keeps a line in M (it writes back at once).
 
-In the TSO run the reservation holds a snoop for one cycle, so a snoop that
-the reservation refuses twice is reached only in the RVWMO run. Both
-pipeline runs keep one snoop outstanding, so ``make model`` no longer
-reaches a snoop that waits behind another one for the coherence port, and
-the oldest-first rule of case PIPE-3 is checked only by
+No run has the store buffer of two entries together with atomic ops. The
+two store buffer runs have no AMO, LR, SC or reservation expiry, so the
+order of two buffered stores is checked without a reservation, and the
+atomics run checks the line lock and the reservation beside a store buffer
+of one entry. Every pipeline run keeps one snoop outstanding, so ``make
+model`` does not reach a snoop that waits behind another one for the
+coherence port, and the oldest-first rule of case PIPE-3 is checked only by
 ``test_snoop_oldest_first_budget`` and the top-level tests. The bounds are
 scaled as listed above.
 
 The pipeline model predates the hold budget of the specification. Each
 hold in it has its own limit and the snoop wait is checked against
 ``SNOOP_BUDGET`` as a whole, but there is no shared budget that the holds
-draw on, no force flag, no line lock of an AMO, SC or LR, and no store
-buffer busy line beyond the draining entry. The forced lookup, the word
-write that may still send it back, and the budget cut short by other held
-snoops are checked only in simulation (``a_snoop_bound``,
-``a_forced_refused_once`` and the tests that sweep them).
+draw on, no force flag and no store buffer busy line beyond the draining
+entry. The closing of the port to atomic ops before a budget is spent is
+stood for by ``ATOMIC_STOP_WAIT``. The forced lookup, the word write that
+may still send it back, and the budget cut short by other held snoops are
+checked only in simulation (``a_snoop_bound``, ``a_forced_refused_once``
+and the tests that sweep them).
 
-Both models let the L1 hold a response back. The message model takes each
-response by a rule of its own, in any order and after any delay. In the
-pipeline model the hold-off of the response channel adds no reachable
-state at the sizes of ``make model``. The TSO run explores 824,852 states
-and the RVWMO run 821,064, with the hold-off and without it, because the
-abstract L2 already presents each beat after any gap, and a beat that the
-L1 holds back is the same as one presented later. A copy of the TSO run
-that also allowed the hold-off between the two beats of one response
-explored the same 824,852 states, so the models do not check that the L1
-never holds off between beats. Neither model has an L2 that queues other
-responses or snoops behind a held beat, or a snoop whose lookup or line
-read takes more than one cycle.
+The line lock is modeled from the take to the word write. Its read waits
+for fill beats only, and takes one cycle. These parts of the specification
+are left out:
+
+* the short lock of a read that does not find the line in E or M, which
+  the model replaces by an ownership request without a lock;
+* the after-fill hold of an MSHR that an atomic op waits on, so a snoop can
+  take the line between the op's fill and its take, and the op then
+  requests ownership again;
+* a merge write that waits for fill beats, and the refusals of the word by
+  lookups, line losses and line reads of its set (case WR-1 of the design
+  review), which the specification counts in the 12 cycles;
+* more than one fill of another set for each op, although the hold-off
+  keeps any number of them out of the lock after its second cycle.
+
+The message model takes each response by a rule of its own, after any
+delay, so a hold-off is one of its orders. In the pipeline model the
+response channel is held off when the lock requires it and may be held off
+while a snoop waits, but the L1 never holds it off in the cycle after a
+first beat. The model takes that rule as given and does not check it. The
+model has no count of the cycles a response waits, so the
+largest response wait of the specification (93 cycles) and the L2's rule
+that defers new snoops while a response has waited 40 cycles are not
+checked. Neither model has an L2 that queues other responses or snoops
+behind a held beat, or a snoop whose lookup or line read takes more than
+one cycle.
+
+Of the design review rows SB-2, HB-14 to HB-18 and WR-1 to WR-6, only WR-6
+adds a rule at the level of the models, and it is modeled. The others are
+left out for these reasons:
+
+* SB-2, HB-14, HB-15, WR-1, WR-3 and WR-4 concern words, rows and single
+  cycles of a write under way or a line read, which the model writes in
+  one cycle. The model's drain writes only a line that is present and
+  owned, which is the rule of WR-3 at its level.
+* HB-16 and the stop of new store buffer entries concern the hold budget,
+  which the model does not have.
+* WR-2 lets a later entry of a snooped line start under TSO in the cycle
+  the earlier one ends. The model's drain never selects an entry of a line
+  with a snoop waiting, so it checks a stricter drain than the RTL's.
+* HB-17 and WR-5 concern a stream of snoops from an L2 that keeps four
+  outstanding, and the model keeps one.
+* HB-18 concerns a reset of the L1, which neither model has.
 
 The deadlock check finds states that cannot reach quiescence once new work
 stops. Neither model checks fairness while work keeps arriving. The

@@ -9,12 +9,13 @@ MODEL_TIMEOUT ?= 300
 
 # Size of each run: model, then its constants as NAME=VALUE. The pipeline
 # runs keep one snoop outstanding. The two store buffer runs have no atomic
-# ops, and the atomics run has a store buffer of one entry. Larger forms did
-# not finish within the limit on a shared machine.
+# ops and keep the snoop budget of four cycles that they passed before the
+# line lock. The atomics run has a store buffer of one entry. Larger forms
+# did not finish within the limit on a shared machine.
 MODEL_RUN_l2_messages_3x1 := sfl_l2_messages L1_COUNT=3 LINE_COUNT=1 WB_DEPTH=1 TRACKER_DEPTH=1 ERROR_RESPONSES=true
 MODEL_RUN_l2_messages_2x2 := sfl_l2_messages L1_COUNT=2 LINE_COUNT=2 WB_DEPTH=1 TRACKER_DEPTH=1 ERROR_RESPONSES=false
-MODEL_RUN_l1_pipeline_tso := sfl_l1_pipeline SB_MODE=TSO SNOOP_LIMIT=1 ATOMICS=false
-MODEL_RUN_l1_pipeline_rvwmo := sfl_l1_pipeline SB_MODE=RVWMO SNOOP_LIMIT=1 ATOMICS=false
+MODEL_RUN_l1_pipeline_tso := sfl_l1_pipeline SB_MODE=TSO SNOOP_LIMIT=1 SNOOP_BUDGET=4 ATOMICS=false
+MODEL_RUN_l1_pipeline_rvwmo := sfl_l1_pipeline SB_MODE=RVWMO SNOOP_LIMIT=1 SNOOP_BUDGET=4 ATOMICS=false
 MODEL_RUN_l1_pipeline_atomics := sfl_l1_pipeline SB_DEPTH=1 SNOOP_LIMIT=1 ATOMICS=true
 
 MODEL_RUNS := l2_messages_3x1 l2_messages_2x2 l1_pipeline_tso l1_pipeline_rvwmo \
