@@ -33,12 +33,11 @@ fails on a missing tool or model file, a constant that cannot be sized, an
 invariant or assertion failure, an unexpected message, a deadlock, a cover
 point that was never hit, a verifier crash or the time limit.
 
-The table gives one run of ``make model`` on tree ``b61bc03``, started
-with ``taskset -c 3-7`` on the 8-core build machine while a layout held
-cores 0 to 2 and other builds and simulations loaded every core (a load
-average of about 23). The verifier runs eight threads, so its time depends
-mostly on that load. On the same machine an hour earlier, with less load,
-the four runs took 1, 46, 46 and 43 s without the response hold-off.
+The table gives one run of ``make model`` on tree ``312f2bb``, started
+with ``nice -n 10 taskset -c 5-7`` on the 8-core build machine while other
+builds and simulations kept a load average of about 20. The verifier runs
+eight threads on those three cores, so its time depends mostly on that
+load.
 
 .. list-table::
    :header-rows: 1
@@ -59,29 +58,41 @@ the four runs took 1, 46, 46 and 43 s without the response hold-off.
      - messages, two L1s, two lines, no error responses
      - 3,964,155
      - 17,914,153
-     - 179 s
+     - 218 s
      - no error
    * - l1_pipeline_tso
-     - pipeline, TSO drain, one snoop outstanding, reservation hold of one
-       cycle
-     - 824,852
-     - 12,398,452
-     - 168 s
+     - pipeline, TSO drain, store buffer of two entries, no atomic ops, one
+       snoop outstanding
+     - 514,304
+     - 5,330,772
+     - 81 s
      - no error
    * - l1_pipeline_rvwmo
-     - pipeline, RVWMO drain, one snoop outstanding
-     - 821,064
-     - 12,280,296
-     - 166 s
+     - pipeline, RVWMO drain, store buffer of two entries, no atomic ops,
+       one snoop outstanding
+     - 499,444
+     - 5,172,460
+     - 83 s
+     - no error
+   * - l1_pipeline_atomics
+     - pipeline, AMO, LR and SC with the line lock, one fill of another set
+       for each op, store buffer of one entry, one snoop outstanding
+     - 1,240,636
+     - 14,231,359
+     - 223 s
      - no error
 
 Each run covers only its own size, and "What the models leave out" below
-lists what none of them checks. The TSO run had two snoops outstanding and a
-reservation hold of two cycles. On the loaded machine that form stopped at
-the limit after about 820,000 states (an earlier run recorded in this
-document explored 1,936,666 in 133 s), and with one snoop but the two-cycle
-hold it also stopped at the limit after about 830,000 states. The TSO run
-was therefore cut down to one snoop and a reservation hold of one cycle.
+lists what none of them checks. The l2_messages_2x2 run took 179 s on tree
+``b61bc03`` and 218 to 238 s on this machine under the load above, so it is
+close to the limit. Before the line lock, both pipeline runs had LR, SC and
+reservation expiry with the store buffer of two entries and took about
+170 s. With the line lock, AMOs and the fills of other sets added, the TSO
+run stopped at the limit after about 1,240,000 states, so the atomic ops
+were moved to a run of their own with a store buffer of one entry. The
+earlier run recorded here with two snoops outstanding explored 1,936,666
+states in 133 s on a less loaded machine, and on the loaded machine that
+form stopped at the limit.
 
 Message model
 -------------
