@@ -12,7 +12,7 @@ const
   SB_MODE : TSO;
   RESPONSE_HOLD_WAIT : 0;
   LOCK_MAX : 4;
-  ATOMIC_STOP_WAIT : 1;
+  STOP_WAIT : 1;
   ATOMICS : true;
 
 type
@@ -246,13 +246,13 @@ begin
 end;
 
 -- Atomic ops are taken on the coherence port only while no snoop nears the
--- end of its wait, which stands for the closing of the port to atomics
--- before a snoop's budget is spent.
+-- end of its wait, which stands for the stop of atomics requests and new
+-- store buffer entries before a snoop's budget is spent.
 function atomic_port_open(var c : l1_t) : boolean;
 begin
   for y : line_t do
     if c.snoop[y].valid then
-      if c.snoop[y].wait >= ATOMIC_STOP_WAIT then
+      if c.snoop[y].wait >= STOP_WAIT then
         return false;
       end;
     end;
@@ -538,6 +538,7 @@ var
   store_seq : seq_t;
   first_beat : boolean;
   other_set : boolean;
+  chained : boolean;
 begin
   c := l1;
   store_seq := (drained[el] + count_on(c, el) + 1) % 2;
@@ -801,13 +802,18 @@ begin
       end;
     end;
   end;
-  -- A waiting snoop keeps the drain off its line.
+  -- A waiting snoop keeps the drain off its line, but the next entry of the
+  -- line that is being written can still start in the same cycle until the
+  -- snoop's stop, because the RTL blocks it only from the next cycle.
+  chained := false;
   if head != SB_DEPTH then
     x := c.sb[head].line;
-    if c.sb[head].owned & !c.snoop[x].valid & !draining_on(c, x) then
+    if c.sb[head].owned & (!c.snoop[x].valid | (draining_on(c, x) & c.snoop[x].wait < STOP_WAIT)) then
       l1.sb[head].draining := true;
+      chained := c.snoop[x].valid;
     end;
   end;
+  cover "next entry of a snooped line starts" !(SB_MODE = TSO & SB_DEPTH > 1) | chained;
 
   -- Take an acknowledge
   if ack_in.valid then
