@@ -33,7 +33,7 @@ fails on a missing tool or model file, a constant that cannot be sized, an
 invariant or assertion failure, an unexpected message, a deadlock, a cover
 point that was never hit, a verifier crash or the time limit.
 
-The table gives one run of ``make model`` on tree ``312f2bb``, started
+The table gives one run of ``make model`` on tree ``04fd5ee``, started
 with ``nice -n 10 taskset -c 5-7`` on the 8-core build machine while other
 builds and simulations kept a load average of about 20. The verifier runs
 eight threads on those three cores, so its time depends mostly on that
@@ -58,34 +58,34 @@ load.
      - messages, two L1s, two lines, no error responses
      - 3,964,155
      - 17,914,153
-     - 218 s
+     - 175 s
      - no error
    * - l1_pipeline_tso
      - pipeline, TSO drain, store buffer of two entries, no atomic ops, one
        snoop outstanding
-     - 514,304
-     - 5,330,772
-     - 81 s
+     - 516,096
+     - 5,346,132
+     - 98 s
      - no error
    * - l1_pipeline_rvwmo
      - pipeline, RVWMO drain, store buffer of two entries, no atomic ops,
        one snoop outstanding
      - 499,444
      - 5,172,460
-     - 83 s
+     - 94 s
      - no error
    * - l1_pipeline_atomics
      - pipeline, AMO, LR and SC with the line lock, one fill of another set
        for each op, store buffer of one entry, one snoop outstanding
      - 1,240,636
      - 14,231,359
-     - 223 s
+     - 190 s
      - no error
 
 Each run covers only its own size, and "What the models leave out" below
-lists what none of them checks. The l2_messages_2x2 run took 179 s on tree
-``b61bc03`` and 218 to 238 s on this machine under the load above, so it is
-close to the limit. Before the line lock, both pipeline runs had LR, SC and
+lists what none of them checks. The l2_messages_2x2 run took 175 to 238 s
+in three runs on this machine under the load above, so it is close to the
+limit, and so is the atomics run (190 and 223 s). Before the line lock, both pipeline runs had LR, SC and
 reservation expiry with the store buffer of two entries and took about
 170 s. With the line lock, AMOs and the fills of other sets added, the TSO
 run stopped at the limit after about 1,240,000 states, so the atomic ops
@@ -253,7 +253,10 @@ the cycle:
 #. The draining store-buffer entry writes its line and leaves the buffer.
    The drain stage then selects the next entry: the head under TSO, or the
    oldest owned entry with no older entry for its line under RVWMO. It
-   selects only an owned entry whose line has no snoop waiting.
+   selects only an owned entry whose line has no snoop waiting. The one
+   exception is the next entry of the line that is written in this cycle,
+   which can start while the snoop has waited less than ``STOP_WAIT``
+   cycles, as the RTL allows under TSO.
 #. An acknowledge clears the tracker flag of its line.
 #. The request output sends the writeback buffer first (only after the
    snoop response for its line was taken), and otherwise the MSHR request
@@ -264,7 +267,7 @@ the cycle:
 #. If the coherence port is free, the store-buffer entry at the drain
    point requests ownership again when its owned bit is clear.
 #. If the coherence port is free and no snoop has waited
-   ``ATOMIC_STOP_WAIT`` cycles, the waiting atomic op is taken. An SC whose
+   ``STOP_WAIT`` cycles, the waiting atomic op is taken. An SC whose
    reservation is gone fails without a lock. An op whose line is in E or M
    takes the lock, and any other op requests ownership through the MSHR
    and is taken again after the fill.
@@ -350,10 +353,11 @@ behind a writeback, victim selection skipping a busy line, the flush engine
 waiting at a busy line, ownership requested again at the drain point, a
 snoop taking a line from a waiting store, a snoop waiting for the line lock,
 a fill beat written into a locked way, the response channel held off for a
-line lock, an atomic op requesting ownership, and an SC that waits after
-its reservation is gone. The store buffer runs have no atomic ops and pass
-the covers of the atomic op cases at once, so only the atomics run reaches
-them.
+line lock, an atomic op requesting ownership, an SC that waits after its
+reservation is gone, and the next entry of a snooped line starting. The
+store buffer runs have no atomic ops and pass the covers of the atomic op
+cases at once, so only the atomics run reaches them. In the same way only
+the TSO run reaches the start of the next entry of a snooped line.
 
 The bounds are scaled down to keep the state count small. The table gives
 the constants of the model and the figure each one stands for.
@@ -374,14 +378,16 @@ the constants of the model and the figure each one stands for.
      - 4 cycles from the take to the word write (two cycles of fill beats,
        the read and the write)
      - 12 cycles
-   * - ``ATOMIC_STOP_WAIT``
-     - 1 (no op is taken once a snoop has waited one cycle)
-     - no atomics request from the cycle before a snoop's budget is spent
+   * - ``STOP_WAIT``
+     - 1 (no op is taken and no entry of the snooped line starts once the
+       snoop has waited one cycle)
+     - no atomics request and no new store buffer entry from the cycle
+       before a snoop's budget is spent
    * - ``SNOOP_BUDGET``
      - 4 cycles in the store buffer runs (fill write, merged-load hold, one
        cycle behind the other snoop), 5 in the atomics run (a lock of up to
        4 cycles taken while the snoop had waited less than
-       ``ATOMIC_STOP_WAIT``)
+       ``STOP_WAIT``)
      - a hold budget of 24 cycles within an answer time of 40
    * - ``SNOOP_LIMIT``
      - 1
@@ -434,7 +440,9 @@ that made the model pass.
      - With any other order a snoop that has used its hold budget can lose
        the port to a younger snoop (case PIPE-3).
    * - The drain stage does not select an entry whose line has a snoop
-       waiting.
+       waiting, except the next entry of a line written in the same cycle,
+       before the snoop's stop of new entries (case WR-2 of the design
+       review).
      - Decided while writing the model. The snoop has priority on the
        coherence port, and without this a chain of entries to one line
        could hold a snoop without bound.
@@ -579,8 +587,11 @@ The pipeline model predates the hold budget of the specification. Each
 hold in it has its own limit and the snoop wait is checked against
 ``SNOOP_BUDGET`` as a whole, but there is no shared budget that the holds
 draw on, no force flag and no store buffer busy line beyond the draining
-entry. The closing of the port to atomic ops before a budget is spent is
-stood for by ``ATOMIC_STOP_WAIT``. The forced lookup, the word write that
+entry. The closing of the port to atomic ops and the stop of new store
+buffer entries before a budget is spent are stood for by ``STOP_WAIT``.
+With a store buffer of two entries no more than two entries of one line can
+follow each other, so the store buffer runs pass with the stop of new
+entries and without it (516,096 states either way). The forced lookup, the word write that
 may still send it back, and the budget cut short by other held snoops are
 checked only in simulation (``a_snoop_bound``, ``a_forced_refused_once``
 and the tests that sweep them).
@@ -612,19 +623,19 @@ checked. Neither model has an L2 that queues other responses or snoops
 behind a held beat, or a snoop whose lookup or line read takes more than
 one cycle.
 
-Of the design review rows SB-2, HB-14 to HB-18 and WR-1 to WR-6, only WR-6
-adds a rule at the level of the models, and it is modeled. The others are
-left out for these reasons:
+Of the design review rows SB-2, HB-14 to HB-18 and WR-1 to WR-6, WR-6 and
+WR-2 change rules at the level of the models, and both are modeled. The
+line lock of WR-6 is described above. For WR-2, the drain may start the
+next entry of a snooped line in the cycle the earlier entry is written, as
+the RTL does, where the model used to wait until the snoop was served. The
+others are left out for these reasons:
 
 * SB-2, HB-14, HB-15, WR-1, WR-3 and WR-4 concern words, rows and single
   cycles of a write under way or a line read, which the model writes in
   one cycle. The model's drain writes only a line that is present and
   owned, which is the rule of WR-3 at its level.
-* HB-16 and the stop of new store buffer entries concern the hold budget,
-  which the model does not have.
-* WR-2 lets a later entry of a snooped line start under TSO in the cycle
-  the earlier one ends. The model's drain never selects an entry of a line
-  with a snoop waiting, so it checks a stricter drain than the RTL's.
+* HB-16 concerns the cycle in which the hold budget is spent, which the
+  model does not have.
 * HB-17 and WR-5 concern a stream of snoops from an L2 that keeps four
   outstanding, and the model keeps one.
 * HB-18 concerns a reset of the L1, which neither model has.

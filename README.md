@@ -204,7 +204,7 @@ converter reads (doc/programs.rst).
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,260 s (21 minutes) on eight cores shared with a layout on five of them and a synthesis, 5,783 s of processor time, every stage passed, 349 tests (tree 62b2e60); 5,960 s on two cores (tree 6c43859, before this release) | `.ci/run` |
-| protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 3 to 223 s each on a loaded machine (tree 312f2bb); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
+| protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 3 to 190 s each on a loaded machine (tree 04fd5ee); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 62b2e60; doc/verification.rst) | `make litmus` |
 
 The way-0 stress case places every line in way 0 of an empty cache, so the
@@ -326,14 +326,14 @@ Not built or not run:
   snoop waiting behind another (PIPE-3) and the hold budget with its force
   flag are not model-checked. No run has both the store buffer of two
   entries and atomic ops, because that form stopped at the five-minute
-  limit. The line lock and its response hold-off are model-checked, but
-  not the short lock of a read that misses, the after-fill hold of an
-  atomic op's own fill, a merge write that waits for fill beats, or the
-  word refusals of WR-1. The rule that the L1 never holds off the channel
-  between the two beats of a response is built into the model rather than
-  checked, and the response wait bound (93 cycles), the later-entry start
-  of WR-2 and the reset of HB-18 are not model-checked. The l2_messages_2x2
-  run takes 218 to 238 s on the loaded machine, close to its limit.
+  limit. The line lock and its response hold-off are model-checked, but not
+  the short lock of a read that misses, the after-fill hold of an atomic
+  op's own fill, a merge write that waits for fill beats, or the word
+  refusals of WR-1. The rule that the L1 never holds off the channel between
+  the two beats of a response is built into the model rather than checked,
+  and the response wait bound (93 cycles) and the reset of HB-18 are not
+  model-checked. The l2_messages_2x2 and atomics runs take up to 238 and
+  223 s on the loaded machine, close to their limit.
 - Litmus: `make litmus` ran in full (2,500 iterations per form and mode)
   on tree 62b2e60. Plain MP relaxes under RVWMO (410 of 2,500 runs), which
   RVWMO allows. MP never relaxed under TSO or with fences or AMOs under
