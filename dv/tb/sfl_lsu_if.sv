@@ -129,9 +129,11 @@ interface sfl_lsu_if
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) atomic_pending_q <= '0;
     else begin
-      for (int r = 0; r < RobValues; r++) begin
-        if (kill_valid && (rob_older(kill.rob, rob_idx_t'(r)) || (kill.inclusive && kill.rob == rob_idx_t'(r))))
-          atomic_pending_q[r] <= 1'b0;
+      if (kill_valid) begin
+        for (int r = 0; r < RobValues; r++) begin
+          if (rob_older(kill.rob, rob_idx_t'(r)) || (kill.inclusive && kill.rob == rob_idx_t'(r)))
+            atomic_pending_q[r] <= 1'b0;
+        end
       end
       for (int i = 0; i < DISPATCH_W; i++) begin
         if (dispatch_valid[i] && i < int'(dispatch_ready) && dispatch_uop[i].mtype inside {MOP_AMO, MOP_LR, MOP_SC})
