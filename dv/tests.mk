@@ -403,6 +403,18 @@ BENCH_snoop_sc_read_fill_burst := dv/tests/lsu
 TOP_snoop_sc_read_fill_burst := sfl_tb_top
 ARGS_snoop_sc_read_fill_burst := +TEST=snoop_sc_read_fill_burst
 
+# An AMO line read behind fill beats and a held merge as a lone snoop's
+# budget is spent, on seed 1. The wide sweep, with more gap patterns and the
+# LR, byte store and SC or AMO rounds, takes about 9 minutes and runs only
+# with SLOW=1.
+WORST_TESTS := snoop_worst_answer snoop_worst_answer_wide
+TESTS += $(WORST_TESTS)
+$(foreach t,$(WORST_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+ifneq ($(SLOW),1)
+TESTS := $(filter-out snoop_worst_answer_wide,$(TESTS))
+SLOW_TESTS += snoop_worst_answer_wide
+endif
+
 # A store to the line of a store buffer entry committed around the cycle in
 # which that entry and another are picked together, with a snoop in the other
 # entry's set and a forced snoop of the joined line, on seeds 1 to 3

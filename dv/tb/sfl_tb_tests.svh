@@ -14,6 +14,7 @@ typedef class sfl_tb_storm_tests;
 typedef class sfl_tb_review_tests;
 typedef class sfl_tb_corner_tests;
 typedef class sfl_tb_holdoff_tests;
+typedef class sfl_tb_worst_tests;
 typedef class sfl_tb_join_tests;
 
 class sfl_tb_tests;
@@ -164,6 +165,11 @@ class sfl_tb_tests;
         sfl_tb_holdoff_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_holdoff();
+      end
+      "snoop_worst_answer", "snoop_worst_answer_wide": begin
+        sfl_tb_worst_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_worst();
       end
       "sb_join_at_pick": begin
         sfl_tb_join_tests extension = new(ports, lq_depth, sq_depth, name, seed);
@@ -1193,4 +1199,5 @@ endclass
 `include "sfl_tb_tests_review.svh"
 `include "sfl_tb_tests_corner.svh"
 `include "sfl_tb_tests_holdoff.svh"
+`include "sfl_tb_tests_worst.svh"
 `include "sfl_tb_tests_join.svh"
