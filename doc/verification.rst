@@ -927,6 +927,46 @@ and of the self-checks on the behavioral LSU.
        (37 with the last beat in cycle 8), largest response wait 15 cycles.
        Before the line lock held off the response channel, ``a_lock_bound``
        in ``sfl_amo`` fired in the first round, at cycle 1919
+   * - ``snoop_worst_answer``
+     - One LSU with one way enabled (way 3 on seed 1), in TSO and then
+       RVWMO. The test aims at the 40-cycle case of the worst-case snoop
+       answer, in which fill beats and a held merge keep an AMO's line read
+       waiting until a lone snoop's budget is spent. A store buffer entry of
+       a cold line X holds a byte in word 0 and a byte in word 4, and an
+       AMO.D of X follows. The snoop of X is presented as soon as the
+       entry's MISS_OWN fill is done. The fills of eleven prefetched cold
+       lines are then written into the way back to back, starting 0 to 7
+       cycles after X's fill, so that the entry's write stays under way and
+       sends the snoop back. Two free cycles in cycle 13, 14 or 15 of the
+       answer time let the entry's second word in, after which the AMO is
+       taken, and the beats after them run until the response hold-off ends
+       them. Every answer must be within the bound, and the test fails when
+       no answer reaches 40 cycles. Reports the largest answer by pattern,
+       the count of each answer time from 30 cycles on, and in how many
+       rounds the AMO took its line ahead of the snoop.
+     - WR-1
+     - fails on seed 1 (48 rounds, about 12,000 cycles, 19 s), listed in
+       dv/known_failing.txt: largest answer 39 cycles, none over 40. The
+       AMO took its line ahead of the snoop in 13 rounds, and in each of
+       them the answer came 9 cycles after the AMO's result. In the 39-cycle
+       rounds the line lock held the fill beats off from cycle 22, so the
+       AMO was taken one cycle earlier than the 40-cycle case needs. In the
+       other 35 rounds the forced lookup took the line before the AMO
+   * - ``snoop_worst_answer_wide``
+     - As ``snoop_worst_answer``, with one to three free cycles anywhere
+       from cycle 12 to cycle 20. It adds rounds in which an LR of a cold
+       line X, a byte store to X or to another owned line, and an SC or AMO
+       of X follow each other, with the store's data 4 to 12 cycles after
+       the snoop and the fill beats placed around a free cycle in cycle 17,
+       19 or 21, or running without one. It runs only with ``SLOW=1``.
+     - WR-1
+     - fails on seed 1 (1,008 rounds, about 237,000 cycles, 9 minutes),
+       listed in dv/known_failing.txt: largest answer 39 cycles, none over
+       40. The AMO took its line ahead of the snoop in 28 of 432 rounds,
+       never later than in the default sweep. All 288 SCs after an LR and a
+       byte store failed, because the store's drain ends after the
+       reservation has let the snoop go, and those rounds reached 33 cycles
+       at most
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,
