@@ -996,3 +996,37 @@ lands. The status column is updated whenever the test suite runs.
        L2 model's hold-off check in every test
      - fixed. ``snoop_sc_read_fill_burst`` passes on seed 1 with a largest
        answer of 38 cycles and a largest response wait of 15 cycles
+   * - MS-1
+     - Change for timing. The first layout of ``sfl_mshr`` at 4 entries
+       missed setup by 90.3 ps on port-to-port paths from a load pipe's
+       miss request into ``amo_miss_rsp_o``. The atomics unit's answer
+       passed every requester's line compares against the MSHRs and the
+       16 tracker entries, the same-line groups and the grant count. The
+       change is reviewed for these cases: an acknowledge in the
+       allocation cycle, a release pushed in the allocation cycle, two
+       tracker entries of one line, a merge into a waiting entry, the
+       ``release_wait`` of an entry's own victim pass, a snoop to the line
+       while the entry waits, a reset of the L1 with an entry waiting, and
+       an AMO miss with a load miss of the same line in one cycle.
+     - medium
+     - RTL and specification changed. A miss to a tracked line is
+       allocated and answered, and its entry waits in the victim phase on
+       ``track_wait`` for the acknowledge of the recorded tracker entry,
+       offered to neither the victim engine nor the L2 request channel. An
+       acknowledge in the allocation cycle clears the wait as it is
+       written. A release in the allocation cycle sets ``release_wait`` as
+       before. The tracker holds no line twice, because a tracked line is
+       out of the cache and cannot return before its acknowledge. A snoop
+       to the line is answered I from the tracker as before, so no row of
+       the snoop worst case changes. Reset clears the entry. The AMO's miss
+       leaves the same-line groups. It is refused for a cycle when an
+       earlier requester asks for its line as a new line, gets an MSHR when
+       the free entries under the limit outnumber the other group leaders,
+       and takes the highest free entry.
+     - ``a_one_release_per_line``, ``a_waits_apart``,
+       ``a_track_wait_in_victim``, ``a_take_not_waiting``, ``a_send_ready``,
+       ``a_one_owner_per_entry`` and ``a_amo_alone`` in every test;
+       ``test_mshr_miss_held_behind_writeback``, ``amo_ops``,
+       ``amo_load_pressure``, ``mh_atomics``; ``make synth
+       SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4``
+     - not yet run

@@ -1360,6 +1360,13 @@ S), reads it, and for AMO and a successful SC writes the new word. Its SQ
 entry leaves the SQ in the cycle after ``amo_done_valid_o``, and the core
 commits no younger store before it has seen ``amo_done``.
 
+The op's miss asks the MSHRs for the line in every cycle until it is taken.
+It merges into a live MSHR of the line. Otherwise it is refused in a cycle in
+which a load pipe asks for the same line as a new line, and then merges into
+that load's MSHR in the next cycle, or in which the free MSHRs under the
+active limit do not outnumber the other new lines asked for in that cycle.
+It never shares a new MSHR with a load of the same cycle.
+
 .. list-table:: Results on ``amo_done_o``
    :header-rows: 1
 

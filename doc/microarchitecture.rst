@@ -908,15 +908,39 @@ The MSHRs hold ``victim_set`` and ``victim_exclude`` for two cycles and sample
 the victim combinationally or register it once.
 
 A miss request merges into a live MSHR of the same line, or allocates one
-while fewer than the active limit are in use and the line is in neither the
-writeback buffer nor the tracker. Two requests for one line in one cycle share
-one MSHR. Free entries go to the SB's ``MISS_OWN`` first, then to load pipes
-0 and 1, then to the atomics unit. The SB's answer then depends only on its
-own request and on MSHR registers, so the load pipes' requests, which come
-late out of E4, stay off the path into the SB's combining match. At
-allocation the MSHR obtains a victim way, sends ``COH_EVICT`` with the new
-tag, queues a WriteBack (M) or an Evict (E or S), and then sends
-ReadShared, ReadUnique or Upgrade. Fill beats are written as they arrive, and
+while fewer than the active limit are in use. Two requests for one line in one
+cycle share one MSHR, except the atomics unit's. Free entries go to the SB's
+``MISS_OWN`` first, then to load pipes 0 and 1, each group taking the lowest
+free entry left. The SB's answer then depends only on its own request and on
+MSHR registers, so the load pipes' requests, which come late out of E4, stay
+off the path into the SB's combining match. At allocation the MSHR obtains a
+victim way, sends ``COH_EVICT`` with the new tag, queues a WriteBack (M) or an
+Evict (E or S), and then sends ReadShared, ReadUnique or Upgrade.
+
+The atomics unit's miss is decided apart from the others, so that its answer
+does not wait for their grant count. It is refused when the SB or a load pipe
+asks for the same line as a new line in the same cycle, and the unit asks
+again in the next cycle, when it merges into that MSHR. Otherwise it gets an
+MSHR when the free entries under the limit outnumber the group leaders of the
+other requesters, whether or not those are granted, and it takes the
+highest-numbered free entry, which the others cannot reach in that cycle.
+
+A miss to a line that is still in the tracker (its WriteBack or Evict not yet
+acknowledged) is allocated and answered like any other. The entry records
+the tracker entry in ``track_wait`` and ``track_idx`` and stays in the victim
+phase, offered neither to the victim engine nor to the L2 request channel,
+until that acknowledge, after which it goes on as a miss allocated then. The
+tracker compare therefore feeds only the new entry's registers. An
+acknowledge in the allocation cycle clears the wait as it is written. A
+release of the line pushed in the allocation cycle, or later while the entry
+is live (the drop of an S copy in a leaving way by the entry's own victim
+pass, a way flush or a CBO), sets ``release_wait`` instead, which holds only
+the read. Because a tracked line is out of the cache and its refetch waits
+for the acknowledge, the tracker never holds one line twice, and the two
+waits never meet in one entry (``a_one_release_per_line`` and
+``a_waits_apart``). A snoop to the line is answered I without data from the
+tracker as before, so the waiting entry adds nothing to the snoop answer
+time. Fill beats are written as they arrive, and
 the last beat is followed by ``install`` and then ``fill_done``. A read
 response with the error flag installs nothing and presents ``fill_done`` with
 ``fill_error``.

@@ -153,13 +153,21 @@ module sfl_mshr
   // presents fill_done in this cycle is refused and comes back in the next,
   // because the entry is freed at the end of the cycle and a merge into it
   // would be dropped with it, leaving the requester waiting for a fill_done
-  // that has already gone by.
+  // that has already gone by. The allocator refuses it from the done entry's
+  // own line compare.
   logic                  done_line_valid;
   line_addr_t            done_line;
   logic [REQUESTERS-1:0] req_on_done;
+  logic [MSHR_COUNT-1:0] done_entry;
 
   assign done_line_valid = done_valid && entries[done_id].valid;
   assign done_line       = entries[done_id].line;
+
+  always_comb begin
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      done_entry[i] = done_valid && (done_id == mshr_id_t'(i));
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -172,9 +180,6 @@ module sfl_mshr
     req[REQ_AMO]       = amo_miss_req_i;
     for (int r = 0; r < REQUESTERS; r++) begin
       req_on_done[r] = done_line_valid && (req[r].line == done_line);
-      if (req_on_done[r]) begin
-        req_valid[r] = 1'b0;
-      end
     end
   end
 
@@ -196,6 +201,7 @@ module sfl_mshr
     .req_valid_i  (req_valid),
     .req_i        (req),
     .entries_i    (entries),
+    .done_i       (done_entry),
     .track_valid_i(track_valid),
     .track_line_i (track_line),
     .rsp_o        (rsp),

@@ -42,7 +42,7 @@ module sfl_mshr_l2_req
     read_id = '0;
     for (int i = 0; i < MSHR_COUNT; i++) begin
       read_request[i] = entries_i[i].valid && (entries_i[i].phase == MSHR_REQ)
-                        && !entries_i[i].release_wait;
+                        && !entries_i[i].release_wait && !entries_i[i].track_wait;
       if (read_grant[i]) begin
         read_id = read_id | mshr_id_t'(i);
       end

@@ -52,6 +52,8 @@ package sfl_mshr_pkg;
     logic        own_waiting;
     logic        release_wait;
     track_idx_t  release_idx;
+    logic        track_wait;
+    track_idx_t  track_idx;
   } mshr_entry_t;
 
   // Outcome of one victim engine pass

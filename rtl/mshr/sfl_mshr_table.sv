@@ -117,6 +117,9 @@ module sfl_mshr_table
       if (ack_valid_i && entry_q[i].release_wait && (entry_q[i].release_idx == ack_idx_i)) begin
         entry_d[i].release_wait = 1'b0;
       end
+      if (ack_valid_i && entry_q[i].track_wait && (entry_q[i].track_idx == ack_idx_i)) begin
+        entry_d[i].track_wait = 1'b0;
+      end
       if (release_valid_i && entry_q[i].valid && (entry_q[i].line == release_line_i)) begin
         entry_d[i].release_wait = 1'b1;
         entry_d[i].release_idx  = release_idx_i;
@@ -125,8 +128,13 @@ module sfl_mshr_table
       if (done_valid_i && (done_id_i == mshr_id_t'(i))) begin
         entry_d[i] = '0;
       end
+      // Drop the wait of a new entry whose release is acknowledged in the
+      // allocation cycle, because the acknowledge will not come again
       if (alloc_i[i]) begin
         entry_d[i] = alloc_entry_i[i];
+        if (ack_valid_i && (alloc_entry_i[i].track_idx == ack_idx_i)) begin
+          entry_d[i].track_wait = 1'b0;
+        end
         if (release_valid_i && (alloc_entry_i[i].line == release_line_i)) begin
           entry_d[i].release_wait = 1'b1;
           entry_d[i].release_idx  = release_idx_i;
@@ -162,7 +170,8 @@ module sfl_mshr_table
       finish_valid_i |-> entry_q[finish_id_i].valid && (entry_q[finish_id_i].phase == MSHR_VICTIM_BUSY))
   `SFL_ASSERT(
       a_send_ready,
-      send_valid_i |-> entry_q[send_id_i].valid && (entry_q[send_id_i].phase == MSHR_REQ) && !entry_q[send_id_i].release_wait)
+      send_valid_i |-> entry_q[send_id_i].valid && (entry_q[send_id_i].phase == MSHR_REQ) && !entry_q[send_id_i].release_wait && !entry_q[send_id_i].track_wait)
+  `SFL_ASSERT(a_take_not_waiting, take_valid_i |-> !entry_q[take_id_i].track_wait)
   `SFL_ASSERT(
       a_response_expected,
       start_valid_i |-> entry_q[start_id_i].valid && (entry_q[start_id_i].phase inside {MSHR_WAIT, MSHR_FILL}))
@@ -179,6 +188,10 @@ module sfl_mshr_table
   // One MSHR per line
   for (genvar i = 0; i < MSHR_COUNT; i++) begin : g_unique_line
     `SFL_ASSERT(a_alloc_free_entry, alloc_i[i] |-> !entry_q[i].valid)
+    `SFL_ASSERT(a_track_wait_in_victim,
+                entry_q[i].track_wait |-> entry_q[i].valid && (entry_q[i].phase == MSHR_VICTIM)
+                && !entry_q[i].way_valid)
+    `SFL_ASSERT(a_waits_apart, !(entry_q[i].track_wait && entry_q[i].release_wait))
     for (genvar j = i + 1; j < MSHR_COUNT; j++) begin : g_pair
       `SFL_ASSERT(a_one_mshr_per_line,
                   !(entry_q[i].valid && entry_q[j].valid && (entry_q[i].line == entry_q[j].line)))

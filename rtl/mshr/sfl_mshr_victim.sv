@@ -74,7 +74,7 @@ module sfl_mshr_victim
     grant_id = '0;
     for (int i = 0; i < MSHR_COUNT; i++) begin
       candidate[i] = entries_i[i].valid && (entries_i[i].phase == MSHR_VICTIM)
-                     && (entries_i[i].lookup || release_space_i);
+                     && !entries_i[i].track_wait && (entries_i[i].lookup || release_space_i);
       if (grant[i]) begin
         grant_id = grant_id | mshr_id_t'(i);
       end
