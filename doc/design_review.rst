@@ -1029,4 +1029,6 @@ lands. The status column is updated whenever the test suite runs.
        ``test_mshr_miss_held_behind_writeback``, ``amo_ops``,
        ``amo_load_pressure``, ``mh_atomics``; ``make synth
        SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4``
-     - not yet run
+     - ``make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`` on tree
+       ``c293d4a`` meets both corners, +259.2 ps at WC and +667.5 ps at BC.
+       Tests not yet run

@@ -1220,6 +1220,39 @@ reached only +111.8 ps. A fix that holds the read of such a miss until its
 line's release is acknowledged changes how a miss is admitted, so it needs
 a design review first.
 
+That change was reviewed (row MS-1 of the design review record) and made,
+together with an AMO miss that no longer joins the other requesters' groups
+and takes the highest free MSHR. The tracker compare now feeds only the new
+entry's registers, and the AMO's answer waits for no grant count.
+``make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`` gives these results:
+
+.. list-table:: MSHR unit runs at 4 entries, before and after the change
+   :header-rows: 1
+
+   * - tree
+     - cells
+     - setup slack, WC
+     - setup slack, BC
+     - worst path, WC
+   * - ``9c64905``, before
+     - 53,963
+     - -31.1 ps, 1 of 8,316 endpoints
+     - +526.0 ps
+     - ``miss_req_i`` of load pipe 1 to the MSHR number on
+       ``amo_miss_rsp_o``
+   * - ``c293d4a``, after
+     - 54,079
+     - +259.2 ps
+     - +667.5 ps
+     - ``own_miss_req_i`` through its line compares and load pipe 1's
+       grant to the MSHR number on ``miss_rsp_o``
+
+The run before the change gave 59.4 ps less than the +28.3 ps measured on
+tree ``cd2baa1``, whose allocation logic is the same. After the change the AMO's
+answer has +363.2 ps and the worst path into a flop +750.4 ps. Every port
+path now has more than the 150 ps that the first layout lost on these paths,
+so a second layout is worth running. It has not been run yet.
+
 The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
 PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
 settings) went the same way. Synthesis to the end of global routing took 25
