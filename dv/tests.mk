@@ -29,6 +29,11 @@
 # Common primitives
 TESTS += common
 
+# MSHR allocation against a reference, at 12 and 4 MSHRs
+TESTS += mshr_alloc mshr_alloc_4
+BENCH_mshr_alloc_4 := dv/unit/mshr_alloc
+VFLAGS_mshr_alloc_4 := -GMshrCount=4
+
 # Top-level tests: one binary per LSU build, the test picked by +TEST.
 # Single-hart tests run one LSU and multi-hart tests four.
 LSU_TESTS := reset_only reset_first_access reset_mid_traffic \
