@@ -1032,3 +1032,19 @@ lands. The status column is updated whenever the test suite runs.
      - ``make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`` on tree
        ``c293d4a`` meets both corners, +259.2 ps at WC and +667.5 ps at BC.
        Tests not yet run
+   * - MS-2
+     - Found by ``test_mshr_victim_vs_drain_select`` (seed 1) on the MS-1
+       RTL. With one way enabled, a store to X and a later store to Y of
+       the same set are committed with a fence between them. The MSHR of
+       Y, allocated while Y's Evict was unacknowledged, waited through X's
+       fill and evicted X in the cycles after its ``fill_done``, before the
+       store buffer had written it. X's next miss then did the same to Y.
+       The L2 saw ReadUnique and Evict or WriteBack of X and Y in turn
+       until the cycle watchdog at cycle 24,073. Before MS-1, the refused
+       miss of Y came back later, and the store buffer wrote X first.
+     - high
+     - RTL and specification changed. For 12 cycles after a fill with
+       loads or an ownership request waiting, its way is excluded from
+       victim selection in its set. The way flush does not wait for it.
+     - ``test_mshr_victim_vs_drain_select``
+     - not yet run

@@ -1345,6 +1345,11 @@ and only while its hold budget lasts. Because the hold of an atomic op ends
 when the line lock or the reservation begins, it is never added to their
 waits. A fill that ends in an error opens no hold.
 
+For the same 12 cycles after such a fill, the filled way is not chosen as a
+victim for another miss of its set. Without this, two store buffer entries in
+TSO order, or a store and a load, whose lines share a set with one enabled way
+could take the line from each other forever.
+
 Atomics and cache-block operations
 ----------------------------------
 
@@ -1360,12 +1365,14 @@ S), reads it, and for AMO and a successful SC writes the new word. Its SQ
 entry leaves the SQ in the cycle after ``amo_done_valid_o``, and the core
 commits no younger store before it has seen ``amo_done``.
 
-The op's miss asks the MSHRs for the line in every cycle until it is taken.
-It merges into a live MSHR of the line. Otherwise it is refused in a cycle in
-which a load pipe asks for the same line as a new line, and then merges into
-that load's MSHR in the next cycle, or in which the free MSHRs under the
-active limit do not outnumber the other new lines asked for in that cycle.
-It never shares a new MSHR with a load of the same cycle.
+The op's miss asks the MSHRs for its line in every cycle until it is
+accepted, and merges into a live MSHR of the line. A new line is refused in a
+cycle in which a load pipe or the store buffer asks for the same line as a new
+line, and the op merges into their MSHR when it asks again. It is also refused
+while the free MSHRs under the active limit do not outnumber the distinct new
+lines that the load pipes and the store buffer ask for in that cycle, whether
+or not those are granted. The op never shares a new MSHR with another request
+of its cycle.
 
 .. list-table:: Results on ``amo_done_o``
    :header-rows: 1

@@ -905,7 +905,11 @@ MSHRs
 
 The MSHRs hold ``victim_set`` and ``victim_exclude`` for two cycles and sample
 ``victim_way`` and ``victim_found`` in the second, so the data cache may pick
-the victim combinationally or register it once.
+the victim combinationally or register it once. ``victim_exclude`` names the
+ways that a live MSHR fills, and also, for 12 cycles after ``fill_done``, the
+way of a fill that had loads or an ownership request waiting. The victim
+engine keeps the set and way of each such fill in a register of the freed
+entry with a count of the cycles left. The way flush does not wait for these.
 
 A miss request merges into a live MSHR of the same line, or allocates one
 while fewer than the active limit are in use. Two requests for one line in one

@@ -256,6 +256,8 @@ module sfl_mshr
     .rst_ni             (rst_ni),
     .entries_i          (entries),
     .release_space_i    (victim_room),
+    .done_valid_i       (done_valid),
+    .done_id_i          (done_id),
     .way_enable_i       (active_cfg_i.way_enable),
     .victim_set_o       (victim_set_o),
     .victim_exclude_o   (victim_exclude_o),

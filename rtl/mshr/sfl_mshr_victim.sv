@@ -10,6 +10,8 @@ module sfl_mshr_victim
   input  logic                            rst_ni,
   input  mshr_entry_t    [MSHR_COUNT-1:0] entries_i,
   input  logic                            release_space_i,
+  input  logic                            done_valid_i,
+  input  mshr_id_t                        done_id_i,
   input  way_mask_t                       way_enable_i,
   output set_idx_t                        victim_set_o,
   output way_mask_t                       victim_exclude_o,
@@ -68,6 +70,10 @@ module sfl_mshr_victim
   logic                           grant_valid;
   mshr_id_t                       grant_id;
   logic                           response;
+  logic          [MSHR_COUNT-1:0] recent_valid_q;
+  set_idx_t      [MSHR_COUNT-1:0] recent_set_q;
+  way_t          [MSHR_COUNT-1:0] recent_way_q;
+  logic          [MSHR_COUNT-1:0][WINDOW_W-1:0] recent_left_q;
 
   // Pick an MSHR that needs a way
   always_comb begin
@@ -107,9 +113,47 @@ module sfl_mshr_victim
     return ways;
   endfunction
 
+  // Keep a just-filled way out of victim selection for the fill hold window
+  // when requesters waited on it. Another MSHR of the set would otherwise
+  // evict it before the store buffer or the atomics unit has used it, and
+  // two such misses in a one-way set then take the line from each other
+  // forever.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= '0;
+      recent_set_q   <= '0;
+      recent_way_q   <= '0;
+      recent_left_q  <= '0;
+    end else begin
+      for (int i = 0; i < MSHR_COUNT; i++) begin
+        if (done_valid_i && (done_id_i == mshr_id_t'(i))) begin
+          recent_valid_q[i] <= entries_i[i].way_valid
+                               && (entries_i[i].loads_waiting || entries_i[i].own_waiting);
+          recent_set_q[i]   <= line_set(entries_i[i].line);
+          recent_way_q[i]   <= entries_i[i].way;
+          recent_left_q[i]  <= WINDOW_W'(FILL_HOLD_WINDOW - 1);
+        end else if (recent_valid_q[i]) begin
+          recent_valid_q[i] <= recent_left_q[i] != '0;
+          recent_left_q[i]  <= recent_left_q[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic way_mask_t recent_ways(set_idx_t set);
+    way_mask_t ways;
+    ways = '0;
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      if (recent_valid_q[i] && (recent_set_q[i] == set)) begin
+        ways[recent_way_q[i]] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
   // Exclude them from victim selection and from the way flush
   assign victim_set_o     = line_set(line_q);
-  assign victim_exclude_o = filling_ways(victim_set_o);
+  assign victim_exclude_o = filling_ways(victim_set_o) | recent_ways(victim_set_o);
   assign busy_ways_o      = filling_ways(busy_set_i);
 
   assign shared_found = coh_rsp_i.hit && (coh_rsp_i.state == MESI_S);
