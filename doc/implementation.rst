@@ -1246,12 +1246,17 @@ entry's registers, and the AMO's answer waits for no grant count.
      - +667.5 ps
      - ``own_miss_req_i`` through its line compares and load pipe 1's
        grant to the MSHR number on ``miss_rsp_o``
+   * - ``422d684``, with the victim exclusion of row MS-2
+     - 53,554
+     - +255.7 ps
+     - +671.8 ps
+     - the same path as on ``c293d4a``
 
 The run before the change gave 59.4 ps less than the +28.3 ps measured on
-tree ``cd2baa1``, whose allocation logic is the same. After the change the AMO's
-answer has +363.2 ps and the worst path into a flop +750.4 ps. Every port
-path now has more than the 150 ps that the first layout lost on these paths,
-so a second layout is worth running. It has not been run yet.
+tree ``cd2baa1``, whose allocation logic is the same. On ``422d684`` the
+AMO's answer has +363.2 ps and the worst path into a flop +754.8 ps. Every
+port path now has more than the 150 ps that the first layout lost on these
+paths, so a second layout is worth running. It has not been run yet.
 
 The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
 PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
