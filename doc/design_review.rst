@@ -1029,9 +1029,13 @@ lands. The status column is updated whenever the test suite runs.
        ``test_mshr_miss_held_behind_writeback``, ``amo_ops``,
        ``amo_load_pressure``, ``mh_atomics``; ``make synth
        SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4``
-     - ``make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`` on tree
-       ``c293d4a`` meets both corners, +259.2 ps at WC and +667.5 ps at BC.
-       Tests not yet run
+     - fixed. ``make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`` meets
+       both corners, +259.2 ps at WC and +667.5 ps at BC on tree
+       ``c293d4a``, and +255.7 ps and +671.8 ps on ``422d684`` with MS-2.
+       On ``422d684`` the named tests pass on seed 1, as do ``mshr_alloc``
+       and ``mshr_alloc_4`` (the allocator against a reference at 12 and
+       4 MSHRs, with the acknowledge and release in the allocation cycle,
+       merges into a waiting entry and the AMO cases)
    * - MS-2
      - Found by ``test_mshr_victim_vs_drain_select`` (seed 1) on the MS-1
        RTL. With one way enabled, a store to X and a later store to Y of
@@ -1047,4 +1051,4 @@ lands. The status column is updated whenever the test suite runs.
        loads or an ownership request waiting, its way is excluded from
        victim selection in its set. The way flush does not wait for it.
      - ``test_mshr_victim_vs_drain_select``
-     - not yet run
+     - fixed. The test passes on tree ``422d684``
