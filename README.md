@@ -262,8 +262,14 @@ Not built or not run:
   buffer entry sends the forced lookup back, 38 when an AMO or SC does, and
   40 when fill beats and a held merge in the op's way also delay the AMO or
   SC line read) is worked out by hand from the RTL's timing.
-  snoop_sc_read_fill produces the 39-cycle case of a fill beat alone, but no
-  test produces the 40-cycle case, which leaves no margin. The bound is
+  snoop_sc_read_fill produces the 39-cycle case of a fill beat alone. The
+  sweeps snoop_worst_answer (seed 1 in CI) and snoop_worst_answer_wide
+  (1,008 rounds, SLOW=1) aim at the 40-cycle case and reach 39 cycles in
+  both modes, never more. The latest AMO that took its line ahead of the
+  snoop did so about one cycle earlier than the 40-cycle case needs, and
+  an SC after an LR and a store never succeeded there. Both sweeps are
+  listed in dv/known_failing.txt, because they were written to fail when
+  the case is not reached, and whether the RTL can reach it is not known. The bound is
   checked in every test by a_snoop_bound, a_forced_refused_once,
   a_write_under_way_ends, a_no_fill_after_spent and a_fill_wait_ends, and
   by the proofs above as far as they reach.
