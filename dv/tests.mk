@@ -418,3 +418,19 @@ ifneq ($(SLOW),1)
 TESTS := $(filter-out $(JOIN_SLOW),$(TESTS))
 SLOW_TESTS += $(JOIN_SLOW)
 endif
+
+# Misses of a line while its WriteBack or Evict waits for its acknowledge
+# (CBO and capacity releases, long and random acknowledges), AMO and load
+# misses of one line around one cycle with the MSHRs near their limit, and
+# random traffic on a few sets with long acknowledges, in both models, and
+# two store buffer lines of one set with one way enabled. Seed 1
+# runs in CI, seeds 2 and 3 with SLOW=1.
+MSHR_TESTS := mshr_release_reuse mshr_amo_same_cycle mshr_release_random mshr_sb_one_way
+TESTS += $(MSHR_TESTS)
+$(foreach t,$(MSHR_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(MSHR_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
+MSHR_SLOW := $(foreach t,$(MSHR_TESTS),$(foreach s,2 3,$(t)_seed$(s)))
+ifneq ($(SLOW),1)
+TESTS := $(filter-out $(MSHR_SLOW),$(TESTS))
+SLOW_TESTS += $(MSHR_SLOW)
+endif

@@ -15,6 +15,7 @@ typedef class sfl_tb_review_tests;
 typedef class sfl_tb_corner_tests;
 typedef class sfl_tb_holdoff_tests;
 typedef class sfl_tb_join_tests;
+typedef class sfl_tb_mshr_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -169,6 +170,11 @@ class sfl_tb_tests;
         sfl_tb_join_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_join();
+      end
+      "mshr_release_reuse", "mshr_amo_same_cycle", "mshr_release_random", "mshr_sb_one_way": begin
+        sfl_tb_mshr_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_mshr();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1194,3 +1200,4 @@ endclass
 `include "sfl_tb_tests_corner.svh"
 `include "sfl_tb_tests_holdoff.svh"
 `include "sfl_tb_tests_join.svh"
+`include "sfl_tb_tests_mshr.svh"
