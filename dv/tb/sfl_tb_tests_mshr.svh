@@ -294,6 +294,7 @@ class sfl_tb_mshr_tests extends sfl_tb_holdoff_tests;
         if (amo_first) begin
           atomic = add_amo(list, amo_op_e'($urandom_range(8)), base + 64'h10, SIZE_D, sfl_tb_random::word(), 0, 0,
                            hold);
+          atomic.data_delay = 0;
           held.push_back(atomic);
         end else begin
           held.push_back(list.store(base + 64'h28, SIZE_W, hold, 0));
@@ -306,6 +307,7 @@ class sfl_tb_mshr_tests extends sfl_tb_holdoff_tests;
         end else begin
           atomic = add_amo(list, amo_op_e'($urandom_range(8)), base + 64'h10, SIZE_D, sfl_tb_random::word(), 0, 0,
                            hold);
+          atomic.data_delay = 0;
           held.push_back(atomic);
         end
         held.push_back(list.load(base + 64'h10, SIZE_D, hold));
@@ -318,10 +320,7 @@ class sfl_tb_mshr_tests extends sfl_tb_holdoff_tests;
           if (env.stopped) return;
           if (env.l2.ports[0].releasing(x_line)) begin
             seen_at = sfl_tb_log::cycle;
-            foreach (held[i]) begin
-              release_op(0, held[i], seen_at + offset);
-              release_data(0, held[i], seen_at + offset);
-            end
+            foreach (held[i]) release_op(0, held[i], seen_at + offset);
             if (snoop_x) snoop_at = seen_at + offset + snoop_delay;
           end else if (sfl_tb_log::cycle - began > RELEASE_WAIT) begin
             // Only the CBOs must release X, because the victim way of a miss is the cache's own choice
@@ -329,10 +328,7 @@ class sfl_tb_mshr_tests extends sfl_tb_holdoff_tests;
               sfl_tb_log::error($sformatf("%s: no WriteBack or Evict of X within %0d cycles", label, RELEASE_WAIT));
             else events["capacity round in which X stayed"]++;
             seen_at = sfl_tb_log::cycle;
-            foreach (held[i]) begin
-              release_op(0, held[i], seen_at + 1);
-              release_data(0, held[i], seen_at + 1);
-            end
+            foreach (held[i]) release_op(0, held[i], seen_at + 1);
           end
         end
 
