@@ -996,6 +996,85 @@ and of the self-checks on the behavioral LSU.
        join in the pick cycle lies at 17 or 18 cycles. The ports do not
        show whether any round had A accepted and C refused in one offer, so
        it is not known whether the test reached that case
+   * - ``mshr_release_reuse``, ``_seed2``, ``_seed3``
+     - One LSU, four passes: RVWMO and TSO with one way enabled, then TSO
+       and RVWMO with two ways, 12 rounds each. Each round makes a line X
+       dirty and takes it out by CBO.FLUSH, CBO.CLEAN, or a load or store
+       to its set. Two loads of X (issued in one cycle, so on both pipes),
+       a store and an AMO of X are held until the WriteBack of X reaches the
+       L2 and then issued 1 to 4 cycles later. On even rounds the AMO comes
+       first in program order and the store last, on odd rounds the other
+       way round. Two rounds in three draw every release acknowledge at
+       random from 150 to 400 cycles and snoop X 0 to 12 cycles after the
+       reuse ops issue. The third uses one latency of 1 to 16 cycles, swept
+       over the rounds. With one way and a short latency a load takes X out
+       instead of a store (see ``mshr_sb_one_way``). The L2 model fails any
+       read of X before the acknowledge, the reference model checks every
+       load and AMO result, and the cycle watchdog checks progress. The
+       test counts, from the ports, the ops of X presented while its release
+       was outstanding whose result came after the acknowledge, and fails
+       if any kind was never seen.
+     -
+     - pass on seeds 1, 2 and 3, 48 rounds each: 117, 118 and 118 loads
+       and 20, 21 and 20 AMOs presented during a release with their results
+       after the acknowledge, 26 to 27 load pairs in one cycle, 19 to 20
+       stores committed during a release, 32 snoops of lines being released
+       (answered in 3 cycles). The longest AMO commit to result was 452, 458
+       and 428 cycles
+   * - ``mshr_amo_same_cycle``, ``_seed2``, ``_seed3``
+     - One LSU. The delays from the address issue of an AMO and of a load
+       to their reads are measured on absent lines first (19 and 11 cycles
+       with the L2 request channel never stalled). Under RVWMO, at MSHR
+       limits of 4 and 12, cold loads of other lines hold all MSHRs but one
+       or two, with their fills kept in the L2 until X is read. An AMO of an
+       absent line X is then issued, and one load of another doubleword of
+       X is issued so that its miss would reach the MSHRs 12 cycles before
+       to 3 cycles after the AMO's, or two loads from 3 before to 3 after,
+       or eight loads one a cycle from 4 before, or eight loads of other
+       cold lines, so that the AMO competes for an MSHR. The miss cycle is
+       not seen at the ports, so the test counts the loads whose estimated
+       miss cycle equals the AMO's and fails if there are none. It also
+       reports, by offset, whether the first read of X was ReadShared or
+       ReadUnique. Under TSO an AMO holds younger loads, so one round per
+       shape checks progress and data only. The store buffer case of the
+       same cycle cannot be driven, because an AMO performs only with the
+       store buffer empty and no younger store commits before its result.
+     -
+     - pass on seeds 1, 2 and 3, 16 loads on each seed with the estimated
+       miss in the AMO's cycle. The first read of X was ReadShared only
+       with the load 11 or 12 cycles ahead, and ReadUnique from 10 cycles
+       ahead on, so the load's miss joins the AMO's read across that whole
+       range. The longest AMO commit to result was 67 cycles
+   * - ``mshr_release_random``, ``_seed2``, ``_seed3``
+     - One LSU, 16 lines in four sets, two ways enabled and an MSHR limit of
+       4, 800 random loads, stores, AMOs (random ``aq`` and ``rl``), LR/SC
+       pairs, CBO.CLEAN and CBO.FLUSH and prefetches per pass, RVWMO then
+       TSO. Every release acknowledge is drawn from 1 to 400 cycles, and the
+       snoop injector tries a snoop in 3% of cycles, mostly of lines being released.
+       Counts ops of a line presented during its release with their
+       results after the acknowledge, and fails if loads or AMOs were never
+       seen. A read of the line within 100 cycles of the acknowledge counts
+       as one that waited.
+     -
+     - pass on seeds 1, 2 and 3: 162, 174 and 121 loads and 37, 34 and 39
+       AMO, LR or SC presented during a release with their results after
+       the acknowledge, 54, 53 and 46 stores committed during a release,
+       largest snoop answer 30, 31 and 27 cycles over 1,489, 1,414 and
+       1,372 snoops
+   * - ``mshr_sb_one_way``, ``_seed2``, ``_seed3``
+     - One LSU with one way enabled, RVWMO then TSO, 48 rounds each. Line A
+       is dirty, a store to line B of the same set is committed, and a
+       store to A follows, either at once or issued in the cycle after the
+       WriteBack of A reaches the L2. Acknowledges come after 1 to 24
+       cycles by round. Both stores must be written and the L2 channels
+       must go quiet within 5,000 cycles of the round's start.
+     -
+     - fails on seeds 1, 2 and 3 in the second round (RVWMO, acknowledge
+       after 1 cycle, store to A after its WriteBack): the two lines are
+       read with ReadUnique in turn, each fill evicted before its entry
+       writes, 113 to 114 owner requests in 5,000 cycles. Listed in
+       ``dv/known_failing.txt``. An earlier form of the test saw the same
+       alternation in TSO with the two stores committed back to back
 
 Litmus tests
 ------------
