@@ -1050,10 +1050,10 @@ and of the self-checks on the behavioral LSU.
        4, 800 random loads, stores, AMOs (random ``aq`` and ``rl``), LR/SC
        pairs, CBO.CLEAN and CBO.FLUSH and prefetches per pass, RVWMO then
        TSO. Every release acknowledge is drawn from 1 to 400 cycles, and the
-       snoop injector tries a snoop in 3% of cycles, mostly of lines being released.
-       Counts ops of a line presented during its release with their
-       results after the acknowledge, and fails if loads or AMOs were never
-       seen. A read of the line within 100 cycles of the acknowledge counts
+       snoop injector tries a snoop in 3% of cycles, mostly of lines being
+       released. Counts ops of a line presented during its release with
+       their results after the acknowledge, and fails if loads or AMOs were
+       never seen. A read of the line within 100 cycles of the acknowledge counts
        as one that waited.
      -
      - pass on seeds 1, 2 and 3: 162, 174 and 121 loads and 37, 34 and 39
