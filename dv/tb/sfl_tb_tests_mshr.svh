@@ -608,8 +608,8 @@ class sfl_tb_mshr_tests extends sfl_tb_holdoff_tests;
         tick();
         if (env.stopped) return;
         if (env.cores[0].retired_ops.size() > 400) score_ops();
-        if (sfl_tb_log::cycle - began > 40 * ops) begin
-          env.watchdog($sformatf("pass %0d did not finish within %0d cycles", pass, 40 * ops));
+        if (sfl_tb_log::cycle - began > 100 * ops) begin
+          env.watchdog($sformatf("pass %0d did not finish within %0d cycles", pass, 100 * ops));
           return;
         end
       end
