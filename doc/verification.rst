@@ -1020,7 +1020,8 @@ and of the self-checks on the behavioral LSU.
        after the acknowledge, 26 to 27 load pairs in one cycle, 19 to 20
        stores committed during a release, 32 snoops of lines being released
        (answered in 3 cycles). The longest AMO commit to result was 452, 458
-       and 428 cycles
+       and 428 cycles. Also passes on seeds 1, 2 and 3 with the MSHR
+       allocation change of tree 422d684, with the same counts within 2
    * - ``mshr_amo_same_cycle``, ``_seed2``, ``_seed3``
      - One LSU. The delays from the address issue of an AMO and of a load
        to their reads are measured on absent lines first (19 and 11 cycles
@@ -1044,7 +1045,9 @@ and of the self-checks on the behavioral LSU.
        miss in the AMO's cycle. The first read of X was ReadShared only
        with the load 11 or 12 cycles ahead, and ReadUnique from 10 cycles
        ahead on, so the load's miss joins the AMO's read across that whole
-       range. The longest AMO commit to result was 67 cycles
+       range. The longest AMO commit to result was 67 cycles. The same
+       figures on seeds 1, 2 and 3 with the MSHR allocation change of tree
+       422d684
    * - ``mshr_release_random``, ``_seed2``, ``_seed3``
      - One LSU, 16 lines in four sets, two ways enabled and an MSHR limit of
        4, 800 random loads, stores, AMOs (random ``aq`` and ``rl``), LR/SC
@@ -1060,7 +1063,10 @@ and of the self-checks on the behavioral LSU.
        AMO, LR or SC presented during a release with their results after
        the acknowledge, 54, 53 and 46 stores committed during a release,
        largest snoop answer 30, 31 and 27 cycles over 1,489, 1,414 and
-       1,372 snoops
+       1,372 snoops. The TSO pass took 31,397 to 32,569 cycles. Also passes
+       on seeds 1, 2 and 3 with the MSHR allocation change of tree 422d684
+       (138, 139 and 139 loads, 36, 38 and 34 AMOs, TSO pass 29,369 to
+       36,305 cycles)
    * - ``mshr_sb_one_way``, ``_seed2``, ``_seed3``
      - One LSU with one way enabled, RVWMO then TSO, 48 rounds each. Line A
        is dirty, a store to line B of the same set is committed, and a
@@ -1074,7 +1080,10 @@ and of the self-checks on the behavioral LSU.
        read with ReadUnique in turn, each fill evicted before its entry
        writes, 113 to 114 owner requests in 5,000 cycles. Listed in
        ``dv/known_failing.txt``. An earlier form of the test saw the same
-       alternation in TSO with the two stores committed back to back
+       alternation in TSO with the two stores committed back to back. With
+       the MSHR allocation and victim selection change of tree 422d684 it
+       passes on seeds 1, 2 and 3, with at most 2 owner requests of the two
+       lines in a round
 
 Litmus tests
 ------------
