@@ -400,21 +400,20 @@ class sfl_tb_mshr_tests extends sfl_tb_holdoff_tests;
     forget_retired();
   endtask
 
-  // Line X is absent. Cold loads of other lines fill the MSHRs up to one or
-  // two below the limit of 4 or 12, and their fills are held until X has
-  // been read. Once they hold their MSHRs an AMO of X is issued, and one
-  // load of another doubleword of X is issued so that
-  // its miss reaches the MSHRs from 12 cycles before to 3 cycles after the
-  // AMO's miss, or two loads (both pipes) from 3 cycles before to 3 after,
-  // or a stream of eight loads one a cycle from 4 cycles before. That cycle
-  // is worked out from the calibrated delays from the address issue of an
-  // AMO and of a load to their reads in an idle L1, because the miss itself
-  // is not seen at the ports. The test also reports, by offset, whether the first read
-  // of X was ReadShared or ReadUnique. In the last round of each group the
-  // loads go to other cold lines on both pipes, so the AMO competes for an
-  // MSHR. Under TSO an AMO holds younger loads, so the loads of X miss only
-  // after it and the background loads hold no MSHR. Those rounds, one per
-  // shape, check progress and data only.
+  // Line X is absent. Cold loads of other lines fill the MSHRs up to one or two
+  // below the limit of 4 or 12, and their fills are held until X has been read.
+  // Once they hold their MSHRs an AMO of X is issued, and one load of another
+  // doubleword of X is issued so that its miss reaches the MSHRs from 12 cycles
+  // before to 3 cycles after the AMO's miss, or two loads (both pipes) from 3
+  // cycles before to 3 after, or a stream of eight loads one a cycle from 4
+  // cycles before. That cycle is worked out from the calibrated delays from the
+  // address issue of an AMO and of a load to their reads in an idle L1, because
+  // the miss itself is not seen at the ports. The test also reports, by offset,
+  // whether the first read of X was ReadShared or ReadUnique. In the last round
+  // of each group the loads go to other cold lines on both pipes, so the AMO
+  // competes for an MSHR. Under TSO an AMO holds younger loads, so the loads of
+  // X miss only after it and the background loads hold no MSHR. Those rounds,
+  // one per shape, check progress and data only.
   task amo_same_cycle();
     int unsigned amo_delay;
     int unsigned load_delay;
