@@ -1045,11 +1045,17 @@ lands. The status column is updated whenever the test suite runs.
        fill and evicted X in the cycles after its ``fill_done``, before the
        store buffer had written it. X's next miss then did the same to Y.
        The L2 saw ReadUnique and Evict or WriteBack of X and Y in turn
-       until the cycle watchdog at cycle 24,073. Before MS-1, the refused
-       miss of Y came back later, and the store buffer wrote X first.
+       until the cycle watchdog at cycle 24,073. In this test, before MS-1,
+       the refused miss of Y came back later and the store buffer wrote X
+       first. The fault is older than MS-1, though. ``mshr_sb_one_way``
+       found the same alternation on the tree before MS-1 (``9c64905``)
+       in RVWMO, with a store to a line issued just after its WriteBack
+       and a 1-cycle acknowledge, and in TSO with two stores of one set
+       committed back to back.
      - high
      - RTL and specification changed. For 12 cycles after a fill with
        loads or an ownership request waiting, its way is excluded from
        victim selection in its set. The way flush does not wait for it.
-     - ``test_mshr_victim_vs_drain_select``
-     - fixed. The test passes on tree ``422d684``
+     - ``test_mshr_victim_vs_drain_select``, ``mshr_sb_one_way``
+     - fixed. Both tests pass on tree ``422d684``, ``mshr_sb_one_way`` on
+       seeds 1, 2 and 3
