@@ -233,7 +233,12 @@ module formal_snoop_seq
         end
         if (pending_q[i]) spent_q[i] <= spent_now[i];
       end
-      if (answer_last) pending_q[l2_snp_rsp.id] <= 1'b0;
+      if (answer_last) begin
+        pending_q[l2_snp_rsp.id] <= 1'b0;
+        age_q[l2_snp_rsp.id]     <= '0;
+        spent_q[l2_snp_rsp.id]   <= 1'b0;
+        since_q[l2_snp_rsp.id]   <= '0;
+      end
       if (snoop_take) begin
         pending_q[l2_snp.id]      <= 1'b1;
         pending_line_q[l2_snp.id] <= snoop_line_i;
@@ -540,6 +545,215 @@ module formal_snoop_seq
     end
   end
 
+  // Invariants of every reachable state, which the k-induction of the bound
+  // needs because an unreachable start state can stall a snoop at any count
+  logic [SNOOP_MAX-1:0] slot_at_rest;
+  logic [SNOOP_MAX-1:0] spent_by_count;
+  logic [SNOOP_MAX-1:0] since_by_count;
+  logic [SNOOP_MAX-1:0][SNOOP_MAX-1:0][AgeW-1:0] arrival;
+  logic [SNOOP_MAX-1:0] refusal_noted;
+  logic [SNOOP_MAX-1:0] behind_older;
+  logic                 output_consistent;
+  logic                 input_unused;
+  logic                 stages_consistent;
+
+  // A snoop placed behind another one was accepted when that one's budget
+  // was spent, or nearly so
+  localparam int unsigned BehindLead = SNOOP_HOLD_MAX - SNOOP_LOOKUP_LEAD - 1 - SNOOP_PORT_SHARE
+                                       * (SNOOP_MAX - 1);
+
+  always_comb begin
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      int unsigned used;
+      used = 32'(age_q[i]) + SNOOP_PORT_SHARE * ((others[i] == '0) ? 0 : 32'(others[i]) - 1);
+      slot_at_rest[i] = pending_q[i] || ((age_q[i] == '0) && !spent_q[i] && (since_q[i] == '0));
+      spent_by_count[i] = !pending_q[i]
+                          || (spent_q[i] ? (32'(age_q[i]) + SNOOP_PORT_SHARE * (SNOOP_MAX - 1)
+                                            >= SNOOP_HOLD_MAX - 2)
+                                         : (used < (SNOOP_HOLD_MAX - 1)));
+      since_by_count[i] = !pending_q[i]
+                          || (((since_q[i] == '0) || (spent_q[i] && (32'(since_q[i]) + 4 <= 32'(age_q[i]))))
+                              && ((32'(age_q[i]) < SNOOP_HOLD_MAX - 2)
+                                  || (32'(since_q[i]) >= 32'(age_q[i]) - (SNOOP_HOLD_MAX - 2))
+                                  || (since_q[i] == SinceMax)));
+      // Bound the age at which the budget was spent from the snoops held
+      // now. Snoop j has been held since age_q[i] - age_q[j], and m snoops
+      // held from age y on spend it by age y when y + 6 m reaches 22.
+      for (int j = 0; j < SNOOP_MAX; j++) begin
+        arrival[i][j] = (age_q[j] < age_q[i]) ? age_q[i] - age_q[j] : '0;
+      end
+      for (int m = 1; m < SNOOP_MAX; m++) begin
+        for (int c = 0; c <= SNOOP_MAX; c++) begin
+          logic [AgeW-1:0] spend_age;
+          logic [     2:0] present;
+          spend_age = AgeW'(SNOOP_HOLD_MAX - SNOOP_LOOKUP_LEAD - SNOOP_PORT_SHARE * m);
+          if ((c < SNOOP_MAX) && (c != i) && pending_q[c] && (arrival[i][c] > spend_age)) begin
+            spend_age = arrival[i][c];
+          end
+          present = '0;
+          for (int j = 0; j < SNOOP_MAX; j++) begin
+            if ((j != i) && pending_q[j] && (arrival[i][j] <= spend_age)) present = present + 3'd1;
+          end
+          if (pending_q[i] && (32'(present) >= m) && (age_q[i] > spend_age)
+              && (!spent_q[i] || ((since_q[i] != SinceMax)
+                                  && (AgeW'(since_q[i]) < age_q[i] - spend_age)))) begin
+            since_by_count[i] = 1'b0;
+          end
+        end
+      end
+      refusal_noted[i] = !pending_q[i] || !u_snoop.forced_refused_q[i]
+                         || forced_refused_q[pending_line_q[i]];
+      behind_older[i] = 1'b1;
+      for (int j = 0; j < SNOOP_MAX; j++) begin
+        if (pending_q[i] && pending_q[j] && u_snoop.behind_q[i][j]
+            && ((j == i) || ((32'(age_q[j]) < 32'(age_q[i]) + BehindLead) && (age_q[j] != AgeMax)))) begin
+          behind_older[i] = 1'b0;
+        end
+      end
+    end
+    output_consistent = !u_snoop.out_valid_q
+                        || ((!u_snoop.out_q.beat || u_snoop.out_q.last)
+                            && (u_snoop.out_q.last || u_snoop.has_data_q[u_snoop.out_slot_q])
+                            && (u_snoop.out_q.has_data == u_snoop.has_data_q[u_snoop.out_slot_q])
+                            && (u_snoop.out_q.last == (!u_snoop.out_q.has_data || u_snoop.out_q.beat)));
+    input_unused = (u_snoop.input_wait_q == '0);
+    stages_consistent = !u_snoop.req_valid_q
+                        || (u_snoop.req_q.line == line_of(pending_line_q[u_snoop.req_slot_q]));
+    for (int k = 0; k < AnswerStages; k++) begin
+      if (stage_valid_q[k] && (stage_q[k].client == COH_CLIENT_SNOOP)) begin
+        if (stage_q[k].line != pending_line_q[stage_slot_q[k]]) stages_consistent = 1'b0;
+        if (stage_q[k].retry && (stage_q[k].state != MESI_I)) stages_consistent = 1'b0;
+        if (stage_q[k].retry && u_snoop.forced_sent_q[stage_slot_q[k]]
+            && !forced_refused_q[pending_line_q[stage_slot_q[k]]]) begin
+          stages_consistent = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Cycles each spent snoop may still need, at worst, to its last transfer.
+  // A snoop placed behind another one waits for that one's lookup to be
+  // answered. Older spent snoops take their port work ahead of it.
+  logic [SNOOP_MAX-1:0] only_configured;
+  logic [SNOOP_MAX-1:0] deadline_kept;
+  logic [SNOOP_MAX-1:0] final_lookup;
+  int unsigned          remaining [SNOOP_MAX];
+  int unsigned          port_work [SNOOP_MAX];
+  int unsigned          ahead_work[SNOOP_MAX];
+  int unsigned          block_end [SNOOP_MAX];
+  logic [SNOOP_MAX-1:0] needs_port;
+  logic [SNOOP_MAX-1:0] answer_due;
+  int unsigned          ready_in  [SNOOP_MAX];
+  int unsigned          out_block [SNOOP_MAX];
+
+  function automatic int unsigned larger(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      final_lookup[i]    = u_snoop.forced_refused_q[i] || forced_refused_q[pending_line_q[i]];
+      only_configured[i] = (i < SNOOPS) || !pending_q[i];
+      block_end[i]       = 0;
+      out_block[i]       = 0;
+      ready_in[i]        = 0;
+      remaining[i]       = 0;
+      port_work[i]       = 0;
+      ahead_work[i]      = 0;
+    end
+
+    for (int pass = 0; pass < SNOOP_MAX; pass++) begin
+      // Work out each snoop's own steps, given when its blocks end
+      for (int i = 0; i < SNOOP_MAX; i++) begin
+        int unsigned since;
+        int unsigned fill_wait;
+        int unsigned write_wait;
+        int unsigned eligible_in;
+        int unsigned take_in;
+        since        = 32'(since_q[i]);
+        fill_wait    = (since < 3) ? 3 - since : 0;
+        write_wait   = (since < 7) ? 7 - since : 0;
+        remaining[i]  = 0;
+        port_work[i]  = 0;
+        needs_port[i] = u_snoop.phase_q[i] == SNP_CHECK;
+        answer_due[i] = 1'b0;
+        case (u_snoop.phase_q[i])
+          SNP_SEND: remaining[i] = u_snoop.out_q.last ? 0 : 1;
+          SNP_RESP: begin
+            ready_in[i]  = 0;
+            remaining[i] = larger(1 + 32'(u_snoop.has_data_q[i])
+                                  + ((u_snoop.out_valid_q && !u_snoop.out_q.last) ? 1 : 0),
+                                  out_block[i] + 1 + 32'(u_snoop.has_data_q[i]));
+          end
+          SNP_LOOKUP: begin
+            if (u_snoop.req_valid_q && (u_snoop.req_slot_q == i)) begin
+              take_in       = 32'(port_block_q);
+              needs_port[i] = 1'b1;
+              remaining[i]  = (final_lookup[i] || (take_in + 1 >= write_wait)) ? take_in + 8
+                              : larger(larger(take_in + 2, write_wait), block_end[i]) + 9;
+              port_work[i] = final_lookup[i] ? 4 : 6;
+            end
+            for (int k = 0; k < AnswerStages; k++) begin
+              if (stage_valid_q[k] && (stage_q[k].client == COH_CLIENT_SNOOP)
+                  && (stage_slot_q[k] == i)) begin
+                needs_port[i] = stage_q[k].retry;
+                answer_due[i] = !stage_q[k].retry;
+                if (!stage_q[k].retry) begin
+                  ready_in[i]  = k + 1;
+                  remaining[i] = larger(k + 3, out_block[i] + 2);
+                end else if (u_snoop.forced_sent_q[i] || final_lookup[i]) begin
+                  remaining[i] = larger(larger(k, write_wait), block_end[i]) + 9;
+                  port_work[i] = 4;
+                end else begin
+                  remaining[i] = larger(larger(k + 3, write_wait), block_end[i]) + 9;
+                  port_work[i] = 6;
+                end
+              end
+            end
+          end
+          default: begin
+            eligible_in  = larger(u_snoop.forced_refused_q[i] ? larger(fill_wait, write_wait)
+                                                              : fill_wait, block_end[i]);
+            take_in      = larger(eligible_in + 1, 32'(port_block_q));
+            remaining[i] = (final_lookup[i] || (take_in + 1 >= write_wait)) ? take_in + 8
+                           : larger(take_in + 2, write_wait) + 9;
+            port_work[i] = final_lookup[i] ? 4 : 6;
+          end
+        endcase
+      end
+
+      // Add the work of the snoops ahead, and end each block when the
+      // snoop in front leaves its lookup
+      for (int i = 0; i < SNOOP_MAX; i++) begin
+        ahead_work[i] = 0;
+        block_end[i]  = 0;
+        out_block[i]  = 0;
+        for (int j = 0; j < SNOOP_MAX; j++) begin
+          if ((j != i) && pending_q[j]) begin
+            if (needs_port[i]) begin
+              if (u_snoop.behind_q[i][j] && spent_q[j] && u_snoop.waiting[j]) begin
+                block_end[i] = larger(block_end[i], remaining[j] + ahead_work[j] - 1);
+              end else if (!u_snoop.behind_q[j][i] && (needs_port[j] && ((u_snoop.req_valid_q
+                           && (u_snoop.req_slot_q == j)) || (spent_q[j] && u_snoop.older[j][i])))) begin
+                ahead_work[i] += port_work[j];
+              end
+            end else if ((u_snoop.phase_q[i] == SNP_RESP) || answer_due[i]) begin
+              if (((u_snoop.phase_q[j] == SNP_RESP) || answer_due[j])
+                  && ((ready_in[j] < ready_in[i]) || ((ready_in[j] == ready_in[i]) && u_snoop.older[j][i]))) begin
+                out_block[i] = larger(out_block[i], remaining[j]);
+              end
+            end
+          end
+        end
+      end
+    end
+
+    for (int i = 0; i < SNOOP_MAX; i++) begin
+      deadline_kept[i] = !pending_q[i] || !spent_q[i]
+                         || (32'(age_q[i]) + remaining[i] + ahead_work[i] < SNOOP_BOUND);
+    end
+  end
+
   logic unused_outputs;
   assign unused_outputs = ^{fill_write_q, hold_valid, hold_line, wait_line, stop_line, l2_snp_rsp.data,
                             l2_snp_rsp.state, l2_snp_rsp.has_data, l2_snp_rsp.beat};
@@ -567,6 +781,14 @@ module formal_snoop_seq
   assert property (@(posedge clk_i) !rst_ni || stages_ordered);
   assert property (@(posedge clk_i) !rst_ni || phases_known);
   assert property (@(posedge clk_i) !rst_ni || output_matches);
+  assert property (@(posedge clk_i) !rst_ni || (slot_at_rest == '1));
+  assert property (@(posedge clk_i) !rst_ni || (spent_by_count == '1));
+  assert property (@(posedge clk_i) !rst_ni || (since_by_count == '1));
+  assert property (@(posedge clk_i) !rst_ni || (refusal_noted == '1));
+  assert property (@(posedge clk_i) !rst_ni || (behind_older == '1));
+  assert property (@(posedge clk_i) !rst_ni || output_consistent);
+  assert property (@(posedge clk_i) !rst_ni || input_unused);
+  assert property (@(posedge clk_i) !rst_ni || stages_consistent);
 `else
   // Take the properties of the match task as proved, and answer each snoop
   // within the bound
@@ -580,10 +802,20 @@ module formal_snoop_seq
   assume property (@(posedge clk_i) !rst_ni || stages_ordered);
   assume property (@(posedge clk_i) !rst_ni || phases_known);
   assume property (@(posedge clk_i) !rst_ni || output_matches);
+  assume property (@(posedge clk_i) !rst_ni || (slot_at_rest == '1));
+  assume property (@(posedge clk_i) !rst_ni || (spent_by_count == '1));
+  assume property (@(posedge clk_i) !rst_ni || (since_by_count == '1));
+  assume property (@(posedge clk_i) !rst_ni || (refusal_noted == '1));
+  assume property (@(posedge clk_i) !rst_ni || (behind_older == '1));
+  assume property (@(posedge clk_i) !rst_ni || output_consistent);
+  assume property (@(posedge clk_i) !rst_ni || input_unused);
+  assume property (@(posedge clk_i) !rst_ni || stages_consistent);
 `ifdef SNOOP_HOLDOFF_ONLY
   assert property (@(posedge clk_i) !rst_ni || !response_holdoff || holdoff_allowed);
 `else
   assert property (@(posedge clk_i) !rst_ni || (over_bound == '0));
+  assert property (@(posedge clk_i) !rst_ni || (only_configured == '1));
+  assert property (@(posedge clk_i) !rst_ni || (deadline_kept == '1));
 `endif
 `endif
 
@@ -612,6 +844,30 @@ module formal_snoop_seq
   a_output_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) output_matches);
 
+  a_slot_at_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_at_rest == '1);
+
+  a_spent_by_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spent_by_count == '1);
+
+  a_since_by_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) since_by_count == '1);
+
+  a_refusal_noted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refusal_noted == '1);
+
+  a_behind_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) behind_older == '1);
+
+  a_output_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) output_consistent);
+
+  a_input_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) input_unused);
+
+  a_stages_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stages_consistent);
+
   a_holdoff_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) response_holdoff |-> holdoff_allowed);
 
@@ -621,6 +877,9 @@ module formal_snoop_seq
 
     a_slot_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[i] |-> slot_matches[i]);
+
+    a_deadline_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) deadline_kept[i]);
 
     a_snoop_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
