@@ -37,7 +37,7 @@ module formal_snoop_seq
 
   localparam int unsigned Lines = 2;
   localparam int unsigned AgeW = 6;
-  localparam int unsigned SinceW = 3;
+  localparam int unsigned SinceW = AgeW;
   localparam logic [AgeW-1:0] AgeMax = '1;
   localparam logic [SinceW-1:0] SinceMax = '1;
 
@@ -227,9 +227,9 @@ module formal_snoop_seq
       since_q        <= '0;
     end else begin
       for (int i = 0; i < SNOOP_MAX; i++) begin
-        if (pending_q[i] && !holdoff) begin
-          if (age_q[i] != AgeMax) age_q[i] <= age_q[i] + AgeW'(1);
-          if (spent_now[i] && (since_q[i] != SinceMax)) since_q[i] <= since_q[i] + SinceW'(1);
+        if (pending_q[i] && !holdoff && (age_q[i] != AgeMax)) begin
+          age_q[i] <= age_q[i] + AgeW'(1);
+          if (spent_now[i]) since_q[i] <= since_q[i] + SinceW'(1);
         end
         if (pending_q[i]) spent_q[i] <= spent_now[i];
       end
@@ -594,7 +594,7 @@ module formal_snoop_seq
           for (int j = 0; j < SNOOP_MAX; j++) begin
             if ((j != i) && pending_q[j] && (arrival[i][j] <= spend_age)) present = present + 3'd1;
           end
-          if (pending_q[i] && (32'(present) >= m) && (age_q[i] > spend_age)
+          if (pending_q[i] && (32'(present) >= m) && (age_q[i] > spend_age) && (age_q[i] != AgeMax)
               && (!spent_q[i] || ((since_q[i] != SinceMax)
                                   && (AgeW'(since_q[i]) < age_q[i] - spend_age)))) begin
             since_by_count[i] = 1'b0;
@@ -635,6 +635,8 @@ module formal_snoop_seq
   // A snoop placed behind another one waits for that one's lookup to be
   // answered. Older spent snoops take their port work ahead of it.
   logic [SNOOP_MAX-1:0] only_configured;
+  logic [SNOOP_MAX-1:0] placed_behind;
+  logic [SNOOP_MAX-1:0] retry_forced;
   logic [SNOOP_MAX-1:0] deadline_kept;
   logic [SNOOP_MAX-1:0] final_lookup;
   int unsigned          remaining [SNOOP_MAX];
@@ -654,6 +656,26 @@ module formal_snoop_seq
     for (int i = 0; i < SNOOP_MAX; i++) begin
       final_lookup[i]    = u_snoop.forced_refused_q[i] || forced_refused_q[pending_line_q[i]];
       only_configured[i] = (i < SNOOPS) || !pending_q[i];
+      retry_forced[i]    = 1'b1;
+
+      // A lookup sent back more than two counted cycles after the budget
+      // was spent was taken with the force flag
+      for (int k = 0; k < AnswerStages; k++) begin
+        if (stage_valid_q[k] && (stage_q[k].client == COH_CLIENT_SNOOP) && (stage_slot_q[k] == i)
+            && stage_q[k].retry && pending_q[i] && (since_q[i] >= 3) && !u_snoop.forced_sent_q[i]) begin
+          retry_forced[i] = 1'b0;
+        end
+      end
+
+      // Every snoop accepted after this one's budget was spent waits behind
+      // it while it waits for its lookup
+      placed_behind[i] = 1'b1;
+      for (int j = 0; j < SNOOP_MAX; j++) begin
+        if ((j != i) && pending_q[i] && pending_q[j] && spent_q[i] && u_snoop.waiting[i]
+            && (since_q[i] != SinceMax) && (since_q[i] > age_q[j]) && !u_snoop.behind_q[j][i]) begin
+          placed_behind[i] = 1'b0;
+        end
+      end
       block_end[i]       = 0;
       out_block[i]       = 0;
       ready_in[i]        = 0;
@@ -733,9 +755,12 @@ module formal_snoop_seq
             if (needs_port[i]) begin
               if (u_snoop.behind_q[i][j] && spent_q[j] && u_snoop.waiting[j]) begin
                 block_end[i] = larger(block_end[i], remaining[j] + ahead_work[j] - 1);
-              end else if (!u_snoop.behind_q[j][i] && (needs_port[j] && ((u_snoop.req_valid_q
-                           && (u_snoop.req_slot_q == j)) || (spent_q[j] && u_snoop.older[j][i])))) begin
-                ahead_work[i] += port_work[j];
+              end else if (!u_snoop.behind_q[j][i] && needs_port[j]) begin
+                if (spent_q[j] && u_snoop.older[j][i]) begin
+                  ahead_work[i] += port_work[j];
+                end else if (u_snoop.req_valid_q && (u_snoop.req_slot_q == j)) begin
+                  ahead_work[i] += 4;
+                end
               end
             end else if ((u_snoop.phase_q[i] == SNP_RESP) || answer_due[i]) begin
               if (((u_snoop.phase_q[j] == SNP_RESP) || answer_due[j])
@@ -815,6 +840,8 @@ module formal_snoop_seq
 `else
   assert property (@(posedge clk_i) !rst_ni || (over_bound == '0));
   assert property (@(posedge clk_i) !rst_ni || (only_configured == '1));
+  assert property (@(posedge clk_i) !rst_ni || (placed_behind == '1));
+  assert property (@(posedge clk_i) !rst_ni || (retry_forced == '1));
   assert property (@(posedge clk_i) !rst_ni || (deadline_kept == '1));
 `endif
 `endif
@@ -877,6 +904,12 @@ module formal_snoop_seq
 
     a_slot_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[i] |-> slot_matches[i]);
+
+    a_retry_forced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retry_forced[i]);
+
+    a_placed_behind :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) placed_behind[i]);
 
     a_deadline_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni) deadline_kept[i]);

@@ -13,11 +13,12 @@ match: mode prove
 match: depth 4
 bound: mode prove
 bound_induction: mode prove
-bound_induction: depth 44
+bound_induction: depth 8
 bound_bmc: mode bmc
 bound_bmc: depth 45
 alone: mode prove
 pair: mode prove
+pair: depth 8
 holdoff: mode prove
 cover: mode cover
 cover: depth 36
@@ -29,7 +30,7 @@ bound: abc pdr
 bound_induction: smtbmc bitwuzla
 bound_bmc: smtbmc bitwuzla
 alone: abc pdr
-pair: abc pdr
+pair: smtbmc bitwuzla
 holdoff: abc pdr
 cover: smtbmc boolector
 
