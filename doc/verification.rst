@@ -3135,8 +3135,8 @@ unknown status or the wall-clock limit fails ``make formal`` whether or not
 the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), 1,800
 seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
 also carries the SQ's copy of its head entry, 900 seconds for the store
-buffer and data cache tasks, ``snoop_seq_alone``, the four-snoop bound and
-the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
+buffer and data cache tasks, the snoop sequencer's match, alone, pair,
+four-snoop bound and cover tasks, and the write under way tasks.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
@@ -3274,10 +3274,11 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
        every response names a held snoop. Each held snoop sits in the
        sequencer slot of its ID number with the harness's answer time
        count, budget state and line, and the port's answers in flight
-       follow the sequencer's lookups in flight, oldest first.
+       follow the sequencer's lookups in flight, oldest first. The first
+       group of invariants under Snoop sequencer proofs holds as well.
      - ``smtbmc bitwuzla``, k-induction
      - unbounded (induction length 4)
-     - proved, 2 s of processor time
+     - proved, 145 s of processor time (378 s on a loaded machine)
    * - ``snoop_seq_alone``
      - the same, one snoop outstanding at a time
      - Every snoop is answered within the specification's 40 cycles,
@@ -3297,6 +3298,13 @@ the write under way tasks, and 600 seconds for ``snoop_seq_cover``.
      - unbounded
      - proved, 5 s of processor time on the RTL with the hold-off, 23 s on
        a loaded machine
+   * - ``snoop_seq_pair``
+     - the same, two snoops outstanding at a time
+     - The answer bound of ``snoop_seq_alone``, with the invariants of the
+       second group under Snoop sequencer proofs.
+     - ``smtbmc bitwuzla``, k-induction
+     - unbounded (induction length 8)
+     - proved, 68 s of processor time (160 s on a loaded machine)
    * - ``snoop_seq_bound_bmc``
      - the same, four snoops
      - The answer bound of ``snoop_seq_alone``.
@@ -3547,18 +3555,117 @@ checks a constant and passes trivially. The fill side of the hold-off, that
 ``l2_rsp_ready_o`` is never low in the cycle after a first beat, is checked
 only by the RTL's own assertions in simulation.
 
-With two or four snoops outstanding, the answer bound is not decided. abc
-pdr ran 25 minutes on four snoops (frame 16) and 16 minutes on two snoops
-(frame 15) without a result, and k-induction of length 44 on four snoops
-passed its base case (steps 0 to 43 from reset) but failed its induction
-step from a state that cannot be reached (three snoops held with the same
-count). So ``snoop_seq_bound_bmc`` checks the bound of four snoops from
-reset through step 44 only, which follows to its bound every snoop presented
-in cycles 2 and 3 while other snoops may be presented in any cycle. Checked
-from step 42 alone, as the earlier MSHR harness did, the 45 steps did not
-finish within 900 seconds. It is listed in ``dv/formal/known_failing.txt``.
-The sby file keeps the undecided tasks (``bound``, ``pair`` and ``bound_induction``)
-for later runs outside ``make formal``.
+With more than one snoop outstanding, neither abc pdr nor plain k-induction
+decides the bound. abc pdr ran 25 minutes on four snoops (frame 16) and 30
+minutes on two snoops (frame 20) without a result. k-induction fails its
+induction step because the L2 may hold off the snoop response channel for
+any number of cycles. The counts then stand still while the sequencer goes
+on, so a state that cannot be reached, such as a snoop at count 35 that
+still waits for its lookup, is the start of an induction step of any
+length. Note that three snoops with the same count, the state that the
+earlier run of length 44 failed from, can be reached: two snoops presented
+in cycles in which the L2 holds off the channel keep count 0 together. A
+rerun of length 44 did not finish within 25 minutes.
+
+The harness therefore carries the invariants in the table below, each an
+assertion proved with the rest. The first group is proved in
+``snoop_seq_match`` and assumed by the other tasks, like the match facts.
+The second group is proved with the bound. It also counts the cycles since
+each budget was spent at full width, so that the age at which a budget was
+spent is known exactly.
+
+.. list-table:: Invariants of the sequencer harness
+   :header-rows: 1
+
+   * - invariant
+     - holds in every reachable state
+     - task
+   * - ``slot_at_rest``
+     - A free ID has its count, budget state and cycles since the budget
+       was spent at zero.
+     - match
+   * - ``spent_by_count``
+     - A held snoop's budget is spent once its count plus 6 for every other
+       held snoop but one reaches 23, and only once its count plus 18
+       reaches 22.
+     - match
+   * - ``since_by_count``
+     - The cycles since the budget was spent are 0 while it is not, at most
+       the count less 4, and at least the count less the age by which the
+       snoops held now must have spent it (m snoops held from age *y* on
+       spend it by *y* when *y* + 6 m reaches 22).
+     - match
+   * - ``refusal_noted``
+     - A snoop whose forced lookup was sent back has its line marked as
+       refused, so it is not sent back again.
+     - match
+   * - ``behind_older``
+     - A snoop waits behind another only when that one's count is at least
+       3 higher.
+     - match
+   * - ``output_consistent``
+     - The response register's beat, last and data flags agree with the
+       slot it holds.
+     - match
+   * - ``input_unused``
+     - The sequencer's input wait count is 0.
+     - match
+   * - ``stages_consistent``
+     - The request register and every snoop answer in flight name the line
+       of their slot, an answer sent back is I, and a forced lookup sent
+       back has its line marked as refused.
+     - match
+   * - ``only_configured``
+     - Only the IDs that the task lets the L2 use are held.
+     - bound
+   * - ``retry_forced``
+     - A lookup sent back three or more counted cycles after the budget was
+       spent carried the force flag.
+     - bound
+   * - ``placed_behind``
+     - A snoop accepted after another one's budget was spent waits behind
+       it while that one waits for its lookup.
+     - bound
+   * - ``deadline_kept``
+     - For every held snoop whose budget is spent, the count plus the
+       cycles it may still need at worst is below 40.
+     - bound
+
+The cycles that ``deadline_kept`` counts follow the snoop's phase. In the
+response register they are its beats left. Once its answer is due they are
+the answer latency and its beats, after the older answers that reach the
+response channel first. A snoop that still needs the port waits for a fill
+of its line (to cycle *c* + 3 of the budget), for the write under way after
+a forced lookup was sent back (to *c* + 7) and for the lookup of every snoop
+it was placed behind. Its lookup is then taken when the port is free, and a
+lookup that reads the line gives the last beat 8 cycles after the take. A
+lookup that can still be sent back adds the refusal and the end of the
+write. Every older snoop whose budget is spent and that still needs the port
+adds its port work (6 cycles, or 4 once its forced lookup was sent back), and
+a younger snoop's lookup already in the request register adds 4.
+
+``snoop_seq_pair`` proves the bound with two snoops outstanding by
+k-induction of length 8 (``smtbmc bitwuzla``), so it holds for every
+reachable state. Length 4 failed its induction step with an earlier form
+of the deadline, and shorter lengths were not tried with the final one. With
+four snoops, k-induction of length 8 with the same invariants
+(``snoop_seq_bound_induction``) passes its base case but still fails its
+induction step. The last
+counterexample starts with four snoops held and the oldest one at count 29
+with its last lookup in the request register. The lookup reads the line at
+count 31, and at count 36, one cycle before that answer is due, two younger
+snoops are answered without data. The deadline counts both answers ahead
+of the oldest one (36 plus 4), but the sequencer sends the older answer
+first once the channel is free, so the state shows a gap in the deadline,
+not in the design. A sharper count of the
+response channel removed this case but broke the two-snoop proof, and it was
+not finished. So ``snoop_seq_bound_bmc`` still checks the bound of four
+snoops from reset through step 44, which follows to its bound every snoop
+presented in cycles 2 and 3 while other snoops may be presented in any
+cycle. Checked from step 42 alone, as the earlier MSHR harness did, the 45
+steps did not finish within 900 seconds. The sby file keeps the undecided
+tasks (``bound`` and ``bound_induction``) for later runs outside ``make
+formal``.
 
 ``formal_sva_snoop_seq`` and ``formal_sva_snoop_seq_stacked`` in ``make
 test`` run the harness for 60,000 cycles with a reset in mid-traffic, the

@@ -33,13 +33,18 @@ FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
 
 # Snoop sequencer proofs. The match task proves by k-induction that each
 # held snoop sits in the sequencer slot of its ID with the harness's count,
-# and the other tasks take it as proved. The bound of one snoop and the
-# response hold-off are proved by abc pdr. With four snoops the bound is
-# checked through step 44 only, because abc pdr and k-induction did not
-# decide it (dv/formal/known_failing.txt). Checked from step 42 alone, the
-# 45 steps did not finish within 900 s, so every step is checked.
-FORMAL_PROOFS += snoop_seq/match snoop_seq/alone snoop_seq/holdoff snoop_seq/bound_bmc snoop_seq/cover
+# with the harness's first group of invariants, and the other tasks take it
+# as proved. The bound of one snoop and the response hold-off are proved by
+# abc pdr, and the bound of two snoops by k-induction against the harness's
+# deadline. With four snoops the bound is checked through step 44 only,
+# because k-induction with the same invariants still fails its step. Checked
+# from step 42 alone, the 45 steps did not finish within 900 s, so every
+# step is checked.
+FORMAL_PROOFS += snoop_seq/match snoop_seq/alone snoop_seq/pair snoop_seq/holdoff snoop_seq/bound_bmc \
+                 snoop_seq/cover
+FORMAL_TIMEOUT_snoop_seq_match ?= 900
 FORMAL_TIMEOUT_snoop_seq_alone ?= 900
+FORMAL_TIMEOUT_snoop_seq_pair ?= 900
 FORMAL_TIMEOUT_snoop_seq_bound_bmc ?= 900
 FORMAL_TIMEOUT_snoop_seq_cover ?= 900
 

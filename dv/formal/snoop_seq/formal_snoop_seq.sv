@@ -839,10 +839,12 @@ module formal_snoop_seq
   assert property (@(posedge clk_i) !rst_ni || !response_holdoff || holdoff_allowed);
 `else
   assert property (@(posedge clk_i) !rst_ni || (over_bound == '0));
+`ifdef SNOOP_DEADLINE
   assert property (@(posedge clk_i) !rst_ni || (only_configured == '1));
   assert property (@(posedge clk_i) !rst_ni || (placed_behind == '1));
   assert property (@(posedge clk_i) !rst_ni || (retry_forced == '1));
   assert property (@(posedge clk_i) !rst_ni || (deadline_kept == '1));
+`endif
 `endif
 `endif
 

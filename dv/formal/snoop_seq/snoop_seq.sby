@@ -50,6 +50,8 @@ if task == "alone":
     defines.append("-G SNOOPS=1")
 if task == "pair":
     defines.append("-G SNOOPS=2")
+if task in ("pair", "bound_induction"):
+    defines.append("-D SNOOP_DEADLINE")
 output("read_slang %s --top formal_snoop_seq sfl_pkg.sv sfl_oldest_pick.sv sfl_mshr_pkg.sv "
        "sfl_mshr_snoop.sv formal_snoop_seq.sv" % " ".join(defines))
 --pycode-end--

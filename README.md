@@ -220,13 +220,16 @@ so in one way it now sends more loads back to replay than before.
 Failing tests and missed figures (tests in dv/known_failing.txt, proofs in
 dv/formal/known_failing.txt):
 - The answer bound of the snoop sequencer is proved for every reachable
-  state only with one snoop outstanding (snoop_seq_alone, abc pdr), and the
-  response hold-off rule is proved as well (snoop_seq_holdoff). With four
-  snoops the bound is checked from reset through step 44
-  (snoop_seq_bound_bmc), which follows every snoop presented in cycles 2
-  and 3 to its bound. Two attempts did not decide it unbounded: abc pdr ran
-  25 minutes without a result, and k-induction of length 44 failed its
-  induction step from an unreachable state.
+  state with one snoop outstanding (snoop_seq_alone, abc pdr) and with two
+  (snoop_seq_pair, k-induction of length 8 against a per-snoop deadline in
+  the harness), and the response hold-off rule is proved as well
+  (snoop_seq_holdoff). With four snoops the bound is checked from reset
+  through step 44 (snoop_seq_bound_bmc), which follows every snoop
+  presented in cycles 2 and 3 to its bound. It is not decided unbounded:
+  abc pdr ran 25 minutes without a result, and k-induction of length 8
+  with the harness's invariants fails its induction step from a state in
+  which the deadline counts the response channel too loosely for stacked
+  snoops.
 - The data cache proof that a write under way ends within its duration and
   that a forced lookup is sent back at most once is checked from reset
   through step 20 (write_bound_bmc). Two attempts did not decide it
