@@ -3287,7 +3287,7 @@ four-snoop bound and cover tasks, and the write under way tasks.
        response channel.
      - ``abc pdr``
      - unbounded
-     - proved, 15 and 135 s of processor time in two runs
+     - proved, 39 s of processor time (98 s on a loaded machine)
    * - ``snoop_seq_holdoff``
      - the same, four snoops
      - ``response_holdoff_o``, which drives ``l2_rsp_ready_o`` low in the
@@ -3310,7 +3310,7 @@ four-snoop bound and cover tasks, and the write under way tasks.
      - The answer bound of ``snoop_seq_alone``.
      - ``smtbmc bitwuzla``
      - 45 steps
-     - no counterexample, 131 s of processor time (614 s on a loaded
+     - no counterexample, 170 s of processor time (288 s on a loaded
        machine); the unbounded proof is undecided
    * - ``snoop_seq_cover``
      - the same, four snoops
@@ -3318,7 +3318,7 @@ four-snoop bound and cover tasks, and the write under way tasks.
        later.
      - ``smtbmc boolector``
      - 36 steps
-     - reached in steps 8 and 33, 145 s of processor time
+     - reached in steps 8 and 33, 133 s of processor time
    * - ``write_bound_bmc``
      - ``sfl_dcache`` at 4 ways, two lines of set 0, the data macros cut
        out; loads, fill beats, lookups, ownership checks, atomics lookups
@@ -3569,8 +3569,11 @@ rerun of length 44 did not finish within 25 minutes.
 
 The harness therefore carries the invariants in the table below, each an
 assertion proved with the rest. The first group is proved in
-``snoop_seq_match`` and assumed by the other tasks, like the match facts.
-The second group is proved with the bound. It also counts the cycles since
+``snoop_seq_match`` and assumed, like the match facts, by the tasks that
+check the deadline (``snoop_seq_pair`` and ``snoop_seq_bound_induction``).
+The bounded and cover tasks do not assume it, because with it
+``snoop_seq_bound_bmc`` took 406 s and ``snoop_seq_cover`` 575 s of
+processor time in one run. The second group is proved with the bound. It also counts the cycles since
 each budget was spent at full width, so that the age at which a budget was
 spent is known exactly.
 
@@ -3671,7 +3674,8 @@ formal``.
 test`` run the harness for 60,000 cycles with a reset in mid-traffic, the
 second with four snoops held most of the time and most lookups sent back.
 Their inputs keep the limits, which Verilator checks as the assumption
-``m_limits_kept``, and the RTL's own assertions run there as well. The
+``m_limits_kept``, and the RTL's own assertions and the harness's
+invariants, deadline included, run there as well. The
 longest answer times on seed 1 were 35 and 30 cycles. When the RTL has the
 response hold-off, the Verilator file list needs ``+define+SNOOP_HOLDOFF``
 so that the harness connects it.

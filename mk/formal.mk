@@ -33,8 +33,8 @@ FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
 
 # Snoop sequencer proofs. The match task proves by k-induction that each
 # held snoop sits in the sequencer slot of its ID with the harness's count,
-# with the harness's first group of invariants, and the other tasks take it
-# as proved. The bound of one snoop and the response hold-off are proved by
+# and the harness's first group of invariants. The other tasks take the
+# match as proved, and the pair task the invariants as well. The bound of one snoop and the response hold-off are proved by
 # abc pdr, and the bound of two snoops by k-induction against the harness's
 # deadline. With four snoops the bound is checked through step 44 only,
 # because k-induction with the same invariants still fails its step. Checked

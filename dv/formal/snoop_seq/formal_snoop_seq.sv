@@ -827,6 +827,9 @@ module formal_snoop_seq
   assume property (@(posedge clk_i) !rst_ni || stages_ordered);
   assume property (@(posedge clk_i) !rst_ni || phases_known);
   assume property (@(posedge clk_i) !rst_ni || output_matches);
+  // Take the invariants as proved only where the deadline needs them,
+  // because they slow down the bounded and cover tasks
+`ifdef SNOOP_DEADLINE
   assume property (@(posedge clk_i) !rst_ni || (slot_at_rest == '1));
   assume property (@(posedge clk_i) !rst_ni || (spent_by_count == '1));
   assume property (@(posedge clk_i) !rst_ni || (since_by_count == '1));
@@ -835,6 +838,7 @@ module formal_snoop_seq
   assume property (@(posedge clk_i) !rst_ni || output_consistent);
   assume property (@(posedge clk_i) !rst_ni || input_unused);
   assume property (@(posedge clk_i) !rst_ni || stages_consistent);
+`endif
 `ifdef SNOOP_HOLDOFF_ONLY
   assert property (@(posedge clk_i) !rst_ni || !response_holdoff || holdoff_allowed);
 `else
