@@ -13,11 +13,12 @@ match: mode prove
 match: depth 4
 bound: mode prove
 bound_induction: mode prove
-bound_induction: depth 44
+bound_induction: depth 8
 bound_bmc: mode bmc
 bound_bmc: depth 45
 alone: mode prove
 pair: mode prove
+pair: depth 8
 holdoff: mode prove
 cover: mode cover
 cover: depth 36
@@ -29,7 +30,7 @@ bound: abc pdr
 bound_induction: smtbmc bitwuzla
 bound_bmc: smtbmc bitwuzla
 alone: abc pdr
-pair: abc pdr
+pair: smtbmc bitwuzla
 holdoff: abc pdr
 cover: smtbmc boolector
 
@@ -49,6 +50,8 @@ if task == "alone":
     defines.append("-G SNOOPS=1")
 if task == "pair":
     defines.append("-G SNOOPS=2")
+if task in ("pair", "bound_induction"):
+    defines.append("-D SNOOP_DEADLINE")
 output("read_slang %s --top formal_snoop_seq sfl_pkg.sv sfl_oldest_pick.sv sfl_mshr_pkg.sv "
        "sfl_mshr_snoop.sv formal_snoop_seq.sv" % " ".join(defines))
 --pycode-end--
