@@ -51,6 +51,10 @@ module sfl_sb
   line_mask_t  [SB_DEPTH-1:0] mask_d;
   word_vec_t   [SB_DEPTH-1:0] sent_q;
   word_vec_t   [SB_DEPTH-1:0] sent_d;
+  entry_vec_t                 partial_q;
+  entry_vec_t                 partial_d;
+  entry_vec_t                 owned_q;
+  entry_vec_t                 owned_d;
   entry_vec_t  [SB_DEPTH-1:0] wait_q;
   entry_vec_t  [SB_DEPTH-1:0] wait_d;
   line_addr_t  [SB_DEPTH-1:0] line_q;
@@ -119,9 +123,9 @@ module sfl_sb
     .tso_i         (tso),
     .head_idx_i    (head_idx),
     .valid_i       (valid),
-    .owned_i       (owned),
+    .owned_i       (owned_q),
     .oldest_epoch_i(in_oldest_epoch),
-    .partial_i     (partial),
+    .partial_i     (partial_q),
     .pending_i     (pending),
     .order_wait_i  (wait_q),
     .line_i        (line_q),
@@ -319,6 +323,7 @@ module sfl_sb
   entry_vec_t drop;
   entry_vec_t way_write;
   entry_vec_t done;
+  entry_vec_t still_owned;
 
   always_comb begin
     for (int i = 0; i < SB_DEPTH; i++) begin
@@ -384,6 +389,7 @@ module sfl_sb
       if ((entry.own == OWN_LOST) && at_drain_point) begin
         entry.own = OWN_CHECK;
       end
+      still_owned[i] = entry.valid && !entry.is_cbo && (entry.own == OWN_OWNED);
 
       // Merge byte masks. A line operation takes an entry with an empty mask,
       // because a stale mask left in the slot would let loads forward from it.
@@ -443,6 +449,19 @@ module sfl_sb
       if (alloc && (tail_idx == sb_idx_t'(i))) begin
         wait_d[i] = same_line & ~done;
       end
+    end
+  end
+
+  // Register the partly written and owned entries of the next cycle for the
+  // drain offer, so that its path does not begin by decoding them from ctrl_q
+  // and sent_q. They are built from done and the accepted words rather than
+  // from ctrl_d and sent_d, which keeps them one gate behind done.
+  always_comb begin
+    for (int i = 0; i < SB_DEPTH; i++) begin
+      logic kept;
+      kept         = ctrl_q[i].valid && !done[i] && !(alloc && (tail_idx == sb_idx_t'(i)));
+      partial_d[i] = kept && ((sent_q[i] != '0) || (accepted[i] != '0));
+      owned_d[i]   = kept && still_owned[i];
     end
   end
 
@@ -519,6 +538,8 @@ module sfl_sb
       ctrl_q         <= '0;
       mask_q         <= '0;
       sent_q         <= '0;
+      partial_q      <= '0;
+      owned_q        <= '0;
       wait_q         <= '0;
       head_q         <= '0;
       tail_q         <= '0;
@@ -533,6 +554,8 @@ module sfl_sb
       ctrl_q               <= ctrl_d;
       mask_q               <= mask_d;
       sent_q               <= sent_d;
+      partial_q            <= partial_d;
+      owned_q              <= owned_d;
       wait_q               <= wait_d;
       head_q               <= head_d;
       tail_q               <= tail_d;
@@ -666,6 +689,8 @@ module sfl_sb
   `SFL_ASSERT(a_tso_partial_is_head, tso_in_order)
   `SFL_ASSERT(a_no_loss_at_accept, (lost_hit & accepted_entry) == '0)
   `SFL_ASSERT(a_no_loss_when_partial, (lost_hit & partial) == '0)
+  `SFL_ASSERT(a_partial_copy, partial_q == partial)
+  `SFL_ASSERT(a_owned_copy, owned_q == owned)
   `SFL_ASSERT(a_cbo_done_when_presented, cbo_done_i |-> cbo_valid_o)
   `SFL_ASSERT_ONEHOT0(a_one_partial_entry, partial)
   `SFL_ASSERT_KNOWN(a_control_known, {write_ready_o, offered_any, own_req_valid_o,
