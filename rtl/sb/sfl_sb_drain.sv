@@ -96,6 +96,73 @@ module sfl_sb_drain
     return first;
   endfunction
 
+  // Offer with what its presentation needs, built from registers alone
+  typedef struct packed {
+    offer_t           slot;
+    entry_vec_t       entries;
+    entry_vec_t       whole;
+    logic             owned;
+    logic             joined_outside;
+    logic [BANKS-1:0] last;
+  } variant_t;
+
+  // Complete an offer variant. A store that joined the entry in the choosing
+  // cycle and wrote a word outside the offer keeps the entry from finishing,
+  // because only bytes of a presented word are read with it.
+  function automatic variant_t finish_variant(offer_t slots, entry_vec_t entries, entry_vec_t whole,
+                                              entry_vec_t owned, logic joined,
+                                              entry_vec_t joined_entry, word_vec_t joined_words);
+    variant_t   variant;
+    word_vec_t  offered;
+    entry_vec_t kept_whole;
+    variant.slot    = slots;
+    variant.entries = entries;
+    variant.whole   = whole;
+    variant.owned   = (entries & ~owned) == '0;
+
+    offered         = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (slots[bank].valid && ((slots[bank].entry & joined_entry) != '0)) begin
+        offered[{slots[bank].upper, BANK_W'(bank)}] = 1'b1;
+      end
+    end
+    variant.joined_outside = joined && ((joined_words & ~offered) != '0);
+
+    kept_whole = whole & ~(variant.joined_outside ? joined_entry : '0);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      variant.last[bank] = (slots[bank].entry & kept_whole) != '0;
+    end
+    return variant;
+  endfunction
+
+  // Read the data and mask words that an offer names
+  function automatic xdata_t [BANKS-1:0] data_of(offer_t slots, line_data_t [SB_DEPTH-1:0] data);
+    xdata_t [BANKS-1:0] words;
+    words = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int i = 0; i < SB_DEPTH; i++) begin
+        if (slots[bank].entry[i]) begin
+          words[bank] = words[bank] | data[i][{slots[bank].upper, BANK_W'(bank)}*XLEN+:XLEN];
+        end
+      end
+    end
+    return words;
+  endfunction
+
+  function automatic byte_mask_t [BANKS-1:0] mask_of(offer_t slots,
+                                                     line_mask_t [SB_DEPTH-1:0] mask);
+    byte_mask_t [BANKS-1:0] words;
+    words = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int i = 0; i < SB_DEPTH; i++) begin
+        if (slots[bank].entry[i]) begin
+          words[bank] = words[bank] | mask[i][{slots[bank].upper, BANK_W'(bank)}*WORD_BYTES+:WORD_BYTES];
+        end
+      end
+    end
+    return words;
+  endfunction
+
   slot_t      [BANKS-1:0] next_q;
   slot_t      [BANKS-1:0] next_d;
   entry_vec_t             next_entries_q;
@@ -134,8 +201,8 @@ module sfl_sb_drain
   logic                   present;
   logic                   retry_started;
   logic                   joined_outside;
-  word_vec_t              joined_offered;
   logic       [BANKS-1:0] live;
+  logic       [BANKS-1:0] last;
   entry_vec_t             entry_live;
   entry_vec_t             entry_whole;
 
@@ -172,17 +239,18 @@ module sfl_sb_drain
   // was refused. A repeated offer of the entry's refused words likewise drops
   // its later ranks when one of them lost its line. The dropped ranks are
   // chosen again from the entries.
-  slot_t      [BANKS-1:0] lead_slot;
-  slot_t      [BANKS-1:0] first_slot;
-  logic                   next_lead;
-  logic                   retry_lead;
-  logic                   first_only;
-  slot_t      [BANKS-1:0] chosen_slot;
-  entry_vec_t             chosen_entries;
-  entry_vec_t             chosen_whole;
-  slot_t      [BANKS-1:0] repeated_slot;
-  entry_vec_t             repeated_entries;
-  entry_vec_t             repeated_whole;
+  slot_t    [BANKS-1:0] lead_slot;
+  slot_t    [BANKS-1:0] first_slot;
+  logic                 next_lead;
+  logic                 retry_lead;
+  logic                 first_only;
+  variant_t             next_variant;
+  variant_t             lead_variant;
+  variant_t             first_variant;
+  variant_t             repeat_variant;
+  variant_t             chosen;
+  variant_t             repeated;
+  variant_t             offer;
 
   always_comb begin
     lead_slot  = next_q;
@@ -197,84 +265,89 @@ module sfl_sb_drain
   assign retry_lead = (partial_i & ~retry_first_q) != '0;
   assign first_only = retry_started && ((retry_entries_q & ~owned_i) != '0);
 
+  // Build each variant from registers, so that the lead rule only selects
   always_comb begin
-    chosen_slot    = next_q;
-    chosen_entries = next_entries_q;
-    chosen_whole   = next_whole_q;
-    if (next_lead) begin
-      chosen_slot    = lead_slot;
-      chosen_entries = next_entries_q & partial_i;
-      chosen_whole   = next_whole_q & partial_i;
-    end
+    next_variant = finish_variant(next_q, next_entries_q, next_whole_q, owned_i, joined_q,
+                                  joined_entry_q, joined_words_q);
+    lead_variant = finish_variant(
+      lead_slot,
+      next_entries_q & partial_i,
+      next_whole_q & partial_i,
+      owned_i,
+      joined_q,
+      joined_entry_q,
+      joined_words_q
+    );
+    first_variant = finish_variant(
+      first_slot,
+      retry_first_q,
+      repeat_whole & retry_first_q,
+      owned_i,
+      joined_q,
+      joined_entry_q,
+      joined_words_q
+    );
+    repeat_variant = finish_variant(repeat_slot, retry_entries_q, repeat_whole, owned_i, joined_q,
+                                    joined_entry_q, joined_words_q);
+  end
 
-    repeated_slot    = repeat_slot;
-    repeated_entries = retry_entries_q;
-    repeated_whole   = repeat_whole;
+  // Select the variant
+  always_comb begin
+    chosen   = next_lead ? lead_variant : next_variant;
+
+    repeated = repeat_variant;
     if (retry_lead) begin
-      repeated_slot    = lead_slot;
-      repeated_entries = next_entries_q & partial_i;
-      repeated_whole   = next_whole_q & partial_i;
+      repeated = lead_variant;
     end else if (first_only) begin
-      repeated_slot    = first_slot;
-      repeated_entries = retry_first_q;
-      repeated_whole   = repeat_whole & retry_first_q;
+      repeated = first_variant;
     end
+
+    offer = all_taken_q ? chosen : repeated;
   end
 
-  // Find whether a store that joined the entry in the choosing cycle wrote a
-  // word outside the offer. Bytes of a presented word are read with it, so
-  // only such a word keeps the entry from finishing.
-  always_comb begin
-    joined_offered = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (slot[bank].valid && ((slot[bank].entry & joined_entry_q) != '0)) begin
-        joined_offered[{slot[bank].upper, BANK_W'(bank)}] = 1'b1;
-      end
-    end
-  end
-
-  assign slot = all_taken_q ? chosen_slot : repeated_slot;
-  assign slot_entries = all_taken_q ? chosen_entries : repeated_entries;
-  assign slot_whole = all_taken_q ? chosen_whole : repeated_whole;
+  assign slot = offer.slot;
+  assign slot_entries = offer.entries;
+  assign slot_whole = offer.whole;
   assign retry_started = (retry_first_q & partial_i) != '0;
-  assign joined_outside = joined_q && ((joined_words_q & ~joined_offered) != '0);
-  assign present = (all_taken_q || retry_lead || !retried_q || retry_started)
-                   && ((slot_entries & ~owned_i) == '0);
+  assign joined_outside = offer.joined_outside;
+  assign present = (all_taken_q || retry_lead || !retried_q || retry_started) && offer.owned;
   assign entry_live = present ? slot_entries : '0;
   assign entry_whole = present ? (slot_whole & ~(joined_outside ? joined_entry_q : '0)) : '0;
+  assign last = present ? offer.last : '0;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_present
-    word_idx_t word;
-
-    assign live[bank] = present && slot[bank].valid;
-    assign word       = {slot[bank].upper, BANK_W'(bank)};
-
-    // Read mask and data at presentation, so a store that joined the entry
-    // in the previous cycle is included
-    xdata_t     data_word;
-    byte_mask_t mask_word;
-
-    always_comb begin
-      data_word = '0;
-      mask_word = '0;
-      for (int i = 0; i < SB_DEPTH; i++) begin
-        if (slot[bank].entry[i]) begin
-          data_word = data_word | data_i[i][word*XLEN+:XLEN];
-          mask_word = mask_word | mask_i[i][word*WORD_BYTES+:WORD_BYTES];
-        end
-      end
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      live[bank] = present && slot[bank].valid;
     end
+  end
 
-    always_comb begin
+  // Read mask and data at presentation, so a store that joined the entry in
+  // the previous cycle is included. Both possible words are read from
+  // registers, and only the lead rule picks one, because the lead and first
+  // variants name the words of the chosen and repeated offers.
+  logic                   from_next;
+  xdata_t     [BANKS-1:0] next_data;
+  xdata_t     [BANKS-1:0] repeat_data;
+  byte_mask_t [BANKS-1:0] next_mask;
+  byte_mask_t [BANKS-1:0] repeat_mask;
+
+  assign from_next   = all_taken_q || retry_lead;
+  assign next_data   = data_of(next_q, data_i);
+  assign repeat_data = data_of(repeat_slot, data_i);
+  assign next_mask   = mask_of(next_q, mask_i);
+  assign repeat_mask = mask_of(repeat_slot, mask_i);
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       drain_o.word[bank]       = '0;
       drain_o.word[bank].valid = live[bank];
       drain_o.word[bank].line  = slot[bank].line;
       drain_o.word[bank].way   = slot[bank].way;
-      drain_o.word[bank].word  = word;
+      drain_o.word[bank].word  = {slot[bank].upper, BANK_W'(bank)};
       drain_o.word[bank].rank  = slot[bank].rank;
-      drain_o.word[bank].last  = (slot[bank].entry & entry_whole) != '0;
-      drain_o.word[bank].data  = data_word;
-      drain_o.word[bank].mask  = mask_word;
+      drain_o.word[bank].last  = last[bank];
+      drain_o.word[bank].data  = from_next ? next_data[bank] : repeat_data[bank];
+      drain_o.word[bank].mask  = from_next ? next_mask[bank] : repeat_mask[bank];
     end
   end
 
@@ -302,7 +375,7 @@ module sfl_sb_drain
     retry_d = slot;
     for (int bank = 0; bank < BANKS; bank++) begin
       retry_banks[bank] = live[bank] && !accept_i[bank] &&
-          (tso_i || (slot[bank].rank == '0) || ((slot[bank].entry & entry_whole) != '0));
+          (tso_i || (slot[bank].rank == '0) || last[bank]);
       retry_d[bank].valid = retry_banks[bank];
     end
     retry_entries_d = entries_of(slot, retry_banks);
