@@ -383,6 +383,75 @@ so these five paths count the budget twice. They met timing in the full run
 above. A full-size run of the final RTL was started and had not finished
 when these results were written.
 
+Store buffer halves of the drain loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The failing loop of the full run leaves a store buffer register, presents
+the drain offer, passes the cache's accept and ends in a store buffer
+register within one cycle. A unit run of ``sfl_sb`` times the offer and the
+accept against separate 781 ps port budgets, so it passes even when the
+loop does not fit. The table gives the store buffer's two halves at WC, read
+with OpenSTA from the results of ``make synth SYNTH_TOP=sfl_sb``. The offer
+is the arrival of the latest ``drain_o`` bit after the clock edge. The
+accept is the longest path from ``drain_accept_i`` to a store buffer
+register, less the 781 ps input delay. The last column is what the cycle
+leaves for the cache's path from the drain word to its accept, after the
+setup time of the capturing flop.
+
+.. list-table:: Store buffer halves of the drain loop at WC (``make synth SYNTH_TOP=sfl_sb``)
+   :header-rows: 1
+
+   * - ``SYNTH_BUILD`` and tree
+     - offer
+     - accept to register
+     - left for the cache
+   * - ``default``, ``9c64905``
+     - 1,265.8 ps (``last``, from ``ctrl_q``)
+     - 628.3 ps (to ``retry_first_q``)
+     - 676.7 ps
+   * - ``sb4``, ``9c64905``
+     - 799.9 ps (``last``, from ``ctrl_q``)
+     - 595.2 ps (to ``retry_first_q``)
+     - 1,197.8 ps
+   * - ``default``, ``ac3c9a3``
+     - 1,115.1 ps (``last``, from ``partial_q``)
+     - 677.9 ps (to ``wait_q``)
+     - 776.2 ps
+   * - ``default``, ``065bb30``
+     - 943.3 ps (``last``, from ``retry_first_q``)
+     - 686.7 ps (to ``wait_q``)
+     - 939.7 ps
+
+At 16 entries the offer started by decoding the partly written and owned
+entries from ``ctrl_q`` and ``sent_q``, which took about 340 ps, most of it
+in the buffers of the widely loaded ``ctrl_q`` valid bits. The lead rule
+then picked one of four offer variants through several 16-entry reductions,
+and the last mark of each word was found only after that pick.
+
+Two changes shorten the offer. The buffer loads ``partial_q`` and
+``owned_q`` with the next cycle's partly written and owned entries, built
+from ``done`` and the accepted words, and the drain reads these registers.
+The assertions ``a_partial_copy`` and ``a_owned_copy`` check that they equal
+the decoded values in every cycle. The drain then builds its four offer
+variants (the chosen offer, its lead rank, the repeated offer and the
+repeated offer's first entry) from registers, each with its ownership check,
+the joined words it leaves out and its last marks, and the lead rule only
+selects one. The data and mask words are read for the chosen and for the
+repeated offer and picked last, because the lead and first-entry variants
+name the same words as these two. No drain rule changed. A Yosys
+equivalence check (``equiv_make``, ``equiv_simple``, ``equiv_induct``) of the
+drain at 4 entries found every output and register of the second change
+equal to those of tree ``ac3c9a3``.
+
+The two changes took the offer at 16 entries from 1,265.8 ps to 943.3 ps
+and the unit from 158,965 to 172,722 cells. The accept half grew from 628.3 ps to
+686.7 ps. Its worst path now runs from ``drain_accept_i`` through the
+accepted words and ``done`` into ``wait_q``, and the reduction from the
+accepted words to ``done`` takes about 310 ps of it. Together the cycle
+leaves the cache 263.0 ps more than before. Whether the loop fits is known
+only from a full-size run of the whole design, which was not made on tree
+``065bb30``.
+
 Timing fixes and unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
