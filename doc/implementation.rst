@@ -407,7 +407,7 @@ setup time of the capturing flop.
      - left for the cache
    * - ``default``, ``9c64905``
      - 1,265.8 ps (``last``, from ``ctrl_q``)
-     - 628.3 ps (to ``retry_first_q``)
+     - 629.6 ps (to ``retry_rank_q``)
      - 676.7 ps
    * - ``sb4``, ``9c64905``
      - 799.9 ps (``last``, from ``ctrl_q``)
@@ -421,6 +421,10 @@ setup time of the capturing flop.
      - 943.3 ps (``last``, from ``retry_first_q``)
      - 686.7 ps (to ``wait_q``)
      - 939.7 ps
+   * - ``sb4``, ``065bb30``
+     - 768.4 ps (``last``, from ``retry_first_q``)
+     - 564.7 ps (to ``retry_first_q``)
+     - 1,259.8 ps
 
 At 16 entries the offer started by decoding the partly written and owned
 entries from ``ctrl_q`` and ``sent_q``, which took about 340 ps, most of it
@@ -444,13 +448,14 @@ drain at 4 entries found every output and register of the second change
 equal to those of tree ``ac3c9a3``.
 
 The two changes took the offer at 16 entries from 1,265.8 ps to 943.3 ps
-and the unit from 158,965 to 172,722 cells. The accept half grew from 628.3 ps to
-686.7 ps. Its worst path now runs from ``drain_accept_i`` through the
-accepted words and ``done`` into ``wait_q``, and the reduction from the
-accepted words to ``done`` takes about 310 ps of it. Together the cycle
-leaves the cache 263.0 ps more than before. Whether the loop fits is known
-only from a full-size run of the whole design, which was not made on tree
-``065bb30``.
+and the unit from 158,965 to 172,722 cells. The accept half grew from
+629.6 ps to 686.7 ps. Its worst path now runs from ``drain_accept_i``
+through the accepted words and ``done`` into ``wait_q``, and the reduction
+from the accepted words to ``done`` takes about 310 ps of it. Together the
+cycle leaves the cache 263.0 ps more than before. At 4 entries the offer is
+31.5 ps shorter and the accept 30.5 ps shorter. Whether the loop fits is
+known only from a full-size run of the whole design, which was not made on
+tree ``065bb30``.
 
 Timing fixes and unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
