@@ -1199,6 +1199,14 @@ Layout results
      - +37.6 ps / +24.5 ps
      - 40 min on five cores
      - ``bbdaba5``
+   * - ``sfl_mshr``, ``mshr4``
+     - 57,210
+     - 58,241, all routed
+     - 0
+     - +114.4 ps / +621.6 ps
+     - +36.8 ps / +24.6 ps
+     - 59 min on five cores
+     - ``1d5c5d6``
    * - ``sfl_dcache``, ``ways4``, first layout, not finished
      - 31 macros
      - not reached
@@ -1239,7 +1247,7 @@ Layout results
      - +18.8 ps at WC (estimate), BC not timed
      - stopped after 96 min
      - ``6ecc112``
-Each of the first eight runs passes ``scripts/pnr_check.sh``. The other
+Each of the first nine runs passes ``scripts/pnr_check.sh``. The other
 rows are runs that did not reach the check, with the figures they had
 when they stopped. Their slacks come from the flow's estimate after global
 routing at WC and are not signoff figures. The ``sfl_cfg`` run
@@ -1360,6 +1368,16 @@ tree ``cd2baa1``, whose allocation logic is the same. On ``422d684`` the
 AMO's answer has +363.2 ps and the worst path into a flop +754.8 ps. Every
 port path now has more than the 150 ps that the first layout lost on these
 paths, so a second layout is worth running. It has not been run yet.
+
+The second layout of the MSHRs at 4 entries (tree ``1d5c5d6``, with the
+allocation change of design review row MS-1 and the victim selection change
+of MS-2, the MSHR RTL of this release) passed. Clock tree synthesis and
+global routing left no negative slack. Detailed routing left 10,080, 493 and
+6 violations after its first three iterations and none after the fourth,
+and the run took 59 minutes on five cores beside a full-size synthesis and
+the tests of other work. An earlier run of the same allocation without MS-2
+(tree ``1c4868d``) also had no negative slack after global routing, and was
+stopped in detailed routing when MS-2 was made.
 
 The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
 PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing
