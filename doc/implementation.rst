@@ -1372,8 +1372,9 @@ paths, so a second layout is worth running. It has not been run yet.
 The second layout of the MSHRs at 4 entries (tree ``1d5c5d6``, with the
 allocation change of design review row MS-1 and the victim selection change
 of MS-2, the MSHR RTL of this release) passed. Clock tree synthesis and
-global routing left no negative slack. Detailed routing left 10,080, 493 and
-6 violations after its first three iterations and none after the fourth,
+global routing left no negative slack. Detailed routing left 10,080, 1,044,
+493 and 6 violations after its first four iterations and none after the
+fifth,
 and the run took 59 minutes on five cores beside a full-size synthesis and
 the tests of other work. An earlier run of the same allocation without MS-2
 (tree ``1c4868d``) also had no negative slack after global routing, and was
