@@ -380,8 +380,51 @@ meets is not known.
 
 A unit run times both ends of a port-to-port path against the port budget,
 so these five paths count the budget twice. They met timing in the full run
-above. A full-size run of the final RTL was started and had not finished
-when these results were written.
+above.
+
+Full-size run with the drain lead rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on the default build of tree ``9c64905`` has the cache's
+shorter accept, the drain that keeps a partly written entry leading every
+offer and the line lock hold-off, but neither the MSHR allocation change nor
+the store buffer offer built from registers (below). It took 9,160 s of
+synthesis on two cores shared with a layout and the tests of other work,
+and gave 924,128 cells and 62 macros. Setup slack is -165.6 ps at WC, with
+161 of 88,223 endpoints violating, and +964.9 ps at BC. Hold slack before
+clock tree synthesis is +7.1 ps at WC and +1.1 ps at BC.
+
+.. list-table:: Failing endpoints at WC by unit, tree ``9c64905``
+   :header-rows: 1
+
+   * - unit
+     - worst slack
+     - violating endpoints
+     - worst path
+   * - ``u_mshr``
+     - -165.6 ps
+     - 102 of 8,375
+     - store buffer ``ctrl_q`` through the drain offer and the cache's
+       accept into the fill's install register
+   * - ``u_sb``
+     - -30.2 ps
+     - 18 of 11,715
+     - store buffer ``ctrl_q`` to the drain's ``retry_rank_q``
+   * - ``u_dcache``
+     - -14.8 ps
+     - 41 of 13,400
+     - store buffer ``ctrl_q`` to the cache's line state
+
+Every failing path starts at the store buffer's ``ctrl_q``. On the worst one
+the offer leaves the store buffer at 1,754 ps, the cache's accept ends at
+2,257 ps, and the MSHR's install register takes the rest. The offer is
+therefore about 960 ps later than on tree ``bbac5c7``, which is the cost of
+the lead rule, and the shorter accept of the cache gave back about 550 ps
+of it. Every other unit meets, the LQ with +199.7 ps and the atomics unit
+with +374.2 ps. The offer built from registers shortens the store buffer's
+half by 322.5 ps in its unit run (next section), which is more than the
+path is short by, but the whole design has not been synthesized with it,
+so whether the loop now meets is not known.
 
 Store buffer halves of the drain loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
