@@ -419,8 +419,8 @@ Every failing path starts at the store buffer's ``ctrl_q``. On the worst one
 the offer leaves the store buffer at 1,754 ps, the cache's accept ends at
 2,257 ps, and the MSHR's install register takes the rest. The offer is
 therefore about 960 ps later than on tree ``bbac5c7``, which is the cost of
-the lead rule, and the shorter accept of the cache gave back about 550 ps
-of it. Every other unit meets, the LQ with +199.7 ps and the atomics unit
+the lead rule, and the cache's part of the path is about 730 ps shorter
+(503 ps against 1,234 ps). Every other unit meets, the LQ with +199.7 ps and the atomics unit
 with +374.2 ps. The offer built from registers shortens the store buffer's
 half by 322.5 ps in its unit run (next section), which is more than the
 path is short by, but the whole design has not been synthesized with it,
