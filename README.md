@@ -194,12 +194,13 @@ converter reads (doc/programs.rst).
 | replays of one random program, predictor on / off | none set | 153 / 224 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 98.9% after exclusions (tree 62b2e60); 2 points listed as misses with their reasons | `make coverage` |
 | formal proofs | all proved | 34 of 34 tasks pass (tree 62b2e60): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and its response hold-off rule; bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps), the sequencer's answer bound with four snoops (45 steps) and the data cache's writes under way (20 steps); cover checks. The writes under way have since been proved for every reachable state (write_bound_prove, k-induction of length 2, 17 s, in place of write_bound_bmc), run alone and not yet in a full `make formal` | `make formal` |
-| setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -65.3 ps / +964.9 ps, 183 of 88,223 endpoints fail at WC, all in the store buffer, 923,302 cells (tree bbac5c7, before the cache accept and drain offer changes of this release); earlier: +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
+| setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -165.6 ps / +964.9 ps, 161 of 88,223 endpoints fail at WC, all from the store buffer's drain offer, 924,128 cells (tree 9c64905, before the MSHR allocation and store buffer offer changes of this release); earlier: -65.3 ps (tree bbac5c7), +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +479.6 / +15.7 ps and +834.7 / +19.7 ps; `sfl_agu` +298.3 / +13.0 ps and +703.1 / +9.6 ps (tree d145031, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7) | `make pnr PNR_TOP=sfl_mdp` |
 | layout of `sfl_dtlb` at 16 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,629 nets routed, no DRC violation, +44.1 / +9.9 ps at WC and +985.4 / +11.7 ps at BC, 47,859 cells (tree 6889f9f) | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
 | layout of `sfl_lq` at 8 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,678 nets routed, no DRC violation, +187.0 / +15.1 ps at WC and +674.5 / +16.2 ps at BC, 36,631 cells (tree e962201) | `make pnr PNR_TOP=sfl_lq PNR_BUILD=lq8` |
-| layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,650 nets routed, no DRC violation, +238.6 / +37.6 ps at WC and +994.3 / +24.5 ps at BC, 37,458 cells (tree bbdaba5) | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
+| layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,650 nets routed, no DRC violation, +238.6 / +37.6 ps at WC and +994.3 / +24.5 ps at BC, 37,458 cells (tree bbdaba5, before the drain offer was built from registers) | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
+| layout of `sfl_mshr` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 58,241 nets routed, no DRC violation, +114.4 / +36.8 ps at WC and +621.6 / +24.6 ps at BC, 57,210 cells (tree 1d5c5d6; the first layout on tree 6889f9f missed setup by -90.3 ps after global routing) | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
 | layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations) | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
@@ -230,28 +231,37 @@ dv/formal/known_failing.txt):
   with the harness's invariants fails its induction step from a state in
   which the deadline counts the response channel too loosely for stacked
   snoops.
-- Full-size timing misses WC by -65.3 ps on tree bbac5c7 (183 endpoints,
-  store buffer drain offer through the cache's accept and back). The final
-  RTL has not been synthesized at full size.
-- The first layout of `sfl_mshr` at 4 entries misses setup at WC (-90.3 ps
-  after global routing) on the port paths to `amo_miss_rsp_o`, and the
-  first layout of the cache failed in the floorplan (power grid channel
-  between macros).
+- Full-size timing misses WC by -165.6 ps on tree 9c64905 (161 endpoints
+  in the MSHRs, the store buffer and the cache, every one from the store
+  buffer's `ctrl_q` through the drain offer and the cache's accept). The
+  store buffer offer of this release is built from registers and is
+  322.5 ps shorter in its unit run, but the whole design has not been
+  synthesized with it.
+- The cache at 4 ways misses its layout after two attempts. The first
+  failed in the floorplan (power grid channel between macros). The second,
+  at 30% utilization with a 5 um macro halo (tree 9c64905), was stopped at
+  the start of detailed routing with -143.2 ps of setup slack at WC on the
+  port paths from `e3_i` to `drain_accept_o` and -22.4 ps of hold slack at
+  WC into the data macros, after global routing with no overflow.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
-- Timing at full size was last measured on tree bbac5c7, with the snoop
-  hold-off, the stop of new store buffer entries and the write under way
-  priority. It misses WC by -65.3 ps on 183 endpoints, all in the store
-  buffer, from its `ctrl_q` through the drain offer and the cache's accept
-  back into its `wait_q`. BC has +964.9 ps (923,302 cells, `make synth`).
-  The cache's accept and the store buffer's offer have changed since, in
-  opposite directions for this path, and the final RTL has not been
-  synthesized at full size (doc/implementation.rst). The changed units
-  were synthesized alone. `sfl_mshr` at 4 MSHRs (tree cd2baa1, the RTL of
-  this release) meets both corners with +28.3 ps at WC and +561.5 ps at BC
-  (52,824 cells), +1,209 ps between flops at WC, and `l2_rsp_ready_o` comes
-  straight from a flop (`make synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`).
+- Timing at full size was last measured on tree 9c64905, with the cache's
+  shorter accept, the drain lead rule and the line lock hold-off. It misses
+  WC by -165.6 ps on 161 endpoints, all from the store buffer's `ctrl_q`,
+  whose drain offer leaves the store buffer at 1,754 ps, through the
+  cache's accept (2,257 ps) into the MSHRs' install register, the drain's
+  `retry_rank_q` and the cache's line state. BC has +964.9 ps (924,128
+  cells, `make synth`). Since then the MSHR allocation changed and the
+  store buffer builds its offer from registers, and the whole design has
+  not been synthesized with them (doc/implementation.rst). At 16 entries
+  the store buffer's offer takes 943.3 ps instead of 1,265.8 ps in its unit
+  run, and its accept half 686.7 ps instead of 629.6 ps, which leaves the
+  cache 263.0 ps more of the cycle (`make synth SYNTH_TOP=sfl_sb`, tree
+  065bb30). `sfl_mshr` at 4 MSHRs (tree 422d684, the RTL of this release)
+  meets both corners with +255.7 ps at WC and +671.8 ps at BC (53,554
+  cells), and the AMO's answer has +363.2 ps (`make synth SYNTH_TOP=sfl_mshr
+  SYNTH_BUILD=mshr4`).
   `sfl_dcache` at 4 ways (tree f6e42e2) meets both corners with +173.4 ps
   at WC and +629.0 ps at BC (60,665 cells), with every port timed against
   its 781 ps budget. The worst paths from `e3_i`, `drain_i` and `amo_wr_i`
@@ -260,7 +270,7 @@ Not built or not run:
   SYNTH_BUILD=ways4`). Tree 76ff708 gave +20.1 ps, from `amo_wr_i` through
   the AMO select of the drain words, and tree 154f2d1 gave -221.9 ps on 5
   paths from `e3_i`, before the load check of the drain accept was moved
-  behind its rank order. The cache has not been laid out on this tree.
+  behind its rank order. Its second layout misses (above).
 - The worst-case snoop answer of the specification (cycle 37 when a store
   buffer entry sends the forced lookup back, 38 when an AMO or SC does, and
   40 when fill beats and a held merge in the op's way also delay the AMO or
@@ -276,12 +286,15 @@ Not built or not run:
   checked in every test by a_snoop_bound, a_forced_refused_once,
   a_write_under_way_ends, a_no_fill_after_spent and a_fill_wait_ends, and
   by the proofs above as far as they reach.
-- Eight units have been laid out to the end (`make pnr`): the configuration
+- Nine units have been laid out to the end (`make pnr`): the configuration
   controller (RTL of tree 065b464), the atomics unit, the AGU and the SQ at
   12 entries (tree d145031), the dependence predictor (tree bbac5c7), the
-  DTLB at 16 entries (tree 6889f9f), the LQ at 8 entries (tree e962201) and
-  the store buffer at 4 entries (tree bbdaba5). The RTL of each of these
-  units in the tree named is that of this release. The SQ needed the large
+  DTLB at 16 entries (tree 6889f9f), the LQ at 8 entries (tree e962201),
+  the MSHRs at 4 entries (tree 1d5c5d6) and the store buffer at 4 entries
+  (tree bbdaba5). The RTL of each of these units in the tree named is that
+  of this release, except the store buffer's, whose drain offer has since
+  been built from registers. A layout of the store buffer of this release
+  was started and has not finished. The SQ needed the large
   units' new global routing setting, which holds back 70% of M2 and 60% of
   M3. Its first layout on tree 6ecc112, without it, was stopped in detailed
   routing after 96 minutes with 2,264 violations, two thirds of them on M2.
@@ -289,10 +302,9 @@ Not built or not run:
   stopped in detailed routing with 1,760 violations left, and its second,
   with the setting, passed in 31 minutes. The first layout of the MSHRs at 4
   entries (tree 6889f9f) was stopped before detailed routing with -90.3 ps
-  of setup slack at WC on the port paths to `amo_miss_rsp_o` (see
-  doc/implementation.rst). The first layout of the cache at 4 ways (tree
-  62b2e60) failed in the floorplan, because the power grid could not repair
-  a channel between two macros at the block's 2 um macro halo. The
+  of setup slack at WC on the port paths to `amo_miss_rsp_o`, and the second
+  passed after the allocation change (see doc/implementation.rst). The
+  cache at 4 ways did not pass in two attempts (above). The
   store buffer, the DTLB and the LQ can be laid out only at sizes that no
   supported build uses (the sb4, dtlb16 and lq8 lists, 37,370, 45,381 and
   35,337 cells in their unit runs with +769.6, +251.1 and +455.2 ps of setup
@@ -427,6 +439,15 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
 - A load killed in E4 still sends its miss, so it may allocate an MSHR and
   open an after-fill hold for requesters that no longer wait. When MSHRs
   are short, loads lose allocation to the store buffer's ownership miss.
+- Nothing bounds the wait of an AMO's miss for an MSHR under a steady
+  stream of load misses to other lines. The AMO is granted only when the
+  free MSHRs outnumber the other new lines of its cycle, granted or not, so
+  a prefetch refused for lack of room also counts against it.
+- A filled way with waiting requesters is kept out of victim selection for
+  12 cycles, which ends the alternation of two lines of one set with one
+  way enabled (design review row MS-2). No assertion checks that the store
+  buffer or the atomics unit writes the line within those 12 cycles, and a
+  drain held longer (for example by a snoop stream) lets the way go again.
 - If a later entry of a repeated drain offer loses its line, the store
   buffer drops the whole offer for a cycle, which would lengthen a write
   under way by one cycle past a_write_under_way_ends. No test has shown it.
