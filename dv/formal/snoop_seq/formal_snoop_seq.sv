@@ -645,11 +645,16 @@ module formal_snoop_seq
   int unsigned          block_end [SNOOP_MAX];
   logic [SNOOP_MAX-1:0] needs_port;
   logic [SNOOP_MAX-1:0] answer_due;
+  logic [SNOOP_MAX-1:0] request_ahead;
   int unsigned          ready_in  [SNOOP_MAX];
   int unsigned          out_block [SNOOP_MAX];
 
   function automatic int unsigned larger(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
+  endfunction
+
+  function automatic int unsigned smaller(int unsigned a, int unsigned b);
+    return (a < b) ? a : b;
   endfunction
 
   always_comb begin
@@ -668,11 +673,16 @@ module formal_snoop_seq
       end
 
       // Every snoop accepted after this one's budget was spent waits behind
-      // it while it waits for its lookup
+      // it while it waits for its lookup. So does one accepted in the cycle
+      // before, unless the budget was spent during a response hold-off that
+      // followed, which needs a spend count below 16.
       placed_behind[i] = 1'b1;
       for (int j = 0; j < SNOOP_MAX; j++) begin
         if ((j != i) && pending_q[i] && pending_q[j] && spent_q[i] && u_snoop.waiting[i]
-            && (since_q[i] != SinceMax) && (since_q[i] > age_q[j]) && !u_snoop.behind_q[j][i]) begin
+            && (since_q[i] != SinceMax) && (age_q[i] != AgeMax) && !u_snoop.behind_q[j][i]
+            && ((since_q[i] > age_q[j])
+                || ((since_q[i] == age_q[j])
+                    && (32'(age_q[i] - since_q[i]) + SNOOP_PORT_SHARE >= SNOOP_HOLD_MAX - 2)))) begin
           placed_behind[i] = 1'b0;
         end
       end
@@ -682,6 +692,7 @@ module formal_snoop_seq
       remaining[i]       = 0;
       port_work[i]       = 0;
       ahead_work[i]      = 0;
+      request_ahead[i]   = 1'b0;
     end
 
     for (int pass = 0; pass < SNOOP_MAX; pass++) begin
@@ -736,7 +747,7 @@ module formal_snoop_seq
           default: begin
             eligible_in  = larger(u_snoop.forced_refused_q[i] ? larger(fill_wait, write_wait)
                                                               : fill_wait, block_end[i]);
-            take_in      = larger(eligible_in + 1, 32'(port_block_q));
+            take_in      = larger(eligible_in + 1, 32'(port_block_q) + (request_ahead[i] ? 4 : 0));
             remaining[i] = (final_lookup[i] || (take_in + 1 >= write_wait)) ? take_in + 8
                            : larger(take_in + 2, write_wait) + 9;
             port_work[i] = final_lookup[i] ? 4 : 6;
@@ -748,8 +759,9 @@ module formal_snoop_seq
       // snoop in front leaves its lookup
       for (int i = 0; i < SNOOP_MAX; i++) begin
         ahead_work[i] = 0;
-        block_end[i]  = 0;
-        out_block[i]  = 0;
+        block_end[i]     = 0;
+        out_block[i]     = 0;
+        request_ahead[i] = 1'b0;
         for (int j = 0; j < SNOOP_MAX; j++) begin
           if ((j != i) && pending_q[j]) begin
             if (needs_port[i]) begin
@@ -759,13 +771,22 @@ module formal_snoop_seq
                 if (spent_q[j] && u_snoop.older[j][i]) begin
                   ahead_work[i] += port_work[j];
                 end else if (u_snoop.req_valid_q && (u_snoop.req_slot_q == j)) begin
-                  ahead_work[i] += 4;
+                  // The port takes that lookup when it is next free, so a
+                  // waiting snoop is taken no earlier than 4 cycles later
+                  if (u_snoop.phase_q[i] == SNP_CHECK) request_ahead[i] = 1'b1;
+                  else ahead_work[i] += 4;
                 end
               end
             end else if ((u_snoop.phase_q[i] == SNP_RESP) || answer_due[i]) begin
-              if (((u_snoop.phase_q[j] == SNP_RESP) || answer_due[j])
-                  && ((ready_in[j] < ready_in[i]) || ((ready_in[j] == ready_in[i]) && u_snoop.older[j][i]))) begin
+              // A younger answer goes first only if picked before this one
+              // is ready, so it holds the channel at most to that cycle
+              // plus its second beat
+              if (((u_snoop.phase_q[j] == SNP_RESP) || answer_due[j]) && u_snoop.older[j][i]
+                  && (ready_in[j] <= ready_in[i])) begin
                 out_block[i] = larger(out_block[i], remaining[j]);
+              end else if (((u_snoop.phase_q[j] == SNP_RESP) || answer_due[j]) && (ready_in[j] < ready_in[i])) begin
+                out_block[i] = larger(out_block[i],
+                                      smaller(remaining[j], ready_in[i] + (answer_due[j] ? 1 : 32'(u_snoop.has_data_q[j]))));
               end
             end
           end
