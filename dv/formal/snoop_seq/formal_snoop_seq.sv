@@ -675,14 +675,21 @@ module formal_snoop_seq
       // Every snoop accepted after this one's budget was spent waits behind
       // it while it waits for its lookup. So does one accepted in the cycle
       // before, unless the budget was spent during a response hold-off that
-      // followed, which needs a spend count below 16.
+      // followed. The spend count plus the shares of the new snoop and of
+      // the older ones held is then still below 22.
       placed_behind[i] = 1'b1;
       for (int j = 0; j < SNOOP_MAX; j++) begin
+        int unsigned held_before;
+        held_before = 1;
+        for (int k = 0; k < SNOOP_MAX; k++) begin
+          if ((k != i) && (k != j) && pending_q[k] && (age_q[k] > age_q[j])) held_before++;
+        end
         if ((j != i) && pending_q[i] && pending_q[j] && spent_q[i] && u_snoop.waiting[i]
             && (since_q[i] != SinceMax) && (age_q[i] != AgeMax) && !u_snoop.behind_q[j][i]
             && ((since_q[i] > age_q[j])
                 || ((since_q[i] == age_q[j])
-                    && (32'(age_q[i] - since_q[i]) + SNOOP_PORT_SHARE >= SNOOP_HOLD_MAX - 2)))) begin
+                    && (32'(age_q[i] - since_q[i]) + SNOOP_PORT_SHARE * held_before
+                        >= SNOOP_HOLD_MAX - 2)))) begin
           placed_behind[i] = 1'b0;
         end
       end
