@@ -3431,7 +3431,7 @@ four-snoop bound and cover tasks, and the write under way tasks.
        second group under Snoop sequencer proofs.
      - ``smtbmc bitwuzla``, k-induction
      - unbounded (induction length 8)
-     - proved, 68 s of processor time (160 s on a loaded machine)
+     - proved, 71 s of processor time
    * - ``snoop_seq_bound_bmc``
      - the same, four snoops
      - The answer bound of ``snoop_seq_alone``.
@@ -3754,7 +3754,11 @@ spent is known exactly.
      - bound
    * - ``placed_behind``
      - A snoop accepted after another one's budget was spent waits behind
-       it while that one waits for its lookup.
+       it while that one waits for its lookup. So does a snoop accepted in
+       the cycle before the spend, unless the budget was spent during a
+       response hold-off that followed the acceptance. In that case the
+       count at the spend plus 6 for the new snoop and for each older one
+       still held is below 22.
      - bound
    * - ``deadline_kept``
      - For every held snoop whose budget is spent, the count plus the
@@ -3763,33 +3767,53 @@ spent is known exactly.
 
 The cycles that ``deadline_kept`` counts follow the snoop's phase. In the
 response register they are its beats left. Once its answer is due they are
-the answer latency and its beats, after the older answers that reach the
-response channel first. A snoop that still needs the port waits for a fill
+the answer latency and its beats, after the answers that the sequencer
+sends first. It sends the oldest answer ready, so every older answer ready
+no later than this one goes first. A younger answer ready earlier goes first
+only if it is picked before this one is ready, so it holds the channel at
+most until that cycle plus its second beat. A snoop that still needs the port waits for a fill
 of its line (to cycle *c* + 3 of the budget), for the write under way after
 a forced lookup was sent back (to *c* + 7) and for the lookup of every snoop
 it was placed behind. Its lookup is then taken when the port is free, and a
 lookup that reads the line gives the last beat 8 cycles after the take. A
 lookup that can still be sent back adds the refusal and the end of the
 write. Every older snoop whose budget is spent and that still needs the port
-adds its port work (6 cycles, or 4 once its forced lookup was sent back), and
-a younger snoop's lookup already in the request register adds 4.
+adds its port work (6 cycles, or 4 once its forced lookup was sent back). A
+younger snoop's lookup already in the request register is taken when the
+port is next free, so a snoop still waiting for its lookup is taken no
+earlier than 4 cycles after that, and a snoop whose lookup is under way
+adds 4.
 
 ``snoop_seq_pair`` proves the bound with two snoops outstanding by
 k-induction of length 8 (``smtbmc bitwuzla``), so it holds for every
 reachable state. Length 4 failed its induction step with an earlier form
 of the deadline, and shorter lengths were not tried with the final one. With
 four snoops, k-induction of length 8 with the same invariants
-(``snoop_seq_bound_induction``) passes its base case but still fails its
-induction step. The last
-counterexample starts with four snoops held and the oldest one at count 29
-with its last lookup in the request register. The lookup reads the line at
-count 31, and at count 36, one cycle before that answer is due, two younger
-snoops are answered without data. The deadline counts both answers ahead
-of the oldest one (36 plus 4), but the sequencer sends the older answer
-first once the channel is free, so the state shows a gap in the deadline,
-not in the design. A sharper count of the
-response channel removed this case but broke the two-snoop proof, and it was
-not finished. So ``snoop_seq_bound_bmc`` still checks the bound of four
+(``snoop_seq_bound_induction``) passes its base case but is not decided.
+Four of its counterexamples were removed in turn:
+
+* Two younger snoops answered without data one cycle before the answer of
+  the oldest one was due were both counted ahead of it. The deadline now
+  counts a younger answer that is ready earlier only until the cycle in
+  which the older answer is ready, plus its second beat, because the
+  sequencer sends the oldest answer ready.
+* A younger snoop's lookup in the request register added 4 cycles on top
+  of the write under way that the oldest snoop still waited for. It now
+  sets the earliest take of a waiting snoop instead (4 cycles after the
+  port is next free).
+* ``placed_behind`` let a snoop accepted in the cycle before another one's
+  budget was spent stay out of its way, which the sequencer never does.
+  The rule now covers that cycle, with the exception described in the
+  table above, first without and then with the older snoops' shares.
+
+``snoop_seq_pair`` still passes with each change (71 s of processor time
+with the last one). The last run of ``snoop_seq_bound_induction`` passed
+its base case, spent more than 5 minutes on the step before the last, and
+ended after 547 s of processor time with the solver process gone (an
+unexpected end of its output), so it gave no result. The earlier runs had
+taken 2 to 6 minutes each. Even if this form is decided, the run costs more
+than the formal stage can add, and the task stays out of ``make formal``.
+``snoop_seq_bound_bmc`` therefore still checks the bound of four
 snoops from reset through step 44, which follows to its bound every snoop
 presented in cycles 2 and 3 while other snoops may be presented in any
 cycle. Checked from step 42 alone, as the earlier MSHR harness did, the 45

@@ -37,7 +37,7 @@ FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
 # match as proved, and the pair task the invariants as well. The bound of one snoop and the response hold-off are proved by
 # abc pdr, and the bound of two snoops by k-induction against the harness's
 # deadline. With four snoops the bound is checked through step 44 only,
-# because k-induction with the same invariants still fails its step. Checked
+# because k-induction with the same invariants is not decided. Checked
 # from step 42 alone, the 45 steps did not finish within 900 s, so every
 # step is checked.
 FORMAL_PROOFS += snoop_seq/match snoop_seq/alone snoop_seq/pair snoop_seq/holdoff snoop_seq/bound_bmc \

@@ -226,10 +226,11 @@ dv/formal/known_failing.txt):
   (snoop_seq_holdoff). With four snoops the bound is checked from reset
   through step 44 (snoop_seq_bound_bmc), which follows every snoop
   presented in cycles 2 and 3 to its bound. It is not decided unbounded:
-  abc pdr ran 25 minutes without a result, and k-induction of length 8
-  with the harness's invariants fails its induction step from a state in
-  which the deadline counts the response channel too loosely for stacked
-  snoops.
+  abc pdr ran 25 minutes without a result. k-induction of length 8 with
+  the harness's invariants passes its base case, and after the deadline
+  was made to follow the response order and the request register its
+  last run ended without a result after 547 s (the solver stopped
+  responding in the last step).
 - Full-size timing misses WC by -65.3 ps on tree bbac5c7 (183 endpoints,
   store buffer drain offer through the cache's accept and back). The final
   RTL has not been synthesized at full size.
