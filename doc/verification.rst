@@ -3771,8 +3771,8 @@ the answer latency and its beats, after the answers that the sequencer
 sends first. It sends the oldest answer ready, so every older answer ready
 no later than this one goes first. A younger answer ready earlier goes first
 only if it is picked before this one is ready, so it holds the channel at
-most until that cycle plus its second beat. A snoop that still needs the port waits for a fill
-of its line (to cycle *c* + 3 of the budget), for the write under way after
+most until that cycle plus its second beat. A snoop that still needs the
+port waits for a fill of its line (to cycle *c* + 3 of the budget), for the write under way after
 a forced lookup was sent back (to *c* + 7) and for the lookup of every snoop
 it was placed behind. Its lookup is then taken when the port is free, and a
 lookup that reads the line gives the last beat 8 cycles after the take. A
@@ -3802,7 +3802,7 @@ Four of its counterexamples were removed in turn:
   sets the earliest take of a waiting snoop instead (4 cycles after the
   port is next free).
 * ``placed_behind`` let a snoop accepted in the cycle before another one's
-  budget was spent stay out of its way, which the sequencer never does.
+  budget was spent stay out of its way, which the sequencer does not do.
   The rule now covers that cycle, with the exception described in the
   table above, first without and then with the older snoops' shares.
 
@@ -3811,8 +3811,13 @@ with the last one). The last run of ``snoop_seq_bound_induction`` passed
 its base case, spent more than 5 minutes on the step before the last, and
 ended after 547 s of processor time with the solver process gone (an
 unexpected end of its output), so it gave no result. The earlier runs had
-taken 2 to 6 minutes each. Even if this form is decided, the run costs more
-than the formal stage can add, and the task stays out of ``make formal``.
+taken 2 to 6 minutes each. A run of that length would add more than 5
+minutes of processor time to ``make formal``, so the task stays out of it.
+Note that the response count of a younger answer still leaves out an older
+answer that becomes ready later, or an older snoop that is answered from
+the tracker without a lookup, and then overtakes it while the channel is
+busy. With two snoops this cannot happen, but with four it can, so a later
+attempt must add those answers as well.
 ``snoop_seq_bound_bmc`` therefore still checks the bound of four
 snoops from reset through step 44, which follows to its bound every snoop
 presented in cycles 2 and 3 while other snoops may be presented in any
