@@ -3807,11 +3807,13 @@ Four of its counterexamples were removed in turn:
   table above, first without and then with the older snoops' shares.
 
 ``snoop_seq_pair`` still passes with each change (71 s of processor time
-with the last one). The last run of ``snoop_seq_bound_induction`` passed
-its base case, spent more than 5 minutes on the step before the last, and
-ended after 547 s of processor time with the solver process gone (an
-unexpected end of its output), so it gave no result. The earlier runs had
-taken 2 to 6 minutes each. A run of that length would add more than 5
+with the last one). With the last change, one run of
+``snoop_seq_bound_induction`` ended after 547 s of processor time with the
+solver process gone (an unexpected end of its output) and no result. A
+second run of the same tree took 551 s and failed its induction step
+again, with the deadline of the youngest snoop broken. That snoop, at
+count 11, spent its budget at count 10 and waits behind an older spent
+snoop, and the state has not been analysed. A run of that length would add more than 5
 minutes of processor time to ``make formal``, so the task stays out of it.
 Note that the response count of a younger answer still leaves out an older
 answer that becomes ready later, or an older snoop that is answered from

@@ -228,9 +228,9 @@ dv/formal/known_failing.txt):
   presented in cycles 2 and 3 to its bound. It is not decided unbounded:
   abc pdr ran 25 minutes without a result. k-induction of length 8 with
   the harness's invariants passes its base case, and after the deadline
-  was made to follow the response order and the request register its
-  last run ended without a result after 547 s (the solver stopped
-  responding in the last step).
+  was made to follow the response order and the request register it
+  still fails its induction step (551 s), now on the deadline of a young
+  snoop waiting behind an older one.
 - Full-size timing misses WC by -65.3 ps on tree bbac5c7 (183 endpoints,
   store buffer drain offer through the cache's accept and back). The final
   RTL has not been synthesized at full size.
