@@ -228,10 +228,11 @@ dv/formal/known_failing.txt):
   (snoop_seq_holdoff). With four snoops the bound is checked from reset
   through step 44 (snoop_seq_bound_bmc), which follows every snoop
   presented in cycles 2 and 3 to its bound. It is not decided unbounded:
-  abc pdr ran 25 minutes without a result, and k-induction of length 8
-  with the harness's invariants fails its induction step from a state in
-  which the deadline counts the response channel too loosely for stacked
-  snoops.
+  abc pdr ran 25 minutes without a result. k-induction of length 8 with
+  the harness's invariants passes its base case, and after the deadline
+  was made to follow the response order and the request register it
+  still fails its induction step (551 s), now on the deadline of a young
+  snoop waiting behind an older one.
 - Full-size timing misses WC by -165.6 ps on tree 9c64905 (161 endpoints
   in the MSHRs, the store buffer and the cache, every one from the store
   buffer's `ctrl_q` through the drain offer and the cache's accept). The
