@@ -4083,8 +4083,12 @@ enabled, which is every unit with rows in the table.
    * - M023
      - ``sfl_mshr``
      - ``mshr_flush_victim_room``
-     - killed by ``a_victim_leaves_cbo_entry`` about 390 cycles after the
-       apply request
+     - killed by ``a_victim_leaves_cbo_entry`` about 40 cycles after the
+       apply request. The test started the flush 20 cycles after the first
+       fresh read until the MSHR allocation change, after which the row
+       survived it and 13 other flush, way and MSHR tests. It now starts
+       the flush after 40 cycles, one of four delays from a sweep of 0 to
+       300 cycles that kill the row
    * - M024, M027
      - ``sfl_mshr``
      - ``eqy``

@@ -66,8 +66,12 @@ class sfl_tb_mutant_tests extends sfl_tb_cfg_tests;
     // Allow a long stop, because dispatch stays stopped for the whole flush
     // of 512 dirty lines, about 5,000 cycles at 150 cycles per acknowledge
     env.watchdog_cycles = 10000;
+    // Start the flush 40 cycles after the first fresh read. With the MSHR
+    // allocation of misses to released lines, a sweep of this delay from 0
+    // to 300 cycles met the victim engine asking for release room with
+    // flush lines pending only at 25, 38, 40 and 42 cycles.
     while (read_count(0, fresh_lines[0]) == 0 && hart_busy(0)) tick();
-    ticks(20);
+    ticks(40);
     sfl_tb_log::info($sformatf("victim room: disabling ways 0 to 3 in cycle %0d with misses in flight",
                                sfl_tb_log::cycle));
     write_cfg(0, with_ways(0, 8'hf0));
