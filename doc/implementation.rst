@@ -1250,6 +1250,14 @@ Layout results
      - +36.8 ps / +24.6 ps
      - 59 min on five cores
      - ``1d5c5d6``
+   * - ``sfl_sb``, ``sb4``, drain offer built from registers
+     - 39,333
+     - 39,528, all routed
+     - 0
+     - +210.4 ps / +997.4 ps
+     - +31.4 ps / +20.5 ps
+     - 56 min on five cores
+     - ``6f496b2``
    * - ``sfl_dcache``, ``ways4``, first layout, not finished
      - 31 macros
      - not reached
@@ -1290,7 +1298,7 @@ Layout results
      - +18.8 ps at WC (estimate), BC not timed
      - stopped after 96 min
      - ``6ecc112``
-Each of the first nine runs passes ``scripts/pnr_check.sh``. The other
+Each of the first ten runs passes ``scripts/pnr_check.sh``. The other
 rows are runs that did not reach the check, with the figures they had
 when they stopped. Their slacks come from the flow's estimate after global
 routing at WC and are not signoff figures. The ``sfl_cfg`` run
@@ -1422,6 +1430,12 @@ and the run took 59 minutes on five cores beside a full-size synthesis and
 the tests of other work. An earlier run of the same allocation without MS-2
 (tree ``1c4868d``) also had no negative slack after global routing, and was
 stopped in detailed routing when MS-2 was made.
+
+The store buffer was laid out again at 4 entries on tree ``6f496b2``,
+whose drain offer is built from registers (the store buffer RTL of this
+release). Detailed routing left 9,946, 964, 627 and 9 violations after its
+first four iterations and none after the fifth, and the run took 56
+minutes on five cores beside the CI run of another copy.
 
 The first layout of ``sfl_sq`` at 12 entries (``make pnr PNR_TOP=sfl_sq
 PNR_BUILD=sq12``, tree ``6ecc112``, with the platform's global routing

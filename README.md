@@ -200,7 +200,7 @@ converter reads (doc/programs.rst).
 | layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7) | `make pnr PNR_TOP=sfl_mdp` |
 | layout of `sfl_dtlb` at 16 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,629 nets routed, no DRC violation, +44.1 / +9.9 ps at WC and +985.4 / +11.7 ps at BC, 47,859 cells (tree 6889f9f) | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
 | layout of `sfl_lq` at 8 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,678 nets routed, no DRC violation, +187.0 / +15.1 ps at WC and +674.5 / +16.2 ps at BC, 36,631 cells (tree e962201) | `make pnr PNR_TOP=sfl_lq PNR_BUILD=lq8` |
-| layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,650 nets routed, no DRC violation, +238.6 / +37.6 ps at WC and +994.3 / +24.5 ps at BC, 37,458 cells (tree bbdaba5, before the drain offer was built from registers) | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
+| layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 39,528 nets routed, no DRC violation, +210.4 / +31.4 ps at WC and +997.4 / +20.5 ps at BC, 39,333 cells (tree 6f496b2; before the drain offer was built from registers, tree bbdaba5 gave +238.6 / +37.6 ps and +994.3 / +24.5 ps) | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
 | layout of `sfl_mshr` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 58,241 nets routed, no DRC violation, +114.4 / +36.8 ps at WC and +621.6 / +24.6 ps at BC, 57,210 cells (tree 1d5c5d6; the first layout on tree 6889f9f missed setup by -90.3 ps after global routing) | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
 | layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations) | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
@@ -293,10 +293,8 @@ Not built or not run:
   12 entries (tree d145031), the dependence predictor (tree bbac5c7), the
   DTLB at 16 entries (tree 6889f9f), the LQ at 8 entries (tree e962201),
   the MSHRs at 4 entries (tree 1d5c5d6) and the store buffer at 4 entries
-  (tree bbdaba5). The RTL of each of these units in the tree named is that
-  of this release, except the store buffer's, whose drain offer has since
-  been built from registers. A layout of the store buffer of this release
-  was started and has not finished. The SQ needed the large
+  (tree 6f496b2). The RTL of each of these units in the tree named is that
+  of this release. The SQ needed the large
   units' new global routing setting, which holds back 70% of M2 and 60% of
   M3. Its first layout on tree 6ecc112, without it, was stopped in detailed
   routing after 96 minutes with 2,264 violations, two thirds of them on M2.
