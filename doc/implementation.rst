@@ -1329,8 +1329,8 @@ release) routed in five iterations, with 6,880 violations after the first
 and none after the fifth.
 
 The store buffer at 4 entries (tree ``bbdaba5``, with the drain that keeps
-a partly written entry leading every offer, the store buffer RTL of this
-release) routed in five iterations, with 8,676 violations after the first
+a partly written entry leading every offer, before the offer was built
+from registers) routed in five iterations, with 8,676 violations after the first
 and none after the fifth.
 
 The first layout of the cache at 4 ways (tree ``62b2e60``) failed in the
