@@ -350,7 +350,10 @@ Not built or not run:
   model-checked. The l2_messages_2x2 and atomics runs take up to 238 and
   223 s on the loaded machine, close to their limit.
 - Litmus: `make litmus` ran in full (2,500 iterations per form and mode)
-  on tree 62b2e60. Plain MP relaxes under RVWMO (410 of 2,500 runs), which
+  on tree 62b2e60. On tree 6f496b2, whose RTL is that of this tree, it was
+  stopped after 36 of its 120 shards (750 iterations per form and mode of
+  every test), to free cores for other checks, and every shard run passed
+  with no forbidden outcome. Plain MP relaxes under RVWMO (410 of 2,500 runs), which
   RVWMO allows. MP never relaxed under TSO or with fences or AMOs under
   RVWMO, which is how the requirement that MP never relaxes is read here.
   Plain SB relaxes under both modes, which both models allow, and never
