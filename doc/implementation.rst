@@ -103,11 +103,14 @@ Constraints
    * - ``clk_i``
      - clock ``clk``, 2,604 ps
      - the core clock
-   * - every input but ``clk_i`` and ``rst_ni``
+   * - every input but ``clk_i``, ``rst_ni`` included
      - maximum 781 ps (30%), minimum 26 ps (1%)
      - The core and the L2 keep 30% of the cycle on their side of a port.
        The minimum is below the fastest flop clock-to-output at the fast
-       corner (about 34 ps).
+       corner (about 34 ps). The release of ``rst_ni`` comes from a flop of
+       the core's reset synchronizer, so it is constrained like a data input
+       and the recovery and removal checks of every flop with an
+       asynchronous reset are timed at both corners.
    * - every output
      - maximum 781 ps (30%), minimum -26 ps (-1%)
      - The receiver keeps 30% of the cycle. The minimum covers its hold time
@@ -118,14 +121,12 @@ Constraints
      - After clock tree synthesis a port sees the same insertion delay as
        the block's flops, as the neighbouring flops do. Before it the
        reference adds nothing.
-   * - ``rst_ni``
-     - false path
-     - The reset is released by the core's reset synchronizer, which times it
-       at the core level, where the reset tree is built.
 
-Before placement the clock is ideal, there are no wire parasitics, and the
-reset is one unbuffered net, so only data paths are timed. Hold slack is
-reported but is not a pass criterion until the clock tree exists.
+Before placement the clock is ideal and there are no wire parasitics. The
+reset is then one unbuffered net that the timer drives from an ideal port,
+so its recovery and removal checks see no tree delay until placement
+buffers the net. Hold slack is reported but is not a pass criterion until
+the clock tree exists.
 
 Results
 -------

@@ -4,8 +4,10 @@
 set clk_period 2604
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
-# Port groups
-set data_inputs [lsearch -all -inline -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
+# Port groups. rst_ni is timed like a data input, because its release
+# comes from a flop of the core's reset synchronizer, so the recovery and
+# removal checks of every flop with an asynchronous reset are timed.
+set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
 # The core and the L2 keep 30% of the cycle (781 ps) on their side of every
@@ -43,9 +45,3 @@ set_input_delay -clock clk -max $io_max -reference_pin $io_reference $data_input
 set_input_delay -clock clk -min $input_min -reference_pin $io_reference $data_inputs
 set_output_delay -clock clk -max $io_max -reference_pin $io_reference $data_outputs
 set_output_delay -clock clk -min $output_min -reference_pin $io_reference $data_outputs
-
-# rst_ni is asserted asynchronously and released by the reset synchronizer
-# of the core, which builds the reset tree and times its release against
-# clk_i. Inside the LSU it is one unbuffered net to every flop before
-# placement, so no path from it is timed here.
-set_false_path -from [get_ports rst_ni]
