@@ -9,10 +9,11 @@ order that the active memory model (RVWMO or RVTSO) requires, and it holds one
 coherent 64 KiB L1 data cache behind a three-channel MESI port to the L2.
 
 Every port is synchronous to the rising edge of ``clk_i``. There is one reset,
-``rst_ni``, active low and asynchronous. Types are declared in the package
-``sfl_pkg``. A valid/ready transfer happens in a cycle where both are high. A
-payload must stay stable while its valid is high and ready is low, and valid,
-once raised, must stay high until the transfer.
+``rst_ni``, active low. It is asserted asynchronously and released
+synchronously, just after a rising edge of ``clk_i``. Types are declared in
+the package ``sfl_pkg``. A valid/ready transfer happens in a cycle where both
+are high. A payload must stay stable while its valid is high and ready is low,
+and valid, once raised, must stay high until the transfer.
 
 Parameters
 ----------
@@ -1890,8 +1891,10 @@ Reset
 -----
 
 Reset clears all control state, invalidates every L1 line, empties every queue
-and sets the active and shadow configuration to the reset values above. While
-``rst_ni`` is low and in the first cycle after it rises, every ready output
+and sets the active and shadow configuration to the reset values above. The
+first cycle after reset is the first cycle in which ``rst_ni`` is high, and
+the rising edge of ``clk_i`` at its end is the first to sample ``rst_ni``
+high. While ``rst_ni`` is low and in that first cycle, every ready output
 (``dispatch_ready_o``, ``ld_issue_ready_o``, ``st_issue_ready_o``,
 ``std_ready_o``, ``sfence_ready_o``, ``walk_fill_ready_o``,
 ``l2_rsp_ready_o``, ``l2_snp_ready_o``, ``cfg_req_ready_o``) is low and no
