@@ -1000,9 +1000,9 @@ the first cycle in which the snoop is presented (``l2_snp_valid_i`` high with
 the snoop on ``l2_snp_i``). The answer time is the number of the cycle in
 which the L2 accepts the last transfer of the snoop's response
 (``l2_snp_rsp_valid_o``, ``l2_snp_rsp_ready_i`` and ``last`` high), less
-every cycle in between in which ``l2_snp_rsp_valid_o`` is high and
-``l2_snp_rsp_ready_i`` is low, whichever snoop that response belongs to. The
-answer time is at most 40. For example, a snoop presented in cycle 100 whose
+every cycle after cycle 0 and before that cycle in which
+``l2_snp_rsp_valid_o`` is high and ``l2_snp_rsp_ready_i`` is low, whichever
+snoop that response belongs to. The answer time is at most 40. For example, a snoop presented in cycle 100 whose
 one-transfer response is accepted in cycle 112, while the L2 held off the
 response channel in cycles 108 and 109, has an answer time of 10.
 
@@ -1107,10 +1107,12 @@ while a snoop nears the end of its budget. ``l2_rsp_ready_o`` comes from a
 register. It is low in cycle *t* + 1 when, in cycle *t*, a snoop that the L1
 holds waits for its lookup or for the port's answer to it, the answer cycle
 included, and either its budget is spent or *c* + 2 + 6 (*n* + *a*) is at
-least 23. Here *c* is the cycle of that snoop's answer time, *n* the number
-of other snoops held in cycle *t* and *a* is 1 when the L1 accepts a snoop in
-cycle *t* and 0 otherwise. The hold-off therefore begins by the cycle before
-the budget is spent. The exception is a budget spent by a snoop accepted in
+least 23. Here *c* is the snoop's answer time up to cycle *t*, counted as
+under Snoop answer time, so a hold-off of the snoop response channel in cycle
+*t* itself does not lower *c*. The number of other snoops held in cycle *t*
+is *n*, and *a* is 1 when the L1 accepts a snoop in cycle *t* and 0
+otherwise. The hold-off therefore begins by the cycle before the budget is
+spent. The exception is a budget spent by a snoop accepted in
 the cycle before, which happens only for budgets spent by cycle 22, and the
 hold-off then begins in the cycle in which the budget is spent.
 ``l2_rsp_ready_o`` is never low in the cycle after the L1 accepted a beat
