@@ -952,7 +952,14 @@ The L2 must obey these rules:
 * A line's fill response and any later snoop to the same L1 for the same line
   arrive in the order the L2 sent them, and the L2 sends such a snoop only
   after the response's last beat was accepted.
-* It keeps at most four snoops outstanding to one L1.
+* It keeps at most four snoops outstanding to one L1, and at most one for
+  any one line. A snoop is outstanding from the cycle in which it is presented
+  through the cycle in which the L2 accepts the last transfer of its
+  response.
+* It serves a ReadShared, ReadUnique or Upgrade of a line that the L1 sends
+  while a snoop of that line is outstanding to it only after it has accepted
+  that snoop's response. The L1 holds only its WriteBacks and Evicts for a
+  snoop response, so such requests do occur.
 * It accepts every snoop response within bounded time, and never makes that
   acceptance wait for one of its own responses to the L1 to be accepted,
   because the L1 may hold off the response channel until a snoop is
