@@ -235,7 +235,8 @@ Commit, retire and kill
    * - ``rob_head_i``
      - in
      - ``rob_idx_t``
-     - ROB index of the oldest instruction not yet committed
+     - ROB index of the oldest instruction not yet committed. An AMO, LR or
+       SC stays on it until its ``amo_done_valid_o``, also after its commit
    * - ``kill_valid_i``, ``kill_i``
      - in
      - ``kill_t``
