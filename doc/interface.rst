@@ -13,7 +13,8 @@ Every port is synchronous to the rising edge of ``clk_i``. There is one reset,
 synchronously, just after a rising edge of ``clk_i``. Types are declared in
 the package ``sfl_pkg``. A valid/ready transfer happens in a cycle where both
 are high. A payload must stay stable while its valid is high and ready is low,
-and valid, once raised, must stay high until the transfer.
+and valid, once raised, must stay high until the transfer, unless a kill
+covers the op (see Commit, retire and kill).
 
 Parameters
 ----------
@@ -252,9 +253,12 @@ and only when the load is not named on ``replay_rob_o``.
 
 A kill removes the covered ops from both queues and from every pipeline
 stage. Results presented in the kill cycle may still name a killed op, and the
-core ignores them. From the next cycle on, no result names a killed op. The
-core rolls its own tail copies back to the oldest killed slot. Commits and a
-kill may come in the same cycle, and the core never commits an op that the
+core ignores them. From the next cycle on, no result names a killed op. A load
+issue, store issue or store data of a covered op is discarded when it is
+accepted in the kill cycle. From the cycle after the kill, the core presents
+none of them for a covered op, so it withdraws one that it was presenting.
+The core rolls its own tail copies back to the oldest killed slot. Commits and
+a kill may come in the same cycle, and the core never commits an op that the
 kill covers.
 
 Committed stores
