@@ -1380,9 +1380,11 @@ is empty, in both memory models. Because the core commits the op only at the
 head of the ROB, every older load has retired and every older store is in
 the L1 when it performs, so ``rl`` needs no further action. The op then
 obtains its line in E or M (ReadUnique for a line in I, Upgrade for a line in
-S), reads it, and for AMO and a successful SC writes the new word. Its SQ
-entry leaves the SQ in the cycle after ``amo_done_valid_o``, and the core
-commits no younger store before it has seen ``amo_done``.
+S), reads it, and for AMO and a successful SC writes the new word. From the
+cycle after ``amo_done_valid_o`` its SQ entry is free, and
+``dispatch_ready_o`` counts it. The core presents no store data for the op
+from that cycle on, because a faulting op can answer before its data was
+sent. The core commits no younger store before it has seen ``amo_done``.
 
 The op's miss asks the MSHRs for its line in every cycle until it is
 accepted, and merges into a live MSHR of the line. A new line is refused in a
@@ -1426,8 +1428,11 @@ one cycle and every AMO, LR and SC that is not killed gets exactly one.
 A faulting AMO, LR or SC never performs. Its fault is reported on
 ``amo_done_o`` when its SQ entry is the oldest, whether or not it has been
 committed. The core then kills it (``inclusive``), or commits it, in which
-case the SQ entry leaves without performing. The faults, in priority order,
-are:
+case the SQ entry leaves without performing. When the core commits the op in
+the cycle before its ``amo_done_valid_o`` or later, the result does not free
+the entry. It is then free from the second cycle after the later of the
+commit and ``amo_done_valid_o``, or from the cycle after a kill that covers
+it. The faults, in priority order, are:
 
 .. list-table::
    :header-rows: 1
