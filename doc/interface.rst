@@ -1750,9 +1750,11 @@ at least one cycle before the next request.
        [31:24] ``NUM_WAYS``
      - build values
 
-A write to a read-only or unknown address is ignored, and an unknown address
-reads zero. Bits of WAY_ENABLE at and above ``NUM_WAYS`` are dropped when
-written.
+A read returns the value that the register holds in the cycle in which the
+read is accepted. Only the offsets in the table are registers, and every
+other address, an unaligned one included, is unknown. A write to a read-only
+or unknown address is ignored, and an unknown address reads zero. Bits of
+WAY_ENABLE at and above ``NUM_WAYS`` are dropped when written.
 
 Apply point
 ~~~~~~~~~~~
