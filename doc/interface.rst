@@ -2089,9 +2089,11 @@ Where requests meet
      - the load returns the store's bytes. If the store's address resolves
        after the load performed, the oldest such load is named on
        ``replay_rob_o``
-   * - a load overlapping two older stores, or part of one
-     - the load waits until the stores have drained to the cache and then
-       reads it; the value is the same as above
+   * - a load whose bytes are not all held by the youngest older store that
+       overlaps it
+     - the load waits until that store has left the SQ, or its store buffer
+       entry has been written into the L1, and then executes again by the
+       same rules, so the value is the same as above
    * - a load and a younger store to the same bytes
      - the load never sees the younger store
    * - a load to a line that is invalidated (snoop) or evicted after it
