@@ -665,9 +665,9 @@ privilege, SUM and MXR, as the privileged specification describes.
      - A and D
      - 15, 7
    * - CBO.CLEAN, CBO.FLUSH, CBO.INVAL
-     - R, W, or X with MXR
-     - R or W
-     - readable or writable
+     - as a load, or as a store (see below)
+     - as a load, or as a store
+     - as a load, or as a store
      - A
      - 15, 7
 
@@ -679,9 +679,12 @@ CBO.CLEAN, CBO.FLUSH and CBO.INVAL follow The RISC-V Instruction Set Manual,
 Volume I, chapter "CMO" Extensions for Base Cache Management Operation ISA,
 section Traps, subsection Page-Fault, Guest-Page-Fault, and Access-Fault
 Exceptions. Such an operation is permitted wherever a load or a store to the
-same address would be. It needs A and never checks or sets D. When it is not
-permitted, it takes a store page fault if the page permits no access, and a
-store access fault otherwise. CBO.ZERO is checked as a store, as the same
+same address would be, that is, when the page, PMP and PMA checks of a load
+all pass, or those of a store all pass. The operation is therefore refused on
+a page that permits only loads under a PMP entry that permits only stores. It
+needs A and never checks or sets D. When it is not permitted, it takes a
+store page fault if the page permits no access, and a store access fault
+otherwise. CBO.ZERO is checked as a store, as the same
 subsection requires, and sets D.
 
 An AMO, LR or SC that is not aligned to its size raises a misaligned fault
