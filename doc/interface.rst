@@ -684,8 +684,8 @@ all pass, or those of a store all pass. The operation is therefore refused on
 a page that permits only loads under a PMP entry that permits only stores. It
 needs A and never checks or sets D. When it is not permitted, it takes a
 store page fault if the page permits no access, and a store access fault
-otherwise. CBO.ZERO is checked as a store, as the same
-subsection requires, and sets D.
+otherwise. CBO.ZERO is checked as a store, as the same subsection requires,
+and sets D.
 
 An AMO, LR or SC that is not aligned to its size raises a misaligned fault
 (LR as a load, AMO and SC as a store/AMO fault). Every other misaligned access
@@ -1017,9 +1017,10 @@ which the L2 accepts the last transfer of the snoop's response
 (``l2_snp_rsp_valid_o``, ``l2_snp_rsp_ready_i`` and ``last`` high), less
 every cycle after cycle 0 and before that cycle in which
 ``l2_snp_rsp_valid_o`` is high and ``l2_snp_rsp_ready_i`` is low, whichever
-snoop that response belongs to. The answer time is at most 40. For example, a snoop presented in cycle 100 whose
-one-transfer response is accepted in cycle 112, while the L2 held off the
-response channel in cycles 108 and 109, has an answer time of 10.
+snoop that response belongs to. The answer time is at most 40. For example, a
+snoop presented in cycle 100 whose one-transfer response is accepted in cycle
+112, while the L2 held off the response channel in cycles 108 and 109, has an
+answer time of 10.
 
 The L1 accepts every snoop in the cycle in which it is presented, because it
 has four snoop slots and a slot is free again from the cycle after its
@@ -1127,9 +1128,9 @@ under Snoop answer time, so a hold-off of the snoop response channel in cycle
 *t* itself does not lower *c*. The number of other snoops held in cycle *t*
 is *n*, and *a* is 1 when the L1 accepts a snoop in cycle *t* and 0
 otherwise. The hold-off therefore begins by the cycle before the budget is
-spent. The exception is a budget spent by a snoop accepted in
-the cycle before, which happens only for budgets spent by cycle 22, and the
-hold-off then begins in the cycle in which the budget is spent.
+spent. The exception is a budget spent by a snoop accepted in the cycle
+before, which happens only for budgets spent by cycle 22, and the hold-off
+then begins in the cycle in which the budget is spent.
 ``l2_rsp_ready_o`` is never low in the cycle after the L1 accepted a beat
 with ``last`` low, except in a reset, so the two beats of a response always
 go through together and no snoop ever waits on a held beat. The last beat
