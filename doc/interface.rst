@@ -9,10 +9,12 @@ order that the active memory model (RVWMO or RVTSO) requires, and it holds one
 coherent 64 KiB L1 data cache behind a three-channel MESI port to the L2.
 
 Every port is synchronous to the rising edge of ``clk_i``. There is one reset,
-``rst_ni``, active low and asynchronous. Types are declared in the package
-``sfl_pkg``. A valid/ready transfer happens in a cycle where both are high. A
-payload must stay stable while its valid is high and ready is low, and valid,
-once raised, must stay high until the transfer.
+``rst_ni``, active low. It is asserted asynchronously and released
+synchronously, just after a rising edge of ``clk_i``. Types are declared in
+the package ``sfl_pkg``. A valid/ready transfer happens in a cycle where both
+are high. A payload must stay stable while its valid is high and ready is low,
+and valid, once raised, must stay high until the transfer, unless a kill
+covers the op (see Commit, retire and kill).
 
 Parameters
 ----------
@@ -234,7 +236,8 @@ Commit, retire and kill
    * - ``rob_head_i``
      - in
      - ``rob_idx_t``
-     - ROB index of the oldest instruction not yet committed
+     - ROB index of the oldest instruction not yet committed. An AMO, LR or
+       SC stays on it until its ``amo_done_valid_o``, also after its commit
    * - ``kill_valid_i``, ``kill_i``
      - in
      - ``kill_t``
@@ -250,9 +253,12 @@ and only when the load is not named on ``replay_rob_o``.
 
 A kill removes the covered ops from both queues and from every pipeline
 stage. Results presented in the kill cycle may still name a killed op, and the
-core ignores them. From the next cycle on, no result names a killed op. The
-core rolls its own tail copies back to the oldest killed slot. Commits and a
-kill may come in the same cycle, and the core never commits an op that the
+core ignores them. From the next cycle on, no result names a killed op. A load
+issue, store issue or store data of a covered op is discarded when it is
+accepted in the kill cycle. From the cycle after the kill, the core presents
+none of them for a covered op, so it withdraws one that it was presenting.
+The core rolls its own tail copies back to the oldest killed slot. Commits and
+a kill may come in the same cycle, and the core never commits an op that the
 kill covers.
 
 Committed stores
@@ -659,9 +665,9 @@ privilege, SUM and MXR, as the privileged specification describes.
      - A and D
      - 15, 7
    * - CBO.CLEAN, CBO.FLUSH, CBO.INVAL
-     - R, W, or X with MXR
-     - R or W
-     - readable or writable
+     - as a load, or as a store (see below)
+     - as a load, or as a store
+     - as a load, or as a store
      - A
      - 15, 7
 
@@ -673,10 +679,13 @@ CBO.CLEAN, CBO.FLUSH and CBO.INVAL follow The RISC-V Instruction Set Manual,
 Volume I, chapter "CMO" Extensions for Base Cache Management Operation ISA,
 section Traps, subsection Page-Fault, Guest-Page-Fault, and Access-Fault
 Exceptions. Such an operation is permitted wherever a load or a store to the
-same address would be. It needs A and never checks or sets D. When it is not
-permitted, it takes a store page fault if the page permits no access, and a
-store access fault otherwise. CBO.ZERO is checked as a store, as the same
-subsection requires, and sets D.
+same address would be, that is, when the page, PMP and PMA checks of a load
+all pass, or those of a store all pass. The operation is therefore refused on
+a page that permits only loads under a PMP entry that permits only stores. It
+needs A and never checks or sets D. When it is not permitted, it takes a
+store page fault if the page permits no access, and a store access fault
+otherwise. CBO.ZERO is checked as a store, as the same subsection requires,
+and sets D.
 
 An AMO, LR or SC that is not aligned to its size raises a misaligned fault
 (LR as a load, AMO and SC as a store/AMO fault). Every other misaligned access
@@ -951,7 +960,14 @@ The L2 must obey these rules:
 * A line's fill response and any later snoop to the same L1 for the same line
   arrive in the order the L2 sent them, and the L2 sends such a snoop only
   after the response's last beat was accepted.
-* It keeps at most four snoops outstanding to one L1.
+* It keeps at most four snoops outstanding to one L1, and at most one for
+  any one line. A snoop is outstanding from the cycle in which it is presented
+  through the cycle in which the L2 accepts the last transfer of its
+  response.
+* It serves a ReadShared, ReadUnique or Upgrade of a line that the L1 sends
+  while a snoop of that line is outstanding to it only after it has accepted
+  that snoop's response. The L1 holds only its WriteBacks and Evicts for a
+  snoop response, so such requests do occur.
 * It accepts every snoop response within bounded time, and never makes that
   acceptance wait for one of its own responses to the L1 to be accepted,
   because the L1 may hold off the response channel until a snoop is
@@ -999,11 +1015,12 @@ the first cycle in which the snoop is presented (``l2_snp_valid_i`` high with
 the snoop on ``l2_snp_i``). The answer time is the number of the cycle in
 which the L2 accepts the last transfer of the snoop's response
 (``l2_snp_rsp_valid_o``, ``l2_snp_rsp_ready_i`` and ``last`` high), less
-every cycle in between in which ``l2_snp_rsp_valid_o`` is high and
-``l2_snp_rsp_ready_i`` is low, whichever snoop that response belongs to. The
-answer time is at most 40. For example, a snoop presented in cycle 100 whose
-one-transfer response is accepted in cycle 112, while the L2 held off the
-response channel in cycles 108 and 109, has an answer time of 10.
+every cycle after cycle 0 and before that cycle in which
+``l2_snp_rsp_valid_o`` is high and ``l2_snp_rsp_ready_i`` is low, whichever
+snoop that response belongs to. The answer time is at most 40. For example, a
+snoop presented in cycle 100 whose one-transfer response is accepted in cycle
+112, while the L2 held off the response channel in cycles 108 and 109, has an
+answer time of 10.
 
 The L1 accepts every snoop in the cycle in which it is presented, because it
 has four snoop slots and a slot is free again from the cycle after its
@@ -1106,12 +1123,14 @@ while a snoop nears the end of its budget. ``l2_rsp_ready_o`` comes from a
 register. It is low in cycle *t* + 1 when, in cycle *t*, a snoop that the L1
 holds waits for its lookup or for the port's answer to it, the answer cycle
 included, and either its budget is spent or *c* + 2 + 6 (*n* + *a*) is at
-least 23. Here *c* is the cycle of that snoop's answer time, *n* the number
-of other snoops held in cycle *t* and *a* is 1 when the L1 accepts a snoop in
-cycle *t* and 0 otherwise. The hold-off therefore begins by the cycle before
-the budget is spent. The exception is a budget spent by a snoop accepted in
-the cycle before, which happens only for budgets spent by cycle 22, and the
-hold-off then begins in the cycle in which the budget is spent.
+least 23. Here *c* is the snoop's answer time up to cycle *t*, counted as
+under Snoop answer time, so a hold-off of the snoop response channel in cycle
+*t* itself does not lower *c*. The number of other snoops held in cycle *t*
+is *n*, and *a* is 1 when the L1 accepts a snoop in cycle *t* and 0
+otherwise. The hold-off therefore begins by the cycle before the budget is
+spent. The exception is a budget spent by a snoop accepted in the cycle
+before, which happens only for budgets spent by cycle 22, and the hold-off
+then begins in the cycle in which the budget is spent.
 ``l2_rsp_ready_o`` is never low in the cycle after the L1 accepted a beat
 with ``last`` low, except in a reset, so the two beats of a response always
 go through together and no snoop ever waits on a held beat. The last beat
@@ -1365,9 +1384,11 @@ is empty, in both memory models. Because the core commits the op only at the
 head of the ROB, every older load has retired and every older store is in
 the L1 when it performs, so ``rl`` needs no further action. The op then
 obtains its line in E or M (ReadUnique for a line in I, Upgrade for a line in
-S), reads it, and for AMO and a successful SC writes the new word. Its SQ
-entry leaves the SQ in the cycle after ``amo_done_valid_o``, and the core
-commits no younger store before it has seen ``amo_done``.
+S), reads it, and for AMO and a successful SC writes the new word. From the
+cycle after ``amo_done_valid_o`` its SQ entry is free, and
+``dispatch_ready_o`` counts it. The core presents no store data for the op
+from that cycle on, because a faulting op can answer before its data was
+sent. The core commits no younger store before it has seen ``amo_done``.
 
 The op's miss asks the MSHRs for its line in every cycle until it is
 accepted, and merges into a live MSHR of the line. A new line is refused in a
@@ -1411,8 +1432,11 @@ one cycle and every AMO, LR and SC that is not killed gets exactly one.
 A faulting AMO, LR or SC never performs. Its fault is reported on
 ``amo_done_o`` when its SQ entry is the oldest, whether or not it has been
 committed. The core then kills it (``inclusive``), or commits it, in which
-case the SQ entry leaves without performing. The faults, in priority order,
-are:
+case the SQ entry leaves without performing. When the core commits the op in
+the cycle before its ``amo_done_valid_o`` or later, the result does not free
+the entry. It is then free from the second cycle after the later of the
+commit and ``amo_done_valid_o``, or from the cycle after a kill that covers
+it. The faults, in priority order, are:
 
 .. list-table::
    :header-rows: 1
@@ -1730,9 +1754,11 @@ at least one cycle before the next request.
        [31:24] ``NUM_WAYS``
      - build values
 
-A write to a read-only or unknown address is ignored, and an unknown address
-reads zero. Bits of WAY_ENABLE at and above ``NUM_WAYS`` are dropped when
-written.
+A read returns the value that the register holds in the cycle in which the
+read is accepted. Only the offsets in the table are registers, and every
+other address, an unaligned one included, is unknown. A write to a read-only
+or unknown address is ignored, and an unknown address reads zero. Bits of
+WAY_ENABLE at and above ``NUM_WAYS`` are dropped when written.
 
 Apply point
 ~~~~~~~~~~~
@@ -1890,8 +1916,10 @@ Reset
 -----
 
 Reset clears all control state, invalidates every L1 line, empties every queue
-and sets the active and shadow configuration to the reset values above. While
-``rst_ni`` is low and in the first cycle after it rises, every ready output
+and sets the active and shadow configuration to the reset values above. The
+first cycle after reset is the first cycle in which ``rst_ni`` is high, and
+the rising edge of ``clk_i`` at its end is the first to sample ``rst_ni``
+high. While ``rst_ni`` is low and in that first cycle, every ready output
 (``dispatch_ready_o``, ``ld_issue_ready_o``, ``st_issue_ready_o``,
 ``std_ready_o``, ``sfence_ready_o``, ``walk_fill_ready_o``,
 ``l2_rsp_ready_o``, ``l2_snp_ready_o``, ``cfg_req_ready_o``) is low and no
@@ -2065,9 +2093,11 @@ Where requests meet
      - the load returns the store's bytes. If the store's address resolves
        after the load performed, the oldest such load is named on
        ``replay_rob_o``
-   * - a load overlapping two older stores, or part of one
-     - the load waits until the stores have drained to the cache and then
-       reads it; the value is the same as above
+   * - a load whose bytes are not all held by the youngest older store that
+       overlaps it
+     - the load waits until that store has left the SQ, or its store buffer
+       entry has been written into the L1, and then executes again by the
+       same rules, so the value is the same as above
    * - a load and a younger store to the same bytes
      - the load never sees the younger store
    * - a load to a line that is invalidated (snoop) or evicted after it
