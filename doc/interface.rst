@@ -1489,9 +1489,11 @@ older value. An SC with ``aq`` holds them until it has succeeded or failed,
 so two harts that each run LR, SC.aqrl and a load of the other's location
 never both see their SC succeed and both loads return the initial value.
 
-A younger load that overlaps an AMO or SC never takes data from it. It waits
-until the op has left the SQ and then reads the L1, so it returns the value
-the op wrote (or the old value after a failed SC). If the load performed
+A younger load that overlaps an AMO or SC never takes data from it. When the
+op is the youngest older store that overlaps the load, the load waits until
+the op has left the SQ and then reads the L1, so it returns the value the op
+wrote (or the old value after a failed SC). A younger store between them that
+holds every byte of the load forwards as usual. If the load performed
 before the op's address was known, it is named on ``replay_rob_o`` as for a
 store.
 

@@ -451,7 +451,8 @@ Committed entries move to the SB in order, one part a cycle, on ``sb_write``
 (``pa`` is the 8-byte word address of the part, ``mask`` and ``data`` are in
 word lanes). A FENCE or FENCE.TSO moves as an ``epoch_close`` entry with an
 empty mask. A split store, AMO, SC or CBO.ZERO never forwards, and a load
-that overlaps it gets ``FWD_WAIT_DRAIN``. So does any overlap when the load's
+whose youngest overlapping older store is one of them gets
+``FWD_WAIT_DRAIN``. So does any overlap when the load's
 ``fwd_disable`` is set. CBO.CLEAN, CBO.FLUSH and CBO.INVAL carry no data and
 are left out of the search, because a younger load of their line may read it
 before or after them.
