@@ -559,6 +559,7 @@ class sfl_tb_core;
         if (sfl_tb_log::cycle < op.addr_ready_cycle) continue;
       end else begin
         if (!op.needs_data() || op.data_issued || op.data_on_port) continue;
+        if (op.is_atomic() && (op.done || op.faulted)) continue;
         if (sfl_tb_log::cycle < op.data_ready_cycle) continue;
       end
       if ((want_data ? op.data_delay : op.addr_delay) >= 0 || (!want_data && op.issue_at != 0)) return op;
@@ -591,6 +592,11 @@ class sfl_tb_core;
       vif.st_issue = '{sq_idx: store_port.sq_ptr.idx, base: store_port.base, imm: store_port.imm};
     else
       vif.st_issue = '{sq_idx: sq_idx_t'($urandom()), base: sfl_tb_random::word(), imm: imm_t'($urandom())};
+    // Withdraw the store data of an atomic op that has its result
+    if (data_port != null && data_port.is_atomic() && (data_port.done || data_port.faulted)) begin
+      data_port.data_on_port = 0;
+      data_port = null;
+    end
     if (data_port == null && !sfl_tb_random::chance(knobs.issue_idle_pct)) begin
       data_port = pick(0, 1);
       if (data_port != null) data_port.data_on_port = 1;
