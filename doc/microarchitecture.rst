@@ -224,24 +224,30 @@ higher-priority one still splits. A split leaf is written as its accessed
 piece, with lookup size 4 KiB and leaf size kept for SFENCE.VMA.
 
 A walk slot is busy from allocation until the cycle in which its fill stage
-runs, its D update is released, or its owner is killed. That cycle closes the
-slot, and ``walk_done`` for it is presented two cycles later, chosen round
-robin among closed slots. Parts may join a slot up to and including its
-closing cycle, because the fill is not visible to lookups before the next
-cycle. A load reports its wait in E4 and a store in E3, so the two-cycle delay
-lets every part that joined reach its queue before the event. A slot freed at
-close can be taken again at once. A late ``walk_done`` of its previous walk
-then wakes the new walk's parts early, and they simply miss again.
+runs or its owner is killed. That cycle closes the slot, and ``walk_done`` for
+it is presented two cycles later, chosen round robin among closed slots. Parts
+may join a slot up to and including its closing cycle, because the fill is not
+visible to lookups before the next cycle. A load reports its wait in E4 and a
+store in E3, so the two-cycle delay lets every part that joined reach its
+queue before the event. A slot freed at close can be taken again at once. A
+late ``walk_done`` of its previous walk then wakes the new walk's parts early,
+and they simply miss again.
 
 A D update is a slot with the dirty kind and an owner ROB index, the oldest
 part waiting on it. Its request is loaded into the request register only in a
 cycle in which the owner equals ``rob_head_i`` and no kill is presented. A
 part that finds every slot busy releases an unsent D update owned by a younger
 op. Without this, four D updates for young stores could hold every slot while
-an older miss waited behind them. A D update owned by the head is never
-released, because it is loaded as soon as the request register is free. The
-request register loads at most one slot a cycle, lowest index first, and holds
-it until accepted. No request is loaded while ``sfence_valid_i`` is high.
+an older miss waited behind them. The releasing part takes the slot over in
+the same cycle, as if it were free, and ``walk_done`` for the slot is
+presented two cycles later, so the parts that waited on the update execute
+again and ask for D anew. The slot is never freed by a release, because a
+younger waiter that executes again on an earlier pipe in the same cycle as the
+releasing part would take a free slot first, and the two would trade it
+forever. A D update owned by the head is never released, because it is loaded
+as soon as the request register is free. The request register loads at most
+one slot a cycle, lowest index first, and holds it until accepted. No request
+is loaded while ``sfence_valid_i`` is high.
 
 The settings register takes the translation, PMP and PMA inputs at every
 edge, and a change flag is registered from the compare of the PMP and PMA

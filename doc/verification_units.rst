@@ -398,17 +398,21 @@ with SUM and MXR, page faults, D updates only at the ROB head and never for a
 killed op, a superpage split by a PMP bound and the SFENCE.VMA by address of
 one of its pieces (second-review case 5), fences by ASID and global entries,
 and a part that joins a walk in the cycle of its fill. Two more directed
-sections cover the permissions of CBO.CLEAN, CBO.FLUSH, CBO.INVAL and
-CBO.ZERO (read-only, clean, execute-only and user pages, PMP read-only and
+sections cover the permissions of CBO.CLEAN, CBO.FLUSH, CBO.INVAL and CBO.ZERO
+(read-only, clean, execute-only and user pages, PMP read-only, write-only and
 no-access regions, an A walk, Bare mode), and the apply point of a SUM change
 and a PMP change, where a part in the cycle of the change still uses the old
-value and a part in the next cycle the new one. A random run of 20,000
-cycles follows, with kills, fences, walker stalls, changes of privilege,
-SUM, MXR and ASID, and every CBO operation on the store pipe. Because the
-DTLB registers its settings, the bench presents a part at least one cycle
-after it changes a setting, and the random run checks each part against the
-settings of the cycle before. The random run draws from the seed plusarg.
-The bench passes on seed 1.
+value and a part in the next cycle the new one. One more section issues five
+stores and AMOs to clean pages with the oldest store last, so that every walk
+ID is held for a younger D update. Each waiting op executes again a fixed
+delay after its ``walk_done`` (the same or different delays for load and store
+pipes), and every op must complete with five D updates within 2,000 cycles. A
+random run of 20,000 cycles follows, with kills, fences, walker stalls,
+changes of privilege, SUM, MXR and ASID, and every CBO operation on the store
+pipe. Because the DTLB registers its settings, the bench presents a part at
+least one cycle after it changes a setting, and the random run checks each
+part against the settings of the cycle before. The random run draws from the
+seed plusarg. The bench passes on seed 1.
 
 Known failures
 --------------

@@ -162,6 +162,8 @@ module sfl_dtlb
     logic          hit;
     tlb_entry_t    entry;
     logic          user_ok;
+    logic          page_load;
+    logic          page_store;
     logic          perm_ok;
     logic          page_fault;
     logic          access_fault;
@@ -204,10 +206,14 @@ module sfl_dtlb
     assign hit = array_hit[pipe] && !phys_change_q;
     assign entry = hit_entry[pipe];
     assign user_ok = (xlate_q.priv == PRIV_U) ? entry.u : (!entry.u || xlate_q.sum);
-    assign perm_ok = user_ok && (manage ? (entry.r || entry.w || (xlate_q.mxr && entry.x)) :
-                                 writes ? entry.w : (entry.r || (xlate_q.mxr && entry.x)));
-    assign entry_allow = manage ? (entry.allow[ACC_LOAD] || entry.allow[ACC_STORE]) :
-        entry.allow[kind];
+    assign page_load = entry.r || (xlate_q.mxr && entry.x);
+    assign page_store = entry.w;
+    assign perm_ok = user_ok && (manage ? (page_load || page_store) : writes ? page_store : page_load);
+
+    // Pass a line operation only as a load or as a store in full. A page that
+    // permits only loads must not combine with PMP or PMA that permit only stores.
+    assign entry_allow = manage ? ((page_load && entry.allow[ACC_LOAD]) ||
+                                   (page_store && entry.allow[ACC_STORE])) : entry.allow[kind];
     assign bare_allowed = manage ? (bare_allow[ACC_LOAD] || bare_allow[ACC_STORE]) :
         bare_allow[kind];
 

@@ -65,7 +65,7 @@ module sfl_dtlb_walk
   slot_vec_t              stale_q;
   slot_vec_t              stale_d;
   slot_vec_t              close;
-  slot_vec_t              close_q;
+  slot_vec_t              report_q;
   slot_vec_t              done_pend_q;
   slot_vec_t              done_pend_d;
   vpn_t      [SLOTS-1:0]  vpn_q;
@@ -256,7 +256,10 @@ module sfl_dtlb_walk
     );
 
     // Merge, else take a free slot, else release a D update held for a
-    // younger op so the table cannot deadlock, else wait on a plain walk
+    // younger op so the table cannot deadlock, else wait on a plain walk.
+    // The releasing part takes the slot over at once. A freed slot would go
+    // to a younger waiter that executes again on an earlier pipe in the same
+    // cycle, and the two would trade the slot forever.
     always_comb begin
       chosen   = '0;
       taken    = '0;
@@ -274,6 +277,8 @@ module sfl_dtlb_walk
           owned  = free_pick;
         end else if (may_wait_i[port] && yield_found) begin
           chosen   = yield_pick;
+          taken    = yield_pick;
+          owned    = yield_pick;
           released = yield_pick;
         end else if (plain_found) begin
           chosen = plain_pick;
@@ -357,8 +362,9 @@ module sfl_dtlb_walk
   // Close, free and report slots
   // ---------------------------------------------------------------------------
 
+  // Keep a released slot busy for its new owner, and only report it
   always_comb begin
-    close = cancel | release_slot;
+    close = cancel;
     if (fill_valid_q) begin
       close[fill_q.id] = 1'b1;
     end
@@ -393,8 +399,8 @@ module sfl_dtlb_walk
     end
   end
 
-  // Report a closed walk two cycles later, so every part that attached by the
-  // closing cycle has reached its queue
+  // Report a closed or released walk two cycles later, so every part that
+  // attached by that cycle has reached its queue
   slot_vec_t done_grant;
   logic      done_any;
 
@@ -409,7 +415,7 @@ module sfl_dtlb_walk
     .grant_valid_o(done_any)
   );
 
-  assign done_pend_d = (done_pend_q & ~done_grant) | close_q;
+  assign done_pend_d = (done_pend_q & ~done_grant) | report_q;
 
   sfl_onehot_encode #(
     .N(SLOTS)
@@ -427,7 +433,7 @@ module sfl_dtlb_walk
       loaded_q    <= '0;
       sent_q      <= '0;
       stale_q     <= '0;
-      close_q     <= '0;
+      report_q    <= '0;
       done_pend_q <= '0;
       store_q     <= '0;
       manage_q    <= '0;
@@ -438,7 +444,7 @@ module sfl_dtlb_walk
       loaded_q    <= loaded_d;
       sent_q      <= sent_d;
       stale_q     <= stale_d;
-      close_q     <= close;
+      report_q    <= close | release_slot;
       done_pend_q <= done_pend_d;
       store_q     <= store_d;
       manage_q    <= manage_d;
@@ -556,6 +562,7 @@ module sfl_dtlb_walk
   `SFL_ASSERT(a_idle_slot_clear, ((loaded_q | stale_q) & ~busy_q) == '0)
   `SFL_ASSERT(a_one_fill_per_walk, fill_valid_o |-> !(fill_fire && (walk_fill_i.id == fill_o.id)))
   `SFL_ASSERT(a_candidate_stays_open, (req_candidate & close) == '0)
+  `SFL_ASSERT(a_release_unsent_update, (release_slot & (loaded_q | head_slot)) == '0)
   `SFL_ASSERT(a_no_request_in_fence, (walk_req_valid_o && !$past(walk_req_valid_o)) |-> !$past(fence_pending_i))
 
 endmodule

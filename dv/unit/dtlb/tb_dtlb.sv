@@ -588,8 +588,10 @@ module tb_dtlb
     pmp_addr[0] = pmp_addr_t'(48'hB000_4000 >> 2) | pmp_addr_t'('h1ff);
     pmp_cfg[1] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b0, r: 1'b0};
     pmp_addr[1] = pmp_addr_t'(48'hB000_5000 >> 2) | pmp_addr_t'('h1ff);
-    pmp_cfg[2] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b1};
-    pmp_addr[2] = '1;
+    pmp_cfg[2] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b0};
+    pmp_addr[2] = pmp_addr_t'(48'hB000_8000 >> 2) | pmp_addr_t'('h7ff);
+    pmp_cfg[3] = '{lock: 1'b0, reserved: '0, match_mode: PMP_NAPOT, x: 1'b0, w: 1'b1, r: 1'b1};
+    pmp_addr[3] = '1;
     tick(2);
 
     // Pages at VA 0xA000_x000, PA 0xB000_x000
@@ -600,7 +602,11 @@ module tb_dtlb
     map(64'hA000_4000, LEVEL_4K, 44'hB_0004, 0, 1, 1, 0, 0, 1, 1);  // PMP read-only
     map(64'hA000_5000, LEVEL_4K, 44'hB_0005, 0, 1, 1, 0, 0, 1, 1);  // PMP no access
     map(64'hA000_6000, LEVEL_4K, 44'hB_0006, 0, 1, 0, 0, 0, 0, 0);  // A clear
+    map(64'hA000_8000, LEVEL_4K, 44'hB_0008, 0, 1, 0, 0, 0, 1, 1);  // read-only, PMP write-only
+    map(64'hA000_9000, LEVEL_4K, 44'hB_0009, 0, 0, 0, 1, 0, 1, 1);  // execute-only, PMP write-only
+    map(64'hA000_A000, LEVEL_4K, 44'hB_000A, 0, 1, 1, 0, 0, 1, 1);  // writable, PMP write-only
     for (int page = 0; page < 6; page++) walk_in(0, MOP_LOAD, 64'hA000_0000 + 64'(page) * 64'h1000, "CBO page");
+    for (int page = 8; page < 11; page++) walk_in(0, MOP_LOAD, 64'hA000_0000 + 64'(page) * 64'h1000, "CBO page");
 
     start_dirty = dirty_requests;
     foreach (manage_ops[i]) begin
@@ -610,10 +616,15 @@ module tb_dtlb
       expect_cbo(manage_ops[i], 64'hA000_3040, 1, EXC_STORE_PAGE, "user page in S mode without SUM");
       expect_cbo(manage_ops[i], 64'hA000_4040, 0, EXC_STORE_PAGE, "PMP read-only");
       expect_cbo(manage_ops[i], 64'hA000_5040, 1, EXC_STORE_ACCESS, "PMP no access");
+      expect_cbo(manage_ops[i], 64'hA000_8040, 1, EXC_STORE_ACCESS, "read-only page, PMP write-only");
+      expect_cbo(manage_ops[i], 64'hA000_9040, 1, EXC_STORE_PAGE,
+                 "execute-only page without MXR, PMP write-only");
+      expect_cbo(manage_ops[i], 64'hA000_A040, 0, EXC_STORE_PAGE, "writable page, PMP write-only");
     end
     check(dirty_requests == start_dirty, "CBO.CLEAN, CBO.FLUSH and CBO.INVAL request no D update");
     xlate_cfg.mxr = 1'b1;
     expect_cbo(CBO_FLUSH, 64'hA000_2080, 0, EXC_STORE_PAGE, "execute-only page with MXR");
+    expect_cbo(CBO_FLUSH, 64'hA000_9080, 1, EXC_STORE_ACCESS, "execute-only page with MXR, PMP write-only");
     xlate_cfg.mxr = 1'b0;
 
     // CBO.ZERO is a store
@@ -643,6 +654,8 @@ module tb_dtlb
       check(bare.fault.valid && bare.fault.cause == EXC_STORE_ACCESS, "Bare CBO.CLEAN on PMP no access");
       cbo_access(CBO_ZERO, 64'hB000_4000, bare);
       check(bare.fault.valid && bare.fault.cause == EXC_STORE_ACCESS, "Bare CBO.ZERO on PMP read-only");
+      cbo_access(CBO_FLUSH, 64'hB000_8000, bare);
+      check(!bare.fault.valid && !bare.tlb_miss, "Bare CBO.FLUSH on PMP write-only");
     end
 
     // Restore the open PMP
@@ -652,6 +665,109 @@ module tb_dtlb
     pmp_addr[0] = '1;
     xlate_cfg.mode = SATP_SV39;
     tick(2);
+  endtask
+
+  // Five stores and AMOs to clean pages whose oldest issues last, when every
+  // walk ID is held for a younger D update. A part that waits on a walk
+  // executes again a fixed delay after its walk_done, per pipe kind.
+  typedef struct {
+    int          pipe;
+    mop_type_e   mtype;
+    logic [63:0] va;
+    longint      ready;
+    bit          waiting;
+    walk_id_t    id;
+    longint      joined;
+    bit          done;
+  } queued_op_t;
+
+  task automatic run_head_release(logic [63:0] base, int first_rob, int load_delay, int store_delay,
+                                  int oldest_issue);
+    queued_op_t ops[5];
+    int pipes[5] = '{StorePipe, StorePipe, 0, StorePipe, 1};
+    int issue[5] = '{oldest_issue, 1, 0, 2, 1};
+    int unsigned start_dirty = dirty_requests;
+    int head = 0;
+    longint start = cycle;
+    $display("dtlb: oldest store issued %0d cycles late, load replay %0d, store replay %0d", oldest_issue,
+             load_delay, store_delay);
+    for (int i = 0; i < 5; i++) begin
+      map(base + 64'(i) * 64'h1000, LEVEL_4K, 44'(base[55:12]) + 44'(i), 0, 1, 1, 0, 0, 1, 0);
+      walk_in(0, MOP_LOAD, base + 64'(i) * 64'h1000, "clean page");
+    end
+    for (int i = 0; i < 5; i++) begin
+      ops[i] = '{pipe: pipes[i], mtype: (i == 2 || i == 4) ? MOP_AMO : MOP_STORE,
+                 va: base + 64'(i) * 64'h1000 + 64'h10, ready: cycle + 1 + issue[i], waiting: 0, id: '0,
+                 joined: 0, done: 0};
+    end
+    rob_head = rob(first_rob);
+
+    while (head < 5 && cycle < start + 2000) begin
+      int chosen[Pipes];
+
+      // Present the oldest ready op of each pipe
+      @(negedge clk);
+      foreach (chosen[p]) chosen[p] = -1;
+      for (int i = 0; i < 5; i++) begin
+        if (!ops[i].done && !ops[i].waiting && ops[i].ready <= cycle && chosen[ops[i].pipe] < 0) begin
+          chosen[ops[i].pipe] = i;
+        end
+      end
+      for (int p = 0; p < Pipes; p++) begin
+        e2[p] = chosen[p] >= 0 ? part(ops[chosen[p]].mtype, ops[chosen[p]].va, first_rob + chosen[p]) : '0;
+      end
+      @(posedge clk);
+      #1;
+
+      // Take the results, and wake the parts of a walk that ended
+      for (int p = 0; p < Pipes; p++) begin
+        if (chosen[p] >= 0) begin
+          int i = chosen[p];
+          check(e3[p].req.valid && !e3[p].fault.valid, $sformatf("op %0d executes without a fault", i));
+          if (e3[p].tlb_miss) begin
+            ops[i].waiting = 1;
+            ops[i].id = e3[p].walk_id;
+            ops[i].joined = cycle - 1;
+          end else begin
+            ops[i].done = 1;
+          end
+        end
+      end
+      if (walk_done.valid) begin
+        for (int i = 0; i < 5; i++) begin
+          if (ops[i].waiting && ops[i].id == walk_done.walk_id && ops[i].joined + 2 <= cycle) begin
+            ops[i].waiting = 0;
+            ops[i].ready = cycle + ((ops[i].pipe == StorePipe) ? store_delay : load_delay);
+          end
+        end
+      end
+
+      // Retire in program order
+      while (head < 5 && ops[head].done) head++;
+      rob_head = rob(first_rob + head);
+    end
+    @(negedge clk);
+    e2 = '0;
+    check(head == 5, $sformatf("every op completes, %0d of 5 after %0d cycles", head, cycle - start));
+    check(dirty_requests == start_dirty + 5, $sformatf("five D updates, saw %0d", dirty_requests - start_dirty));
+  endtask
+
+  task automatic test_head_release();
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+
+    // Drop the D updates that earlier tests left waiting
+    @(negedge clk);
+    kill_valid = 1'b1;
+    kill = '{rob: rob(0), inclusive: 1'b0};
+    @(negedge clk);
+    kill_valid = 1'b0;
+    tick(4);
+
+    run_head_release(64'h6200_0000, 40, 4, 4, 12);
+    run_head_release(64'h6201_0000, 50, 3, 5, 12);
+    run_head_release(64'h6202_0000, 60, 5, 3, 12);
+    run_head_release(64'h6203_0000, 70, 4, 4, 5);
+    rob_head = rob(0);
   endtask
 
   // A setting presented in cycle c applies to parts in E2 from cycle c+1 on
@@ -972,6 +1088,8 @@ module tb_dtlb
     scoreboard.close_group("join at fill");
     test_cbo_permissions();
     scoreboard.close_group("cache-block operation permissions");
+    test_head_release();
+    scoreboard.close_group("D update of the oldest store issued last");
     test_accessed_on_fault();
     scoreboard.close_group("A only for permitted accesses");
     test_apply_point();
