@@ -4010,7 +4010,7 @@ enabled, which is every unit with rows in the table.
      - ``sfl_mdp``
      - ``mdp``
      - killed
-   * - M017, M018
+   * - M017, M042
      - ``sfl_dtlb``
      - ``dtlb``
      - killed
