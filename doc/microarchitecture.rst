@@ -244,10 +244,13 @@ presented two cycles later, so the parts that waited on the update execute
 again and ask for D anew. The slot is never freed by a release, because a
 younger waiter that executes again on an earlier pipe in the same cycle as the
 releasing part would take a free slot first, and the two would trade it
-forever. A D update owned by the head is never released, because it is loaded
-as soon as the request register is free. The request register loads at most
-one slot a cycle, lowest index first, and holds it until accepted. No request
-is loaded while ``sfence_valid_i`` is high.
+forever. The slot to release is picked from the registered table, so a later
+pipe can release a slot that an earlier pipe joined or took over in the same
+cycle. The later pipe's part then owns the slot, and the earlier part is woken
+by the ``walk_done`` of the release. A D update owned by the head is never
+released, because it is loaded as soon as the request register is free. The
+request register loads at most one slot a cycle, lowest index first, and holds
+it until accepted. No request is loaded while ``sfence_valid_i`` is high.
 
 The settings register takes the translation, PMP and PMA inputs at every
 edge, and a change flag is registered from the compare of the PMP and PMA

@@ -220,7 +220,12 @@ module sfl_dtlb_walk
     assign want  = need_walk_i[port] || need_dirty_i[port];
     assign merge = key_in[port] & (need_dirty_i[port] ? dirty_in : ~dirty_in);
     assign free  = ~busy_in;
-    assign yield = busy_in & dirty_in & ~loaded_q & ~head_slot & younger_in[port];
+
+    // Pick the D update to release from the registered table, to keep the
+    // pick off the port-to-port chain. A later port may then release a slot
+    // that an earlier port joined or took in this cycle. It takes the slot
+    // over, and the earlier part is woken by the report of the release.
+    assign yield = busy_q & dirty_q & ~loaded_q & ~head_slot & owner_younger[port];
     assign plain = busy_in & ~dirty_in;
 
     sfl_bit_pick #(
