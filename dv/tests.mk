@@ -451,3 +451,15 @@ ifneq ($(SLOW),1)
 TESTS := $(filter-out $(MSHR_SLOW),$(TESTS))
 SLOW_TESTS += $(MSHR_SLOW)
 endif
+
+# The oldest store issued last behind four or five younger stores and AMOs that
+# hold walk IDs for their D updates, with the AMOs on either load pipe, on the
+# default and the smallest build and against the behavioral LSU
+XLATE_FAULT_TESTS := xl_walk_id_head
+TESTS += $(XLATE_FAULT_TESTS) xl_walk_id_head_min
+$(foreach t,$(XLATE_FAULT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+BENCH_xl_walk_id_head_min := dv/tests/lsu_min
+TOP_xl_walk_id_head_min := sfl_tb_top
+ARGS_xl_walk_id_head_min := +TEST=xl_walk_id_head
+TESTS += $(foreach t,$(XLATE_FAULT_TESTS),tb_ideal_$(t))
+$(foreach t,$(XLATE_FAULT_TESTS),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal)$(eval TOP_tb_ideal_$(t) := sfl_tb_top)$(eval ARGS_tb_ideal_$(t) := +TEST=$(t)))

@@ -25,6 +25,7 @@ class sfl_tb_op;
   longint unsigned dispatch_at;
   longint unsigned issue_at;
   int              pair_id = -1;
+  int              load_pipe = -1;
   bit              aq;
   bit              rl;
   amo_op_e         amo_op;
@@ -82,6 +83,7 @@ class sfl_tb_op;
     twin.dispatch_at = dispatch_at;
     twin.issue_at = issue_at;
     twin.pair_id = pair_id;
+    twin.load_pipe = load_pipe;
     twin.aq = aq;
     twin.rl = rl;
     twin.amo_op = amo_op;
@@ -547,12 +549,13 @@ class sfl_tb_core;
     if (data_port != null && data_port.killed) data_port = null;
   endfunction
 
-  function sfl_tb_op pick(bit want_load, bit want_data);
+  function sfl_tb_op pick(bit want_load, bit want_data, int pipe = -1);
     sfl_tb_op candidates[$];
     for (int i = 0; i < dispatched_count; i++) begin
       sfl_tb_op op = stream[i];
       if (want_load) begin
         if (!op.on_load_port() || op.addr_issued || op.addr_on_port) continue;
+        if (op.load_pipe >= 0 && op.load_pipe != pipe) continue;
         if (sfl_tb_log::cycle < op.addr_ready_cycle) continue;
       end else if (!want_data) begin
         if (!op.on_store_port() || op.addr_issued || op.addr_on_port) continue;
@@ -573,7 +576,7 @@ class sfl_tb_core;
   function void drive_issue();
     for (int p = 0; p < 2; p++) begin
       if (load_port[p] == null && !sfl_tb_random::chance(knobs.issue_idle_pct)) begin
-        load_port[p] = pick(1, 0);
+        load_port[p] = pick(1, 0, p);
         if (load_port[p] != null) load_port[p].addr_on_port = 1;
       end
       vif.ld_issue_valid[p] = load_port[p] != null;
