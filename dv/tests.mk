@@ -454,8 +454,10 @@ endif
 
 # The oldest store issued last behind four or five younger stores and AMOs that
 # hold walk IDs for their D updates, with the AMOs on either load pipe, on the
-# default and the smallest build and against the behavioral LSU
-XLATE_FAULT_TESTS := xl_walk_id_head
+# default and the smallest build and against the behavioral LSU. CBO.CLEAN,
+# CBO.FLUSH and CBO.INVAL on dirty lines under page and PMP permissions that
+# allow a load only, a store only, both or neither.
+XLATE_FAULT_TESTS := xl_walk_id_head xl_cbo_perm_mix
 TESTS += $(XLATE_FAULT_TESTS) xl_walk_id_head_min
 $(foreach t,$(XLATE_FAULT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 BENCH_xl_walk_id_head_min := dv/tests/lsu_min

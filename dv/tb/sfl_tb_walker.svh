@@ -273,6 +273,8 @@ class sfl_tb_walker;
     bit need_atomic = mtype inside {MOP_AMO, MOP_LR, MOP_SC};
     int page_cause = is_write ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
     int access_cause = is_write ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    bit page_load = 1;
+    bit page_store = 1;
     pa = va[47:0];
     if (cfg.mode != SATP_BARE && cfg.priv != PRIV_M) begin
       logic [63:0] leaf;
@@ -291,6 +293,8 @@ class sfl_tb_walker;
       if (manage && !(flags.r || flags.w || (cfg.mxr && flags.x))) return page_cause;
       if (is_write && !manage && !flags.w) return page_cause;
       if (page_read && !(flags.r || (cfg.mxr && flags.x))) return page_cause;
+      page_load = flags.r || (cfg.mxr && flags.x);
+      page_store = flags.w;
       if (access_fault_vpn.exists(va[47:12])) return access_cause;
       full_pa = {leaf[53:10], 12'h0};
       for (int k = 0; k < level; k++) full_pa[12 + 9 * k +: 9] = va[12 + 9 * k +: 9];
@@ -300,9 +304,11 @@ class sfl_tb_walker;
     end else if (va[63:48] != 0) begin
       return access_cause;
     end
+    // Pair each side of the page check with the same side of PMP and PMA, so that a load-only
+    // page over store-only PMP is refused
     if (manage) begin
-      if (!(pma_allows(pa, 1, 0, 0) && pmp_allows(pa, bytes, 1, 0)) &&
-          !(pma_allows(pa, 0, 1, 0) && pmp_allows(pa, bytes, 0, 1))) return access_cause;
+      if (!(page_load && pma_allows(pa, 1, 0, 0) && pmp_allows(pa, bytes, 1, 0)) &&
+          !(page_store && pma_allows(pa, 0, 1, 0) && pmp_allows(pa, bytes, 0, 1))) return access_cause;
       return 0;
     end
     if (!pma_allows(pa, mtype inside {MOP_LOAD, MOP_LR, MOP_PREFETCH}, is_write, need_atomic)) return access_cause;
