@@ -33,7 +33,8 @@ the models in a fixed order, which keeps a run deterministic for a seed.
      - Dispatches up to three micro-ops a cycle in program order with ROB index
        (random gaps), LQ and SQ positions and PC, and respects
        ``dispatch_ready_o``. Issues load, store-address and store-data ops out
-       of order after random or fixed delays, holding each until accepted.
+       of order after random or fixed delays, holding each until accepted. A
+       test can hold a load-port op to one load pipe.
        Commits up to two completed stores a cycle in order, moves the load
        retire pointer, kills on random mispredictions (inclusive or not, then
        the same or a new path) and, on ``replay_rob_o``, kills from that load
@@ -1925,6 +1926,38 @@ cycle and operation where each first went wrong.
        access type and the walker model checks the leaf before it sets A,
        listed in ``dv/known_failing.txt``: A is set in all nine leaves whose
        access faulted (first a store to a read-only page, cycle 167)
+   * - ``xl_walk_id_head``, ``xl_walk_id_head_min``
+     - Sv39 in S mode over clean pages (V, R, W and A set, D clear) that are
+       already in the DTLB. The oldest store issues 12 cycles after its
+       dispatch, after younger stores and AMOs to other clean pages have each
+       taken a walk ID for their D update: a store, AMO, store and AMO (four
+       holders), with a fifth store or AMO in the later rounds. Eight rounds
+       put the AMOs on load pipe 0, on load pipe 1 or one on each. The D
+       update of the oldest store must be presented while it is the ROB
+       head, every op must complete, and every page must end with D set. A
+       round that is not done within 2,000 cycles stops the run with the
+       cycle watchdog. ``xl_walk_id_head_min`` runs on the smallest build.
+     -
+     - fails on seed 1 in ``make test``, listed in ``dv/known_failing.txt``:
+       in round 0 the oldest store never gets ``st_done`` and no D update is
+       presented, so the run stops in cycle 2,142 (2,162 on the smallest
+       build). The later rounds are not reached
+   * - ``xl_cbo_perm_mix``
+     - CBO.CLEAN, CBO.FLUSH and CBO.INVAL, each alone, on a line that a
+       writable alias of the same frame has just made dirty. PMP entry 0
+       covers the frame with the case's permissions and entry 1 grants RWX
+       everywhere. A read-only page over W-only PMP or over PMP without R
+       and W must take a store access fault (cause 7), and an
+       execute-only page over RW or W-only PMP a store page fault (cause
+       15), each with ``tval`` the address and the line still held. A
+       read-write page over R-only PMP, a read-only page over R-only PMP and
+       a read-write page over W-only PMP must perform the operation, which
+       leaves the hart without the line.
+     -
+     - fails on seed 1 in ``make test``, listed in ``dv/known_failing.txt``:
+       the three operations on the read-only page over W-only PMP complete
+       without a fault and release the dirty line (first at cycle 156). The
+       other 18 cases pass
    * - ``xl_apply_point``, ``xl_apply_point_seed2`` to ``_seed5``
      - 4,000 random loads and stores over eight pages that two ASIDs map to
        other frames with other permissions. At 70 to 90 random points the
