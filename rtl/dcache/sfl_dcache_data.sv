@@ -45,6 +45,8 @@ module sfl_dcache_data
   logic       [     BANKS-1:0]                               merge_taken;
   logic       [     BANKS-1:0]                               word_whole;
   logic       [     BANKS-1:0][BANKS-1:0]                    word_waits;
+  logic       [     BANKS-1:0]                               partial_below;
+  logic       [     BANKS-1:0]                               partial_beside;
   logic       [           3:0]                               rank_partial;
   logic       [  NUM_WAYS-1:0]                               fill_on_way;
   logic       [  NUM_WAYS-1:0]                               coh_on_way;
@@ -178,19 +180,41 @@ module sfl_dcache_data
   // the entries need no order, so a later rank goes whole or not at all,
   // which still leaves rank 0 the only entry that can be partly written.
   // Each word masks the words it waits for, so the accept decodes no rank.
+  //
+  // Partial words of one entry and the start or continuation of another
+  // never go in one cycle. The held merge would take a macro from the other
+  // entry's next word, and a write under way may lose a cycle only to its
+  // own merge. Under TSO a later rank therefore goes whole when a rank
+  // before it offers a partial word, and under RVWMO a later rank with a
+  // partial word waits for rank 0 to go whole.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       word_whole[bank] = drain_free[bank] && drain_i.word[bank].last
                          && (drain_full[bank] || (merge_pick[bank] && merge_free));
     end
     for (int bank = 0; bank < BANKS; bank++) begin
+      partial_below[bank]  = 1'b0;
+      partial_beside[bank] = 1'b0;
+      for (int other = 0; other < BANKS; other++) begin
+        if (drain_partial[other] && (drain_i.word[other].rank < drain_i.word[bank].rank)) begin
+          partial_below[bank] = 1'b1;
+        end
+        if (drain_partial[other] && (drain_i.word[other].rank == drain_i.word[bank].rank)) begin
+          partial_beside[bank] = 1'b1;
+        end
+      end
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
       for (int other = 0; other < BANKS; other++) begin
         if (drain_i.in_order) begin
           word_waits[bank][other] = drain_i.word[other].valid
-                                    && (drain_i.word[other].rank < drain_i.word[bank].rank);
+                                    && ((drain_i.word[other].rank < drain_i.word[bank].rank)
+                                        || (partial_below[bank]
+                                            && (drain_i.word[other].rank == drain_i.word[bank].rank)));
         end else begin
           word_waits[bank][other] = drain_i.word[other].valid && (drain_i.word[bank].rank != '0)
-                                    && (drain_i.word[other].rank == drain_i.word[bank].rank);
+                                    && ((drain_i.word[other].rank == drain_i.word[bank].rank)
+                                        || (partial_beside[bank] && (drain_i.word[other].rank == '0)));
         end
       end
     end
@@ -413,6 +437,13 @@ module sfl_dcache_data
     end
   end
   `SFL_ASSERT(a_merge_first_valid, merge_first_q |-> (merge_valid_q != '0))
+  // Check that a word of a write under way meets only the merge of its own
+  // entry on its macro
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_under_way_checks
+    `SFL_ASSERT(a_under_way_own_merge,
+                drain_i.word[bank].valid && drain_under_way_i[bank] && merge_valid_q[bank]
+                && (merge_way_q == drain_i.word[bank].way) |-> (merge_line_q == drain_i.word[bank].line))
+  end
   `SFL_ASSERT_KNOWN(a_drain_accept_known, drain_accept_o)
 
 endmodule
