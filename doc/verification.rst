@@ -3456,20 +3456,23 @@ four-snoop bound and cover tasks, and the write under way tasks.
        response channel has been held off for 6 cycles when its first word
        came before the hold-off. A forced lookup of one snoop is sent back at
        most once. ``writing_o`` names the line of every store buffer entry
-       that has written some of its words. The harness invariants of the
+       that has written some of its words. The younger entry takes a word
+       only in a cycle in which the older one is done, or under RVWMO when
+       it is taken whole (``a_drain_order``). The harness invariants of the
        table below hold as well.
      - ``smtbmc bitwuzla``, k-induction
      - unbounded (induction length 2)
-     - proved, 17 s (15 s of processor time) on a loaded machine. On the
+     - proved, 68 s (16 s of processor time) on a loaded machine. On the
        RTL before the write priority the bounded form of this proof ended
        in a counterexample at step 14
    * - ``write_bound_cover``
      - the same
-     - A write under way lasts 3 cycles after its first word, a forced
-       lookup is sent back, and the same snoop is then served.
+     - A write under way lasts 3 cycles after its first word, the younger
+       entry starts behind the older one, a forced lookup is sent back, and
+       the same snoop is then served.
      - ``smtbmc boolector``
      - 22 steps
-     - reached in steps 13, 14 and 18, 71 s of processor time
+     - reached in steps 13, 11, 14 and 18, 85 s of processor time
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
        ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``,
        ``sb_drain_cover``, ``amo_own_cover``, ``cache_own_cover``
@@ -3847,12 +3850,14 @@ set 0, and each line is installed only in the way of its own number. The
 harness plays the store buffer, the MSHRs, the atomics unit and the snoop
 sequencer:
 
-* The store buffer holds one entry at a time, offered as rank 0 with every
-  word that is left, the lowest row of each bank first. It starts an entry
-  only on a line that its last ownership check found in E or M and that
-  was not lost since, and offers it only while that holds. An entry that has
-  written a word is offered in every cycle, which is what the bound of a
-  write under way takes from the store buffer.
+* The store buffer holds two entries. The older is offered as rank 0 with
+  every word that is left, the lowest row of each bank first. The younger
+  follows as rank 1 on the banks that the older leaves free, only when the
+  older fits whole into the offer, and under RVWMO only when it fits whole
+  itself. An entry is taken in only on a line that the last ownership check
+  found in E or M and that was not lost since, and is offered only while
+  that holds. An entry that has written a word is offered in every cycle,
+  which is what the bound of a write under way takes from the store buffer.
 * An eviction by way writes the line's tag into the empty way of its
   number, and the install follows. Fill beats come two in a row, only into
   a way that holds no line, and each is written in the cycle after it is
@@ -3869,8 +3874,10 @@ sequencer:
   only once ``writing_o`` names no write of its line.
 
 A write under way runs from an entry's first word until its last word, or
-the merge write of its last partial words, is written. The harness starts
-in reset and may be reset again in any cycle.
+the merge write of its last partial words, is written. When the younger
+entry takes its first word in the cycle in which the older one is done, the
+count starts again from that word. The harness starts in reset and may be
+reset again in any cycle.
 
 ``write_bound_prove`` proves the properties for every reachable state by
 k-induction of length 2. The properties alone are not inductive, because the
@@ -3960,11 +3967,13 @@ words 2 and 7 in step 9, while loads on banks 0 and 1 of way 0 refuse words
 refuses words 5 and 6 in steps 13 and 14, when the write should be over (5
 cycles after its first word, with no fill beat in way 0). The write priority
 of the interface specification removes these refusals. ``formal_sva_write``
-in ``make test`` runs the harness, invariants included, for 100,000 cycles
-and passes on this RTL, with the longest write under way 4 cycles after its
-first word and 9 forced lookups sent back and then served.
-``a_forced_back_once``, ``a_writing_reported`` and the invariants hold
-throughout.
+(RVWMO) and ``formal_sva_write_tso`` in ``make test`` run the harness,
+invariants included, for 100,000 cycles each and pass on this RTL. In both
+the longest write under way ends 4 cycles after its first word and 6 forced
+lookups are sent back and then served, and under TSO 331 of the 2,511
+entries started behind an older entry in the same offer.
+``a_forced_back_once``, ``a_writing_reported``, ``a_drain_order`` and the
+invariants hold throughout.
 
 Mutants
 -------

@@ -338,8 +338,13 @@ TOP_formal_sva_snoop_seq_stacked := tb_formal_sva_snoop_seq
 ARGS_formal_sva_snoop_seq_stacked := +stacked
 
 # Data cache harness of the writes under way and the forced lookups, with
-# loads, fill beats, lookups and ownership checks as free inputs
-TESTS += formal_sva_write
+# loads, fill beats, lookups and ownership checks as free inputs, under RVWMO
+# and under TSO, where the younger of two offered entries can start behind
+# the older one
+TESTS += formal_sva_write formal_sva_write_tso
+BENCH_formal_sva_write_tso := dv/unit/formal_sva_write
+TOP_formal_sva_write_tso := tb_formal_sva_write
+ARGS_formal_sva_write_tso := +tso
 
 # Snoop holds stacked at random on shared lines of four harts (ten seeds), two
 # snoops held on two store buffer lines, LR/SC increment loops of four harts on

@@ -86,7 +86,8 @@ module formal_write_bound
   end
 
   // ---------------------------------------------------------------------------
-  // Store buffer: one entry at a time, offered as rank 0
+  // Store buffer: two entries, the older offered as rank 0 and the younger as
+  // rank 1 behind it
   // ---------------------------------------------------------------------------
   logic                          entry_valid_q;
   logic                          entry_line_q;
@@ -94,6 +95,11 @@ module formal_write_bound
   logic         [LINE_WORDS-1:0] entry_left_q;
   logic         [LINE_WORDS-1:0] entry_full_q;
   logic                          entry_started_q;
+  logic                          next_valid_q;
+  logic                          next_line_q;
+  way_t                          next_way_q;
+  logic         [LINE_WORDS-1:0] next_left_q;
+  logic         [LINE_WORDS-1:0] next_full_q;
   logic                          lock_q;
   logic                          lock_line_q;
   logic                          atomic_req_q;
@@ -107,6 +113,10 @@ module formal_write_bound
   logic         [     BANKS-1:0] offer_row;
   logic         [     BANKS-1:0] offer_bank;
   logic                          offer_last;
+  logic                          next_offer;
+  logic         [     BANKS-1:0] next_row;
+  logic         [     BANKS-1:0] next_bank;
+  logic                          next_last;
 
   // Start an entry only on a line that the last ownership check found in E
   // or M and that was not lost since
@@ -114,34 +124,62 @@ module formal_write_bound
 
   // Offer every word left, the lowest row of each bank first, while the
   // line is owned. An entry that has written a word is offered in every
-  // cycle.
+  // cycle. The younger entry follows only an older one that fits whole, on
+  // the banks that the older one leaves free, and under RVWMO only when it
+  // fits whole itself.
   assign offer = entry_valid_q && owned_q[entry_line_q] && (entry_started_q || entry_offer_i);
+
+  always_comb begin
+    offer_last = 1'b1;
+    next_last  = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      offer_bank[bank] = entry_left_q[bank] || entry_left_q[bank+BANKS];
+      offer_row[bank]  = !entry_left_q[bank];
+      next_bank[bank]  = (next_left_q[bank] || next_left_q[bank+BANKS]) && !offer_bank[bank];
+      next_row[bank]   = !next_left_q[bank];
+      if (entry_left_q[bank] && entry_left_q[bank+BANKS]) offer_last = 1'b0;
+      if (next_left_q[bank] && next_left_q[bank+BANKS]) next_last = 1'b0;
+      if ((next_left_q[bank] || next_left_q[bank+BANKS]) && offer_bank[bank]) next_last = 1'b0;
+    end
+  end
+
+  assign next_offer = offer && offer_last && next_valid_q && owned_q[next_line_q]
+                      && ((model_i == MODEL_TSO) || next_last);
 
   always_comb begin
     drain          = '0;
     drain.urgent   = drain_urgent_i;
     drain.in_order = (model_i == MODEL_TSO);
-    offer_last     = 1'b1;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      offer_bank[bank] = entry_left_q[bank] || entry_left_q[bank+BANKS];
-      offer_row[bank]  = !entry_left_q[bank];
-      if (entry_left_q[bank] && entry_left_q[bank+BANKS]) offer_last = 1'b0;
-    end
     for (int bank = 0; bank < BANKS; bank++) begin
       logic [WordIdxW-1:0] word;
-      word = {offer_row[bank], bank_idx_t'(bank)};
-      drain.word[bank].valid = offer && offer_bank[bank];
-      drain.word[bank].line = line_of(entry_line_q);
-      drain.word[bank].way = entry_way_q;
+      if (offer_bank[bank]) begin
+        word = {offer_row[bank], bank_idx_t'(bank)};
+        drain.word[bank].valid = offer;
+        drain.word[bank].line = line_of(entry_line_q);
+        drain.word[bank].way = entry_way_q;
+        drain.word[bank].rank = '0;
+        drain.word[bank].last = offer_last;
+        drain.word[bank].mask = entry_full_q[word] ? '1 : byte_mask_t'(1);
+      end else begin
+        word = {next_row[bank], bank_idx_t'(bank)};
+        drain.word[bank].valid = next_offer && next_bank[bank];
+        drain.word[bank].line = line_of(next_line_q);
+        drain.word[bank].way = next_way_q;
+        drain.word[bank].rank = 2'd1;
+        drain.word[bank].last = next_last;
+        drain.word[bank].mask = next_full_q[word] ? '1 : byte_mask_t'(1);
+      end
       drain.word[bank].word = word;
-      drain.word[bank].rank = '0;
-      drain.word[bank].last = offer_last;
       drain.word[bank].data = '0;
-      drain.word[bank].mask = entry_full_q[word] ? '1 : byte_mask_t'(1);
     end
   end
 
   logic [LINE_WORDS-1:0] words_taken;
+  logic [LINE_WORDS-1:0] next_taken;
+  logic                  entry_done;
+  logic                  next_done;
+  logic                  next_starts;
+  logic                  next_first;
   logic [     Lines-1:0] check_owned;
   logic [     Lines-1:0] lost;
 
@@ -162,11 +200,22 @@ module formal_write_bound
 
   always_comb begin
     words_taken = '0;
+    next_taken  = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (drain.word[bank].valid && drain_accept[bank]) words_taken[drain.word[bank].word] = 1'b1;
+      if (drain.word[bank].valid && drain_accept[bank]) begin
+        if (drain.word[bank].rank == '0) words_taken[drain.word[bank].word] = 1'b1;
+        else next_taken[drain.word[bank].word] = 1'b1;
+      end
     end
   end
 
+  assign entry_done  = entry_valid_q && ((entry_left_q & ~words_taken) == '0);
+  assign next_done   = next_valid_q && ((next_left_q & ~next_taken) == '0);
+  assign next_starts = (next_taken != '0) && !next_done;
+  assign next_first  = (next_taken != '0) && entry_done;
+
+  // Move the younger entry up when the older one is done. A new entry takes
+  // the first free slot in any other cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q   <= 1'b0;
@@ -175,12 +224,32 @@ module formal_write_bound
       entry_left_q    <= '0;
       entry_full_q    <= '0;
       entry_started_q <= 1'b0;
+      next_valid_q    <= 1'b0;
+      next_line_q     <= 1'b0;
+      next_way_q      <= '0;
+      next_left_q     <= '0;
+      next_full_q     <= '0;
+    end else if (entry_done) begin
+      entry_valid_q   <= next_valid_q && !next_done;
+      entry_line_q    <= next_line_q;
+      entry_way_q     <= next_way_q;
+      entry_left_q    <= next_left_q & ~next_taken;
+      entry_full_q    <= next_full_q;
+      entry_started_q <= next_starts;
+      next_valid_q    <= 1'b0;
     end else if (entry_valid_q) begin
       entry_left_q <= entry_left_q & ~words_taken;
       if (words_taken != '0) entry_started_q <= 1'b1;
-      if ((entry_left_q & ~words_taken) == '0) begin
-        entry_valid_q   <= 1'b0;
-        entry_started_q <= 1'b0;
+      next_left_q <= next_left_q & ~next_taken;
+      if (next_done) begin
+        next_valid_q <= 1'b0;
+      end else if (!next_valid_q && entry_new_i && (entry_word_i != '0) && !atomic_busy
+                   && owned_q[entry_line_i]) begin
+        next_valid_q <= 1'b1;
+        next_line_q  <= entry_line_i;
+        next_way_q   <= way_t'(entry_line_i);
+        next_left_q  <= entry_word_i;
+        next_full_q  <= entry_full_i;
       end
     end else if (entry_new_i && (entry_word_i != '0) && !atomic_busy && !atomic_start
                  && owned_q[entry_line_i]) begin
@@ -421,6 +490,7 @@ module formal_write_bound
 
   assign install_ok = install_valid_i && alloc_q[install_line_i] && !owned_q[install_line_i]
                       && !(offer && (entry_line_q == install_line_i))
+                      && !(next_offer && (next_line_q == install_line_i))
                       && !u_dcache.coh_lookup_active
                       && !((accept_second_q || write_first_q || write_second_q)
                            && (fill_way_q == way_t'(install_line_i)));
@@ -557,7 +627,9 @@ module formal_write_bound
   // Write under way
   // ---------------------------------------------------------------------------
   // An entry is under way from its first word until its last word, or the
-  // merge write of its last partial words, is written
+  // merge write of its last partial words, is written. The younger entry's
+  // first word starts a new count when the older entry is done in the same
+  // cycle.
   logic              merge_pending;
   logic              first_word;
   logic              under_way;
@@ -569,7 +641,7 @@ module formal_write_bound
   logic              before_holdoff_q;
 
   assign merge_pending = writing[WRITE_MERGE].valid;
-  assign first_word    = entry_valid_q && !entry_started_q && (words_taken != '0);
+  assign first_word    = (entry_valid_q && !entry_started_q && (words_taken != '0)) || next_first;
   assign under_way     = track_q && ((entry_valid_q && entry_started_q) || merge_pending);
   assign fill_in_way   = fill_valid && (fill_wr.way == track_way_q);
 
@@ -585,7 +657,7 @@ module formal_write_bound
     end else begin
       track_q <= first_word || under_way;
       if (first_word) begin
-        track_way_q      <= entry_way_q;
+        track_way_q      <= next_first ? next_way_q : entry_way_q;
         free_cycles_q    <= CountW'(1);
         before_holdoff_q <= !holdoff_q;
       end else if (under_way && !fill_in_way && (free_cycles_q != CountMax)) begin
@@ -614,11 +686,15 @@ module formal_write_bound
   logic holdoff_too_long;
   logic back_twice;
   logic writing_unreported;
+  logic order_broken;
 
   assign write_too_long = under_way && !first_word && (32'(free_cycles_q) >= WriteCycles);
   assign holdoff_too_long   = under_way && !first_word && before_holdoff_q && holdoff_q
                               && (32'(holdoff_cycles_q) >= HoldoffWriteEnd);
   assign back_twice = forced_back && back_once_q;
+  // The younger entry writes only once the older one is done, or under
+  // RVWMO whole
+  assign order_broken = (next_taken != '0) && !((model_i == MODEL_TSO) ? entry_done : next_done);
   assign writing_unreported = entry_valid_q && entry_started_q
                               && !(writing[WRITE_SB_ENTRY].valid
                                    && (writing[WRITE_SB_ENTRY].line == line_of(
@@ -828,6 +904,8 @@ module formal_write_bound
       entry_kept = 1'b0;
     end
     if (entry_valid_q && atomic_busy) entry_kept = 1'b0;
+    if (next_valid_q && !(entry_valid_q && (next_left_q != '0) && (next_way_q == way_t'(next_line_q))))
+      entry_kept = 1'b0;
     if ((2'(atomic_req_q) + 2'(atomic_wait_q) + 2'(lock_q)) > 2'd1) entry_kept = 1'b0;
 
     // The ready outputs open one cycle after reset, before any request
@@ -1021,6 +1099,7 @@ module formal_write_bound
   assert property (@(posedge clk_i) !rst_ni || !holdoff_too_long);
   assert property (@(posedge clk_i) !rst_ni || !back_twice);
   assert property (@(posedge clk_i) !rst_ni || !writing_unreported);
+  assert property (@(posedge clk_i) !rst_ni || !order_broken);
 
   assert property (@(posedge clk_i) !rst_ni || pipe_kept);
   assert property (@(posedge clk_i) !rst_ni || snoop_kept);
@@ -1037,6 +1116,7 @@ module formal_write_bound
   assert property (@(posedge clk_i) !rst_ni || snoop_answer_kept);
 
   cover property (@(posedge clk_i) rst_ni && under_way && (free_cycles_q == CountW'(3)));
+  cover property (@(posedge clk_i) rst_ni && next_starts);
   cover property (@(posedge clk_i) rst_ni && forced_back);
   cover property (@(posedge clk_i) rst_ni && snoop_answer && !rsp.retry && snoop_forced_q && back_once_q);
 `else
@@ -1051,6 +1131,9 @@ module formal_write_bound
 
   a_writing_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !writing_unreported);
+
+  a_drain_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !order_broken);
 
   a_pipe_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_kept);

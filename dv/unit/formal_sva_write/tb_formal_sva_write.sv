@@ -147,6 +147,7 @@ module tb_formal_sva_write;
 
   // Count the cases that the assertions must have met
   int unsigned first_words = 0;
+  int unsigned younger_starts = 0;
   int unsigned longest_write = 0;
   int unsigned write_cycles = 0;
   int unsigned forced_back = 0;
@@ -157,6 +158,7 @@ module tb_formal_sva_write;
     if (rst_n) begin
       if (u_harness.first_word) begin
         first_words++;
+        if (u_harness.next_starts) younger_starts++;
         write_cycles = 0;
       end else if (u_harness.under_way) begin
         write_cycles++;
@@ -213,6 +215,9 @@ module tb_formal_sva_write;
 
     // The run must have reached the corner cases
     check_seen("store buffer entries started", first_words);
+    if (model == MODEL_TSO) begin
+      check_seen("younger entries started behind the older one", younger_starts);
+    end
     check_seen("forced lookups sent back", forced_back);
     check_seen("forced lookups served after one was sent back", forced_after_back);
     check_seen("writes under way in a hold-off", holdoff_writes);
