@@ -762,7 +762,7 @@ beats:
      - accepted; the read waits (``coh_read_go`` low)
      - refused while the read waits or goes
    * - held merge on the word's macro
-     - refused
+     - refused, and only the entry's own merge can be there
      - refused
    * - load on the word's macro
      - accepted; the load replays
@@ -782,9 +782,15 @@ beats:
 
 A lookup never takes the open line, because the SB busy line sends back every
 lookup that would change it (``a_open_line_kept`` in ``sfl_dcache_coh``), so
-the open entry keeps writing through lookups of its own line too. A held merge
-waits only for a fill beat in its way (``a_merge_waits_for_fill``), and the SB
-presents the refused words of an entry that has begun to write in every cycle.
+the open entry keeps writing through lookups of its own line too. Partial
+words of one entry are never taken in a cycle in which another entry starts or
+goes on writing, because their held merge would take a macro from that
+entry's next word. Under TSO a later rank is therefore taken only whole when a
+rank before it offers a partial word, and under RVWMO a later rank with a
+partial word waits for rank 0 to be taken whole (``a_under_way_own_merge`` in
+``sfl_dcache_data``). A held merge waits only for a fill beat in its way
+(``a_merge_waits_for_fill``), and the SB presents the refused words of an
+entry that has begun to write in every cycle.
 So the open entry has its last words taken within 3 cycles after the later of
 its first word and the last fill beat written into any way, and its write ends
 2 cycles later at most (``a_write_under_way_ends``).

@@ -451,9 +451,6 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   way enabled (design review row MS-2). No assertion checks that the store
   buffer or the atomics unit writes the line within those 12 cycles, and a
   drain held longer (for example by a snoop stream) lets the way go again.
-- If a later entry of a repeated drain offer loses its line, the store
-  buffer drops the whole offer for a cycle, which would lengthen a write
-  under way by one cycle past a_write_under_way_ends. No test has shown it.
 - An L2 that accepted snoop responses only after its own held-off response
   went through would deadlock against the response hold-off. The L2 rules
   of the interface specification now forbid it, and the L2 model stalls the
