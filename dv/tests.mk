@@ -451,3 +451,8 @@ ifneq ($(SLOW),1)
 TESTS := $(filter-out $(MSHR_SLOW),$(TESTS))
 SLOW_TESTS += $(MSHR_SLOW)
 endif
+
+# A victim line's release against a snoop of that line, swept over 45 cycles
+COH_FAULT_TESTS := release_after_snoop
+TESTS += $(COH_FAULT_TESTS)
+$(foreach t,$(COH_FAULT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))

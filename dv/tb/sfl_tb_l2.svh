@@ -128,6 +128,7 @@ class sfl_tb_l2_port;
 
   // Request side
   bit           wb_open;
+  bit           req_waiting;
   l2_req_t      wb_first;
   int unsigned  stall_run;
   bit           read_open[int];
@@ -219,6 +220,7 @@ class sfl_tb_l2;
   int unsigned max_rsp_wait;
   int unsigned snoops_deferred;
   int unsigned beats_dropped;
+  int unsigned release_order_violations;
   longint unsigned last_request_cycle;
 
   function new(sfl_tb_ports port_list, bit loopback, sfl_tb_memory image, sfl_tb_refmodel model);
@@ -301,6 +303,7 @@ class sfl_tb_l2;
     port.read_open.delete();
     port.release_line.delete();
     port.wb_open = 0;
+    port.req_waiting = 0;
     port.hold_allowed = 0;
     port.first_beat_taken = 0;
     error_line[hart].delete();
@@ -706,6 +709,10 @@ class sfl_tb_l2;
                                     sfl_tb_log::cycle, port.snoop_open.size(), SNOOP_MAX));
     end
 
+    // Check a release in its first cycle, before this cycle's snoop joins the open ones
+    if (vif.l2_req_valid === 1'b1 && !port.req_waiting) check_release_order(port, vif.l2_req);
+    port.req_waiting = vif.l2_req_valid === 1'b1 && vif.l2_req_ready !== 1'b1;
+
     // Snoop accepted
     if (port.snoop_driven && vif.l2_snp_ready === 1'b1) begin
       sfl_tb_snoop_t snoop = port.snoop_queue.pop_front();
@@ -897,6 +904,21 @@ class sfl_tb_l2;
       txn.epoch = port.epoch;
       pending.push_back(txn);
       entry.order.push_back(txn);
+    end
+  endfunction
+
+  // A WriteBack or Evict may be presented only after the L2 has taken the last transfer of the response to
+  // every snoop of its line that the L1 accepted in an earlier cycle. A snoop taken in the same cycle finds
+  // the release in the tracker instead.
+  function void check_release_order(sfl_tb_l2_port port, l2_req_t req);
+    if (!(req.op == L2_EVICT || (req.op == L2_WRITEBACK && !req.beat))) return;
+    foreach (port.snoop_open[id]) begin
+      sfl_tb_snoop_t snoop = port.snoop_open[id];
+      if (snoop.snoop.addr != req.addr) continue;
+      release_order_violations++;
+      sfl_tb_log::error($sformatf("l2 %0d: %s of line %h presented in cycle %0d while the %s of that line accepted in cycle %0d is unanswered",
+                                  port.hart, req.op.name(), req.addr, sfl_tb_log::cycle, snoop.snoop.op.name(),
+                                  snoop.accepted));
     end
   endfunction
 

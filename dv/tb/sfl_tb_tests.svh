@@ -17,6 +17,7 @@ typedef class sfl_tb_holdoff_tests;
 typedef class sfl_tb_worst_tests;
 typedef class sfl_tb_join_tests;
 typedef class sfl_tb_mshr_tests;
+typedef class sfl_tb_coh_fault_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -181,6 +182,11 @@ class sfl_tb_tests;
         sfl_tb_mshr_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_mshr();
+      end
+      "release_after_snoop": begin
+        sfl_tb_coh_fault_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_coh_faults();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1208,3 +1214,4 @@ endclass
 `include "sfl_tb_tests_worst.svh"
 `include "sfl_tb_tests_join.svh"
 `include "sfl_tb_tests_mshr.svh"
+`include "sfl_tb_tests_coh_faults.svh"
