@@ -452,7 +452,10 @@ TESTS := $(filter-out $(MSHR_SLOW),$(TESTS))
 SLOW_TESTS += $(MSHR_SLOW)
 endif
 
-# A victim line's release against a snoop of that line, swept over 45 cycles
-COH_FAULT_TESTS := release_after_snoop
+# Coherence port faults: a victim line's release against a snoop of that
+# line, swept over 45 cycles, and a CBO.FLUSH or CBO.INVAL of an S line
+# against the Upgrade of a younger store to that line, swept over the store's
+# commit
+COH_FAULT_TESTS := release_after_snoop cbo_upgrade_race
 TESTS += $(COH_FAULT_TESTS)
 $(foreach t,$(COH_FAULT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))

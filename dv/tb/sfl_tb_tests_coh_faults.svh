@@ -3,12 +3,19 @@
 class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
   localparam int GAP_FIRST = -4;
   localparam int GAP_LAST = 40;
+  localparam int unsigned COMMIT_WAIT = 400;
 
   // Requests of the watched line at the port of hart 0, by the cycle each was first presented
   logic [41:0] watched;
   bit request_waiting;
   longint unsigned release_at;
   l2_req_op_e release_kind;
+  longint unsigned upgrade_at;
+  l2_txn_t upgrade_txn;
+  longint unsigned upgrade_done_at;
+  bit upgrade_data;
+  mesi_e upgrade_grant;
+  longint unsigned unique_at;
 
   function new(sfl_tb_ports port_list, int unsigned lq_size, int unsigned sq_size, string test_name,
                int unsigned test_seed);
@@ -19,6 +26,7 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
   task run_coh_faults();
     case (name)
       "release_after_snoop": release_after_snoop();
+      "cbo_upgrade_race": cbo_upgrade_race();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -39,6 +47,12 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
     watched = line;
     release_at = 0;
     release_kind = L2_EVICT;
+    upgrade_at = 0;
+    upgrade_txn = '0;
+    upgrade_done_at = 0;
+    upgrade_data = 0;
+    upgrade_grant = MESI_I;
+    unique_at = 0;
   endfunction
 
   function void watch_line();
@@ -46,10 +60,26 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
     l2_req_t req = vif.l2_req;
     bit first = vif.l2_req_valid === 1'b1 && !request_waiting;
     request_waiting = vif.l2_req_valid === 1'b1 && vif.l2_req_ready !== 1'b1;
-    if (vif.rst_n !== 1'b1 || !first || req.addr != watched) return;
+    if (vif.rst_n !== 1'b1) return;
+
+    // Close the Upgrade at the last beat of its response
+    if (upgrade_at != 0 && upgrade_done_at == 0 && vif.l2_rsp_valid === 1'b1 && vif.l2_rsp_ready === 1'b1 &&
+        vif.l2_rsp.txn == upgrade_txn && vif.l2_rsp.last) begin
+      upgrade_done_at = sfl_tb_log::cycle;
+      upgrade_data = vif.l2_rsp.op == L2_RSP_DATA;
+      upgrade_grant = vif.l2_rsp.grant;
+    end
+
+    // Note the first release, Upgrade and ReadUnique of the line
+    if (!first || req.addr != watched) return;
     if (release_at == 0 && (req.op == L2_EVICT || (req.op == L2_WRITEBACK && !req.beat))) begin
       release_at = sfl_tb_log::cycle;
       release_kind = req.op;
+    end else if (upgrade_at == 0 && req.op == L2_UPGRADE) begin
+      upgrade_at = sfl_tb_log::cycle;
+      upgrade_txn = req.txn;
+    end else if (unique_at == 0 && req.op == L2_READ_UNIQUE) begin
+      unique_at = sfl_tb_log::cycle;
     end
   endfunction
 
@@ -153,4 +183,155 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
              env.l2.release_order_violations);
     finish_run();
   endtask
+
+  // -------------------------------------------------------------------------
+  // CBO line operation against an Upgrade of its line
+  // -------------------------------------------------------------------------
+
+  // Line A is held in S. A store to line X, a CBO.FLUSH or CBO.INVAL of A and
+  // a store to A are committed in that order. X is either owned, so that the
+  // CBO starts at once, or in I, so that the CBO starts after the ReadUnique
+  // of X (12 cycles in the L2). The data of the store to A is held and given
+  // 0 to 10 or 0 to 32 cycles after the CBO commits, which moves the
+  // ownership request of A across the start of the line operation. In half
+  // of the rounds SnpToShared snoops of three other S lines come with that
+  // data, which keeps the coherence port busy. The store to A asks with an
+  // Upgrade when it finds A in S, and the line operation must then wait for
+  // the Upgrade's response and release A from the granted state (WriteBack
+  // for M, Evict for E). After the round the directory must record the L1 as
+  // owner of A and a SnpToInvalid of A must return the data.
+  task cbo_upgrade_race();
+    logic [41:0] busy_lines[$];
+    new_env();
+    quiet_core(0);
+    env.cores[0].knobs.commit_idle_pct = 0;
+    env.l2.knobs.latency = 12;
+    start();
+    cfg_init();
+    apply_model(0, MODEL_TSO);
+    for (int i = 0; i < 3; i++) begin
+      busy_lines.push_back(fresh_line());
+      share_line(busy_lines[i]);
+    end
+    for (int x_owned = 1; x_owned >= 0; x_owned--) begin
+      for (int snooped = 0; snooped < 2; snooped++) begin
+        for (int flush = 1; flush >= 0; flush--) begin
+          for (int delay = 0; delay <= (x_owned != 0 ? 10 : 32); delay++) begin
+            cbo_op_e cbo = flush != 0 ? CBO_FLUSH : CBO_INVAL;
+            logic [41:0] a_line = fresh_line();
+            logic [41:0] x_line = fresh_line();
+            logic [41:0] own[$];
+            logic [63:0] a_base = {16'h0, a_line, 6'h0};
+            sfl_tb_list_stimulus list = new();
+            sfl_tb_op a_store;
+            int unsigned cbos_before = env.cores[0].cbos_done;
+            int unsigned first;
+            longint unsigned began;
+            longint unsigned committed_at = 0;
+            string x_state = "in I";
+            string busy_port = "";
+            string label;
+            if (x_owned != 0) x_state = "owned";
+            if (snooped != 0) busy_port = ", other lines snooped";
+            label = $sformatf("cbo upgrade: X %s, %s of A, store data %0d cycles after the CBO commit%s, A %h, X %h",
+                              x_state, cbo.name(), delay, busy_port, a_line, x_line);
+            rounds++;
+
+            // Hold A in S and, when asked, X in M
+            share_line(a_line);
+            if (x_owned != 0) begin
+              own.push_back(x_line);
+              warm_lines(0, own, 1);
+            end
+
+            // Commit the store to X, the CBO and the store to A, whose data waits
+            watch_from(a_line);
+            void'(list.store({16'h0, x_line, 3'($urandom()), 3'b000}, SIZE_D, 0, 0));
+            void'(add_cbo(list, cbo, a_base + 64'($urandom_range(7) * 8), 0));
+            a_store = list.store(a_base + 64'($urandom_range(7) * 8), SIZE_D, 0, hold);
+            start_list(0, list);
+            began = sfl_tb_log::cycle;
+            while (committed_at == 0) begin
+              tick();
+              if (env.stopped) return;
+              if (env.cores[0].cbos_done != cbos_before) committed_at = sfl_tb_log::cycle;
+              else if (sfl_tb_log::cycle - began > COMMIT_WAIT) begin
+                sfl_tb_log::error($sformatf("%s: the CBO did not commit within %0d cycles", label, COMMIT_WAIT));
+                env.watchdog("a CBO did not commit");
+                return;
+              end
+            end
+            release_data(0, a_store, committed_at + longint'(delay));
+            while (sfl_tb_log::cycle < committed_at + longint'(delay)) begin
+              tick();
+              if (env.stopped) return;
+            end
+            if (snooped != 0) foreach (busy_lines[i]) void'(env.l2.inject(0, busy_lines[i], SNP_TO_SHARED, "busy port"));
+            finish_round(began, label);
+            if (env.stopped) return;
+            quiet();
+            judge_cbo_round(a_line, label);
+
+            // Take A back and check its owner
+            first = env.l2.answers.size();
+            if (env.l2.dir(a_line).owner != 0)
+              sfl_tb_log::error($sformatf("%s: after the store to A the directory records owner %0d and sharers %b for A, not the L1",
+                                          label, env.l2.dir(a_line).owner, env.l2.dir(a_line).sharers));
+            began = sfl_tb_log::cycle;
+            while (!env.l2.inject(0, a_line, SNP_TO_INVALID, "owner check")) tick();
+            while (answer_of(first, a_line) < 0 && sfl_tb_log::cycle - began < 2000) tick();
+            if (answer_of(first, a_line) < 0) begin
+              sfl_tb_log::error($sformatf("%s: the SnpToInvalid of A was not answered", label));
+            end else if (!env.l2.answers[answer_of(first, a_line)].has_data) begin
+              sfl_tb_log::error($sformatf("%s: the SnpToInvalid of A after the store to A was answered without data",
+                                          label));
+            end
+            quiet();
+          end
+        end
+      end
+    end
+    report_events("cbo upgrade");
+    require("Upgrade of A, then the release of A after its response", "cbo upgrade");
+    require("release of A, then a ReadUnique of A", "cbo upgrade");
+    finish_run();
+  endtask
+
+  // Check the order of the Upgrade and the release, and the release against the granted state
+  function void judge_cbo_round(logic [41:0] a_line, string label);
+    string released = "none";
+    string upgrade = "none";
+    string read_unique = "none";
+    string seen;
+    if (release_at != 0) released = $sformatf("%s in cycle %0d", release_kind.name(), release_at);
+    if (upgrade_at != 0) begin
+      string answer = upgrade_data ? "data" : "a grant";
+      upgrade = $sformatf("in cycle %0d, answered in cycle %0d with %s %s", upgrade_at, upgrade_done_at, answer,
+                          upgrade_grant.name());
+    end
+    if (unique_at != 0) read_unique = $sformatf("in cycle %0d", unique_at);
+    seen = $sformatf("release %s, Upgrade %s, ReadUnique %s", released, upgrade, read_unique);
+    sfl_tb_log::info($sformatf("%s: %s", label, seen));
+    if (release_at == 0) begin
+      sfl_tb_log::error($sformatf("%s: the CBO of A, which was held in S, sent no WriteBack or Evict", label));
+      return;
+    end
+    if (upgrade_at == 0 || upgrade_at > release_at) begin
+      if (unique_at > release_at) events["release of A, then a ReadUnique of A"]++;
+      else events["release of A without a later ownership request of A"]++;
+      return;
+    end
+    if (upgrade_done_at == 0 || release_at <= upgrade_done_at) begin
+      sfl_tb_log::error($sformatf("%s: the line operation released A while the Upgrade of A was outstanding (%s)",
+                                  label, seen));
+      events["release of A while its Upgrade was outstanding"]++;
+      return;
+    end
+    events["Upgrade of A, then the release of A after its response"]++;
+    if (upgrade_grant == MESI_M && release_kind != L2_WRITEBACK ||
+        upgrade_grant == MESI_E && release_kind != L2_EVICT ||
+        !(upgrade_grant inside {MESI_M, MESI_E}))
+      sfl_tb_log::error($sformatf("%s: the line operation after the Upgrade did not act on the granted state (%s)",
+                                  label, seen));
+  endfunction
 endclass
