@@ -453,9 +453,10 @@ SLOW_TESTS += $(MSHR_SLOW)
 endif
 
 # Coherence port faults: a victim line's release against a snoop of that
-# line, swept over 45 cycles, and a CBO.FLUSH or CBO.INVAL of an S line
-# against the Upgrade of a younger store to that line, swept over the store's
-# commit
-COH_FAULT_TESTS := release_after_snoop cbo_upgrade_race
+# line, swept over 45 cycles, a CBO.FLUSH or CBO.INVAL of an S line against
+# the Upgrade of a younger store to that line, swept over the store's commit,
+# and two store buffer entries of one way offered together after a fill, in
+# TSO with slow acknowledges and a busy request channel
+COH_FAULT_TESTS := release_after_snoop cbo_upgrade_race write_under_way_merge
 TESTS += $(COH_FAULT_TESTS)
 $(foreach t,$(COH_FAULT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))

@@ -183,7 +183,7 @@ class sfl_tb_tests;
         extension.ideal = ideal;
         extension.run_mshr();
       end
-      "release_after_snoop", "cbo_upgrade_race": begin
+      "release_after_snoop", "cbo_upgrade_race", "write_under_way_merge": begin
         sfl_tb_coh_fault_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_coh_faults();

@@ -27,6 +27,7 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
     case (name)
       "release_after_snoop": release_after_snoop();
       "cbo_upgrade_race": cbo_upgrade_race();
+      "write_under_way_merge": write_under_way_merge();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $finish;
@@ -294,6 +295,92 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
     report_events("cbo upgrade");
     require("Upgrade of A, then the release of A after its response", "cbo upgrade");
     require("release of A, then a ReadUnique of A", "cbo upgrade");
+    finish_run();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Writes under way beside the merges of other entries
+  // -------------------------------------------------------------------------
+
+  // TSO with one way enabled, WriteBack and Evict acknowledged after 150 to
+  // 400 cycles and the request channel ready in 60% of cycles. Each round
+  // pairs two entries in one drain offer. Entry E1 holds one partial word of
+  // line P in bank b, in row 0 or 1, and entry E2 of line Q, another set of
+  // the same way, holds a full word in bank b+1 and partial words in bank b
+  // of both rows. The ReadUnique of P is kept in the L2 until the four
+  // stores have been committed and then answered 0 to 7 cycles later, so
+  // that E1 and E2 are offered together after the fill. The data cache
+  // checks the end of every write under way with its own assertion, which
+  // fails the run. No snoops are sent, so that only the drain is tested.
+  task write_under_way_merge();
+    new_env();
+    quiet_core(0);
+    env.cores[0].knobs.commit_idle_pct = 0;
+    env.cores[0].keep_retired = 0;
+    env.l2.knobs.req_stall_pct = 40;
+    start();
+    cfg_init();
+    apply_model(0, MODEL_TSO);
+    apply_ways(0, 8'h01);
+    random_acks = 1;
+    ack_min = 150;
+    ack_max = 400;
+    for (int row = 0; row < 2; row++) begin
+      for (int bank = 0; bank < 4; bank++) begin
+        for (int delay = 0; delay < 8; delay++) begin
+          logic [41:0] p_line = fresh_line();
+          logic [41:0] q_line = fresh_line();
+          logic [41:0] own[$];
+          logic [63:0] p_base = {16'h0, p_line, 6'h0};
+          logic [63:0] q_base = {16'h0, q_line, 6'h0};
+          int unsigned p_word = bank + 4 * row;
+          sfl_tb_list_stimulus list = new();
+          sfl_tb_l2_txn fill;
+          int unsigned stores_before;
+          longint unsigned began;
+          longint unsigned committed_at = 0;
+          string label = $sformatf("write under way: E1 word %0d of P %h, E2 words %0d, %0d and %0d of Q %h, fill of P %0d cycles after the stores",
+                                   p_word, p_line, (bank + 1) % 4, bank, bank + 4, q_line, delay);
+          rounds++;
+          sfl_tb_log::info(label);
+
+          // Own Q, then commit a partial word of P and three words of Q
+          own.push_back(q_line);
+          warm_lines(0, own, 1);
+          stores_before = env.cores[0].committed_stores;
+          void'(list.store(p_base + 64'(8 * p_word + 4), SIZE_W, 0, 0));
+          void'(list.store(q_base + 64'(8 * ((bank + 1) % 4)), SIZE_D, 0, 0));
+          void'(list.store(q_base + 64'(8 * bank + 4), SIZE_W, 0, 0));
+          void'(list.store(q_base + 64'(8 * (bank + 4) + 4), SIZE_W, 0, 0));
+          start_list(0, list);
+          began = sfl_tb_log::cycle;
+
+          // Keep the fill of P until every store is committed, then let it go
+          hold_fill(0, p_line, label, fill);
+          if (env.stopped) return;
+          while (committed_at == 0) begin
+            if (env.cores[0].committed_stores - stores_before == 4) begin
+              committed_at = sfl_tb_log::cycle;
+              break;
+            end
+            tick();
+            if (env.stopped) return;
+            if (sfl_tb_log::cycle - began > COMMIT_WAIT) begin
+              sfl_tb_log::error($sformatf("%s: the stores did not commit within %0d cycles", label, COMMIT_WAIT));
+              env.watchdog("the stores did not commit");
+              return;
+            end
+          end
+          if (fill != null) fill.eligible = committed_at + longint'(delay);
+          finish_round(began, label);
+          if (env.stopped) return;
+          quiet();
+        end
+      end
+    end
+    sfl_tb_log::info($sformatf("write under way: %0d rounds done in cycle %0d", rounds, sfl_tb_log::cycle));
+    random_acks = 0;
+    env.l2.knobs.ack_latency = 30;
     finish_run();
   endtask
 
