@@ -303,6 +303,8 @@ dispatch is never accepted beyond the queue depths. The L2 model checks the
 request rules: transaction IDs in their ranges and not reused while open, no
 read for a line whose WriteBack or Evict is unacknowledged, no read from the
 recorded owner or a sharer (unless a snoop that took the copy is still open),
+no WriteBack or Evict first presented while a snoop of its line that the LSU
+accepted in an earlier cycle has no accepted last response transfer,
 contiguous WriteBack beats, the snoop outcome table, and a snoop answer within
 40 cycles.
 
@@ -448,7 +450,9 @@ and of the self-checks on the behavioral LSU.
      - Loads to 16 lines of one set while stores to that set and others
        drain.
      - DR-03
-     - passes
+     - fails on seeds 1, 3 and 5 and passes on seeds 2 and 4, listed in
+       dv/known_failing.txt: an Evict is presented 1 or 2 cycles after a
+       SnpToInvalid of its line was accepted (see ``release_after_snoop``)
    * - ``dr06_replay_storm``
      - 85% loads over 600 lines with issue every cycle on both pipes, so miss
        wake-ups meet new issue.
@@ -586,7 +590,11 @@ and of the self-checks on the behavioral LSU.
        tests"). The eviction cases run with one way enabled, and each case
        sweeps the snoop or the second request across a window of cycles.
      - PM
-     - pass
+     - ``test_l2_evict_after_snoop_response`` and
+       ``test_mshr_victim_vs_snoop`` fail on seed 1, listed in
+       dv/known_failing.txt: a release is presented 1 or 2 cycles after a
+       SnpToShared of its line was accepted (see ``release_after_snoop``).
+       The other four pass
    * - ``snoop_bound_stack``, ``snoop_bound_stack_seed2`` to ``_seed5``
      - Every hold that may delay a snoop, stacked on one new line per round:
        merged load misses, store buffer entries that wait for the fill, an
@@ -1099,11 +1107,15 @@ and of the self-checks on the behavioral LSU.
        never seen. A read of the line within 100 cycles of the acknowledge counts
        as one that waited.
      -
-     - pass on seeds 1, 2 and 3: 162, 174 and 121 loads and 37, 34 and 39
+     - fails on seed 1, listed in dv/known_failing.txt: a WriteBack and an
+       Evict are presented 2 cycles after a snoop of their line was accepted
+       (see ``release_after_snoop``). Seeds 2 and 3 were not run with that
+       check. Without it, passed on seeds 1, 2 and 3: 162, 174 and 121
+       loads and 37, 34 and 39
        AMO, LR or SC presented during a release with their results after
        the acknowledge, 54, 53 and 46 stores committed during a release,
        largest snoop answer 30, 31 and 27 cycles over 1,489, 1,414 and
-       1,372 snoops. The TSO pass took 31,397 to 32,569 cycles. Also passes
+       1,372 snoops. The TSO pass took 31,397 to 32,569 cycles. Also passed
        on seeds 1, 2 and 3 with the MSHR allocation change of tree 422d684
        (138, 139 and 139 loads, 36, 38 and 34 AMOs, TSO pass 29,369 to
        36,305 cycles)
@@ -1124,6 +1136,58 @@ and of the self-checks on the behavioral LSU.
        wrote, 113 to 114 owner requests in 5,000 cycles. An earlier form of
        the test saw the same alternation in TSO with the two stores
        committed back to back
+   * - ``release_after_snoop``
+     - One LSU with one way enabled and the L2 answering reads in 12
+       cycles. Line A is read in E, and a load of line B of the same set
+       misses, so A is the victim. A SnpToShared or SnpToInvalid of A is
+       presented from 4 cycles before to 40 cycles after the load issues,
+       90 rounds. The L2 model fails a WriteBack or Evict of A presented
+       while the snoop is unanswered, and the test fails unless a round has
+       the snoop answered I without data and the Evict of A after the
+       answer.
+     -
+     - fails on seed 1 (about 19,000 cycles), listed in
+       dv/known_failing.txt: with the snoop 8 and 9 cycles after the load,
+       the Evict of A is presented 1 or 2 cycles after the LSU accepted the
+       snoop and before its response, in four rounds
+   * - ``cbo_upgrade_race``
+     - One LSU in TSO with the L2 answering reads in 12 cycles. Line A is
+       held in S, and a store to line X, a CBO.FLUSH or CBO.INVAL of A and a
+       store to A are committed in that order. X is owned, so that the line
+       operation starts at once, or in I, so that it starts after the fill
+       of X. The store data for A is given 0 to 10 (X owned) or 0 to 32 (X
+       in I) cycles after the CBO commits, and in half of the rounds three
+       other S lines are snooped at that time to keep the coherence port
+       busy, 176 rounds. When the store to A sends an Upgrade, the release
+       of A must follow the Upgrade's response and match the granted state
+       (WriteBack for M, Evict for E). After each round the directory must
+       record the LSU as owner of A, and a SnpToInvalid of A must return
+       data. The test fails unless rounds of both orders (Upgrade, then
+       release, and release, then ReadUnique) are reached.
+     -
+     - fails on seed 1 (about 68,000 cycles), listed in
+       dv/known_failing.txt: in 5 rounds the Evict of A is presented in the
+       cycle after the Upgrade of A and before its response, which then
+       carries data. In 129 rounds the release followed the Upgrade's
+       response, and in 42 the store to A asked with ReadUnique after the
+       release. The owner check passed in every round, because the L2
+       model applies a release when it takes it and so answered the
+       Upgrade with data
+   * - ``write_under_way_merge``
+     - One LSU in TSO with one way enabled, release acknowledges after 150
+       to 400 cycles and the request channel ready in 60% of cycles, no
+       snoops, 64 rounds. Entry E1 holds one partial word of line P in bank
+       *b* (row 0 or 1), and entry E2 of line Q, another set of the same
+       way, holds a full word in bank *b* + 1 and partial words in bank *b*
+       of both rows. The ReadUnique of P is kept in the L2 until the four
+       stores have been committed and answered 0 to 7 cycles later, so that
+       E1 and E2 are offered together after the fill. The data cache's
+       ``a_write_under_way_ends`` checks the end of the write under way.
+     -
+     - fails on seed 1, listed in dv/known_failing.txt:
+       ``a_write_under_way_ends`` fires in the first round (bank 0, fill
+       answered in the cycle the last store commits) at cycle 1979, which
+       stops the run
 
 Litmus tests
 ------------
@@ -4265,6 +4329,12 @@ The testbench has these limits:
   comes later is reported as an error.
 * A release that overtakes the line's snoop answer is reported as a protocol
   error, as the interface specification requires.
+* The L2 model applies a WriteBack or Evict when it takes it, ahead of an
+  Upgrade of the same LSU that it took earlier and has not answered. A
+  release that overtakes the LSU's own Upgrade therefore shows as an Upgrade
+  answered with data, and the directory and the LSU still agree on the
+  owner. ``cbo_upgrade_race`` checks the order of the two requests at the
+  port instead.
 * Whether a snoop lookup was forced, and when the coherence port performed
   it, cannot be seen at the ports. The forced snoop tests sweep the cycle
   of the event they aim at over every offset instead, and rely on
