@@ -1184,10 +1184,7 @@ and of the self-checks on the behavioral LSU.
        E1 and E2 are offered together after the fill. The data cache's
        ``a_write_under_way_ends`` checks the end of the write under way.
      -
-     - fails on seed 1, listed in dv/known_failing.txt:
-       ``a_write_under_way_ends`` fires in the first round (bank 0, fill
-       answered in the cycle the last store commits) at cycle 1979, which
-       stops the run
+     - passes on seed 1 (64 rounds, 13,791 cycles)
 
 Litmus tests
 ------------
