@@ -338,8 +338,13 @@ TOP_formal_sva_snoop_seq_stacked := tb_formal_sva_snoop_seq
 ARGS_formal_sva_snoop_seq_stacked := +stacked
 
 # Data cache harness of the writes under way and the forced lookups, with
-# loads, fill beats, lookups and ownership checks as free inputs
-TESTS += formal_sva_write
+# loads, fill beats, lookups and ownership checks as free inputs, under RVWMO
+# and under TSO, where the younger of two offered entries can start behind
+# the older one
+TESTS += formal_sva_write formal_sva_write_tso
+BENCH_formal_sva_write_tso := dv/unit/formal_sva_write
+TOP_formal_sva_write_tso := tb_formal_sva_write
+ARGS_formal_sva_write_tso := +tso
 
 # Snoop holds stacked at random on shared lines of four harts (ten seeds), two
 # snoops held on two store buffer lines, LR/SC increment loops of four harts on
@@ -465,3 +470,12 @@ TOP_xl_walk_id_head_min := sfl_tb_top
 ARGS_xl_walk_id_head_min := +TEST=xl_walk_id_head
 TESTS += $(foreach t,$(XLATE_FAULT_TESTS),tb_ideal_$(t))
 $(foreach t,$(XLATE_FAULT_TESTS),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal)$(eval TOP_tb_ideal_$(t) := sfl_tb_top)$(eval ARGS_tb_ideal_$(t) := +TEST=$(t)))
+
+# Coherence port faults: a victim line's release against a snoop of that
+# line, swept over 45 cycles, a CBO.FLUSH or CBO.INVAL of an S line against
+# the Upgrade of a younger store to that line, swept over the store's commit,
+# and two store buffer entries of one way offered together after a fill, in
+# TSO with slow acknowledges and a busy request channel
+COH_FAULT_TESTS := release_after_snoop cbo_upgrade_race write_under_way_merge
+TESTS += $(COH_FAULT_TESTS)
+$(foreach t,$(COH_FAULT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
