@@ -980,11 +980,15 @@ The L1 obeys these:
 * A snoop is answered within 40 cycles, counted as given under Snoop answer
   time. The response gives the state after the snoop (S or I). It carries
   two beats of data when the line was M, or E for SnpToInvalid, and otherwise
-  is one transfer with ``last`` set. Clean E data is returned so that an answer of I without data
-  always means that a WriteBack or Evict of the line is in flight.
+  is one transfer with ``last`` set. Clean E data is returned so that an
+  answer of I without data always means that a WriteBack or Evict of the line
+  is in flight.
 * A WriteBack or Evict of a line is sent only after the L2 has accepted the
   L1's snoop response for that line, and the L2 applies a snoop response
-  before any request that it accepts later.
+  before any request that it accepts later. A snoop that the L1 accepts in
+  the cycle in which a WriteBack or Evict of its line is first presented
+  does not hold that release back. It finds the release outstanding and is
+  answered I without data.
 * A snoop to a line whose WriteBack or Evict is outstanding is answered I
   without data. The directory takes the data from the WriteBack.
 
