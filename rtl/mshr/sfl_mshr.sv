@@ -503,6 +503,13 @@ module sfl_mshr
               way_valid |-> (release_free > flush_pending_i + RELEASE_CREDIT_W'(cbo_claim)))
   `SFL_ASSERT(a_cbo_starts_with_room, cbo_evict_valid_i && !cbo_flight_q |-> release_space_o)
 
+  // A line with an Upgrade decided stays in the cache until the MSHR is done
+  for (genvar i = 0; i < MSHR_COUNT; i++) begin : g_upgrade_checks
+    `SFL_ASSERT(a_no_release_under_upgrade,
+                release_valid && entries[i].valid && (entries[i].line == release_line)
+                |-> (entries[i].op != L2_UPGRADE))
+  end
+
   logic unused_ack_error_count;
   assign unused_ack_error_count = ^ack_error_count;
 

@@ -151,10 +151,26 @@ module sfl_mshr_victim
     return ways;
   endfunction
 
+  // Mark every way of a set busy while an ownership lookup in it is under
+  // way. The MSHR records its way only from the lookup's answer, and a CBO
+  // eviction or way flush taken in between would drop a line that is about
+  // to be upgraded.
+  function automatic way_mask_t busy_ways(set_idx_t set);
+    logic looking;
+    looking = 1'b0;
+    for (int i = 0; i < MSHR_COUNT; i++) begin
+      if (line_set(entries_i[i].line) == set) begin
+        looking = looking || (entries_i[i].valid && entries_i[i].lookup
+                              && (entries_i[i].phase == MSHR_VICTIM_BUSY));
+      end
+    end
+    return looking ? '1 : filling_ways(set);
+  endfunction
+
   // Exclude them from victim selection and from the way flush
   assign victim_set_o     = line_set(line_q);
   assign victim_exclude_o = filling_ways(victim_set_o) | recent_ways(victim_set_o);
-  assign busy_ways_o      = filling_ways(busy_set_i);
+  assign busy_ways_o      = busy_ways(busy_set_i);
 
   assign shared_found = coh_rsp_i.hit && (coh_rsp_i.state == MESI_S);
   assign owned_found = coh_rsp_i.hit && (coh_rsp_i.state inside {MESI_E, MESI_M});
