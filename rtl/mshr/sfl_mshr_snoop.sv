@@ -568,11 +568,13 @@ module sfl_mshr_snoop
     end
   end
 
-  // Lines whose snoop answer is decided but not yet sent hold back releases
+  // Hold back releases of every line with a snoop not yet answered. The
+  // snoop taken in this cycle counts too, because a release picked now is
+  // presented from a register in the next cycle.
   always_comb begin
     for (int s = 0; s < SNOOP_MAX; s++) begin
-      hold_valid_o[s] = phase_q[s] inside {SNP_LOOKUP, SNP_RESP, SNP_SEND};
-      hold_line_o[s]  = line_q[s];
+      hold_valid_o[s] = !free[s] || (accept && (free_slot == slot_t'(s)));
+      hold_line_o[s]  = free[s] ? l2_snp_i.addr : line_q[s];
     end
   end
 
