@@ -432,8 +432,10 @@ and of the self-checks on the behavioral LSU.
      - Random traffic with FENCEs, kills, snoops, ReadShared error responses
        and backpressure on every port.
      -
-     - passes on seed 1; failed on earlier RTL with loads that retired with
-       wrong values
+     - passes on seeds 1 and 2; failed on earlier RTL with loads that
+       retired with wrong values. Seed 3 fails, listed in
+       dv/known_failing.txt: a WriteBack is presented 1 cycle after a
+       SnpToInvalid of its line was accepted (see ``release_after_snoop``)
    * - ``lsu_snoop``
      - Snoop injection at 8% of cycles plus SnpToInvalid right after 20% of
        fills. Reports the largest snoop response time against 40.
@@ -2222,7 +2224,11 @@ core model in the acknowledge cycle.
      - fail: ``cfg_fwd_random``, ``cfg_lq_limit_random``, ``cfg_sq_limit_random``,
        ``cfg_way_random`` and ``cfg_mdp_random`` on the MSHR snoop assertion
        ``a_snoop_bound`` (which ``lsu_random`` also hits), the other three
-       on a load that is issued and never written back
+       on a load that is issued and never written back. On the tree of
+       ``release_after_snoop``, ``cfg_way_random`` passes on seed 1 and
+       ``cfg_all_random`` fails on seed 1 with a WriteBack presented 2
+       cycles after a SnpToShared of its line was accepted, listed in
+       dv/known_failing.txt. The others were not run there
    * - ``cfg_reject``
      - Seven invalid sets (no way, each limit zero or above the build) and a
        write of unbuilt ways only, under traffic, then a valid apply that
