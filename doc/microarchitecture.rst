@@ -690,8 +690,10 @@ still waiting for its merge write. A snoop with ``forced`` set gets
 ``retry`` only for a word write under way: the SB busy line while the data
 cache sees the entry's offer open (``sb_open``), the AMO busy line while
 ``amo_lock`` is high, and the merge write. A ``COH_EVICT`` by way from the
-flush client also gets ``retry`` while a live MSHR targets that set and way. The
-client presents the request again. A SnpToShared that downgrades E or M is
+flush client also gets ``retry`` while a live MSHR targets that set and way,
+or while an MSHR of that set waits for the answer of its ownership lookup,
+because the MSHR records its way only from that answer. The client presents
+the request again. A SnpToShared that downgrades E or M is
 reported on ``line_lost``, so every SB entry of the line gives up ownership.
 The data cache does not look up the line state of a drain word, because the
 state multiplexer of 128 sets is too slow for the accept of the same cycle.
@@ -895,8 +897,8 @@ retry until the SC's write is done.
 A CBO.CLEAN sends ``COH_LOOKUP`` and, for a line in M, ``COH_EVICT`` by
 address. CBO.FLUSH and CBO.INVAL send ``COH_EVICT`` at once. The eviction is
 presented only while the writeback buffer has space, and the coherence port
-answers it with ``retry`` while a live MSHR targets the line's way. The
-MSHRs send the WriteBack or Evict of a released line as for a victim.
+answers it with ``retry`` while a live MSHR targets the line's way or an
+ownership lookup of its set is under way, as for the way flush. The MSHRs send the WriteBack or Evict of a released line as for a victim.
 ``cbo_done`` pulses after the answer, and the unit ignores ``cbo_valid`` for
 one cycle after it.
 
@@ -964,6 +966,13 @@ the victim engine evicts only when one more entry is free, so the two never
 take the last entry in the same cycle. A WriteBack or Evict acknowledge
 with the error flag frees its tracker entry like any other and queues the
 line for ``bus_err``, behind a fill error of the same cycle.
+
+The oldest release is offered to the request channel only while no snoop
+slot holds its line and no snoop of its line is accepted in that cycle. The
+second condition is needed because the channel presents a release from a
+register in the cycle after it is picked. Such a snoop finds the line in the
+tracker, is answered I without data, and the release follows its response.
+Reads go ahead of a held release.
 
 Each snoop slot counts its age from the snoop's presentation, pausing while
 the L2 holds off the snoop response channel, and marks its hold budget spent
