@@ -432,10 +432,8 @@ and of the self-checks on the behavioral LSU.
      - Random traffic with FENCEs, kills, snoops, ReadShared error responses
        and backpressure on every port.
      -
-     - passes on seeds 1 and 2; failed on earlier RTL with loads that
-       retired with wrong values. Seed 3 fails, listed in
-       dv/known_failing.txt: a WriteBack is presented 1 cycle after a
-       SnpToInvalid of its line was accepted (see ``release_after_snoop``)
+     - passes on seeds 1 to 5; failed on earlier RTL with loads that
+       retired with wrong values
    * - ``lsu_snoop``
      - Snoop injection at 8% of cycles plus SnpToInvalid right after 20% of
        fills. Reports the largest snoop response time against 40.
@@ -452,9 +450,7 @@ and of the self-checks on the behavioral LSU.
      - Loads to 16 lines of one set while stores to that set and others
        drain.
      - DR-03
-     - fails on seeds 1, 3 and 5 and passes on seeds 2 and 4, listed in
-       dv/known_failing.txt: an Evict is presented 1 or 2 cycles after a
-       SnpToInvalid of its line was accepted (see ``release_after_snoop``)
+     - passes on seeds 1 to 5
    * - ``dr06_replay_storm``
      - 85% loads over 600 lines with issue every cycle on both pipes, so miss
        wake-ups meet new issue.
@@ -592,11 +588,7 @@ and of the self-checks on the behavioral LSU.
        tests"). The eviction cases run with one way enabled, and each case
        sweeps the snoop or the second request across a window of cycles.
      - PM
-     - ``test_l2_evict_after_snoop_response`` and
-       ``test_mshr_victim_vs_snoop`` fail on seed 1, listed in
-       dv/known_failing.txt: a release is presented 1 or 2 cycles after a
-       SnpToShared of its line was accepted (see ``release_after_snoop``).
-       The other four pass
+     - pass
    * - ``snoop_bound_stack``, ``snoop_bound_stack_seed2`` to ``_seed5``
      - Every hold that may delay a snoop, stacked on one new line per round:
        merged load misses, store buffer entries that wait for the fill, an
@@ -1109,18 +1101,11 @@ and of the self-checks on the behavioral LSU.
        never seen. A read of the line within 100 cycles of the acknowledge counts
        as one that waited.
      -
-     - fails on seed 1, listed in dv/known_failing.txt: a WriteBack and an
-       Evict are presented 2 cycles after a snoop of their line was accepted
-       (see ``release_after_snoop``). Seeds 2 and 3 were not run with that
-       check. Without it, passed on seeds 1, 2 and 3: 162, 174 and 121
-       loads and 37, 34 and 39
-       AMO, LR or SC presented during a release with their results after
-       the acknowledge, 54, 53 and 46 stores committed during a release,
-       largest snoop answer 30, 31 and 27 cycles over 1,489, 1,414 and
-       1,372 snoops. The TSO pass took 31,397 to 32,569 cycles. Also passed
-       on seeds 1, 2 and 3 with the MSHR allocation change of tree 422d684
-       (138, 139 and 139 loads, 36, 38 and 34 AMOs, TSO pass 29,369 to
-       36,305 cycles)
+     - pass on seeds 1, 2 and 3 with the release order check: 122, 148
+       and 108 loads and 36, 33 and 32 AMO, LR or SC presented during a
+       release with their results after the acknowledge, 38, 55 and 53
+       stores committed during a release, largest snoop answer 22, 32 and
+       23 cycles over 1,389, 1,466 and 1,404 snoops
    * - ``mshr_sb_one_way``, ``_seed2``, ``_seed3``
      - One LSU with one way enabled, RVWMO then TSO, 48 rounds each. Line A
        is dirty, a store to line B of the same set is committed, and a
@@ -1148,10 +1133,11 @@ and of the self-checks on the behavioral LSU.
        the snoop answered I without data and the Evict of A after the
        answer.
      -
-     - fails on seed 1 (about 19,000 cycles), listed in
-       dv/known_failing.txt: with the snoop 8 and 9 cycles after the load,
-       the Evict of A is presented 1 or 2 cycles after the LSU accepted the
-       snoop and before its response, in four rounds
+     - passes on seed 1 (about 18,400 cycles): in 10 rounds the snoop of A
+       is answered I without data and the release of A follows the answer,
+       in 62 the snoop comes after the release, in 9 it is answered S before
+       the Evict, and in 9 it takes A with data. Largest snoop answer 27
+       cycles
    * - ``cbo_upgrade_race``
      - One LSU in TSO with the L2 answering reads in 12 cycles. Line A is
        held in S, and a store to line X, a CBO.FLUSH or CBO.INVAL of A and a
@@ -1167,14 +1153,9 @@ and of the self-checks on the behavioral LSU.
        data. The test fails unless rounds of both orders (Upgrade, then
        release, and release, then ReadUnique) are reached.
      -
-     - fails on seed 1 (about 68,000 cycles), listed in
-       dv/known_failing.txt: in 5 rounds the Evict of A is presented in the
-       cycle after the Upgrade of A and before its response, which then
-       carries data. In 129 rounds the release followed the Upgrade's
-       response, and in 42 the store to A asked with ReadUnique after the
-       release. The owner check passed in every round, because the L2
-       model applies a release when it takes it and so answered the
-       Upgrade with data
+     - passes on seed 1 (about 68,300 cycles): in 134 rounds the release
+       of A follows the Upgrade's response, and in 42 the store to A asks
+       with ReadUnique after the release
    * - ``write_under_way_merge``
      - One LSU in TSO with one way enabled, release acknowledges after 150
        to 400 cycles and the request channel ready in 60% of cycles, no
@@ -2225,10 +2206,9 @@ core model in the acknowledge cycle.
        ``cfg_way_random`` and ``cfg_mdp_random`` on the MSHR snoop assertion
        ``a_snoop_bound`` (which ``lsu_random`` also hits), the other three
        on a load that is issued and never written back. On the tree of
-       ``release_after_snoop``, ``cfg_way_random`` passes on seed 1 and
-       ``cfg_all_random`` fails on seed 1 with a WriteBack presented 2
-       cycles after a SnpToShared of its line was accepted, listed in
-       dv/known_failing.txt. The others were not run there
+       ``release_after_snoop``, ``cfg_way_random`` passes on seed 1. With
+       the release hold of every unanswered snoop, ``cfg_all_random``
+       passes on seed 1. The others were not run there
    * - ``cfg_reject``
      - Seven invalid sets (no way, each limit zero or above the build) and a
        write of unbuilt ways only, under traffic, then a valid apply that
