@@ -163,6 +163,8 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
           if (release_at != 0) released = $sformatf("%s of A presented in cycle %0d", release_kind.name(), release_at);
           if (release_at != 0 && release_at <= presented) begin
             events[$sformatf("snoop presented after the release of A, %s", seen)]++;
+          end else if (release_at != 0 && release_at <= answer.cycle) begin
+            events[$sformatf("release of A presented while the snoop was unanswered, %s", seen)]++;
           end else if (answer.state == MESI_I && !answer.has_data) begin
             if (release_at == 0)
               sfl_tb_log::error($sformatf("%s: answered I without data, and no WriteBack or Evict of A followed",
