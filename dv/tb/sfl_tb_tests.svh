@@ -645,39 +645,56 @@ class sfl_tb_tests;
     start();
     warm(0, load_lines);
     warm(0, store_lines, 1);
-    measure_throughput("random RVWMO", load_lines, store_lines, 0, 1);
-    measure_throughput("sequential RVWMO", load_lines, store_lines, 1, 1);
+    measure_throughput("random RVWMO", load_lines, store_lines, 0);
+    measure_throughput("sequential RVWMO", load_lines, store_lines, 1);
     env.configure(0, REG_MODEL, CFG_DATA_W'(MODEL_TSO), ok);
     if (!ok) sfl_tb_log::error("throughput: TSO could not be applied");
-    measure_throughput("random TSO", load_lines, store_lines, 0, 1);
-    measure_throughput("sequential TSO", load_lines, store_lines, 1, 1);
+    measure_throughput("random TSO", load_lines, store_lines, 0);
+    measure_throughput("sequential TSO", load_lines, store_lines, 1);
     finish_run();
   endtask
 
-  // Stress case with no target: 128 lines of an empty cache, all in way 0, so loads and drains share 4 of the 32
-  // data macros. Both figures are reported only.
+  // Throughput with the lines of an empty cache packed into one or two ways
   task throughput_way0();
     logic [41:0] load_lines[$];
     logic [41:0] store_lines[$];
+    sfl_tb_list_stimulus flush = new();
+    bit ok;
     new_env();
+    start();
+
+    // Place all 128 lines in way 0
     region(42'h200_f000, 64, 1, load_lines);
     region(42'h200_f000 + 42'd64, 64, 1, store_lines);
-    start();
     warm(0, load_lines);
     warm(0, store_lines, 1);
-    measure_throughput("way 0 random", load_lines, store_lines, 0, 0);
-    measure_throughput("way 0 sequential", load_lines, store_lines, 1, 0);
+    measure_throughput("way 0 random", load_lines, store_lines, 0);
+    measure_throughput("way 0 sequential", load_lines, store_lines, 1);
+
+    // Empty the cache with CBO.FLUSH
+    foreach (load_lines[i]) void'(add_cbo(flush, CBO_FLUSH, {16'h0, load_lines[i], 6'h0}));
+    foreach (store_lines[i]) void'(add_cbo(flush, CBO_FLUSH, {16'h0, store_lines[i], 6'h0}));
+    run_stimulus(0, flush);
+    env.wait_quiet(50, 20000);
+
+    // Place the load lines in way 0 and the store lines of sets 0 to 31 in way 1
+    store_lines.delete();
+    region(42'h200_f000 + 42'd128, 32, 1, store_lines);
+    warm(0, load_lines);
+    warm(0, store_lines, 1);
+    measure_throughput("two ways random RVWMO", load_lines, store_lines, 0);
+    env.configure(0, REG_MODEL, CFG_DATA_W'(MODEL_TSO), ok);
+    if (!ok) sfl_tb_log::error("throughput_way0: TSO could not be applied");
+    measure_throughput("two ways random TSO", load_lines, store_lines, 0);
     finish_run();
   endtask
 
-  task measure_throughput(string label, logic [41:0] load_lines[$], logic [41:0] store_lines[$], bit sequential,
-                          bit enforce);
+  task measure_throughput(string label, logic [41:0] load_lines[$], logic [41:0] store_lines[$], bit sequential);
     sfl_tb_throughput_stimulus stimulus = new();
     sfl_tb_core core = env.cores[0];
     int unsigned loads_before;
     int unsigned stores_before;
     real percent;
-    string target = enforce ? "target 90%" : "stress case, no target";
     stimulus.load_lines = load_lines;
     stimulus.store_lines = store_lines;
     stimulus.sequential = sequential;
@@ -701,9 +718,9 @@ class sfl_tb_tests;
                                label, core.dispatch_short, core.load_port_stalls, core.store_port_stalls,
                                core.replays));
     percent = 100.0 * real'((core.loads_done - loads_before) + (core.stores_done - stores_before)) / (3.0 * 20000.0);
-    $display("MEASURE throughput %s: %0d loads and %0d stores in 20000 cycles, %0.1f%% of the 2-load 1-store peak (%s)",
-             label, core.loads_done - loads_before, core.stores_done - stores_before, percent, target);
-    if (enforce && percent < 90.0) sfl_tb_log::error($sformatf("throughput %s is %0.1f%%, target 90%%", label, percent));
+    $display("MEASURE throughput %s: %0d loads and %0d stores in 20000 cycles, %0.1f%% of the 2-load 1-store peak, target 90%%",
+             label, core.loads_done - loads_before, core.stores_done - stores_before, percent);
+    if (percent < 90.0) sfl_tb_log::error($sformatf("throughput %s is %0.1f%%, target 90%%", label, percent));
     stimulus.stop = 1;
     env.run_until_idle();
   endtask
