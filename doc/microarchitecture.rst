@@ -273,8 +273,37 @@ store buffer. Drain writes are not applied, because they only turn E into M.
 The cache keeps no dirty bits,
 because a line is dirty when it is in M. A way whose state is I never hits, so
 the tag that an MSHR writes at allocation is never matched before the
-install. It then arbitrates the data macros (one macro per bank, PA[4:3], and
-way).
+install. It then arbitrates the data macros.
+
+The data macros form ``NUM_WAYS`` groups of four banks, each macro one 8-byte
+word wide. A line is held in two groups as the table shows, so the lines of
+one way spread over eight macros and ways 0 and 1 share none.
+
+.. list-table:: Data macro of a word
+   :header-rows: 1
+
+   * - word of the line
+     - bank
+     - group, 8 ways
+     - group, 4 ways
+     - row
+   * - 0 to 3
+     - PA[4:3]
+     - way
+     - way
+     - {set, 0}
+   * - 4 to 7
+     - PA[4:3]
+     - way XOR 4
+     - way XOR 2
+     - {set, 1}
+
+A fill beat and a coherence row read each take one whole group, and a line
+takes two, so the rows of a group belong to two ways. Every requester names
+its macro from the way and PA[5] (``group_of`` in ``sfl_dcache_data``), and the
+load pipe selects the read word in E4 the same way. A coherence read waits for
+a fill beat or a write under way in its own way and also for one on its macro
+group, and a drain word that has not begun to write keeps off both as well.
 
 .. list-table:: Data macro priority, highest first
    :header-rows: 1
@@ -755,10 +784,10 @@ beats:
    * - cause
      - word of the write under way
      - any other drain word
-   * - fill beat in the word's way
+   * - fill beat in the word's way or on its macro group
      - refused
      - refused
-   * - coherence read of the word's way
+   * - coherence read of the word's way or macro group
      - accepted; the read waits (``coh_read_go`` low)
      - refused while the read waits or goes
    * - held merge on the word's macro
@@ -783,7 +812,7 @@ beats:
 A lookup never takes the open line, because the SB busy line sends back every
 lookup that would change it (``a_open_line_kept`` in ``sfl_dcache_coh``), so
 the open entry keeps writing through lookups of its own line too. A held merge
-waits only for a fill beat in its way (``a_merge_waits_for_fill``), and the SB
+waits only for a fill beat on its macro group (``a_merge_waits_for_fill``), and the SB
 presents the refused words of an entry that has begun to write in every cycle.
 So the open entry has its last words taken within 3 cycles after the later of
 its first word and the last fill beat written into any way, and its write ends

@@ -83,6 +83,7 @@ module sfl_dcache
 
   // Data banks
   xdata_t      [     BANKS-1:0][NUM_WAYS-1:0] rdata;
+  xdata_t      [     BANKS-1:0][NUM_WAYS-1:0] coh_rdata;
   logic        [     BANKS-1:0]               drain_owned;
   logic        [     BANKS-1:0]               drain_blocked;
   logic        [     BANKS-1:0]               drain_lost;
@@ -353,6 +354,7 @@ module sfl_dcache
     .coh_way_i      (coh_read_way),
     .coh_row_i      (coh_read_row),
     .coh_read_go_o  (coh_read_go),
+    .coh_rdata_o    (coh_rdata),
     .drain_i        (array_wr),
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
@@ -437,7 +439,7 @@ module sfl_dcache
     .read_way_o       (coh_read_way),
     .read_row_o       (coh_read_row),
     .read_go_i        (coh_read_go),
-    .rdata_i          (rdata),
+    .rdata_i          (coh_rdata),
     .line_lost_o      (coh_line_lost)
   );
 

@@ -13,6 +13,7 @@ module sfl_dcache_data
   input  way_t                                        coh_way_i,
   input  bank_row_t                                   coh_row_i,
   output logic                                        coh_read_go_o,
+  output xdata_t       [     BANKS-1:0][NUM_WAYS-1:0] coh_rdata_o,
   input  drain_write_t                                drain_i,
   input  logic                                        drain_hold_i,
   output logic         [     BANKS-1:0]               drain_accept_o,
@@ -34,6 +35,18 @@ module sfl_dcache_data
 
   localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
   localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
+  localparam int unsigned HalfWays = NUM_WAYS / 2;
+
+  // Name the macro group of a half line. Word w of way v sits in group
+  // v ^ (w[2] ? NUM_WAYS/2 : 0), bank w[1:0], row {set, w[2]}, so one way
+  // spreads over eight macros and ways 0 and 1 share none.
+  function automatic logic [WayIdxW-1:0] group_of(logic [WayIdxW-1:0] way, logic half);
+    return half ? (way ^ WayIdxW'(HalfWays)) : way;
+  endfunction
+
+  function automatic logic [NUM_WAYS-1:0] groups_of(logic [NUM_WAYS-1:0] ways, logic half);
+    return half ? {ways[HalfWays-1:0], ways[NUM_WAYS-1:HalfWays]} : ways;
+  endfunction
 
   // Drain request fields
   logic                                                      urgent;
@@ -47,12 +60,20 @@ module sfl_dcache_data
   logic       [     BANKS-1:0][BANKS-1:0]                    word_waits;
   logic       [           3:0]                               rank_partial;
   logic       [  NUM_WAYS-1:0]                               fill_on_way;
-  logic       [  NUM_WAYS-1:0]                               coh_on_way;
   logic       [  NUM_WAYS-1:0]                               coh_wants_way;
   logic       [  NUM_WAYS-1:0]                               write_on_way;
+  logic       [  NUM_WAYS-1:0]                               fill_on_group;
+  logic       [  NUM_WAYS-1:0]                               coh_on_group;
+  logic       [  NUM_WAYS-1:0]                               coh_wants_group;
+  logic       [  NUM_WAYS-1:0]                               write_on_group;
+  logic       [   WayIdxW-1:0]                               fill_group;
+  logic       [   WayIdxW-1:0]                               coh_group;
+  logic       [     BANKS-1:0][ WayIdxW-1:0]                 word_group;
+  logic                                                      coh_half_q;
 
   // Merge stage of a partial drain, one word per bank, all of one entry
   logic       [   WayIdxW-1:0]                               merge_way_index;
+  logic       [     BANKS-1:0][ WayIdxW-1:0]                 merge_group;
   logic       [     BANKS-1:0]                               merge_valid_q;
   logic                                                      merge_first_q;
   line_addr_t                                                merge_line_q;
@@ -76,51 +97,86 @@ module sfl_dcache_data
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 merge_here;
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 drain_here;
   logic       [     BANKS-1:0][NUM_WAYS-1:0][LOAD_PIPES-1:0] load_here;
+  logic       [LOAD_PIPES-1:0][NUM_WAYS-1:0]                 load_groups;
   logic       [LOAD_PIPES-1:0]                               load_lost_high;
   logic       [LOAD_PIPES-1:0]                               load_lost_load;
   logic       [LOAD_PIPES-1:0]                               load_go;
   logic                                                      load_same_macro;
 
   assign merge_way_index = merge_way_q[WayIdxW-1:0];
+  assign fill_group = group_of(fill_i.way[WayIdxW-1:0], fill_i.beat);
+  assign coh_group = group_of(coh_way_i[WayIdxW-1:0], coh_row_i[0]);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_groups
+    assign word_group[bank]  = group_of(drain_i.word[bank].way[WayIdxW-1:0],
+                                        drain_i.word[bank].word[WordIdxW-1]);
+    assign merge_group[bank] = group_of(merge_way_index, merge_row_q[bank][0]);
+  end
+
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load_groups
+    assign load_groups[pipe] = groups_of(load_way_i[pipe], load_row_i[pipe][0]);
+  end
 
   // Take macros from loads only when the SB or a waiting snoop needs it
   assign urgent = drain_i.urgent || drain_hold_i;
 
-  // Mark the ways that a fill beat or a coherence read takes whole
+  // Mark the ways and macro groups of fill beats and coherence reads
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way_use
-    assign fill_on_way[way]   = fill_valid_i && (fill_i.way == way_t'(way));
-    assign coh_wants_way[way] = coh_read_i && (coh_way_i == way_t'(way));
-    assign coh_on_way[way]    = coh_read_go_o && (coh_way_i == way_t'(way));
+    assign fill_on_way[way]     = fill_valid_i && (fill_i.way == way_t'(way));
+    assign coh_wants_way[way]   = coh_read_i && (coh_way_i == way_t'(way));
+    assign fill_on_group[way]   = fill_valid_i && (fill_group == WayIdxW'(way));
+    assign coh_wants_group[way] = coh_read_i && (coh_group == WayIdxW'(way));
+    assign coh_on_group[way]    = coh_read_go_o && (coh_group == WayIdxW'(way));
   end
 
-  // Mark the ways of the words of a write under way and of held merges. They
-  // come from registers, so the coherence read can wait for them.
+  // Mark the ways and groups of the words of a write under way and of held
+  // merges. They come from registers, so the coherence read can wait for
+  // them.
   always_comb begin
-    write_on_way = '0;
+    write_on_way   = '0;
+    write_on_group = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       if (drain_i.word[bank].valid && drain_under_way_i[bank]) begin
         write_on_way[drain_i.word[bank].way[WayIdxW-1:0]] = 1'b1;
+        write_on_group[word_group[bank]] = 1'b1;
       end
       if (merge_valid_q[bank]) begin
-        write_on_way[merge_way_index] = 1'b1;
+        write_on_way[merge_way_index]     = 1'b1;
+        write_on_group[merge_group[bank]] = 1'b1;
       end
     end
   end
 
-  // Let a coherence read wait for fill beats and for a write under way
-  assign coh_read_go_o = coh_read_i && !(fill_valid_i && (fill_i.way == coh_way_i))
-                         && !write_on_way[coh_way_i[WayIdxW-1:0]];
+  // Let a coherence read wait for fill beats and for a write under way in
+  // its way, and also for those in the other way of its macro group
+  assign coh_read_go_o = coh_read_i && !fill_on_way[coh_way_i[WayIdxW-1:0]] && !fill_on_group[coh_group]
+                         && !write_on_way[coh_way_i[WayIdxW-1:0]] && !write_on_group[coh_group];
+
+  // Present the coherence row in way order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coh_half_q <= 1'b0;
+    end else if (coh_read_go_o) begin
+      coh_half_q <= coh_row_i[0];
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_coh_rdata
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+      assign coh_rdata_o[bank][way] = rdata_o[bank][group_of(WayIdxW'(way), coh_half_q)];
+    end
+  end
 
   // Mark the macros that loads read in this cycle, from the E3 tag compare.
   // The load pipe sets a way only for a load that reads, so no hit test.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_on_bank
-    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_load_on_way
+    for (genvar group = 0; group < NUM_WAYS; group++) begin : g_load_on_group
       logic [LOAD_PIPES-1:0] reads;
       for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
-        assign reads[pipe] = load_way_i[pipe][way] && (load_bank_i[pipe] == bank_idx_t'(bank));
+        assign reads[pipe] = load_groups[pipe][group] && (load_bank_i[pipe] == bank_idx_t'(bank));
       end
-      assign load_on[bank][way] = reads != '0;
-      assign fixed[bank][way]   = fill_on_way[way] || coh_on_way[way];
+      assign load_on[bank][group] = reads != '0;
+      assign fixed[bank][group]   = fill_on_group[group] || coh_on_group[group];
     end
   end
 
@@ -129,7 +185,7 @@ module sfl_dcache_data
   // the macro still holds the old word. New partial words take the stage only
   // once every held merge goes.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_merge_go
-    assign merge_go[bank] = merge_valid_q[bank] && !fill_on_way[merge_way_index];
+    assign merge_go[bank] = merge_valid_q[bank] && !fill_on_group[merge_group[bank]];
   end
 
   assign merge_free = (merge_valid_q & ~merge_go) == '0;
@@ -137,20 +193,22 @@ module sfl_dcache_data
   // Find the offered words whose macro is free. A word on the macro of a held
   // merge waits, because the merge would overwrite it. The partial words of
   // one entry are read for merging together, one per bank. A write under way
-  // yields only to fill beats. Any other word also keeps off a way that the
-  // coherence port reads or waits to read, so that the read never waits for
-  // a write that started after it.
+  // yields only to fill beats. Any other word also keeps off a way and a
+  // macro group that the coherence port reads or waits to read, so that the
+  // read never waits for a write that started after it.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_drain_bank
     logic [WayIdxW-1:0] way_index;
     logic               way_used;
 
     assign way_index = drain_i.word[bank].way[WayIdxW-1:0];
-    assign way_used  = drain_under_way_i[bank] ? fill_on_way[way_index]
-                                               : (fill_on_way[way_index] || coh_wants_way[way_index]);
+    assign way_used  = drain_under_way_i[bank]
+                       ? (fill_on_way[way_index] || fill_on_group[word_group[bank]])
+                       : (fill_on_way[way_index] || fill_on_group[word_group[bank]]
+                          || coh_wants_way[way_index] || coh_wants_group[word_group[bank]]);
     assign drain_full[bank] = drain_i.word[bank].mask == '1;
     assign drain_partial[bank] = drain_i.word[bank].valid && !drain_full[bank];
     assign drain_free[bank] = drain_i.word[bank].valid && !drain_blocked_i[bank] && active_i && !way_used
-                              && !(merge_valid_q[bank] && (merge_way_q == drain_i.word[bank].way));
+                              && !(merge_valid_q[bank] && (merge_group[bank] == word_group[bank]));
   end
 
   // Let the partial words of the lowest rank have the merge stage. A later
@@ -223,7 +281,7 @@ module sfl_dcache_data
       assign merge_bit_mask[bank][byte_index*8+:8] = {8{merge_mask_q[bank][byte_index]}};
     end
     assign merged[bank] = merge_first_q
-        ? ((rdata_o[bank][merge_way_q] & ~merge_bit_mask[bank])
+        ? ((rdata_o[bank][merge_group[bank]] & ~merge_bit_mask[bank])
            | (merge_data_q[bank] & merge_bit_mask[bank]))
         : merge_held_q[bank];
   end
@@ -274,24 +332,23 @@ module sfl_dcache_data
 
   // Mark the macros taken by requesters above the loads
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_taken_bank
-    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_taken_way
-      assign merge_here[bank][way] = merge_go[bank] && (merge_way_q == way_t'(way));
-      assign drain_here[bank][way] = drain_accept_o[bank]
-                                     && (drain_i.word[bank].way == way_t'(way));
-      assign taken[bank][way] = fixed[bank][way] || drain_here[bank][way]
-                                || (merge_valid_q[bank] && (merge_way_q == way_t'(way)));
+    for (genvar group = 0; group < NUM_WAYS; group++) begin : g_taken_group
+      assign merge_here[bank][group] = merge_go[bank] && (merge_group[bank] == WayIdxW'(group));
+      assign drain_here[bank][group] = drain_accept_o[bank] && (word_group[bank] == WayIdxW'(group));
+      assign taken[bank][group] = fixed[bank][group] || drain_here[bank][group]
+                                  || (merge_valid_q[bank] && (merge_group[bank] == WayIdxW'(group)));
     end
   end
 
   // Replay a load whose macro is taken, or the younger of two loads that
   // need one macro at different rows
   assign load_same_macro = load_read_i[0] && load_read_i[1] && (load_bank_i[0] == load_bank_i[1])
-                           && ((load_way_i[0] & load_way_i[1]) != '0);
+                           && ((load_groups[0] & load_groups[1]) != '0);
   assign load_lost_load[0] = load_same_macro && (load_row_i[0] != load_row_i[1]) && !load0_older_i;
   assign load_lost_load[1] = load_same_macro && (load_row_i[0] != load_row_i[1]) && load0_older_i;
 
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load
-    assign load_lost_high[pipe] = (load_way_i[pipe] & taken[load_bank_i[pipe]]) != '0;
+    assign load_lost_high[pipe] = (load_groups[pipe] & taken[load_bank_i[pipe]]) != '0;
     assign load_conflict_o[pipe] = load_read_i[pipe]
                                    && (load_lost_high[pipe] || load_lost_load[pipe]);
     assign load_go[pipe] = load_read_i[pipe] && !load_conflict_o[pipe];
@@ -305,39 +362,38 @@ module sfl_dcache_data
   logic [BANKS-1:0] load_block;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_block
-    assign load_block[bank] = !urgent && !drain_under_way_i[bank]
-                              && load_on[bank][drain_i.word[bank].way[WayIdxW-1:0]];
+    assign load_block[bank] = !urgent && !drain_under_way_i[bank] && load_on[bank][word_group[bank]];
     assign drain_accept_o[bank] = urgent_accept_o[bank]
                                   && ((load_block & (word_waits[bank] | (BANKS'(1) << bank))) == '0);
   end
 
   // Drive each macro from its highest requester
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+    for (genvar group = 0; group < NUM_WAYS; group++) begin : g_group
       logic      enable;
       logic      write;
       bank_row_t address;
       xdata_t    write_data;
 
       for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load_here
-        assign load_here[bank][way][pipe] = load_go[pipe] && load_way_i[pipe][way]
-                                            && (load_bank_i[pipe] == bank_idx_t'(bank));
+        assign load_here[bank][group][pipe] = load_go[pipe] && load_groups[pipe][group]
+                                              && (load_bank_i[pipe] == bank_idx_t'(bank));
       end
 
-      assign enable = taken[bank][way] || (load_here[bank][way] != '0);
-      assign write = fill_on_way[way] || merge_here[bank][way]
-                     || (drain_here[bank][way] && drain_full[bank]);
+      assign enable = taken[bank][group] || (load_here[bank][group] != '0);
+      assign write = fill_on_group[group] || merge_here[bank][group]
+                     || (drain_here[bank][group] && drain_full[bank]);
 
       always_comb begin
-        if (fill_on_way[way]) begin
+        if (fill_on_group[group]) begin
           address = {fill_i.set, fill_i.beat};
-        end else if (coh_on_way[way]) begin
+        end else if (coh_on_group[group]) begin
           address = coh_row_i;
-        end else if (merge_here[bank][way]) begin
+        end else if (merge_here[bank][group]) begin
           address = merge_row_q[bank];
-        end else if (drain_here[bank][way]) begin
+        end else if (drain_here[bank][group]) begin
           address = {drain_i.word[bank].line[SET_W-1:0], drain_i.word[bank].word[WordIdxW-1]};
-        end else if (load_here[bank][way][0]) begin
+        end else if (load_here[bank][group][0]) begin
           address = load_row_i[0];
         end else begin
           address = load_row_i[1];
@@ -345,9 +401,9 @@ module sfl_dcache_data
       end
 
       always_comb begin
-        if (fill_on_way[way]) begin
+        if (fill_on_group[group]) begin
           write_data = fill_i.data[bank*XLEN+:XLEN];
-        end else if (merge_here[bank][way]) begin
+        end else if (merge_here[bank][group]) begin
           write_data = merged[bank];
         end else begin
           write_data = drain_i.word[bank].data;
@@ -364,16 +420,19 @@ module sfl_dcache_data
         .we_i   (write),
         .addr_i (address),
         .wdata_i(write_data),
-        .rdata_o(rdata_o[bank][way])
+        .rdata_o(rdata_o[bank][group])
       );
 
       // Check one owner per macro, so a fill is never refused
-      `SFL_ASSERT_ONEHOT0(
-          a_one_owner, {
-          fill_on_way[way], coh_on_way[way], merge_here[bank][way], drain_here[bank][way]})
-      `SFL_ASSERT(a_loads_yield, taken[bank][way] |-> (load_here[bank][way] == '0))
+      `SFL_ASSERT_ONEHOT0(a_one_owner, {
+                          fill_on_group[group],
+                          coh_on_group[group],
+                          merge_here[bank][group],
+                          drain_here[bank][group]
+                          })
+      `SFL_ASSERT(a_loads_yield, taken[bank][group] |-> (load_here[bank][group] == '0))
       `SFL_ASSERT(a_shared_read_one_row,
-                  (load_here[bank][way] == '1) |-> (load_row_i[0] == load_row_i[1]))
+                  (load_here[bank][group] == '1) |-> (load_row_i[0] == load_row_i[1]))
     end
   end
 

@@ -66,6 +66,7 @@ module sfl_dcache_load_pipe
   pipe_e3_t                                  e4_q;
   logic                                      e4_hit_q;
   logic        [ NUM_WAYS-1:0]               e4_way_q;
+  logic        [ NUM_WAYS-1:0]               e4_group;
   logic        [    BANKS-1:0]               e4_bank_q;
   logic                                      e4_conflict_q;
   xdata_t                                    e4_split_q;
@@ -196,12 +197,15 @@ module sfl_dcache_load_pipe
     end
   end
 
-  // Select the word of the hit macro
+  // Select the word of the hit macro. The upper half of a line sits in the
+  // macro group of the way NUM_WAYS/2 away.
+  assign e4_group = e4_q.pa[RowBit] ? {e4_way_q[NUM_WAYS/2-1:0], e4_way_q[NUM_WAYS-1:NUM_WAYS/2]} : e4_way_q;
+
   always_comb begin
     cache_word = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        cache_word |= rdata_i[bank][way] & {XLEN{e4_bank_q[bank] && e4_way_q[way]}};
+      for (int group = 0; group < NUM_WAYS; group++) begin
+        cache_word |= rdata_i[bank][group] & {XLEN{e4_bank_q[bank] && e4_group[group]}};
       end
     end
   end

@@ -48,7 +48,7 @@ module formal_write_bound
   localparam logic [CountW-1:0] CountMax = '1;
 
   // Cycle in which a write under way is over, counted from its first word
-  // without the fill beats in its way, and from the start of a response
+  // without the cycles of fill beats, and from the start of a response
   // hold-off. Its words take at most the 4 cycles after the first.
   localparam int unsigned WriteCycles = 5;
   localparam int unsigned HoldoffWriteEnd = 6;
@@ -563,7 +563,8 @@ module formal_write_bound
   logic              under_way;
   logic              track_q;
   way_t              track_way_q;
-  logic              fill_in_way;
+  logic              fill_beat_q;
+  logic [       1:0] fill_group_q;
   logic [CountW-1:0] free_cycles_q;
   logic [CountW-1:0] holdoff_cycles_q;
   logic              before_holdoff_q;
@@ -571,24 +572,27 @@ module formal_write_bound
   assign merge_pending = writing[WRITE_MERGE].valid;
   assign first_word    = entry_valid_q && !entry_started_q && (words_taken != '0);
   assign under_way     = track_q && ((entry_valid_q && entry_started_q) || merge_pending);
-  assign fill_in_way   = fill_valid && (fill_wr.way == track_way_q);
 
-  // Count the cycles from the first word without a fill beat in the way,
-  // and the cycles of the current hold-off
+  // Count the cycles from the first word without a fill beat, and the
+  // cycles of the current hold-off
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_q          <= 1'b0;
       track_way_q      <= '0;
+      fill_beat_q      <= 1'b0;
+      fill_group_q     <= '0;
       free_cycles_q    <= '0;
       holdoff_cycles_q <= '0;
       before_holdoff_q <= 1'b0;
     end else begin
-      track_q <= first_word || under_way;
+      track_q     <= first_word || under_way;
+      fill_beat_q <= fill_valid;
+      fill_group_q <= fill_wr.way[1:0] ^ (fill_wr.beat ? 2'(NUM_WAYS / 2) : 2'd0);
       if (first_word) begin
         track_way_q      <= entry_way_q;
         free_cycles_q    <= CountW'(1);
         before_holdoff_q <= !holdoff_q;
-      end else if (under_way && !fill_in_way && (free_cycles_q != CountMax)) begin
+      end else if (under_way && !fill_valid && (free_cycles_q != CountMax)) begin
         free_cycles_q <= free_cycles_q + CountW'(1);
       end
       if (!holdoff_q) holdoff_cycles_q <= '0;
@@ -952,11 +956,18 @@ module formal_write_bound
   end
 
   // Check the merge stage. It holds words of a line in M in the way of its
-  // number, for one cycle only, because no fill goes into that way.
+  // number, and keeps a word past the first cycle only after a
+  // fill beat on its macro group, which goes into the other way of the group.
   always_comb begin
     merge_kept = 1'b1;
     if (u_dcache.u_data.merge_valid_q != '0) begin
-      merge_kept = line_named(u_dcache.u_data.merge_line_q) && u_dcache.u_data.merge_first_q;
+      merge_kept = line_named(u_dcache.u_data.merge_line_q);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (u_dcache.u_data.merge_valid_q[bank] && !u_dcache.u_data.merge_first_q
+            && !(fill_beat_q && (u_dcache.u_data.merge_group[bank] == fill_group_q))) begin
+          merge_kept = 1'b0;
+        end
+      end
       merge_kept = merge_kept &&
           (u_dcache.u_data.merge_way_q == way_t'(pick_of(u_dcache.u_data.merge_line_q)));
       merge_kept = merge_kept && (set_state[pick_of(u_dcache.u_data.merge_line_q)] == MESI_M);
@@ -965,7 +976,9 @@ module formal_write_bound
 
   // Check the count of a write under way against the words it has left.
   // Each bank takes one word a cycle, the lowest row first, and a partial word
-  // holds its bank for one more cycle while it is merged.
+  // is written one cycle after it is taken. The two rows of a bank are in
+  // different macro groups, so the merge write of one row and the take of
+  // the other share a cycle.
   always_comb begin
     track_kept = 1'b1;
     if (entry_valid_q && entry_started_q
@@ -982,27 +995,25 @@ module formal_write_bound
       int last;
       slot = 0;
       last = 0;
+      // Wait for a held merge only in the row of the first word left
       if (u_dcache.u_data.merge_valid_q[bank] && entry_valid_q
-          && (u_dcache.u_data.merge_way_q == entry_way_q)) begin
+          && (u_dcache.u_data.merge_way_q == entry_way_q)
+          && (u_dcache.u_data.merge_row_q[bank][0] == !entry_left_q[bank])) begin
         slot = 1;
       end
       for (int row = 0; row < 2; row++) begin
         if (entry_valid_q && entry_started_q && entry_left_q[row*BANKS+bank]) begin
-          if (entry_full_q[row*BANKS+bank]) begin
-            last = slot;
-            slot = slot + 1;
-          end else begin
-            last = slot + 1;
-            slot = slot + 2;
-          end
+          last = entry_full_q[row*BANKS+bank] ? slot : slot + 1;
+          slot = slot + 1;
         end
       end
       if (under_way && !first_word && ((32'(free_cycles_q) + last) >= WriteCycles))
         finish_kept = 1'b0;
     end
 
-    // A hold-off that began after the first word is shorter than the count
-    if (under_way && !first_word && before_holdoff_q && holdoff_q && (holdoff_cycles_q >= free_cycles_q)) begin
+    // A hold-off that began after the first word is no longer than the
+    // count, which misses only the fill beat of its first cycle
+    if (under_way && !first_word && before_holdoff_q && holdoff_q && (holdoff_cycles_q > free_cycles_q)) begin
       finish_kept = 1'b0;
     end
   end
