@@ -807,7 +807,7 @@ No register stage was added, and no load or store latency changed. On the
 changed tree, ``lsu_hit_miss`` measures 4 cycles of load-to-use on a hit and
 ``lsu_forward`` 4 cycles when forwarded, and ``lsu_throughput`` gives 95.1%
 random and 98.1% sequential under RVWMO and 95.4% and 98.1% under TSO, the
-same as before. The way-0 stress case gives 80.5% random and 88.6% sequential,
+same as before. ``lsu_throughput_way0`` gives 80.5% random and 88.6% sequential,
 against 81.6% and 88.6% in the README's last run. Its loads evict a line on
 nearly every miss, and each loss report now keeps the drain off that set for
 a cycle, which is the likely cause of the random loss. That was not measured
@@ -954,6 +954,15 @@ of the layout, which has not been run on this tree.
 ``lsu_throughput`` gives 95.3% random and 98.1% sequential under RVWMO and
 95.4% and 98.1% under TSO, and ``lsu_throughput_way0`` 80.5% random and
 78.7% sequential, on both trees.
+
+With each way spread over eight data macros (tree ``23f6039``), the same run
+gives -3.4 ps of setup slack at WC on one endpoint of 12,812, from a rank bit
+of ``drain_i`` to ``drain_accept_o[0]``, and +547.5 ps at BC, with 64,152
+cells and 31 macros. On tree ``b532c9a`` it gave +173.4 ps and +629.0 ps
+with 60,665 cells, and the worst path that ends at a flop went from
++576.1 ps to +428.4 ps. Between the rank compare and the accept the two
+trees differ only in the macro-group terms, and no change has been made to
+shorten the path.
 
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives

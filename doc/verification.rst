@@ -464,9 +464,7 @@ and of the self-checks on the behavioral LSU.
      - 20,000 cycles of non-aliasing L1-hit traffic per figure, described
        under Throughput below.
      -
-     - ``lsu_throughput_way0`` fails (88.2% sequential against 90%, 81.0%
-       random), a known issue; ``lsu_throughput`` passes (95.1% and 98.1% in
-       RVWMO, 95.4% and 98.1% in TSO)
+     - passes
    * - ``dr05_reader_writer``
      - Two harts of the four-hart build. One stores a word every 35 cycles,
        the other loads it every 12 cycles; the L2 sends the writer's
@@ -2420,14 +2418,17 @@ every way of the cache), then offers two loads and one store in every group of
 three for 20,000 cycles, with random and with sequential doubleword
 addresses, in RVWMO and then in TSO. The figure is the count of load
 writebacks and store completions seen at the ports over three times the cycle
-count. Each of the four figures must reach 90%. ``lsu_throughput_way0`` keeps
-the earlier stress form: 128 lines of an empty cache, all in way 0, so loads
-and drains share 4 of the 32 data macros. Its sequential figure must reach
-90%, and its random figure is reported only. The performance probe bound
-into the LSU prints where load slots went in each window. In the run on the
-merged RTL, the way 0 random window lost 7,297 of 41,054 load slots:
-6,337 to replays (5,087 load-load macro conflicts and 1,259 drain
-conflicts), 339 to short dispatch and 621 to a full SQ or store buffer.
+count. Each of the four figures must reach 90%.
+
+``lsu_throughput_way0`` offers the same traffic on lines packed into one or
+two ways of an empty cache, because the cache fills the lowest invalid way.
+It first warms 64 load lines and 64 store lines, which fill way 0 of every
+set, and measures random and sequential addresses. It then empties the cache
+with a CBO.FLUSH of every line, warms the load lines again and 32 new store
+lines in sets 0 to 31, so the load lines sit in way 0 and the store lines in
+way 1, and measures random addresses in RVWMO and then in TSO. Each of the four
+figures must reach 90%. With every line in one way, two random loads need
+the same data macro one time in eight.
 
 Dependence predictor tests
 --------------------------
@@ -2494,16 +2495,21 @@ tests on the default build (the runs behind ``make test``).
    * - 2-load 1-store throughput, warm cache, random addresses, RVWMO and TSO
      - ``lsu_throughput``
      - 90% of the peak
-     - 95.1% and 95.4%
+     - 96.3% and 95.7%
    * - 2-load 1-store throughput, warm cache, sequential addresses, RVWMO and
        TSO
      - ``lsu_throughput``
      - 90% of the peak
-     - 98.1% and 98.1%
-   * - 2-load 1-store throughput, every line in way 0, sequential and random
+     - 97.0% and 97.5%
+   * - 2-load 1-store throughput, every line in way 0, random and sequential
      - ``lsu_throughput_way0``
-     - 90% of the peak (sequential); random reported only
-     - 88.2% (target missed) and 81.0%
+     - 90% of the peak
+     - 90.9% and 98.1%
+   * - 2-load 1-store throughput, load lines in way 0 and store lines in
+       way 1, random addresses, RVWMO and TSO
+     - ``lsu_throughput_way0``
+     - 90% of the peak
+     - 92.0% and 92.1%
    * - one fully dirty way disabled, L2 at 30 cycles, from *t* to the
        acknowledge
      - ``dr07_way_disable_dirty``
@@ -3451,8 +3457,8 @@ four-snoop bound and cover tasks, and the write under way tasks.
        out; loads, fill beats, lookups, ownership checks, atomics lookups
        and one snoop at a time are free inputs within their limits
      - A write under way takes its words in at most the 4 cycles after its
-       first word, not counting cycles with a fill beat in its way, so it is
-       over 5 cycles after the first word. It is also over once the
+       first word, not counting cycles with a fill beat, so it is over 5
+       such cycles after the first word. It is also over once the
        response channel has been held off for 6 cycles when its first word
        came before the hold-off. A forced lookup of one snoop is sent back at
        most once. ``writing_o`` names the line of every store buffer entry
@@ -3462,7 +3468,7 @@ four-snoop bound and cover tasks, and the write under way tasks.
        table below hold as well.
      - ``smtbmc bitwuzla``, k-induction
      - unbounded (induction length 2)
-     - proved, 68 s (16 s of processor time) on a loaded machine. On the
+     - proved, 30 s on a loaded machine. On the
        RTL before the write priority the bounded form of this proof ended
        in a counterexample at step 14
    * - ``write_bound_cover``
@@ -3941,23 +3947,24 @@ register file macros of the coherence port's tag copy, which have no reset.
        pending after the first cycle of a hold-off.
    * - ``a_merge_kept``
      - The merge stage holds words of a line in M, in the way of its
-       number, and writes them in the next cycle.
+       number, and keeps a word past the next cycle only after a fill beat
+       on its macro group.
    * - ``a_track_kept``
      - The started entry is tracked in its way with a count above 0.
    * - ``a_finish_kept``
      - The count of a write under way plus the cycles that its remaining
        words need stays within the bound. Each bank takes one word a cycle,
-       and a partial word holds its bank for one more cycle. A hold-off that
-       began after the first word is shorter than the count.
+       a partial word is written in the cycle after it is taken, and a held
+       merge delays only the word of its own row. A hold-off that began
+       after the first word is no longer than the count.
 
 With the invariants, length 2 is the shortest induction that closes, and
 length 1 fails its induction step. Without them, k-induction of length 20
 failed its induction step and abc pdr ran 11 minutes without a result.
 With them, abc pdr (the ``pdr`` task of ``write_bound.sby``) also proves
-the properties and the invariants, in 533 s (145 s of processor time) on a
-loaded machine. One of its processes needs 1.8 GB of memory, against
-0.13 GB for the k-induction, so only ``write_bound_prove`` runs in ``make
-formal``.
+the properties and the invariants, in 446 s on a loaded machine. One of
+its processes needs 1.8 GB of memory, against 0.13 GB for the k-induction,
+so only ``write_bound_prove`` runs in ``make formal``.
 
 On the RTL before the write priority the bounded form of this proof, which
 checked the harness through step 20, ended in a counterexample (79 s of

@@ -175,9 +175,10 @@ converter reads (doc/programs.rst).
 |---|---|---|---|
 | load-to-use, L1 and DTLB hit | 4 cycles | 4 cycles | `make test` (lsu_hit_miss) |
 | load-to-use, forwarded from the SQ | 5 cycles | 4 cycles | `make test` (lsu_forward) |
-| 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 95.3% / 95.4% | `make test` (lsu_throughput) |
-| 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 98.1% / 98.1% | `make test` (lsu_throughput) |
-| throughput with every line in way 0, sequential / random | none, stress case | 78.7% / 80.5% (88.6% / 81.6% before the write under way priority) | `make test` (lsu_throughput_way0) |
+| 2-load 1-store throughput, warm cache, random, RVWMO / TSO | 90% of peak | 96.3% / 95.7% | `make test` (lsu_throughput) |
+| 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 97.0% / 97.5% | `make test` (lsu_throughput) |
+| 2-load 1-store throughput, every line in way 0 of an empty cache, random / sequential | 90% of peak | 90.9% / 98.1% | `make test` (lsu_throughput_way0) |
+| 2-load 1-store throughput, load lines in way 0 and store lines in way 1 of an empty cache, random, RVWMO / TSO | 90% of peak | 92.0% / 92.1% | `make test` (lsu_throughput_way0) |
 | largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 38 cycles (snoop_stack_random_mh, mh_atomics and lrsc_progress_mh; 26 in mh_random and 27 to 29 on its seeds 2 to 5) | `make test` |
 | largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 37 / 36 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
 | largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,921 to 2,093 snoops each | `make test` (snoop_stack_random_mh) |
@@ -209,14 +210,6 @@ converter reads (doc/programs.rst).
 | protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 3 to 190 s each on a loaded machine (tree 04fd5ee); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 62b2e60; doc/verification.rst) | `make litmus` |
 
-The way-0 stress case places every line in way 0 of an empty cache, so the
-loads and the drain share 4 of the 32 data macros. It has no target, because
-the throughput target applies to traffic spread over the warm cache, and the
-test reports both figures without a pass line. Its random loss is mostly two
-loads that need the same macro. Its sequential loss comes from the drain. A
-store buffer entry that has begun writing takes its macros ahead of loads,
-so in one way it now sends more loads back to replay than before.
-
 ## Known issues
 
 Failing tests and missed figures (tests in dv/known_failing.txt, proofs in
@@ -245,6 +238,12 @@ dv/formal/known_failing.txt):
   the start of detailed routing with -143.2 ps of setup slack at WC on the
   port paths from `e3_i` to `drain_accept_o` and -22.4 ps of hold slack at
   WC into the data macros, after global routing with no overflow.
+- The cache at 4 ways misses setup at WC by -3.4 ps on one endpoint in its
+  unit synthesis since each way was spread over eight data macros (tree
+  23f6039, from a rank bit of `drain_i` to `drain_accept_o[0]`), against
+  +173.4 ps before (tree b532c9a). BC has +547.5 ps, against +629.0 ps
+  (`make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`). The path lies on
+  the accept that limits the full-size run above.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
 
 Not built or not run:
