@@ -943,9 +943,10 @@ and of the self-checks on the behavioral LSU.
        the count of each answer time from 30 cycles on, and in how many
        rounds the AMO took its line ahead of the snoop.
      - WR-1
-     - fails on seed 1 (48 rounds, about 12,000 cycles, 19 s), listed in
-       dv/known_failing.txt: largest answer 39 cycles, none over 40. The
-       AMO took its line ahead of the snoop in 13 rounds, and in each of
+     - fails on seed 1 (48 rounds, about 12,000 cycles), listed in
+       dv/known_failing.txt: largest answer 34 cycles, none over 40. With
+       four data macros per way the largest answer was 39 cycles. The
+       AMO then took its line ahead of the snoop in 13 rounds, and in each of
        them the answer came 9 cycles after the AMO's result. In the 39-cycle
        rounds the line lock held the fill beats off from cycle 22, so the
        AMO was taken one cycle earlier than the 40-cycle case needs. In the
@@ -958,9 +959,9 @@ and of the self-checks on the behavioral LSU.
        the snoop and the fill beats placed around a free cycle in cycle 17,
        19 or 21, or running without one. It runs only with ``SLOW=1``.
      - WR-1
-     - fails on seed 1 (1,008 rounds, about 237,000 cycles, 9 minutes),
-       listed in dv/known_failing.txt: largest answer 39 cycles, none over
-       40. The AMO took its line ahead of the snoop in 28 of 432 rounds,
+     - not run with eight data macros per way. With four it failed on
+       seed 1 (1,008 rounds, about 237,000 cycles, 9 minutes), listed in
+       dv/known_failing.txt: largest answer 39 cycles, none over 40. The AMO took its line ahead of the snoop in 28 of 432 rounds,
        never later than in the default sweep. All 288 SCs after an LR and a
        byte store failed, because the store's drain ends after the
        reservation has let the snoop go, and those rounds reached 33 cycles

@@ -180,7 +180,7 @@ converter reads (doc/programs.rst).
 | 2-load 1-store throughput, every line in way 0 of an empty cache, random / sequential | 90% of peak | 90.9% / 98.1% | `make test` (lsu_throughput_way0) |
 | 2-load 1-store throughput, load lines in way 0 and store lines in way 1 of an empty cache, random, RVWMO / TSO | 90% of peak | 92.0% / 92.1% | `make test` (lsu_throughput_way0) |
 | largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 38 cycles (snoop_stack_random_mh, mh_atomics and lrsc_progress_mh; 26 in mh_random and 27 to 29 on its seeds 2 to 5) | `make test` |
-| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 37 / 36 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
+| largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 37 / 33 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
 | largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,921 to 2,093 snoops each | `make test` (snoop_stack_random_mh) |
 | SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 8 of 168 (4.8%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
 | largest snoop response in the hold budget review cases: SC lookup swept past a reservation refusal / three store buffer lines held / forced lookup beside an eviction in its set, three seeds each | 40 cycles | 38 / 26 / 19 cycles | `make test` (snoop_sc_after_refusal, snoop_three_sb_lines, snoop_forced_set_eviction) |
@@ -189,7 +189,7 @@ converter reads (doc/programs.rst).
 | largest snoop response with fill bursts of up to 24 beats, coherence reads and ownership checks aimed at the sets of partly written store buffer entries, four LSUs, five seeds | 40 cycles | 33 cycles (29, 28, 31, 33 and 30 by seed), 6,139 to 7,985 cycles of response hold-off per run | `make test` (snoop_fill_storm_mh) |
 | largest snoop response in the hold-off review cases: next entry in the way of a forced line read / snoop accepted in the cycle before a budget ends, beside a fill / four-snoop stream on four LSUs, three seeds each | 40 cycles | 31 / 24 / 27 cycles | `make test` (snoop_next_entry_way, snoop_late_accept_fill, snoop_holdoff_stream_mh) |
 | largest snoop response with an SC line read beside a fill beat written into its way in the cycle the budget ends, one way enabled, three seeds | 40 cycles | 39 cycles on every seed (38 with the beat a cycle earlier or later, or with no fill) | `make test` (snoop_sc_read_fill) |
-| largest snoop response in the sweep aimed at the worst case of the specification (AMO line read behind fill beats and a held merge), both modes, seed 1 / 1,008 rounds | 40 cycles | 39 / 39 cycles; the 40-cycle case was not reached (dv/known_failing.txt) | `make test` (snoop_worst_answer, snoop_worst_answer_wide with SLOW=1) |
+| largest snoop response in the sweep aimed at the worst case of the specification (AMO line read behind fill beats and a held merge), both modes, seed 1 / 1,008 rounds | 40 cycles | 34 cycles on seed 1 / 39 cycles with four data macros per way, not run since; the 40-cycle case was not reached (dv/known_failing.txt) | `make test` (snoop_worst_answer, snoop_worst_answer_wide with SLOW=1) |
 | largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 93 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 18 / 25 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
@@ -278,10 +278,12 @@ Not built or not run:
   SC line read) is worked out by hand from the RTL's timing.
   snoop_sc_read_fill produces the 39-cycle case of a fill beat alone. The
   sweeps snoop_worst_answer (seed 1 in CI) and snoop_worst_answer_wide
-  (1,008 rounds, SLOW=1) aim at the 40-cycle case and reach 39 cycles in
-  both modes, never more. The latest AMO that took its line ahead of the
-  snoop did so about one cycle earlier than the 40-cycle case needs, and
-  an SC after an LR and a store never succeeded there. Both sweeps are
+  (1,008 rounds, SLOW=1) aim at the 40-cycle case. With four data macros
+  per way both reached 39 cycles in both modes, never more, and the latest
+  AMO that took its line ahead of the snoop did so about one cycle earlier
+  than the 40-cycle case needs. With each way spread over eight macros
+  snoop_worst_answer reaches 34 cycles, and snoop_worst_answer_wide has not
+  been run. Both sweeps are
   listed in dv/known_failing.txt, because they were written to fail when
   the case is not reached, and whether the RTL can reach it is not known. The bound is
   checked in every test by a_snoop_bound, a_forced_refused_once,
