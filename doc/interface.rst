@@ -340,6 +340,14 @@ is the oldest entry and every older store has been written, in either mode. It
 closes the epoch, so younger stores write only after the operation has
 finished.
 
+The data of each way is kept in eight one-port data macros, the four banks of
+two macro groups. Word PA[5:3] of a line in way *v* is in bank PA[4:3] of
+group *v*, or of group *v* XOR ``NUM_WAYS``/2 when PA[5] is set, at row
+{set, PA[5]}. Two accesses use the same data macro when they use the same
+bank of the same group, and a fill beat or a row of a line read takes the
+four banks of one group. Ways *v* and *v* XOR ``NUM_WAYS``/2 share their
+groups, and no other two ways share one.
+
 The buffer writes up to one 64-bit word into each of the four data banks a
 cycle (four words in all), only into data macros that no load reads in that
 cycle, so a write never causes a load to be replayed. A word with a partial
@@ -1099,8 +1107,8 @@ accepts no word of a store buffer entry that has not yet written a word, in
 any set. The port answers a lookup in the cycle after it, or, when the lookup
 reads the line, in the second cycle after the line's second row is read. The
 entry that has written some of its words goes on. An entry of another set
-must be stopped too, because once it has written a word it takes the macros
-of its way ahead of the snoop's line read. The stop begins one cycle early
+must be stopped too, because once it has written a word it takes its data
+macros ahead of the snoop's line read. The stop begins one cycle early
 when the L2 held off the snoop response channel or a snoop was answered in
 the cycle before.
 
@@ -1111,8 +1119,8 @@ coherence reads, and they are accepted through lookups, ownership checks and
 the losses of other lines in its set. A lookup never takes the line of a
 write under way, because the store buffer busy line sends back every lookup
 that would change it. A coherence read waits for a write under way in its
-way. No entry that has not yet written a word starts in a way that the
-coherence port reads or waits to read, and while the stop above holds for any
+way or on its macro groups. No entry that has not yet written a word starts
+in a way or on a macro group that the coherence port reads or waits to read, and while the stop above holds for any
 snoop, no such entry starts in any set, so a line read never waits for a
 write that started after the stop began. Only a fill beat that the L1 has
 already accepted goes ahead of a write under way, and the response hold-off
@@ -1213,13 +1221,13 @@ lookup sent back in cycle *L*, where the budget is spent in cycle *c*.
        when a snoop accepted in cycle *c* - 1 spent the budget, which happens
        only for *c* up to 22. Its read is answered 5 cycles after the take,
        and one cycle later for every cycle in which a row of the read waits
-       for a fill beat or a held merge in its way. No fill beat is written
+       for a fill beat or a held merge on its macro group. No fill beat is written
        after cycle *c*, and a held merge waits only for fill beats, so the
        rows are read by cycle *c* + 3 and *A* is at most *c* + 5. *E* is
        therefore at most *c* + 8, or *c* + 9 when the fill beats end one
        cycle later, and never later than cycle 31. The word is refused in a
        cycle in which a fill beat, a held merge or a coherence read takes
-       its way, a lookup is in its set or the loss of a line of its set is
+       its macro group, a lookup is in its set or the loss of a line of its set is
        reported. For a snoop alone, when the read is answered by cycle
        *c* + 2, the lookups, line losses and line reads of requests taken by
        cycle *c* - 2 can refuse the word up to cycle *c* + 3, and the forced
@@ -1526,11 +1534,11 @@ one repeat at most (see Snoop answer time).
 
 While the lock is held, the L1 holds off the L2 response channel (see
 Response hold-off). For a lock that starts in cycle *R*, the last fill beat
-is written into the line's way by cycle *R* + 2 and a merge write that waited
-for fill beats by *R* + 3. The read's two rows are then read by cycle
+is written into the line's macro groups by cycle *R* + 2 and a merge write
+that waited for fill beats by *R* + 3. The read's two rows are then read by cycle
 *R* + 5, its answer comes by *R* + 7 and the word is written by *R* + 9,
-unless a lookup or a line loss in the line's set or a line read of its way
-refuses the word, which leaves 2 cycles of the 12. Without fill beats the
+unless a lookup or a line loss in the line's set or a line read on its macro
+group refuses the word, which leaves 2 cycles of the 12. Without fill beats the
 answer comes in cycle *R* + 4 and the word is written in *R* + 6.
 
 Reservation
@@ -2202,7 +2210,8 @@ Where requests meet
    * - a reconfiguration and pending operations
      - older operations finish under the old settings as the table above says;
        snoops are served throughout
-   * - two loads to the same cache macro at different rows in one cycle
+   * - two loads to the same data macro (bank and macro group) at different
+       rows in one cycle
      - the younger is replayed internally; only its latency changes
    * - the order of writebacks of different loads
      - free
