@@ -461,6 +461,27 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   lasts too long, but it never requires one, and it takes "waits for its
   lookup or line read" as "has no response presented yet", so a hold-off
   in the cycles between the line read and the response passes unchecked.
+- A part that takes over a released walk ID is woken by the report of that
+  release, like the parts that waited on the released D update. If the
+  page's entry was refilled with D set in between, the part completes
+  without its ID, which stays reserved under a retired ROB index. The ID is
+  then unavailable until that index looks younger than a part that needs
+  one, and if `rob_head_i` later names the same index, a D update is
+  presented for a page that no live op writes.
+- The L2 model's reset of one hart clears the busy flag of that hart's own
+  transactions while snoops that they sent to other L1s stay open, so a
+  later request can send a second snoop of the line to one L1 or be served
+  before the older snoop's response. Only single-hart tests reset in
+  mid-traffic, so no test reaches it.
+- The L2 model applies a release when it takes it, so the two-owner outcome
+  of a line operation that releases a line under Upgrade does not show in
+  its directory. cbo_upgrade_race catches that fault by the order of the two
+  requests at the port.
+- The write under way proof offers every remaining word in every cycle and
+  does not model the repeated offer that drops later entries' words for a
+  cycle after a clash. Only reasoning shows that this stays within the
+  bound. Under RVWMO a later rank with a partial word waits for rank 0 to go
+  whole even in another way, where no macro is shared.
 - Multi-hart runs without byte values check `.W` AMOs and SCs only through
   the final values of mh_atomics.
 - Under TSO, when snoops keep taking lines from waiting entries, the store
