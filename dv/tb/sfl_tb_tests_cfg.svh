@@ -343,8 +343,7 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
     sfl_tb_cfg_model model = cfg[h];
     sfl_tb_hart_ref ref_hart = env.refmodel.harts[h];
     bit from_store = 0;
-    bit uncommitted = 0;
-    bit distinct = 0;
+    bit telltale = 0;
     bit waited = 0;
     string source = "";
     if (op.mtype != MOP_LOAD || !model.setting_of.exists(op.order)) return;
@@ -354,6 +353,7 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
       sfl_tb_byte_version_t versions[$];
       int position = -1;
       logic [7:0] below;
+      bit distinct;
       if (!ref_hart.spec.exists(addr)) continue;
       versions = ref_hart.spec[addr];
       foreach (versions[k]) if (versions[k].order < op.order) position = k;
@@ -362,13 +362,14 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
       if (position > 0) below = versions[position - 1].value;
       else if (ref_hart.history.exists(addr) && !versions[position].committed) below = ref_hart.history[addr][$];
       else below = env.refmodel.base.read_byte(addr);
-      if (below != versions[position].value) distinct = 1;
+      distinct = below != versions[position].value;
       if (!env.refmodel.store_by_id.exists(versions[position].store_id)) continue;
       begin
         sfl_tb_store_t store = env.refmodel.store_by_id[versions[position].store_id];
         if (!store.committed || store.commit_cycle >= op.addr_issue_cycle) waited = 1;
-        if (!store.committed || store.commit_cycle >= sfl_tb_log::cycle) begin
-          uncommitted = 1;
+        // Count only a byte whose uncommitted store changes the value that the load would otherwise see
+        if ((!store.committed || store.commit_cycle >= sfl_tb_log::cycle) && distinct) begin
+          telltale = 1;
           source = $sformatf("store %0d to %h", store.store_id, store.addr);
         end
       end
@@ -376,7 +377,7 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
     if (!from_store) return;
     fwd_disabled_checked++;
     if (waited) fwd_disabled_overlaps++;
-    if (uncommitted && distinct && seen == op.expected)
+    if (telltale && seen == op.expected)
       sfl_tb_log::error($sformatf("hart %0d: %s, dispatched with forwarding disabled, wrote back the value of uncommitted %s",
                                   h, op.describe(), source));
   endfunction
