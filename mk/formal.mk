@@ -33,19 +33,17 @@ FORMAL_PROOFS := sq_drain/prove sq_drain/cover \
 
 # Snoop sequencer proofs. The match task proves by k-induction that each
 # held snoop sits in the sequencer slot of its ID with the harness's count,
-# and the harness's first group of invariants. The other tasks take the
-# match as proved, and the pair task the invariants as well. The bound of one snoop and the response hold-off are proved by
-# abc pdr, and the bound of two snoops by k-induction against the harness's
-# deadline. With four snoops the bound is checked through step 44 only,
-# because k-induction with the same invariants is not decided. Checked
-# from step 42 alone, the 45 steps did not finish within 900 s, so every
-# step is checked.
-FORMAL_PROOFS += snoop_seq/match snoop_seq/alone snoop_seq/pair snoop_seq/holdoff snoop_seq/bound_bmc \
-                 snoop_seq/cover
+# and the harness's first group of invariants. The order task proves the
+# second group on top of them. The other tasks take the match as proved, and
+# the pair and bound tasks both groups as well. The bound of one snoop and
+# the response hold-off are proved by abc pdr, the bound of two and of four
+# snoops by k-induction against the harness's deadline.
+FORMAL_PROOFS += snoop_seq/match snoop_seq/order snoop_seq/alone snoop_seq/pair snoop_seq/holdoff \
+                 snoop_seq/bound_induction snoop_seq/cover
 FORMAL_TIMEOUT_snoop_seq_match ?= 900
 FORMAL_TIMEOUT_snoop_seq_alone ?= 900
 FORMAL_TIMEOUT_snoop_seq_pair ?= 900
-FORMAL_TIMEOUT_snoop_seq_bound_bmc ?= 900
+FORMAL_TIMEOUT_snoop_seq_bound_induction ?= 900
 FORMAL_TIMEOUT_snoop_seq_cover ?= 900
 
 # Data cache writes under way and forced lookups. The prove task is a

@@ -553,9 +553,24 @@ module formal_snoop_seq
   logic [SNOOP_MAX-1:0][SNOOP_MAX-1:0][AgeW-1:0] arrival;
   logic [SNOOP_MAX-1:0] refusal_noted;
   logic [SNOOP_MAX-1:0] behind_older;
+  logic [SNOOP_MAX-1:0] behind_spent;
+  logic [SNOOP_MAX-1:0] behind_unpicked;
+  logic [SNOOP_MAX-1:0] spent_in_order;
+  logic                 refusal_early;
+  logic [SNOOP_MAX-1:0] taken_q;
   logic                 output_consistent;
   logic                 input_unused;
   logic                 stages_consistent;
+
+  // Note the snoop accepted in the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= '0;
+      if (snoop_take) taken_q[l2_snp.id] <= 1'b1;
+    end
+  end
 
   // A snoop placed behind another one was accepted when that one's budget
   // was spent, or nearly so
@@ -603,12 +618,40 @@ module formal_snoop_seq
       end
       refusal_noted[i] = !pending_q[i] || !u_snoop.forced_refused_q[i]
                          || forced_refused_q[pending_line_q[i]];
+      // Keep a snoop placed behind another one out of the port, behind a
+      // snoop spent at least as long as it has been held
       behind_older[i] = 1'b1;
+      behind_spent[i] = 1'b1;
+      behind_unpicked[i] = !pending_q[i] || (u_snoop.behind_q[i] == '0)
+                           || (u_snoop.phase_q[i] != SNP_LOOKUP);
+      // Spend the older budgets first
+      spent_in_order[i] = 1'b1;
       for (int j = 0; j < SNOOP_MAX; j++) begin
+        if (pending_q[i] && pending_q[j] && spent_q[i] && !spent_q[j] && (age_q[j] >= age_q[i])) begin
+          spent_in_order[i] = 1'b0;
+        end
+      end
+      for (int j = 0; j < SNOOP_MAX; j++) begin
+        if (pending_q[i] && !taken_q[i] && u_snoop.behind_q[i][j]
+            && (!u_snoop.spent_q[j]
+                || ((since_q[j] < age_q[i]) && (since_q[j] != SinceMax) && (age_q[j] != AgeMax)))) begin
+          behind_spent[i] = 1'b0;
+        end
         if (pending_q[i] && pending_q[j] && u_snoop.behind_q[i][j]
             && ((j == i) || ((32'(age_q[j]) < 32'(age_q[i]) + BehindLead) && (age_q[j] != AgeMax)))) begin
           behind_older[i] = 1'b0;
         end
+      end
+    end
+    // A forced lookup is sent back only for a write under way, which ends
+    // by cycle c + 7, so its answer comes back by then. An answer that
+    // sends a lookup back never carries data.
+    refusal_early = 1'b1;
+    for (int k = 0; k < AnswerStages; k++) begin
+      if (stage_valid_q[k] && stage_q[k].retry
+          && ((k >= 2) || ((stage_q[k].client == COH_CLIENT_SNOOP) && u_snoop.forced_sent_q[stage_slot_q[k]]
+                           && (since_q[stage_slot_q[k]] > SinceW'(7 - k))))) begin
+        refusal_early = 1'b0;
       end
     end
     output_consistent = !u_snoop.out_valid_q
@@ -631,6 +674,9 @@ module formal_snoop_seq
     end
   end
 
+  // Cycle counts of the deadline, wide enough for every chain of snoops
+  typedef logic [9:0] cycles_t;
+
   // Cycles each spent snoop may still need, at worst, to its last transfer.
   // A snoop placed behind another one waits for that one's lookup to be
   // answered. Older spent snoops take their port work ahead of it.
@@ -639,27 +685,39 @@ module formal_snoop_seq
   logic [SNOOP_MAX-1:0] retry_forced;
   logic [SNOOP_MAX-1:0] deadline_kept;
   logic [SNOOP_MAX-1:0] final_lookup;
-  int unsigned          remaining [SNOOP_MAX];
-  int unsigned          port_work [SNOOP_MAX];
-  int unsigned          ahead_work[SNOOP_MAX];
-  int unsigned          block_end [SNOOP_MAX];
+  cycles_t              remaining [SNOOP_MAX];
+  cycles_t              port_work [SNOOP_MAX];
+  cycles_t              ahead_work[SNOOP_MAX];
+  cycles_t              block_end [SNOOP_MAX];
   logic [SNOOP_MAX-1:0] needs_port;
   logic [SNOOP_MAX-1:0] answer_due;
   logic [SNOOP_MAX-1:0] request_ahead;
-  int unsigned          ready_in  [SNOOP_MAX];
-  int unsigned          out_block [SNOOP_MAX];
+  cycles_t              ready_in  [SNOOP_MAX];
+  cycles_t              out_block [SNOOP_MAX];
+  cycles_t              late_beats[SNOOP_MAX];
+  cycles_t              shared_work[SNOOP_MAX];
+  cycles_t              ahead_of  [SNOOP_MAX][SNOOP_MAX];
 
-  function automatic int unsigned larger(int unsigned a, int unsigned b);
+  function automatic cycles_t larger(cycles_t a, cycles_t b);
     return (a > b) ? a : b;
   endfunction
 
-  function automatic int unsigned smaller(int unsigned a, int unsigned b);
+  function automatic cycles_t smaller(cycles_t a, cycles_t b);
     return (a < b) ? a : b;
+  endfunction
+
+  // Last transfer of a lookup taken in cycle take, after the end of a write
+  // that can still send it back
+  function automatic cycles_t lookup_end(cycles_t take, logic final_one, cycles_t write_wait);
+    return (final_one || (take + 1 >= write_wait)) ? take + 8 : larger(take + 2, write_wait) + 9;
   endfunction
 
   always_comb begin
     for (int i = 0; i < SNOOP_MAX; i++) begin
-      final_lookup[i]    = u_snoop.forced_refused_q[i] || forced_refused_q[pending_line_q[i]];
+      // No write under way of the line is left from cycle c + 7, so no
+      // later lookup is sent back
+      final_lookup[i]    = u_snoop.forced_refused_q[i] || forced_refused_q[pending_line_q[i]]
+                           || (since_q[i] >= SinceW'(AtomicWriteEnd));
       only_configured[i] = (i < SNOOPS) || !pending_q[i];
       retry_forced[i]    = 1'b1;
 
@@ -694,7 +752,10 @@ module formal_snoop_seq
         end
       end
       block_end[i]       = 0;
+      shared_work[i]     = 0;
+      ahead_of[i]        = '{default: 0};
       out_block[i]       = 0;
+      late_beats[i]      = 0;
       ready_in[i]        = 0;
       remaining[i]       = 0;
       port_work[i]       = 0;
@@ -705,11 +766,11 @@ module formal_snoop_seq
     for (int pass = 0; pass < SNOOP_MAX; pass++) begin
       // Work out each snoop's own steps, given when its blocks end
       for (int i = 0; i < SNOOP_MAX; i++) begin
-        int unsigned since;
-        int unsigned fill_wait;
-        int unsigned write_wait;
-        int unsigned eligible_in;
-        int unsigned take_in;
+        cycles_t since;
+        cycles_t fill_wait;
+        cycles_t write_wait;
+        cycles_t eligible_in;
+        cycles_t take_in;
         since        = 32'(since_q[i]);
         fill_wait    = (since < 3) ? 3 - since : 0;
         write_wait   = (since < 7) ? 7 - since : 0;
@@ -723,7 +784,7 @@ module formal_snoop_seq
             ready_in[i]  = 0;
             remaining[i] = larger(1 + 32'(u_snoop.has_data_q[i])
                                   + ((u_snoop.out_valid_q && !u_snoop.out_q.last) ? 1 : 0),
-                                  out_block[i] + 1 + 32'(u_snoop.has_data_q[i]));
+                                  out_block[i] + 1 + 32'(u_snoop.has_data_q[i])) + late_beats[i];
           end
           SNP_LOOKUP: begin
             if (u_snoop.req_valid_q && (u_snoop.req_slot_q == i)) begin
@@ -740,7 +801,7 @@ module formal_snoop_seq
                 answer_due[i] = !stage_q[k].retry;
                 if (!stage_q[k].retry) begin
                   ready_in[i]  = k + 1;
-                  remaining[i] = larger(k + 3, out_block[i] + 2);
+                  remaining[i] = larger(k + 3, out_block[i] + 2) + late_beats[i];
                 end else if (u_snoop.forced_sent_q[i] || final_lookup[i]) begin
                   remaining[i] = larger(larger(k, write_wait), block_end[i]) + 9;
                   port_work[i] = 4;
@@ -752,51 +813,96 @@ module formal_snoop_seq
             end
           end
           default: begin
-            eligible_in  = larger(u_snoop.forced_refused_q[i] ? larger(fill_wait, write_wait)
-                                                              : fill_wait, block_end[i]);
+            cycles_t own_in;
+            cycles_t own_end;
+            own_in       = u_snoop.forced_refused_q[i] ? larger(fill_wait, write_wait) : fill_wait;
+            eligible_in  = larger(own_in, block_end[i]);
             take_in      = larger(eligible_in + 1, 32'(port_block_q) + (request_ahead[i] ? 4 : 0));
-            remaining[i] = (final_lookup[i] || (take_in + 1 >= write_wait)) ? take_in + 8
-                           : larger(take_in + 2, write_wait) + 9;
+            remaining[i] = lookup_end(take_in, final_lookup[i], write_wait);
+            // The port work that every snoop in front already counted is
+            // taken once, unless the snoop's own waits end later
+            own_end = lookup_end(larger(own_in + 1, 32'(port_block_q) + (request_ahead[i] ? 4 : 0)),
+                                 final_lookup[i], write_wait);
+            remaining[i] = larger(remaining[i] - smaller(shared_work[i], remaining[i]), own_end);
             port_work[i] = final_lookup[i] ? 4 : 6;
           end
         endcase
       end
 
-      // Add the work of the snoops ahead, and end each block when the
-      // snoop in front leaves its lookup
+      // Add the work of the snoops ahead
       for (int i = 0; i < SNOOP_MAX; i++) begin
-        ahead_work[i] = 0;
-        block_end[i]     = 0;
+        ahead_work[i]    = 0;
+        ahead_of[i]      = '{default: 0};
         out_block[i]     = 0;
+        late_beats[i]    = 0;
         request_ahead[i] = 1'b0;
         for (int j = 0; j < SNOOP_MAX; j++) begin
           if ((j != i) && pending_q[j]) begin
             if (needs_port[i]) begin
-              if (u_snoop.behind_q[i][j] && spent_q[j] && u_snoop.waiting[j]) begin
-                block_end[i] = larger(block_end[i], remaining[j] + ahead_work[j] - 1);
-              end else if (!u_snoop.behind_q[j][i] && needs_port[j]) begin
-                if (spent_q[j] && u_snoop.older[j][i]) begin
+              if (!(u_snoop.behind_q[i][j] && spent_q[j] && u_snoop.waiting[j])
+                  && !u_snoop.behind_q[j][i] && needs_port[j]) begin
+                // An older forced lookup in the request register that cannot
+                // be sent back again is taken when the port is next free, as
+                // a younger one is
+                if (spent_q[j] && u_snoop.older[j][i]
+                    && !(final_lookup[j] && u_snoop.req_valid_q && (u_snoop.req_slot_q == j))) begin
                   ahead_work[i] += port_work[j];
+                  ahead_of[i][j] = port_work[j];
                 end else if (u_snoop.req_valid_q && (u_snoop.req_slot_q == j)) begin
                   // The port takes that lookup when it is next free, so a
                   // waiting snoop is taken no earlier than 4 cycles later
-                  if (u_snoop.phase_q[i] == SNP_CHECK) request_ahead[i] = 1'b1;
-                  else ahead_work[i] += 4;
+                  if (u_snoop.phase_q[i] == SNP_CHECK) begin
+                    request_ahead[i] = 1'b1;
+                  end else begin
+                    ahead_work[i] += 4;
+                    ahead_of[i][j] = 4;
+                  end
                 end
               end
             end else if ((u_snoop.phase_q[i] == SNP_RESP) || answer_due[i]) begin
               // A younger answer goes first only if picked before this one
               // is ready, so it holds the channel at most to that cycle
-              // plus its second beat
+              // plus its second beat. A snoop that may overtake the answer
+              // in front later is older than this one or goes first only
+              // before this one is ready, so its beats are left out of
+              // that answer's count.
               if (((u_snoop.phase_q[j] == SNP_RESP) || answer_due[j]) && u_snoop.older[j][i]
                   && (ready_in[j] <= ready_in[i])) begin
-                out_block[i] = larger(out_block[i], remaining[j]);
+                out_block[i] = larger(out_block[i], remaining[j] - smaller(late_beats[j], remaining[j]));
               end else if (((u_snoop.phase_q[j] == SNP_RESP) || answer_due[j]) && (ready_in[j] < ready_in[i])) begin
                 out_block[i] = larger(out_block[i],
-                                      smaller(remaining[j], ready_in[i] + (answer_due[j] ? 1 : 32'(u_snoop.has_data_q[j]))));
+                                      smaller(remaining[j] - smaller(late_beats[j], remaining[j]),
+                                              ready_in[i] + (answer_due[j] ? 1 : 32'(u_snoop.has_data_q[j]))));
+              end
+              // An older snoop answered later, from the tracker or its own
+              // lookup, still goes first if it is ready before this one is
+              // picked
+              if (u_snoop.older[j][i] && ((u_snoop.phase_q[j] == SNP_CHECK)
+                                          || ((u_snoop.phase_q[j] == SNP_LOOKUP)
+                                              && !(answer_due[j] && (ready_in[j] <= ready_in[i]))))) begin
+                late_beats[i] += 2;
               end
             end
           end
+        end
+      end
+
+      // End each block when the snoop in front leaves its lookup, and note
+      // the port work that every snoop in front counted as well
+      for (int i = 0; i < SNOOP_MAX; i++) begin
+        cycles_t counted[SNOOP_MAX];
+        block_end[i]   = 0;
+        shared_work[i] = 0;
+        counted        = ahead_of[i];
+        for (int j = 0; j < SNOOP_MAX; j++) begin
+          if ((j != i) && pending_q[j] && needs_port[i] && u_snoop.behind_q[i][j] && spent_q[j]
+              && u_snoop.waiting[j]) begin
+            block_end[i] = larger(block_end[i], remaining[j] + ahead_work[j] - 1);
+            for (int k = 0; k < SNOOP_MAX; k++) counted[k] = smaller(counted[k], ahead_of[j][k]);
+          end
+        end
+        if (block_end[i] != 0) begin
+          for (int k = 0; k < SNOOP_MAX; k++) shared_work[i] += counted[k];
         end
       end
     end
@@ -856,8 +962,8 @@ module formal_snoop_seq
   assume property (@(posedge clk_i) !rst_ni || phases_known);
   assume property (@(posedge clk_i) !rst_ni || output_matches);
   // Take the invariants as proved only where the deadline needs them,
-  // because they slow down the bounded and cover tasks
-`ifdef SNOOP_DEADLINE
+  // because they slow down the cover task
+`ifdef SNOOP_INVARIANTS
   assume property (@(posedge clk_i) !rst_ni || (slot_at_rest == '1));
   assume property (@(posedge clk_i) !rst_ni || (spent_by_count == '1));
   assume property (@(posedge clk_i) !rst_ni || (since_by_count == '1));
@@ -867,7 +973,20 @@ module formal_snoop_seq
   assume property (@(posedge clk_i) !rst_ni || input_unused);
   assume property (@(posedge clk_i) !rst_ni || stages_consistent);
 `endif
-`ifdef SNOOP_HOLDOFF_ONLY
+`ifdef SNOOP_DEADLINE
+  assume property (@(posedge clk_i) !rst_ni || (behind_spent == '1));
+  assume property (@(posedge clk_i) !rst_ni || (behind_unpicked == '1));
+  assume property (@(posedge clk_i) !rst_ni || (spent_in_order == '1));
+  assume property (@(posedge clk_i) !rst_ni || refusal_early);
+`endif
+`ifdef SNOOP_ORDER
+  // Prove the invariants of the placement and spend order on top of the
+  // match task's
+  assert property (@(posedge clk_i) !rst_ni || (behind_spent == '1));
+  assert property (@(posedge clk_i) !rst_ni || (behind_unpicked == '1));
+  assert property (@(posedge clk_i) !rst_ni || (spent_in_order == '1));
+  assert property (@(posedge clk_i) !rst_ni || refusal_early);
+`elsif SNOOP_HOLDOFF_ONLY
   assert property (@(posedge clk_i) !rst_ni || !response_holdoff || holdoff_allowed);
 `else
   assert property (@(posedge clk_i) !rst_ni || (over_bound == '0));
@@ -919,6 +1038,18 @@ module formal_snoop_seq
 
   a_behind_older :
   assert property (@(posedge clk_i) disable iff (!rst_ni) behind_older == '1);
+
+  a_behind_spent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) behind_spent == '1);
+
+  a_behind_unpicked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) behind_unpicked == '1);
+
+  a_spent_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spent_in_order == '1);
+
+  a_refusal_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refusal_early);
 
   a_output_consistent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) output_consistent);

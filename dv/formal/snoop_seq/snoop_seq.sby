@@ -1,8 +1,7 @@
 [tasks]
 match
-bound
+order
 bound_induction
-bound_bmc
 alone
 pair
 holdoff
@@ -11,11 +10,10 @@ cover
 [options]
 match: mode prove
 match: depth 4
-bound: mode prove
+order: mode prove
+order: depth 4
 bound_induction: mode prove
 bound_induction: depth 8
-bound_bmc: mode bmc
-bound_bmc: depth 45
 alone: mode prove
 pair: mode prove
 pair: depth 8
@@ -26,9 +24,8 @@ vcd_sim on
 
 [engines]
 match: smtbmc bitwuzla
-bound: abc pdr
+order: smtbmc bitwuzla
 bound_induction: smtbmc bitwuzla
-bound_bmc: smtbmc bitwuzla
 alone: abc pdr
 pair: smtbmc bitwuzla
 holdoff: abc pdr
@@ -50,6 +47,10 @@ if task == "alone":
     defines.append("-G SNOOPS=1")
 if task == "pair":
     defines.append("-G SNOOPS=2")
+if task == "order":
+    defines.append("-D SNOOP_ORDER")
+if task in ("order", "pair", "bound_induction"):
+    defines.append("-D SNOOP_INVARIANTS")
 if task in ("pair", "bound_induction"):
     defines.append("-D SNOOP_DEADLINE")
 output("read_slang %s --top formal_snoop_seq sfl_pkg.sv sfl_oldest_pick.sv sfl_mshr_pkg.sv "
