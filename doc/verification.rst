@@ -3326,8 +3326,8 @@ reachable, and fails when a cover statement is not reached. ``abc pdr``
 proves a property for every reachable state, so its proofs have no depth. A
 proof that ends in a counterexample is FAIL and is listed, with its reason,
 in ``dv/formal/known_failing.txt``, which lists none today. A property whose
-unbounded proof is undecided runs as a bounded task with its depth
-(``snoop_seq_bound_bmc``), and the README's known issues give the miss. An error, an
+unbounded proof is undecided runs as a bounded task with its depth, and the
+README's known issues give the miss. An error, an
 unknown status or the wall-clock limit fails ``make formal`` whether or not
 the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), 1,800
 seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
@@ -3475,7 +3475,14 @@ four-snoop bound and cover tasks, and the write under way tasks.
        group of invariants under Snoop sequencer proofs holds as well.
      - ``smtbmc bitwuzla``, k-induction
      - unbounded (induction length 4)
-     - proved, 145 s of processor time (378 s on a loaded machine)
+     - proved, 100 s of processor time on a loaded machine
+   * - ``snoop_seq_order``
+     - the same, four snoops
+     - The second group of invariants under Snoop sequencer proofs, given
+       the match and the first group.
+     - ``smtbmc bitwuzla``, k-induction
+     - unbounded (induction length 4)
+     - proved, 9 s of processor time
    * - ``snoop_seq_alone``
      - the same, one snoop outstanding at a time
      - Every snoop is answered within the specification's 40 cycles,
@@ -3484,7 +3491,7 @@ four-snoop bound and cover tasks, and the write under way tasks.
        response channel.
      - ``abc pdr``
      - unbounded
-     - proved, 39 s of processor time (98 s on a loaded machine)
+     - proved, 418 s of processor time (435 s on a loaded machine)
    * - ``snoop_seq_holdoff``
      - the same, four snoops
      - ``response_holdoff_o``, which drives ``l2_rsp_ready_o`` low in the
@@ -3493,29 +3500,28 @@ four-snoop bound and cover tasks, and the write under way tasks.
        *c* + 2 + 6 (*n* + *a*) >= 23.
      - ``abc pdr``
      - unbounded
-     - proved, 5 s of processor time on the RTL with the hold-off, 23 s on
-       a loaded machine
+     - proved, 7 s of processor time on the RTL with the hold-off
    * - ``snoop_seq_pair``
      - the same, two snoops outstanding at a time
      - The answer bound of ``snoop_seq_alone``, with the invariants of the
-       second group under Snoop sequencer proofs.
+       third group under Snoop sequencer proofs.
      - ``smtbmc bitwuzla``, k-induction
      - unbounded (induction length 8)
-     - proved, 71 s of processor time
-   * - ``snoop_seq_bound_bmc``
+     - proved, 27 s of processor time
+   * - ``snoop_seq_bound_induction``
      - the same, four snoops
-     - The answer bound of ``snoop_seq_alone``.
-     - ``smtbmc bitwuzla``
-     - 45 steps
-     - no counterexample, 170 s of processor time (288 s on a loaded
-       machine); the unbounded proof is undecided
+     - The answer bound of ``snoop_seq_alone``, with the invariants of the
+       third group under Snoop sequencer proofs.
+     - ``smtbmc bitwuzla``, k-induction
+     - unbounded (induction length 8)
+     - proved, 649 s of processor time (660 s on a loaded machine)
    * - ``snoop_seq_cover``
      - the same, four snoops
      - A forced lookup is sent back, and a snoop is answered in cycle 30 or
        later.
      - ``smtbmc boolector``
      - 36 steps
-     - reached in steps 8 and 33, 133 s of processor time
+     - reached in steps 8 and 33, 123 s of processor time
    * - ``write_bound_prove``
      - ``sfl_dcache`` at 4 ways, two lines of set 0, the data macros cut
        out; loads, fill beats, lookups, ownership checks, atomics lookups
@@ -3752,27 +3758,27 @@ checks a constant and passes trivially. The fill side of the hold-off, that
 ``l2_rsp_ready_o`` is never low in the cycle after a first beat, is checked
 only by the RTL's own assertions in simulation.
 
-With more than one snoop outstanding, neither abc pdr nor plain k-induction
-decides the bound. abc pdr ran 25 minutes on four snoops (frame 16) and 30
-minutes on two snoops (frame 20) without a result. k-induction fails its
-induction step because the L2 may hold off the snoop response channel for
-any number of cycles. The counts then stand still while the sequencer goes
-on, so a state that cannot be reached, such as a snoop at count 35 that
-still waits for its lookup, is the start of an induction step of any
-length. Note that three snoops with the same count, the state that the
-earlier run of length 44 failed from, can be reached: two snoops presented
-in cycles in which the L2 holds off the channel keep count 0 together. A
-rerun of length 44 did not finish within 25 minutes.
+With more than one snoop outstanding, abc pdr does not decide the bound (it
+ran 25 minutes on four snoops and 30 minutes on two without a result), so
+the bound of two and of four snoops is proved by k-induction. Plain
+k-induction fails its induction step because the L2 may hold off the snoop
+response channel for any number of cycles. The counts then stand still
+while the sequencer goes on, so a state that cannot be reached, such as a
+snoop at count 35 that still waits for its lookup, is the start of an
+induction step of any length. Note that three snoops with the same count
+can be reached: two snoops presented in cycles in which the L2 holds off
+the channel keep count 0 together.
 
 The harness therefore carries the invariants in the table below, each an
-assertion proved with the rest. The first group is proved in
-``snoop_seq_match`` and assumed, like the match facts, by the tasks that
-check the deadline (``snoop_seq_pair`` and ``snoop_seq_bound_induction``).
-The bounded and cover tasks do not assume it, because with it
-``snoop_seq_bound_bmc`` took 406 s and ``snoop_seq_cover`` 575 s of
-processor time in one run. The second group is proved with the bound. It also counts the cycles since
-each budget was spent at full width, so that the age at which a budget was
-spent is known exactly.
+assertion proved in the task that the table names. The first group is
+proved in ``snoop_seq_match``. The second group is proved in
+``snoop_seq_order`` by k-induction of length 4, which assumes the match
+facts and the first group. The third group is proved with the bound. The
+tasks that check the deadline (``snoop_seq_pair`` and
+``snoop_seq_bound_induction``) assume the first two groups. The cover task
+does not, because with the first group it took 575 s of processor time in
+one run. The harness also counts the cycles since each budget was spent at
+full width, so that the age at which a budget was spent is known exactly.
 
 .. list-table:: Invariants of the sequencer harness
    :header-rows: 1
@@ -3815,6 +3821,24 @@ spent is known exactly.
        of their slot, an answer sent back is I, and a forced lookup sent
        back has its line marked as refused.
      - match
+   * - ``behind_spent``
+     - From the second cycle after its acceptance, a snoop waits behind
+       another one only while that one's budget is spent, and that budget
+       has been spent for at least as many counted cycles as the waiting
+       snoop's own count.
+     - order
+   * - ``behind_unpicked``
+     - A snoop that waits behind another one has no lookup under way.
+     - order
+   * - ``spent_in_order``
+     - A held snoop whose count is at least that of another held snoop has
+       its budget spent whenever the other one has.
+     - order
+   * - ``refusal_early``
+     - Only an answer without data sends a lookup back, and the answer that
+       sends a forced lookup back reaches the sequencer by the seventh
+       counted cycle after the budget was spent.
+     - order
    * - ``only_configured``
      - Only the IDs that the task lets the L2 use are held.
      - bound
@@ -3841,62 +3865,40 @@ the answer latency and its beats, after the answers that the sequencer
 sends first. It sends the oldest answer ready, so every older answer ready
 no later than this one goes first. A younger answer ready earlier goes first
 only if it is picked before this one is ready, so it holds the channel at
-most until that cycle plus its second beat. A snoop that still needs the
-port waits for a fill of its line (to cycle *c* + 3 of the budget), for the write under way after
-a forced lookup was sent back (to *c* + 7) and for the lookup of every snoop
-it was placed behind. Its lookup is then taken when the port is free, and a
-lookup that reads the line gives the last beat 8 cycles after the take. A
-lookup that can still be sent back adds the refusal and the end of the
-write. Every older snoop whose budget is spent and that still needs the port
-adds its port work (6 cycles, or 4 once its forced lookup was sent back). A
-younger snoop's lookup already in the request register is taken when the
-port is next free, so a snoop still waiting for its lookup is taken no
-earlier than 4 cycles after that, and a snoop whose lookup is under way
-adds 4.
+most until that cycle plus its second beat. An older snoop whose answer is
+not yet due, or is due later, can still be ready before this one is picked
+(from the tracker, or while the L2 holds off the channel), so each such
+snoop adds 2 beats. Those beats are left out of the count of an answer in
+front, because each of those snoops is older than this one or goes first
+only before this one is ready.
 
-``snoop_seq_pair`` proves the bound with two snoops outstanding by
-k-induction of length 8 (``smtbmc bitwuzla``), so it holds for every
-reachable state. Length 4 failed its induction step with an earlier form
-of the deadline, and shorter lengths were not tried with the final one. With
-four snoops, k-induction of length 8 with the same invariants
-(``snoop_seq_bound_induction``) passes its base case but is not decided.
-Four of its counterexamples were removed in turn:
+A snoop that still needs the port waits for a fill of its line (to cycle
+*c* + 3 of the budget), for the write under way after a forced lookup was
+sent back (to *c* + 7) and for the lookup of every snoop it was placed
+behind. Its lookup is then taken when the port is free, and a lookup that
+reads the line gives the last beat 8 cycles after the take. A lookup that
+can still be sent back adds the refusal and the end of the write. From
+*c* + 7 on no write under way of the line is left, so no lookup is sent
+back. Every older snoop whose budget is spent and that still needs the port
+adds its port work (6 cycles, or 4 once none of its lookups can be sent
+back). A lookup already in the request register is taken when the port is
+next free, so a snoop still waiting for its lookup is taken no earlier than
+4 cycles after that, and a snoop whose lookup is under way adds 4. An older
+snoop's lookup in the request register counts the same way once it cannot
+be sent back. A snoop placed behind others counts the port work that all of
+them counted only once, unless its own waits end later. The cycle counts of
+the deadline are 10 bits wide to keep the solver's arithmetic small. No
+count in a chain of four snoops comes near 1,023, even from a state that
+cannot be reached.
 
-* Two younger snoops answered without data one cycle before the answer of
-  the oldest one was due were both counted ahead of it. The deadline now
-  counts a younger answer that is ready earlier only until the cycle in
-  which the older answer is ready, plus its second beat, because the
-  sequencer sends the oldest answer ready.
-* A younger snoop's lookup in the request register added 4 cycles on top
-  of the write under way that the oldest snoop still waited for. It now
-  sets the earliest take of a waiting snoop instead (4 cycles after the
-  port is next free).
-* ``placed_behind`` let a snoop accepted in the cycle before another one's
-  budget was spent stay out of its way, which the sequencer does not do.
-  The rule now covers that cycle, with the exception described in the
-  table above, first without and then with the older snoops' shares.
-
-``snoop_seq_pair`` still passes with each change (71 s of processor time
-with the last one). With the last change, one run of
-``snoop_seq_bound_induction`` ended after 547 s of processor time with the
-solver process gone (an unexpected end of its output) and no result. A
-second run of the same tree took 551 s and failed its induction step
-again, with the deadline of the youngest snoop broken. That snoop, at
-count 11, spent its budget at count 10 and waits behind an older spent
-snoop, and the state has not been analysed. A run of that length would add more than 5
-minutes of processor time to ``make formal``, so the task stays out of it.
-Note that the response count of a younger answer still leaves out an older
-answer that becomes ready later, or an older snoop that is answered from
-the tracker without a lookup, and then overtakes it while the channel is
-busy. With two snoops this cannot happen, but with four it can, so a later
-attempt must add those answers as well.
-``snoop_seq_bound_bmc`` therefore still checks the bound of four
-snoops from reset through step 44, which follows to its bound every snoop
-presented in cycles 2 and 3 while other snoops may be presented in any
-cycle. Checked from step 42 alone, as the earlier MSHR harness did, the 45
-steps did not finish within 900 seconds. The sby file keeps the undecided
-tasks (``bound`` and ``bound_induction``) for later runs outside ``make
-formal``.
+``snoop_seq_pair`` proves the bound with two snoops outstanding and
+``snoop_seq_bound_induction`` with four, both by k-induction of length 8
+(``smtbmc bitwuzla``), so the bound holds for every reachable state. The
+bound itself (``over_bound``) is asserted beside the deadline in both
+tasks. The four-snoop task needs about 11 minutes of processor time, nearly
+all of it in the induction step, which leaves little room under its
+900-second limit on a loaded machine. An induction of length 6 fails its
+step, so the length cannot be cut to save time.
 
 ``formal_sva_snoop_seq`` and ``formal_sva_snoop_seq_stacked`` in ``make
 test`` run the harness for 60,000 cycles with a reset in mid-traffic, the
