@@ -733,7 +733,7 @@ lands. The status column is updated whenever the test suite runs.
        first held cycle, worked out from registers with one more snoop
        added. Those budgets counted it for one cycle at most, so it never
        takes the port ahead of them. The specification states both rules.
-     - ``snoop_seq_bound_bmc`` (through step 44), ``snoop_seq_alone``,
+     - ``snoop_seq_bound_induction``, ``snoop_seq_alone``,
        ``formal_sva_snoop_seq``, ``formal_sva_snoop_seq_stacked``,
        ``snoop_stack_random_mh`` (ten seeds), ``snoop_bound_stack``,
        ``snoop_bound_stack_mh``
@@ -743,8 +743,8 @@ lands. The status column is updated whenever the test suite runs.
        pass, with largest answers of 38 (``snoop_stack_random_mh``, every
        seed), 37 (``snoop_bound_stack``) and 36 (``snoop_bound_stack_mh``).
        The sequencer harness (``snoop_seq``) has since replaced the MSHR
-       harness of the two proofs, and its four-snoop check passes through
-       step 44
+       harness of the two proofs, and its four-snoop bound
+       (``snoop_seq_bound_induction``) holds for every reachable state
    * - HB-14
      - Review of the response hold-off. SnpToInvalid A of line X (set 5,
        way 2) is alone, and its budget is spent in cycle 23. Its forced
@@ -765,13 +765,13 @@ lands. The status column is updated whenever the test suite runs.
        an entry of partial words of it started 8 to 0 cycles before the
        budget end, prefetch fills into the way, and an owned entry of
        another set next in order); ``snoop_fill_storm_mh``; proofs
-       ``snoop_seq_bound_bmc`` and ``write_bound_prove``
+       ``snoop_seq_bound_induction`` and ``write_bound_prove``
      - ``snoop_next_entry_way`` passes on seeds 1 to 3 on the RTL before
        the change and on the merged hold-off and write priority RTL,
        largest answer 31 cycles. The ports do not show whether a forced
        lookup was sent back. ``snoop_fill_storm_mh`` passes on seeds 1 to
-       5, largest answer 33 cycles. ``snoop_seq_bound_bmc`` holds through
-       step 44 from reset and is not decided unbounded. ``write_bound_prove``
+       5, largest answer 33 cycles. ``snoop_seq_bound_induction`` holds
+       for every reachable state (k-induction of length 8, four snoops). ``write_bound_prove``
        holds for every reachable state (k-induction of length 2, one snoop,
        one store buffer entry, two lines of one set)
    * - HB-15
@@ -816,7 +816,7 @@ lands. The status column is updated whenever the test suite runs.
      - ``snoop_late_accept_fill`` (seeds 1 to 3, both modes: A held by a
        reservation, B presented in A's cycle 16, 17 or 17 plus the seed,
        a fill's first beat one cycle before, with or after B); proof
-       ``snoop_seq_bound_bmc``
+       ``snoop_seq_bound_induction``
      - ``snoop_late_accept_fill`` passes on seeds 1 to 3 on the RTL before
        the change and on the merged hold-off and write priority RTL, with
        B and the beat in their planned cycles in every round, largest

@@ -1177,6 +1177,60 @@ two tests above, and is not part of CI. It passes on seeds 1 to 5 on tree
 Layout results
 ~~~~~~~~~~~~~~
 
+Since the release of ``rst_ni`` is timed like a data input, every layout is
+run again with the recovery and removal checks of the reset flops included.
+The table gives the runs of that round that reached the check. In each one
+the worst removal check at WC is among the worst hold paths, and the reset
+net is buffered by the flow's placement repair.
+
+.. list-table:: Layouts with ``rst_ni`` timed, ``make pnr PNR_TOP=<unit>``
+   :header-rows: 1
+
+   * - unit and build
+     - cells
+     - routed nets
+     - DRC
+     - setup slack WC / BC
+     - hold slack WC / BC
+     - run time
+     - tree
+   * - ``sfl_cfg``, default
+     - 1,479
+     - 1,525, all routed
+     - 0
+     - +1,257.5 ps / +1,557.9 ps
+     - +18.6 ps / +21.6 ps
+     - 5 min on three cores
+     - ``b532c9a``
+   * - ``sfl_agu``, default
+     - 6,787
+     - 7,725, all routed
+     - 0
+     - +307.0 ps / +706.9 ps
+     - +8.3 ps / +9.7 ps
+     - 11 min on three cores
+     - ``b532c9a``
+   * - ``sfl_amo``, default
+     - 6,724
+     - 7,629, all routed
+     - 0
+     - +499.6 ps / +834.7 ps
+     - +14.0 ps / +20.2 ps
+     - 47 min on three cores shared with test builds
+     - ``b532c9a``
+
+The RTL of these three units in tree ``b532c9a`` is that of this release.
+The other units of that round have not passed yet. The DTLB at 16 entries
+(tree ``66b18e2``, with the walk ID and line operation mends) was ended by
+the kernel for lack of memory in its first detailed routing iteration,
+beside two other layouts and the test builds. The SQ at 12 entries (tree
+``b532c9a``) was ended by mistake in detailed routing and started again,
+and its second run was stopped to free memory and cores for the others.
+The layouts of ``sfl_mdp``, the LQ at 8 entries and the store buffer at 4
+entries were not run in this round, and the MSHRs at 4 entries are
+reported below when their run ends. The runs of the older rows below timed
+no path from ``rst_ni``.
+
 .. list-table:: Units laid out with ``make pnr PNR_TOP=<unit>``
    :header-rows: 1
 

@@ -29,6 +29,8 @@ class sfl_tb_mutant_tests extends sfl_tb_cfg_tests;
     bit dirty[int];
     longint unsigned t;
     longint unsigned misses_start;
+    int flush_delay = 40;
+    void'($value$plusargs("FLUSH_DELAY=%d", flush_delay));
     new_env();
     env.l2.knobs.latency = 30;
     env.l2.knobs.ack_latency = 30;
@@ -71,7 +73,7 @@ class sfl_tb_mutant_tests extends sfl_tb_cfg_tests;
     // to 300 cycles met the victim engine asking for release room with
     // flush lines pending only at 25, 38, 40 and 42 cycles.
     while (read_count(0, fresh_lines[0]) == 0 && hart_busy(0)) tick();
-    ticks(40);
+    ticks(flush_delay);
     sfl_tb_log::info($sformatf("victim room: disabling ways 0 to 3 in cycle %0d with misses in flight",
                                sfl_tb_log::cycle));
     write_cfg(0, with_ways(0, 8'hf0));

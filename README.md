@@ -196,7 +196,7 @@ converter reads (doc/programs.rst).
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 153 / 224 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree 8682881); 2 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | 35 of 35 tasks pass (tree 8682881): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and with two snoops, its response hold-off rule and the data cache's writes under way (one snoop, one store buffer entry, two lines of one set); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps), the apply with the way mask changing (16 steps) and the sequencer's answer bound with four snoops (45 steps); cover checks | `make formal` |
+| formal proofs | all proved | 35 of 35 tasks pass (tree 8682881): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and with two snoops, its response hold-off rule and the data cache's writes under way (one snoop, one store buffer entry, two lines of one set); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks. The sequencer's answer bound with four snoops (snoop_seq_bound_induction, k-induction of length 8) and its order invariants (snoop_seq_order) were proved on this tree by themselves, in 649 s and 9 s of processor time, and are not in the run of tree 8682881 | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -165.6 ps / +964.9 ps, 161 of 88,223 endpoints fail at WC, all from the store buffer's drain offer, 924,128 cells (tree 9c64905, before the MSHR allocation and store buffer offer changes of this release); earlier: -65.3 ps (tree bbac5c7), +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +479.6 / +15.7 ps and +834.7 / +19.7 ps; `sfl_agu` +298.3 / +13.0 ps and +703.1 / +9.6 ps (tree d145031, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7) | `make pnr PNR_TOP=sfl_mdp` |
@@ -215,18 +215,6 @@ converter reads (doc/programs.rst).
 
 Failing tests and missed figures (tests in dv/known_failing.txt, proofs in
 dv/formal/known_failing.txt):
-- The answer bound of the snoop sequencer is proved for every reachable
-  state with one snoop outstanding (snoop_seq_alone, abc pdr) and with two
-  (snoop_seq_pair, k-induction of length 8 against a per-snoop deadline in
-  the harness), and the response hold-off rule is proved as well
-  (snoop_seq_holdoff). With four snoops the bound is checked from reset
-  through step 44 (snoop_seq_bound_bmc), which follows every snoop
-  presented in cycles 2 and 3 to its bound. It is not decided unbounded:
-  abc pdr ran 25 minutes without a result. k-induction of length 8 with
-  the harness's invariants passes its base case, and after the deadline
-  was made to follow the response order and the request register it
-  still fails its induction step (551 s), now on the deadline of a young
-  snoop waiting behind an older one.
 - Full-size timing misses WC by -165.6 ps on tree 9c64905 (161 endpoints
   in the MSHRs, the store buffer and the cache, every one from the store
   buffer's `ctrl_q` through the drain offer and the cache's accept). The
