@@ -29,7 +29,7 @@ class sfl_tb_mutant_tests extends sfl_tb_cfg_tests;
     bit dirty[int];
     longint unsigned t;
     longint unsigned misses_start;
-    int flush_delay = 40;
+    int flush_delay = 24;
     void'($value$plusargs("FLUSH_DELAY=%d", flush_delay));
     new_env();
     env.l2.knobs.latency = 30;
@@ -68,10 +68,10 @@ class sfl_tb_mutant_tests extends sfl_tb_cfg_tests;
     // Allow a long stop, because dispatch stays stopped for the whole flush
     // of 512 dirty lines, about 5,000 cycles at 150 cycles per acknowledge
     env.watchdog_cycles = 10000;
-    // Start the flush 40 cycles after the first fresh read. With the MSHR
-    // allocation of misses to released lines, a sweep of this delay from 0
-    // to 300 cycles met the victim engine asking for release room with
-    // flush lines pending only at 25, 38, 40 and 42 cycles.
+    // Start the flush 24 cycles after the first fresh read. With each way
+    // spread over eight data macros, a sweep of this delay over the even
+    // values from 0 to 100 met the victim engine asking for release room
+    // with flush lines pending only at 4, 24, 46, 54, 68 and 88 cycles.
     while (read_count(0, fresh_lines[0]) == 0 && hart_busy(0)) tick();
     ticks(flush_delay);
     sfl_tb_log::info($sformatf("victim room: disabling ways 0 to 3 in cycle %0d with misses in flight",
