@@ -198,13 +198,13 @@ converter reads (doc/programs.rst).
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree 8682881); 2 points listed as misses with their reasons | `make coverage` |
 | formal proofs | all proved | 35 of 35 tasks pass (tree 8682881): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and with two snoops, its response hold-off rule and the data cache's writes under way (one snoop, one store buffer entry, two lines of one set); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks. The sequencer's answer bound with four snoops (snoop_seq_bound_induction, k-induction of length 8) and its order invariants (snoop_seq_order) were proved on this tree by themselves, in 649 s and 9 s of processor time, and are not in the run of tree 8682881 | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -165.6 ps / +964.9 ps, 161 of 88,223 endpoints fail at WC, all from the store buffer's drain offer, 924,128 cells (tree 9c64905, before the MSHR allocation and store buffer offer changes of this release); earlier: -65.3 ps (tree bbac5c7), +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
-| layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,228 / +45.1 ps at WC and +1,551 / +28.5 ps at BC (RTL of tree 065b464); `sfl_amo` +479.6 / +15.7 ps and +834.7 / +19.7 ps; `sfl_agu` +298.3 / +13.0 ps and +703.1 / +9.6 ps (tree d145031, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
-| layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7) | `make pnr PNR_TOP=sfl_mdp` |
-| layout of `sfl_dtlb` at 16 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,629 nets routed, no DRC violation, +44.1 / +9.9 ps at WC and +985.4 / +11.7 ps at BC, 47,859 cells (tree 6889f9f) | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
-| layout of `sfl_lq` at 8 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,678 nets routed, no DRC violation, +187.0 / +15.1 ps at WC and +674.5 / +16.2 ps at BC, 36,631 cells (tree e962201) | `make pnr PNR_TOP=sfl_lq PNR_BUILD=lq8` |
-| layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 39,528 nets routed, no DRC violation, +210.4 / +31.4 ps at WC and +997.4 / +20.5 ps at BC, 39,333 cells (tree 6f496b2; before the drain offer was built from registers, tree bbdaba5 gave +238.6 / +37.6 ps and +994.3 / +24.5 ps) | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
-| layout of `sfl_mshr` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 58,241 nets routed, no DRC violation, +114.4 / +36.8 ps at WC and +621.6 / +24.6 ps at BC, 57,210 cells (tree 1d5c5d6; the first layout on tree 6889f9f missed setup by -90.3 ps after global routing) | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
-| layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations) | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
+| layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,257.5 / +18.6 ps at WC and +1,557.9 / +21.6 ps at BC; `sfl_amo` +499.6 / +14.0 ps and +834.7 / +20.2 ps; `sfl_agu` +307.0 / +8.3 ps and +706.9 / +9.7 ps (tree b532c9a, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
+| layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_mdp` |
+| layout of `sfl_dtlb` at 16 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,629 nets routed, no DRC violation, +44.1 / +9.9 ps at WC and +985.4 / +11.7 ps at BC, 47,859 cells (tree 6889f9f); laid out before `rst_ni` was timed and before the walk ID and line operation mends, not yet laid out again | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
+| layout of `sfl_lq` at 8 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,678 nets routed, no DRC violation, +187.0 / +15.1 ps at WC and +674.5 / +16.2 ps at BC, 36,631 cells (tree e962201); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_lq PNR_BUILD=lq8` |
+| layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 39,528 nets routed, no DRC violation, +210.4 / +31.4 ps at WC and +997.4 / +20.5 ps at BC, 39,333 cells (tree 6f496b2; before the drain offer was built from registers, tree bbdaba5 gave +238.6 / +37.6 ps and +994.3 / +24.5 ps); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
+| layout of `sfl_mshr` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 58,241 nets routed, no DRC violation, +114.4 / +36.8 ps at WC and +621.6 / +24.6 ps at BC, 57,210 cells (tree 1d5c5d6; the first layout on tree 6889f9f missed setup by -90.3 ps after global routing); laid out before `rst_ni` was timed and before the release hold and busy way mends, not yet laid out again | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
+| layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,275 s (21 minutes) on eight cores shared with a layout on five of them, 7,543 s of processor time, every stage passed, 355 tests, mutants 31 killed and 2 proved equivalent of 35 (tree 8682881); 5,960 s on two cores (tree 6c43859, before this release) | `.ci/run` |
@@ -278,15 +278,22 @@ Not built or not run:
   checked in every test by a_snoop_bound, a_forced_refused_once,
   a_write_under_way_ends, a_no_fill_after_spent and a_fill_wait_ends, and
   by the proofs above as far as they reach.
-- Nine units have been laid out to the end (`make pnr`): the configuration
-  controller (RTL of tree 065b464), the atomics unit, the AGU and the SQ at
-  12 entries (tree d145031), the dependence predictor (tree bbac5c7), the
-  DTLB at 16 entries (tree 6889f9f), the LQ at 8 entries (tree e962201),
-  the MSHRs at 4 entries (tree 1d5c5d6) and the store buffer at 4 entries
-  (tree 6f496b2). The RTL of each of these units in the tree named is that
-  of this release. The SQ needed the large
-  units' new global routing setting, which holds back 70% of M2 and 60% of
-  M3. Its first layout on tree 6ecc112, without it, was stopped in detailed
+- Since `rst_ni` is timed like a data input, three units have been laid
+  out again and pass (`make pnr`): the configuration controller, the
+  atomics unit and the AGU (tree b532c9a). The other six units that had
+  passed their layouts did so before the reset release was timed: the
+  dependence predictor (tree bbac5c7), the DTLB at 16 entries (tree
+  6889f9f), the LQ at 8 entries (tree e962201), the MSHRs at 4 entries (tree
+  1d5c5d6), the store buffer at 4 entries (tree 6f496b2) and the SQ at 12
+  entries (tree d145031). The DTLB and the MSHRs have changed since, with
+  the mends of this release, and their unit runs give +345.2 ps (`make
+  synth SYNTH_TOP=sfl_dtlb SYNTH_BUILD=dtlb16`) and +210.2 ps (`make
+  synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`) of setup slack at WC. In the
+  round with the reset timed, the DTLB layout was ended by the kernel for
+  lack of memory in detailed routing beside two other layouts, and the SQ
+  layout was stopped in detailed routing. The others were not run. The SQ
+  needed the large units' global routing setting, which holds back 70% of
+  M2 and 60% of M3. Its first layout on tree 6ecc112, without it, was stopped in detailed
   routing after 96 minutes with 2,264 violations, two thirds of them on M2.
   The first layout of `sfl_mdp` (tree 862ac12, before that setting) was
   stopped in detailed routing with 1,760 violations left, and its second,
