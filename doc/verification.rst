@@ -4157,11 +4157,6 @@ enabled, which is every unit with rows in the table.
      - ``sfl_lq``
      - ``lq``
      - killed, no entry is allocated (``a_count_matches_entries``, and ``info_o`` with assertions off)
-   * - M019
-     - ``sfl_dcache``
-     - ``lsu_hit_miss``
-     - killed by ``a_shared_read_one_row`` in cycle 195 (``lsu_random``
-       needs 550 cycles)
    * - M020
      - ``sfl_dcache``
      - ``lsu_random``
@@ -4182,12 +4177,13 @@ enabled, which is every unit with rows in the table.
    * - M023
      - ``sfl_mshr``
      - ``mshr_flush_victim_room``
-     - killed by ``a_victim_leaves_cbo_entry`` about 40 cycles after the
-       apply request. The test started the flush 20 cycles after the first
-       fresh read until the MSHR allocation change, after which the row
-       survived it and 13 other flush, way and MSHR tests. It now starts
-       the flush after 40 cycles, one of four delays from a sweep of 0 to
-       300 cycles that kill the row
+     - killed by the assertion at line 503 of ``sfl_mshr`` when the flush
+       starts 24 cycles after the first fresh read. The delay has moved
+       twice with the timing of the cache and the MSHRs (20, then 40
+       cycles), and with each way spread over eight data macros a sweep of
+       the even delays from 0 to 100 kills the row only at 4, 24, 46, 54,
+       68 and 88 cycles (``+FLUSH_DELAY``), so the test depends on the
+       exact timing of the RTL
    * - M024, M027
      - ``sfl_mshr``
      - ``eqy``
@@ -4209,6 +4205,10 @@ enabled, which is every unit with rows in the table.
        took the line of an AMO between its read and its write (it survived
        ``amo_ops``, which sends no snoops)
 
+Row M019 of ``sfl_dcache`` left the table when the load conflict compare
+moved to macro groups, and M043 (``sfl_dcache``, the rank mark of the drain
+offer, test ``lsu_random``) was drawn in its place with
+``scripts/draw_mutants.sh``.
 The lines of rows M012, M013 and M015 of ``sfl_sb`` are gone since the drain
 was split into ``sfl_sb_drain``, so those rows left the table and M032 to
 M034 were drawn in their place.
@@ -4233,7 +4233,7 @@ about 20.
 
 After the dirty bits were removed, the four rows of ``sfl_dcache`` took
 10 minutes with ``MUTANT_UNITS=sfl_dcache`` on the same machine, and a row
-took between 84 s (M019) and 301 s (M020).
+took between 84 s and 301 s (M020).
 
 The proofs of M024 and M027 hold for the default build. M024 adds a pass to
 the loop that encodes the snoop send slot, and that pass ORs in
