@@ -4177,7 +4177,7 @@ enabled, which is every unit with rows in the table.
    * - M023
      - ``sfl_mshr``
      - ``mshr_flush_victim_room``
-     - killed by the assertion at line 503 of ``sfl_mshr`` when the flush
+     - killed by ``a_victim_leaves_cbo_entry`` when the flush
        starts 24 cycles after the first fresh read. The delay has moved
        twice with the timing of the cache and the MSHRs (20, then 40
        cycles), and with each way spread over eight data macros a sweep of
