@@ -1218,17 +1218,25 @@ net is buffered by the flow's placement repair.
      - +14.0 ps / +20.2 ps
      - 47 min on three cores shared with test builds
      - ``b532c9a``
+   * - ``sfl_mshr``, ``mshr4``
+     - 56,704
+     - 57,730, all routed
+     - 0
+     - +101.4 ps / +598.9 ps
+     - +32.9 ps / +22.6 ps
+     - 84 min on four cores shared with other layouts and test builds
+     - ``bf69f63``
 
-The RTL of these three units in tree ``b532c9a`` is that of this release.
-The other units of that round have not passed yet. The DTLB at 16 entries
+The RTL of these units in the trees named is that of this release, and the
+MSHR run includes the release hold and the busy ways of a set under an
+ownership lookup. The other units of that round have not passed yet. The DTLB at 16 entries
 (tree ``66b18e2``, with the walk ID and line operation mends) was ended by
 the kernel for lack of memory in its first detailed routing iteration,
 beside two other layouts and the test builds. The SQ at 12 entries (tree
 ``b532c9a``) was ended by mistake in detailed routing and started again,
 and its second run was stopped to free memory and cores for the others.
 The layouts of ``sfl_mdp``, the LQ at 8 entries and the store buffer at 4
-entries were not run in this round, and the MSHRs at 4 entries are
-reported below when their run ends. The runs of the older rows below timed
+entries were not run in this round. The runs of the older rows below timed
 no path from ``rst_ni``.
 
 .. list-table:: Units laid out with ``make pnr PNR_TOP=<unit>``

@@ -203,7 +203,7 @@ converter reads (doc/programs.rst).
 | layout of `sfl_dtlb` at 16 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,629 nets routed, no DRC violation, +44.1 / +9.9 ps at WC and +985.4 / +11.7 ps at BC, 47,859 cells (tree 6889f9f); laid out before `rst_ni` was timed and before the walk ID and line operation mends, not yet laid out again | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
 | layout of `sfl_lq` at 8 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,678 nets routed, no DRC violation, +187.0 / +15.1 ps at WC and +674.5 / +16.2 ps at BC, 36,631 cells (tree e962201); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_lq PNR_BUILD=lq8` |
 | layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 39,528 nets routed, no DRC violation, +210.4 / +31.4 ps at WC and +997.4 / +20.5 ps at BC, 39,333 cells (tree 6f496b2; before the drain offer was built from registers, tree bbdaba5 gave +238.6 / +37.6 ps and +994.3 / +24.5 ps); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
-| layout of `sfl_mshr` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 58,241 nets routed, no DRC violation, +114.4 / +36.8 ps at WC and +621.6 / +24.6 ps at BC, 57,210 cells (tree 1d5c5d6; the first layout on tree 6889f9f missed setup by -90.3 ps after global routing); laid out before `rst_ni` was timed and before the release hold and busy way mends, not yet laid out again | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
+| layout of `sfl_mshr` at 4 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 57,730 nets routed, no DRC violation, +101.4 / +32.9 ps at WC and +598.9 / +22.6 ps at BC, 56,704 cells (tree bf69f63, whose MSHR RTL is that of this release, with the release hold and busy way mends); before them and before `rst_ni` was timed, tree 1d5c5d6 gave +114.4 / +36.8 ps and +621.6 / +24.6 ps | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
 | layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
@@ -278,20 +278,21 @@ Not built or not run:
   checked in every test by a_snoop_bound, a_forced_refused_once,
   a_write_under_way_ends, a_no_fill_after_spent and a_fill_wait_ends, and
   by the proofs above as far as they reach.
-- Since `rst_ni` is timed like a data input, three units have been laid
+- Since `rst_ni` is timed like a data input, four units have been laid
   out again and pass (`make pnr`): the configuration controller, the
-  atomics unit and the AGU (tree b532c9a). The other six units that had
-  passed their layouts did so before the reset release was timed: the
-  dependence predictor (tree bbac5c7), the DTLB at 16 entries (tree
-  6889f9f), the LQ at 8 entries (tree e962201), the MSHRs at 4 entries (tree
-  1d5c5d6), the store buffer at 4 entries (tree 6f496b2) and the SQ at 12
-  entries (tree d145031). The DTLB and the MSHRs have changed since, with
-  the mends of this release, and their unit runs give +345.2 ps (`make
-  synth SYNTH_TOP=sfl_dtlb SYNTH_BUILD=dtlb16`) and +210.2 ps (`make
-  synth SYNTH_TOP=sfl_mshr SYNTH_BUILD=mshr4`) of setup slack at WC. In the
-  round with the reset timed, the DTLB layout was ended by the kernel for
-  lack of memory in detailed routing beside two other layouts, and the SQ
-  layout was stopped in detailed routing. The others were not run. The SQ
+  atomics unit and the AGU (tree b532c9a), and the MSHRs at 4 entries
+  (tree bf69f63, with the mends of this release). The other five units
+  that had passed their layouts did so before the reset release was timed:
+  the dependence predictor (tree bbac5c7), the DTLB at 16 entries (tree
+  6889f9f), the LQ at 8 entries (tree e962201), the store buffer at 4
+  entries (tree 6f496b2) and the SQ at 12 entries (tree d145031). The DTLB
+  has changed since, with the mends of this release, and its unit run
+  gives +345.2 ps of setup slack at WC (`make synth SYNTH_TOP=sfl_dtlb
+  SYNTH_BUILD=dtlb16`). In the round with the reset timed, the DTLB layout
+  was ended by the kernel for lack of memory in detailed routing beside two
+  other layouts, and the SQ layout was stopped in detailed routing. The
+  layouts of the dependence predictor, the LQ and the store buffer were
+  not run. The SQ
   needed the large units' global routing setting, which holds back 70% of
   M2 and 60% of M3. Its first layout on tree 6ecc112, without it, was stopped in detailed
   routing after 96 minutes with 2,264 violations, two thirds of them on M2.
