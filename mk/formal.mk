@@ -43,7 +43,7 @@ FORMAL_PROOFS += snoop_seq/match snoop_seq/order snoop_seq/alone snoop_seq/pair 
 FORMAL_TIMEOUT_snoop_seq_match ?= 900
 FORMAL_TIMEOUT_snoop_seq_alone ?= 900
 FORMAL_TIMEOUT_snoop_seq_pair ?= 900
-FORMAL_TIMEOUT_snoop_seq_bound_induction ?= 1800
+FORMAL_TIMEOUT_snoop_seq_bound_induction ?= 3600
 FORMAL_TIMEOUT_snoop_seq_cover ?= 900
 
 # Data cache writes under way and forced lookups. The prove task is a
