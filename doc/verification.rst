@@ -2081,9 +2081,10 @@ cycle and operation where each first went wrong.
    * - ``amo_load_pressure``, ``amo_load_pressure_seed2`` to ``_seed5``
      - 22 rounds in RVWMO on four lines owned in M: every AMO operation in
        .D and .W, then four LR/SC pairs. Each round places 16 loads ahead of
-       the op and 56 behind it, all to the doubleword four words away from
-       the op's word, which sits in the same data macro (PA[4:3] and way) and
-       another row. The loads behind the op reach the load pipes one or two
+       the op and 56 behind it, all to the same doubleword of another of the
+       four lines, which the empty cache fills into the op's way, so the
+       loads read the op's data macro (bank and macro group) at another
+       row. The loads behind the op reach the load pipes one or two
        a cycle from 0 to 9 cycles after dispatch, and SnpToInvalid or
        SnpToShared of the line is sent 0 to 13 cycles after the op's commit.
        The reference model checks every result and load value, each snoop
@@ -4283,8 +4284,11 @@ offers only words with a byte to write and a full word never takes the stage.
 M035 offers the word write of the AMO unit without the urgent flag, so a
 load on the same macro can make it wait. Only the timing changes, and the
 wait ends when the loads leave the macro. ``amo_load_pressure`` keeps loads
-on that macro across the op's perform, so the write waits past the 12-cycle
-line lock and ``a_lock_bound`` fires.
+on that macro across the op's perform, so the write waits, and
+``a_amo_ready_written`` of ``sfl_dcache`` fires in the first round. The test
+first loaded the doubleword four words away in the op's own line, which
+shared the op's macro until each way was spread over eight macros and then
+no longer killed the row.
 
 M036 drops the port share from the hold budget, so every budget runs for 24
 cycles whatever the number of other snoops held. No top-level test shows it.
@@ -4343,11 +4347,10 @@ The testbench has these limits:
 * Way placement is not visible at the ports. It is checked through capacity
   (``cfg_way_capacity``) and through lines that were placed while only one
   way was enabled.
-* ``amo_load_pressure`` loads only the atomic op's own line to keep its data
-  macro busy, because the way of another line in the same set cannot be
-  chosen from the ports. Its loads of the same doubleword as the op would
-  wait for the op to leave the store queue, so they read the other row of
-  the macro.
+* ``amo_load_pressure`` keeps the op's data macro busy with loads of
+  another line that the empty cache fills into the same way, because the
+  way of a line cannot be chosen from the ports. A line placed in another
+  way would leave the macro free.
 * A committed store is checked to reach memory through the final value of each
   byte and through the order of the versions the L2 sees. A store written
   twice with the same bytes at its own place in that order cannot be told

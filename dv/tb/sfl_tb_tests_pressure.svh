@@ -57,7 +57,8 @@ class sfl_tb_pressure_tests extends sfl_tb_tests;
       logic [2:0] word_index = 3'($urandom());
       logic [63:0] base = {16'h0, line, 6'h0};
       logic [63:0] target = base + 64'(word_index * 8);
-      logic [63:0] neighbour = base + 64'((word_index ^ 3'd4) * 8);
+      logic [41:0] other_line = lines[(kind + 1) % 4];
+      logic [63:0] neighbour = {16'h0, other_line, 6'h0} + 64'(word_index * 8);
       bit conditional = kind >= 18;
       mem_size_e size = kind % 2 == 0 ? SIZE_D : SIZE_W;
       bit paired = (kind + int'(seed)) % 2 == 0;
@@ -71,7 +72,10 @@ class sfl_tb_pressure_tests extends sfl_tb_tests;
       int unsigned wait_cycles = 0;
       bit timed = 0;
 
-      // Own the line in M, with a .W op on either half of its doubleword
+      // Own the line in M, with a .W op on either half of its doubleword. The
+      // stream reads the same word of another line of the empty cache's way 0,
+      // which lies in the same data macro at another row.
+      warm_line(0, other_line);
       warm_line(0, line);
       if (size == SIZE_W && $urandom_range(1)) target += 4;
 

@@ -195,8 +195,8 @@ converter reads (doc/programs.rst).
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 18 / 25 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 153 / 224 | `make test` (mdp_replay_count) |
-| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree 8682881); 2 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | 35 of 35 tasks pass (tree 8682881): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match, its answer bound with one snoop and with two snoops, its response hold-off rule and the data cache's writes under way (one snoop, one store buffer entry, two lines of one set); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks. The sequencer's answer bound with four snoops (snoop_seq_bound_induction, k-induction of length 8) and its order invariants (snoop_seq_order) were proved on this tree by themselves, in 649 s and 9 s of processor time, and are not in the run of tree 8682881 | `make formal` |
+| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree cdd5903); 2 points listed as misses with their reasons | `make coverage` |
+| formal proofs | all proved | 36 of 36 tasks pass (tree cdd5903): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match and order invariants, its answer bound with one, two and four snoops (four by k-induction of length 8, 1,013 s), its response hold-off rule and the data cache's writes under way (one snoop, two store buffer entries, two lines of one set); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -165.6 ps / +964.9 ps, 161 of 88,223 endpoints fail at WC, all from the store buffer's drain offer, 924,128 cells (tree 9c64905, before the MSHR allocation and store buffer offer changes of this release); earlier: -65.3 ps (tree bbac5c7), +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,257.5 / +18.6 ps at WC and +1,557.9 / +21.6 ps at BC; `sfl_amo` +499.6 / +14.0 ps and +834.7 / +20.2 ps; `sfl_agu` +307.0 / +8.3 ps and +706.9 / +9.7 ps (tree b532c9a, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_mdp` |
@@ -207,7 +207,7 @@ converter reads (doc/programs.rst).
 | layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
-| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,275 s (21 minutes) on eight cores shared with a layout on five of them, 7,543 s of processor time, every stage passed, 355 tests, mutants 31 killed and 2 proved equivalent of 35 (tree 8682881); 5,960 s on two cores (tree 6c43859, before this release) | `.ci/run` |
+| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,978 s (33 minutes) on eight cores shared with a layout on four of them, 8,883 s of processor time (tree cdd5903). Lint, test (364 tests), elaboration, coverage and formal passed, and mutants failed on M035, which the AMO load pressure test of that tree no longer killed (30 killed, 2 proved equivalent, 2 waived of 35); the test was changed after that run. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 3 to 190 s each on a loaded machine (tree 04fd5ee); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 62b2e60; doc/verification.rst) | `make litmus` |
 
