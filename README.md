@@ -207,7 +207,7 @@ converter reads (doc/programs.rst).
 | layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
-| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,978 s (33 minutes) on eight cores shared with a layout on four of them, 8,883 s of processor time (tree cdd5903). Lint, test (364 tests), elaboration, coverage and formal passed, and mutants failed on M035, which the AMO load pressure test of that tree no longer killed (30 killed, 2 proved equivalent, 2 waived of 35); the test was changed after that run. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
+| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,978 s (33 minutes) on eight cores shared with a layout on four of them, 8,883 s of processor time (tree cdd5903). Lint, test (364 tests), elaboration, coverage and formal passed, and mutants failed on M035, which the AMO load pressure test of that tree no longer killed (30 killed, 2 proved equivalent, 2 waived of 35); amo_load_pressure was changed after that run, and on a mutant copy it now kills M035. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 3 to 190 s each on a loaded machine (tree 04fd5ee); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 62b2e60; doc/verification.rst) | `make litmus` |
 
@@ -233,7 +233,11 @@ dv/formal/known_failing.txt):
   +173.4 ps before (tree b532c9a). BC has +547.5 ps, against +629.0 ps
   (`make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`). The path lies on
   the accept that limits the full-size run above.
-- `.ci/run` takes 99 minutes on two cores against the aim of 75 (below).
+- `.ci/run` takes 99 minutes on two cores against the aim of 75 (below,
+  an earlier tree). On eight cores shared with a layout its processor time
+  rose to 8,883 s (tree cdd5903), from 7,543 s (tree 8682881), mostly in
+  the proofs (the four-snoop bound takes about 650 s of it) and the
+  mutants. The two-core time of this tree was not measured.
 
 Not built or not run:
 - Timing at full size was last measured on tree 9c64905, with the cache's
