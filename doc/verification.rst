@@ -1981,10 +1981,11 @@ cycle and operation where each first went wrong.
        round that is not done within 2,000 cycles stops the run with the
        cycle watchdog. ``xl_walk_id_head_min`` runs on the smallest build.
      -
-     - fails on seed 1 in ``make test``, listed in ``dv/known_failing.txt``:
-       in round 0 the oldest store never gets ``st_done`` and no D update is
-       presented, so the run stops in cycle 2,142 (2,162 on the smallest
-       build). The later rounds are not reached
+     - passes on seed 1 (tree ``cbe292a``): the eight rounds end in cycle
+       2,812 with 44 D update requests, and in cycle 2,956 on the smallest
+       build. Before a releasing part took the walk ID over, round 0 stopped
+       in cycle 2,142 (2,162 on the smallest build) with the oldest store
+       never given ``st_done`` and no D update presented
    * - ``xl_cbo_perm_mix``
      - CBO.CLEAN, CBO.FLUSH and CBO.INVAL, each alone, on a line that a
        writable alias of the same frame has just made dirty. PMP entry 0
@@ -1997,10 +1998,11 @@ cycle and operation where each first went wrong.
        a read-write page over W-only PMP must perform the operation, which
        leaves the hart without the line.
      -
-     - fails on seed 1 in ``make test``, listed in ``dv/known_failing.txt``:
-       the three operations on the read-only page over W-only PMP complete
-       without a fault and release the dirty line (first at cycle 156). The
-       other 18 cases pass
+     - passes on seed 1 (tree ``cbe292a``) with the expected outcome for
+       all 21 operations. Before a line operation was checked as a load or
+       as a store in full, the three operations on the read-only page over
+       W-only PMP completed without a fault and released the dirty line
+       (first at cycle 156)
    * - ``xl_apply_point``, ``xl_apply_point_seed2`` to ``_seed5``
      - 4,000 random loads and stores over eight pages that two ASIDs map to
        other frames with other permissions. At 70 to 90 random points the
