@@ -3351,9 +3351,10 @@ README's known issues give the miss. An error, an
 unknown status or the wall-clock limit fails ``make formal`` whether or not
 the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), 1,800
 seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
-also carries the SQ's copy of its head entry, 900 seconds for the store
-buffer and data cache tasks, the snoop sequencer's match, alone, pair,
-four-snoop bound and cover tasks, and the write under way tasks.
+also carries the SQ's copy of its head entry, 3,600 seconds for
+``snoop_seq_bound_induction``, and 900 seconds for the store buffer and
+data cache tasks, the snoop sequencer's match, alone, pair and cover tasks,
+and the write under way tasks.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
@@ -3919,9 +3920,9 @@ cannot be reached.
 (``smtbmc bitwuzla``), so the bound holds for every reachable state. The
 bound itself (``over_bound``) is asserted beside the deadline in both
 tasks. The four-snoop task needs about 11 minutes of processor time, nearly
-all of it in the induction step, which leaves little room under its
-900-second limit on a loaded machine. An induction of length 6 fails its
-step, so the length cannot be cut to save time.
+all of it in the induction step. Beside a loaded test run it took 1,760 s,
+so its limit is 3,600 seconds. An induction of length 6 fails its step, so
+the length cannot be cut to save time.
 
 ``formal_sva_snoop_seq`` and ``formal_sva_snoop_seq_stacked`` in ``make
 test`` run the harness for 60,000 cycles with a reset in mid-traffic, the
