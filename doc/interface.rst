@@ -14,7 +14,9 @@ synchronously, just after a rising edge of ``clk_i``. Types are declared in
 the package ``sfl_pkg``. A valid/ready transfer happens in a cycle where both
 are high. A payload must stay stable while its valid is high and ready is low,
 and valid, once raised, must stay high until the transfer, unless a kill
-covers the op (see Commit, retire and kill).
+covers the op (see Commit, retire and kill) or, for store data, the op is an
+AMO or SC whose ``amo_done_valid_o`` has been presented (see Atomics and
+cache-block operations).
 
 Parameters
 ----------
