@@ -773,7 +773,7 @@ lands. The status column is updated whenever the test suite runs.
        5, largest answer 33 cycles. ``snoop_seq_bound_induction`` holds
        for every reachable state (k-induction of length 8, four snoops). ``write_bound_prove``
        holds for every reachable state (k-induction of length 2, one snoop,
-       one store buffer entry, two lines of one set)
+       two store buffer entries, two lines of one set)
    * - HB-15
      - Review of the response hold-off. Same snoop A and entry E1, with A's
        last lookup that a hold may send back in cycle 23 and the forced
