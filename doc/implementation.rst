@@ -103,7 +103,7 @@ Constraints
    * - ``clk_i``
      - clock ``clk``, 2,604 ps
      - the core clock
-   * - every input but ``clk_i``, ``rst_ni`` included
+   * - every input except ``clk_i`` (``rst_ni`` included)
      - maximum 781 ps (30%), minimum 26 ps (1%)
      - The core and the L2 keep 30% of the cycle on their side of a port.
        The minimum is below the fastest flop clock-to-output at the fast
