@@ -64,9 +64,10 @@ written in SystemVerilog for the ASAP7 PDK.
   entries first. It drains up to four words a cycle into data macros that no
   load reads in that cycle, from an offer chosen a cycle ahead and presented
   from registers.
-- 64 KiB 8-way L1 data cache: one-port data macros in four banks, each
-  way's line split over the banks of two macro groups so that two loads in
-  one way meet on a macro one time in eight, three tag copies in register files, MESI and pseudo-LRU state in
+- 64 KiB 8-way L1 data cache: one-port data macros in four banks, with
+  the line of each way split over the banks of two macro groups, so that
+  two random loads in one way need the same macro one time in eight. It
+  has three tag copies in register files, MESI and pseudo-LRU state in
   flops, and a coherence port with a separate read stage for snoops,
   ownership checks, evictions, way flushes and atomics.
 - 12 MSHRs with merging, victim selection, a four-entry writeback buffer, a
