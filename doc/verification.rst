@@ -2234,13 +2234,13 @@ core model in the acknowledge cycle.
      - 7,000 random ops over 52 lines (12 of them in one set) with kills,
        fences and snoops, and an apply every 150 to 700 cycles that changes
        the named field (both directions), or up to three fields at once.
-     - fail: ``cfg_fwd_random``, ``cfg_lq_limit_random``, ``cfg_sq_limit_random``,
-       ``cfg_way_random`` and ``cfg_mdp_random`` on the MSHR snoop assertion
-       ``a_snoop_bound`` (which ``lsu_random`` also hits), the other three
-       on a load that is issued and never written back. On the tree of
-       ``release_after_snoop``, ``cfg_way_random`` passes on seed 1. With
-       the release hold of every unanswered snoop, ``cfg_all_random``
-       passes on seed 1. The others were not run there
+     - pass on seed 1 in ``make test`` (tree ``cdd5903``). On earlier RTL
+       ``cfg_fwd_random``, ``cfg_lq_limit_random``, ``cfg_sq_limit_random``,
+       ``cfg_way_random`` and ``cfg_mdp_random`` failed on the MSHR snoop
+       assertion ``a_snoop_bound``, and the other three on a load that was
+       issued and never written back. Before the release hold of every
+       unanswered snoop, ``cfg_all_random`` failed the L2 model's release
+       order check
    * - ``cfg_reject``
      - Seven invalid sets (no way, each limit zero or above the build) and a
        write of unbuilt ways only, under traffic, then a valid apply that
