@@ -629,7 +629,8 @@ and of the self-checks on the behavioral LSU.
        coherence order. The stricter outcome check of
        ``snoop_bound_stack`` is not made here.
      - DR-05
-     - pass on seeds 1 to 5; worst answer 30 cycles (seed 4)
+     - pass on seeds 1 to 5 (tree ``cdd5903``); worst answer 33 cycles
+       (seeds 1 to 3)
    * - ``snoop_stack_random_mh``, ``snoop_stack_random_mh_seed2`` to
        ``_seed10``
      - Four-LSU bench. Every hart runs 1,200 ops in groups on three shared
@@ -2625,7 +2626,7 @@ tests on the default build (the runs behind ``make test``).
        sent for another hart's load or store
      - ``snoop_bound_stack_mh`` (seeds 1 to 5)
      - 40 cycles
-     - 30 cycles
+     - 33 cycles
    * - largest snoop answer with the holds stacked at random on shared lines
        of four harts, way flushes and an MSHR limit of 1
      - ``snoop_stack_random_mh`` (seeds 1 to 10)
