@@ -173,6 +173,9 @@ converter reads (doc/programs.rst).
 
 ## Measured results
 
+The `make test` figures below are those of the CI run of tree cdd5903,
+whose RTL is that of this release, unless a row names another run.
+
 | figure | target | measured | make target |
 |---|---|---|---|
 | load-to-use, L1 and DTLB hit | 4 cycles | 4 cycles | `make test` (lsu_hit_miss) |
@@ -181,21 +184,21 @@ converter reads (doc/programs.rst).
 | 2-load 1-store throughput, warm cache, sequential, RVWMO / TSO | 90% of peak | 97.0% / 97.5% | `make test` (lsu_throughput) |
 | 2-load 1-store throughput, every line in way 0 of an empty cache, random / sequential | 90% of peak | 90.9% / 98.1% | `make test` (lsu_throughput_way0) |
 | 2-load 1-store throughput, load lines in way 0 and store lines in way 1 of an empty cache, random, RVWMO / TSO | 90% of peak | 92.0% / 92.1% | `make test` (lsu_throughput_way0) |
-| largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 38 cycles (snoop_stack_random_mh, mh_atomics and lrsc_progress_mh; 26 in mh_random and 27 to 29 on its seeds 2 to 5) | `make test` |
+| largest snoop response time in a passing test, counted from presentation to the accepted last transfer | 40 cycles | 39 cycles (snoop_sc_read_fill on every seed; 38 in snoop_stack_random_mh, mh_atomics and lrsc_progress_mh; 27 in mh_random and 27 or 28 on its seeds 2 to 5) | `make test` |
 | largest snoop response with the holds stacked on one line, one LSU / four LSUs | 40 cycles | 37 / 33 cycles | `make test` (snoop_bound_stack, snoop_bound_stack_mh) |
-| largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,921 to 2,093 snoops each | `make test` (snoop_stack_random_mh) |
+| largest snoop response with every hold stacked at random on three lines of four LSUs, ten seeds | 40 cycles | 38 cycles on every seed, over 1,817 to 2,046 snoops each | `make test` (snoop_stack_random_mh) |
 | SC failure rate of four-hart LR/SC increment loops on one line that the harts also store to | none set | 8 of 168 (4.8%), every loop finished, count exact | `make test` (lrsc_progress_mh) |
-| largest snoop response in the hold budget review cases: SC lookup swept past a reservation refusal / three store buffer lines held / forced lookup beside an eviction in its set, three seeds each | 40 cycles | 38 / 26 / 19 cycles | `make test` (snoop_sc_after_refusal, snoop_three_sb_lines, snoop_forced_set_eviction) |
+| largest snoop response in the hold budget review cases: SC lookup swept past a reservation refusal / three store buffer lines held / forced lookup beside an eviction in its set, three seeds each | 40 cycles | 38 / 25 / 19 cycles | `make test` (snoop_sc_after_refusal, snoop_three_sb_lines, snoop_forced_set_eviction) |
 | largest snoop response with a store buffer entry of five to eight partial words started around the end of the snoop's budget, both modes, three seeds | 40 cycles | 21 cycles on every seed, over 820 snoops each | `make test` (snoop_late_partial_entry) |
 | largest snoop response during a way flush | 40 cycles | 25 cycles | `make test` (cfg_flush_snoop_all) |
-| largest snoop response with fill bursts of up to 24 beats, coherence reads and ownership checks aimed at the sets of partly written store buffer entries, four LSUs, five seeds | 40 cycles | 33 cycles (29, 28, 31, 33 and 30 by seed), 6,139 to 7,985 cycles of response hold-off per run | `make test` (snoop_fill_storm_mh) |
+| largest snoop response with fill bursts of up to 24 beats, coherence reads and ownership checks aimed at the sets of partly written store buffer entries, four LSUs, five seeds | 40 cycles | 31 cycles (31, 28, 28, 28 and 30 by seed), 6,275 to 7,632 cycles of response hold-off per run | `make test` (snoop_fill_storm_mh) |
 | largest snoop response in the hold-off review cases: next entry in the way of a forced line read / snoop accepted in the cycle before a budget ends, beside a fill / four-snoop stream on four LSUs, three seeds each | 40 cycles | 31 / 24 / 27 cycles | `make test` (snoop_next_entry_way, snoop_late_accept_fill, snoop_holdoff_stream_mh) |
 | largest snoop response with an SC line read beside a fill beat written into its way in the cycle the budget ends, one way enabled, three seeds | 40 cycles | 39 cycles on every seed (38 with the beat a cycle earlier or later, or with no fill) | `make test` (snoop_sc_read_fill) |
 | largest snoop response in the sweep aimed at the worst case of the specification (AMO line read behind fill beats and a held merge), both modes, seed 1 / 1,008 rounds | 40 cycles | 34 cycles on seed 1 / 39 cycles with four data macros per way, not run since; the 40-cycle case was not reached (dv/known_failing.txt) | `make test` (snoop_worst_answer, snoop_worst_answer_wide with SLOW=1) |
 | largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 93 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
-| mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 18 / 25 cycles | `make test` (cfg_mode_switch_time) |
+| mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 26 / 34 cycles after the last older store committed, its drain included | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
-| replays of one random program, predictor on / off | none set | 153 / 224 | `make test` (mdp_replay_count) |
+| replays of one random program, predictor on / off | none set | 143 / 232 | `make test` (mdp_replay_count) |
 | line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree cdd5903); 2 points listed as misses with their reasons | `make coverage` |
 | formal proofs | all proved | 36 of 36 tasks pass (tree cdd5903): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match and order invariants, its answer bound with one, two and four snoops (four by k-induction of length 8, 1,013 s), its response hold-off rule and the data cache's writes under way (one snoop, two store buffer entries, two lines of one set); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -165.6 ps / +964.9 ps, 161 of 88,223 endpoints fail at WC, all from the store buffer's drain offer, 924,128 cells (tree 9c64905, before the MSHR allocation and store buffer offer changes of this release); earlier: -65.3 ps (tree bbac5c7), +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
