@@ -2558,9 +2558,8 @@ the load. Pairs are dispatched 80 cycles apart, more than the 8 cycles after
 Measurements
 ------------
 
-The tests print these on ``MEASURE`` lines. The figures below come from one
-run of ``lsu_hit_miss``, ``lsu_forward``, ``lsu_throughput`` and the snoop
-tests on the default build (the runs behind ``make test``).
+The tests print these on ``MEASURE`` lines. The figures below come from the
+``make test`` stage of the CI run of tree ``cdd5903`` on the default build.
 
 .. list-table::
    :header-rows: 1
@@ -2603,23 +2602,21 @@ tests on the default build (the runs behind ``make test``).
    * - memory model switch, from the last older commit to the acknowledge
      - ``cfg_mode_switch_time``
      - 150 cycles after the drain
-     - 13 cycles RVWMO to TSO, 17 cycles TSO to RVWMO
+     - 26 cycles RVWMO to TSO, 34 cycles TSO to RVWMO, the drain included
    * - largest snoop response time during a way flush
      - ``cfg_flush_snoop_all``
      - 40 cycles
-     - 17 cycles
+     - 25 cycles
    * - replays of one random program, predictor on and off
      - ``mdp_replay_count``
      - reported only
-     - not measured on the merged RTL (the run stops on a load that is never
-       written back); 221 and 206 on the earlier RTL, which has no predictor
+     - 143 and 232
    * - largest snoop response time
      - every passing test with snoops
      - 40 cycles
-     - 37 cycles (``mh_atomics``, ``lrsc_progress_mh``,
-       ``snoop_bound_stack_seed2``), in the runs listed under Tests
+     - 39 cycles (``snoop_sc_read_fill``, every seed)
    * - largest snoop answer with every hold stacked on one line
-     - ``snoop_bound_stack`` (seeds 1, 2, 3 and 5)
+     - ``snoop_bound_stack`` (seeds 1 to 5)
      - 40 cycles
      - 37 cycles
    * - largest snoop answer with the holds stacked on one line, snoops
@@ -2631,22 +2628,21 @@ tests on the default build (the runs behind ``make test``).
        of four harts, way flushes and an MSHR limit of 1
      - ``snoop_stack_random_mh`` (seeds 1 to 10)
      - 40 cycles
-     - not measured, because every seed stops at its first answer above
-       40 cycles
+     - 38 cycles on every seed
    * - largest snoop answer with fill bursts, coherence reads and ownership
        checks aimed at the sets of partly written store buffer entries,
        four harts
      - ``snoop_fill_storm_mh`` (seeds 1 to 5)
      - 40 cycles
-     - 33 cycles (seed 1)
+     - 31 cycles (seed 1)
    * - largest snoop answer with two store buffer lines held at once
      - ``snoop_two_sb_lines`` (seeds 1 and 2)
      - 40 cycles
-     - 20 cycles
+     - 21 cycles
    * - largest snoop answer with three store buffer lines held at once
      - ``snoop_three_sb_lines`` (seeds 1 to 3)
      - 40 cycles
-     - 26 cycles
+     - 25 cycles
    * - largest snoop answer with an SC swept past a reservation refusal
      - ``snoop_sc_after_refusal`` (seeds 1 to 3)
      - 40 cycles
@@ -2660,26 +2656,23 @@ tests on the default build (the runs behind ``make test``).
        one line that the others store to
      - ``lrsc_progress_mh``
      - reported only
-     - 7 of 167 SCs failed (4.2%), seed 1
+     - 8 of 168 SCs failed (4.8%), seed 1
    * - one fully dirty way disabled, L2 at 30 cycles, request to acknowledge
      - ``cfg_smoke``
      - 600 cycles
-     - 455 cycles
+     - 454 cycles
    * - largest snoop response time during a way flush
      - ``cfg_smoke``
      - 40 cycles
-     - 11 cycles
+     - 27 cycles
    * - memory model switch, from the last ownership fill of a waiting store
        to the acknowledge (an upper bound on the time after the drain)
      - ``cfg_smoke``
      - 150 cycles after the drain
-     - 9 cycles in both directions
+     - 12 cycles in both directions
 
-The rows above that name the tests of the reconfiguration, store buffer,
-throughput and predictor sections come from the runs described under
-Reconfiguration tests. The earlier RTL, before the reworked units were
-merged, gave 644 cycles for the way disable and 69.9% and 68.9% for the way 0
-throughput.
+The earlier RTL, before the reworked units were merged, gave 644 cycles for
+the way disable and 69.9% and 68.9% for the way 0 throughput.
 
 Coverage
 --------
