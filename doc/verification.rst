@@ -576,7 +576,8 @@ and of the self-checks on the behavioral LSU.
    * - ``err_writeback``, ``err_evict``, ``err_mixed``
      - Error responses on WriteBack and Evict, and on every type at once.
      -
-     - fail: no bus error follows a WriteBack or Evict error
+     - pass (tree ``cdd5903``), ``err_mixed`` on seeds 1 to 5. On earlier RTL no bus
+       error followed a WriteBack or Evict error
    * - ``test_l2_evict_after_snoop_response``,
        ``test_mshr_miss_held_behind_writeback``,
        ``test_mshr_victim_vs_drain_select``, ``test_mshr_victim_vs_snoop``,
@@ -649,15 +650,13 @@ and of the self-checks on the behavioral LSU.
        order, and the configuration monitor checks the MSHR limit. Reports
        the largest answer with its snoop.
      - DR-05, PM-4
-     - fail on all ten seeds until the snoop hold budget is merged, listed in
-       ``dv/known_failing.txt``. On every seed a SnpToInvalid of a hot line,
-       taken in the cycle it was presented, is still unanswered 41 cycles
-       later, and ``a_snoop_bound`` stops the run in the same cycle (seed 1:
-       hart 1, line 0x3d00000, presented in cycle 449, while a way disable
-       of that hart was in progress). Seed 5 also has an SC that succeeds
-       after a snoop of its line, accepted before its LR's result, was
-       answered (hart 3, cycle 12,053). No run reaches the end, so no
-       largest answer is reported.
+     - pass on all ten seeds (tree ``cdd5903``), largest answer 38 cycles on every
+       seed. Before the snoop hold budget was merged, every seed stopped on
+       ``a_snoop_bound`` with a SnpToInvalid of a hot line unanswered 41
+       cycles after it was taken (seed 1: hart 1, line 0x3d00000, presented
+       in cycle 449 during a way disable of that hart), and seed 5 also had
+       an SC that succeeded after a snoop of its line, accepted before its
+       LR's result, was answered (hart 3, cycle 12,053)
    * - ``snoop_fill_storm_mh``, ``snoop_fill_storm_mh_seed2`` to
        ``_seed5``
      - Four-LSU bench, two harts in TSO and two in RVWMO. The seed picks two
@@ -1915,7 +1914,8 @@ cycle and operation where each first went wrong.
        (reserved) and invalid, in S mode, S with SUM, S with MXR and U mode.
        Cause and ``tval`` of each fault, and no fault where none is due.
      -
-     - fails: a second ``amo_done`` for a faulting SC
+     - passes (tree ``cdd5903``). On earlier RTL a faulting SC got a second
+       ``amo_done``
    * - ``xl_split_fault``
      - A split load whose first part forwards from an older store and whose
        second part falls in an unmapped page (page fault, ``tval`` the next
@@ -1966,10 +1966,10 @@ cycle and operation where each first went wrong.
        has retired or trapped, the leaf must have A set when the access was
        permitted and A clear when it took a page fault.
      -
-     - fails until the walk request carries the privilege, SUM, MXR and
-       access type and the walker model checks the leaf before it sets A,
-       listed in ``dv/known_failing.txt``: A is set in all nine leaves whose
-       access faulted (first a store to a read-only page, cycle 167)
+     - passes (tree ``cdd5903``). Before the walk request carried the privilege, SUM,
+       MXR and access type and the walker model checked the leaf before it
+       set A, A was set in all nine leaves whose access faulted (first a
+       store to a read-only page, cycle 167)
    * - ``xl_walk_id_head``, ``xl_walk_id_head_min``
      - Sv39 in S mode over clean pages (V, R, W and A set, D clear) that are
        already in the DTLB. The oldest store issues 12 cycles after its
@@ -2104,7 +2104,8 @@ cycle and operation where each first went wrong.
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
        INVAL, then 200 CBOs mixed with loads and stores.
      -
-     - fails: a load after a CBO hangs
+     - passes on seeds 1, 2 and 4 (tree ``cdd5903``). On earlier RTL a load after a
+       CBO hung
    * - ``amo_prefetch``
      - PREFETCH.R and PREFETCH.W write back zero without a fault, also to an
        unmapped page, a read-only page and a non-canonical address; some must
@@ -2246,17 +2247,21 @@ core model in the acknowledge cycle.
      - Seven invalid sets (no way, each limit zero or above the build) and a
        write of unbuilt ways only, under traffic, then a valid apply that
        clears STATUS bit 1.
-     - fails: a load is issued and never written back, and the watchdog stops the test (every rejected apply was acknowledged in *t+1* as specified)
+     - passes (tree ``cdd5903``). On earlier RTL a load was issued and never written
+       back, and the watchdog stopped the test, after every rejected apply
+       had been acknowledged in *t+1* as specified
    * - ``cfg_back_to_back``
      - Twelve pairs of applies with the request low for one cycle between
        them, then an apply that changes nothing.
-     - fails: a load is issued and never written back, and the watchdog stops the test
+     - passes (tree ``cdd5903``). On earlier RTL a load was issued and never written
+       back, and the watchdog stopped the test
    * - ``cfg_reset_mid_apply``, ``cfg_reset_mid_flush``
      - A reset during an apply that waits for a model change and an LQ
        limit of 4, or during the flush of a dirty way 0. After reset the
        active and shadow sets must read their reset values, and the same
        apply must then succeed under traffic.
-     - fail: a load is issued and never written back, and the watchdog stops the test
+     - pass (tree ``cdd5903``). On earlier RTL a load was issued and never written
+       back, and the watchdog stopped the test
    * - ``cfg_flush_snoop_all``
      - Way 0 filled with 64 dirty and 64 clean lines, then disabled, with a
        snoop (SnpToShared or SnpToInvalid) to every one of the 128 lines
@@ -2432,9 +2437,9 @@ behavioral LSU the memory image is observed every cycle instead.
        the L2 when a fill arrives must be in the answer to the next snoop,
        and every snoop must be answered within 40 cycles. The watchdog stops
        the test after 1,000 cycles without progress.
-     - fails: 34 of 147 fills were followed by an answer without the head
-       store; at most 5 fills before a store became visible, worst answer
-       13 cycles (known issue)
+     - passes (tree ``cdd5903``): 113 fills, at most 2 fills of the line before the
+       next store became visible, worst answer 18 cycles. On earlier RTL 34
+       of 147 fills were followed by an answer without the head store
 
 A release (rl) is carried only by AMO, LR and SC, which close the epoch
 anyway, so ``sb_epoch_release`` runs AMO.rl and SC.rl. The core model sees a
@@ -2553,7 +2558,9 @@ the load. Pairs are dispatched 80 cycles apart, more than the 8 cycles after
    * - ``mdp_replay_count``
      - One 5,000-op random program whose PCs repeat in a 97-instruction loop,
        run with the predictor on and then off. Reports both replay counts.
-     - fails: a load is issued and never written back, and the watchdog stops the test
+     - passes (tree ``cdd5903``): 143 replays with the predictor on and 232 with it off.
+       On earlier RTL a load was issued and never written back, and the
+       watchdog stopped the test
 
 Measurements
 ------------
