@@ -608,15 +608,11 @@ and of the self-checks on the behavioral LSU.
        loads and the final memory, and the core model checks every SC result
        against the reservation. Reports the worst answer with its case.
      - DR-05, PM-4
-     - seeds 1, 2, 3 and 5 pass with the answer time of the interface
-       specification, worst answers 33, 37, 35 and 32 cycles. Seed 4 fails since
-       the SQ to store buffer hand-off was registered, listed in
-       ``dv/known_failing.txt``: the AMO + load + SB round under RVWMO
-       that sends its SnpToInvalid 44 cycles after the line's first request
-       does not finish, and the round limit fires in cycle 17,984. At that
-       point the L2 model holds no open or queued snoop, hart 0 has retired
-       no load since cycle 15,000, and the largest answer of the run was 39
-       cycles. The seed passes on the tree just before that change.
+     - seeds 1 to 5 pass (tree ``cdd5903``), worst answers 37, 37, 36,
+       37 and 33 cycles. Seed 4 failed for a time after the SQ to store
+       buffer hand-off was registered: the AMO + load + SB round under
+       RVWMO that sends its SnpToInvalid 44 cycles after the line's first
+       request did not finish, and the round limit fired in cycle 17,984
    * - ``snoop_bound_stack_mh``, ``snoop_bound_stack_mh_seed2`` to
        ``_seed5``
      - Four-LSU bench. Hart 0 runs eleven of the same combinations in
