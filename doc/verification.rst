@@ -3936,8 +3936,11 @@ Write under way proofs
 
 The data cache proofs (``dv/formal/write_bound``) drive ``sfl_dcache`` at 4
 ways with the data macros cut out. Every request names one of two lines of
-set 0, and each line is installed only in the way of its own number. The
-harness plays the store buffer, the MSHRs, the atomics unit and the snoop
+set 0, and each line is installed only in the way of its own number. Ways 0
+and 1 share no macro group, so a load, a coherence read or the other store
+buffer entry meets a write under way on its macros only when it names the
+same line. Only fill beats, which may go to ways 2 and 3, reach the macro
+groups of a write under way from another way. The harness plays the store buffer, the MSHRs, the atomics unit and the snoop
 sequencer:
 
 * The store buffer holds two entries. The older is offered as rank 0 with
