@@ -2225,7 +2225,8 @@ core model in the acknowledge cycle.
      - Sixteen memory model switches, alternating direction, under L1-hit
        traffic with the L2 at 30 cycles. Measures the acknowledge against
        150 cycles after the last older commit.
-     - passes: at most 17 cycles (RVWMO to TSO) and 10 cycles (TSO to RVWMO) after the last older commit
+     - passes (tree ``cdd5903``): at most 26 cycles (RVWMO to TSO) and 34
+       cycles (TSO to RVWMO) after the last older commit, the drain included
    * - ``cfg_mode_random``, ``cfg_fwd_random``, ``cfg_mdp_random``,
        ``cfg_lq_limit_random``, ``cfg_sq_limit_random``,
        ``cfg_mshr_limit_random``, ``cfg_way_random``, ``cfg_all_random``
