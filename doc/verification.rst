@@ -576,8 +576,8 @@ and of the self-checks on the behavioral LSU.
    * - ``err_writeback``, ``err_evict``, ``err_mixed``
      - Error responses on WriteBack and Evict, and on every type at once.
      -
-     - pass (tree ``cdd5903``), ``err_mixed`` on seeds 1 to 5. On earlier RTL no bus
-       error followed a WriteBack or Evict error
+     - pass (tree ``cdd5903``), ``err_mixed`` on seeds 1 to 5. On earlier RTL
+       no bus error followed a WriteBack or Evict error
    * - ``test_l2_evict_after_snoop_response``,
        ``test_mshr_miss_held_behind_writeback``,
        ``test_mshr_victim_vs_drain_select``, ``test_mshr_victim_vs_snoop``,
@@ -646,13 +646,13 @@ and of the self-checks on the behavioral LSU.
        order, and the configuration monitor checks the MSHR limit. Reports
        the largest answer with its snoop.
      - DR-05, PM-4
-     - pass on all ten seeds (tree ``cdd5903``), largest answer 38 cycles on every
-       seed. Before the snoop hold budget was merged, every seed stopped on
-       ``a_snoop_bound`` with a SnpToInvalid of a hot line unanswered 41
-       cycles after it was taken (seed 1: hart 1, line 0x3d00000, presented
-       in cycle 449 during a way disable of that hart), and seed 5 also had
-       an SC that succeeded after a snoop of its line, accepted before its
-       LR's result, was answered (hart 3, cycle 12,053)
+     - pass on all ten seeds (tree ``cdd5903``), largest answer 38 cycles on
+       every seed. Before the snoop hold budget was merged, every seed stopped
+       on ``a_snoop_bound`` with a SnpToInvalid of a hot line unanswered 41
+       cycles after it was taken (seed 1: hart 1, line 0x3d00000, presented in
+       cycle 449 during a way disable of that hart), and seed 5 also had an SC
+       that succeeded after a snoop of its line, accepted before its LR's
+       result, was answered (hart 3, cycle 12,053)
    * - ``snoop_fill_storm_mh``, ``snoop_fill_storm_mh_seed2`` to
        ``_seed5``
      - Four-LSU bench, two harts in TSO and two in RVWMO. The seed picks two
@@ -1962,10 +1962,10 @@ cycle and operation where each first went wrong.
        has retired or trapped, the leaf must have A set when the access was
        permitted and A clear when it took a page fault.
      -
-     - passes (tree ``cdd5903``). Before the walk request carried the privilege, SUM,
-       MXR and access type and the walker model checked the leaf before it
-       set A, A was set in all nine leaves whose access faulted (first a
-       store to a read-only page, cycle 167)
+     - passes (tree ``cdd5903``). Before the walk request carried the
+       privilege, SUM, MXR and access type and the walker model checked the
+       leaf before it set A, A was set in all nine leaves whose access faulted
+       (first a store to a read-only page, cycle 167)
    * - ``xl_walk_id_head``, ``xl_walk_id_head_min``
      - Sv39 in S mode over clean pages (V, R, W and A set, D clear) that are
        already in the DTLB. The oldest store issues 12 cycles after its
@@ -2100,8 +2100,8 @@ cycle and operation where each first went wrong.
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
        INVAL, then 200 CBOs mixed with loads and stores.
      -
-     - passes on seeds 1, 2 and 4 (tree ``cdd5903``). On earlier RTL a load after a
-       CBO hung
+     - passes on seeds 1, 2 and 4 (tree ``cdd5903``). On earlier RTL a load
+       after a CBO hung
    * - ``amo_prefetch``
      - PREFETCH.R and PREFETCH.W write back zero without a fault, also to an
        unmapped page, a read-only page and a non-canonical address; some must
@@ -2244,21 +2244,21 @@ core model in the acknowledge cycle.
      - Seven invalid sets (no way, each limit zero or above the build) and a
        write of unbuilt ways only, under traffic, then a valid apply that
        clears STATUS bit 1.
-     - passes (tree ``cdd5903``). On earlier RTL a load was issued and never written
-       back, and the watchdog stopped the test, after every rejected apply
-       had been acknowledged in *t+1* as specified
+     - passes (tree ``cdd5903``). On earlier RTL a load was issued and never
+       written back, and the watchdog stopped the test, after every rejected
+       apply had been acknowledged in *t+1* as specified
    * - ``cfg_back_to_back``
      - Twelve pairs of applies with the request low for one cycle between
        them, then an apply that changes nothing.
-     - passes (tree ``cdd5903``). On earlier RTL a load was issued and never written
-       back, and the watchdog stopped the test
+     - passes (tree ``cdd5903``). On earlier RTL a load was issued and never
+       written back, and the watchdog stopped the test
    * - ``cfg_reset_mid_apply``, ``cfg_reset_mid_flush``
      - A reset during an apply that waits for a model change and an LQ
        limit of 4, or during the flush of a dirty way 0. After reset the
        active and shadow sets must read their reset values, and the same
        apply must then succeed under traffic.
-     - pass (tree ``cdd5903``). On earlier RTL a load was issued and never written
-       back, and the watchdog stopped the test
+     - pass (tree ``cdd5903``). On earlier RTL a load was issued and never
+       written back, and the watchdog stopped the test
    * - ``cfg_flush_snoop_all``
      - Way 0 filled with 64 dirty and 64 clean lines, then disabled, with a
        snoop (SnpToShared or SnpToInvalid) to every one of the 128 lines
@@ -2434,9 +2434,10 @@ behavioral LSU the memory image is observed every cycle instead.
        the L2 when a fill arrives must be in the answer to the next snoop,
        and every snoop must be answered within 40 cycles. The watchdog stops
        the test after 1,000 cycles without progress.
-     - passes (tree ``cdd5903``): 113 fills, at most 2 fills of the line before the
-       next store became visible, worst answer 18 cycles. On earlier RTL 34
-       of 147 fills were followed by an answer without the head store
+     - passes (tree ``cdd5903``): 113 fills, at most 2 fills of the line
+       before the next store became visible, worst answer 18 cycles. On
+       earlier RTL 34 of 147 fills were followed by an answer without the head
+       store
 
 A release (rl) is carried only by AMO, LR and SC, which close the epoch
 anyway, so ``sb_epoch_release`` runs AMO.rl and SC.rl. The core model sees a
@@ -2555,9 +2556,9 @@ the load. Pairs are dispatched 80 cycles apart, more than the 8 cycles after
    * - ``mdp_replay_count``
      - One 5,000-op random program whose PCs repeat in a 97-instruction loop,
        run with the predictor on and then off. Reports both replay counts.
-     - passes (tree ``cdd5903``): 143 replays with the predictor on and 232 with it off.
-       On earlier RTL a load was issued and never written back, and the
-       watchdog stopped the test
+     - passes (tree ``cdd5903``): 143 replays with the predictor on and 232
+       with it off. On earlier RTL a load was issued and never written back,
+       and the watchdog stopped the test
 
 Measurements
 ------------
@@ -3941,8 +3942,8 @@ set 0, and each line is installed only in the way of its own number. Ways 0
 and 1 share no macro group, so a load, a coherence read or the other store
 buffer entry meets a write under way on its macros only when it names the
 same line. Only fill beats, which may go to ways 2 and 3, reach the macro
-groups of a write under way from another way. The harness plays the store buffer, the MSHRs, the atomics unit and the snoop
-sequencer:
+groups of a write under way from another way. The harness plays the store
+buffer, the MSHRs, the atomics unit and the snoop sequencer:
 
 * The store buffer holds two entries. The older is offered as rank 0 with
   every word that is left, the lowest row of each bank first. The younger
