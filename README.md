@@ -472,7 +472,12 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   without its ID, which stays reserved under a retired ROB index. The ID is
   then unavailable until that index looks younger than a part that needs
   one, and if `rob_head_i` later names the same index, a D update is
-  presented for a page that no live op writes.
+  presented for a page that no live op writes. A part that finds no slot to
+  join, take, release or wait on is given walk ID 0 and wakes only on its
+  report. If slot 0 is the stranded one, that part is never woken, and once
+  it reaches the ROB head the LSU hangs, because the index can no longer
+  age. This follows from reading `sfl_dtlb_walk` and the LQ wake-up, and no
+  test reaches it.
 - The L2 model's reset of one hart clears the busy flag of that hart's own
   transactions while snoops that they sent to other L1s stay open, so a
   later request can send a second snoop of the line to one L1 or be served
