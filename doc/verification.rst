@@ -576,7 +576,8 @@ and of the self-checks on the behavioral LSU.
    * - ``err_writeback``, ``err_evict``, ``err_mixed``
      - Error responses on WriteBack and Evict, and on every type at once.
      -
-     - fail: no bus error follows a WriteBack or Evict error
+     - pass (tree ``cdd5903``), ``err_mixed`` on seeds 1 to 5. On earlier RTL
+       no bus error followed a WriteBack or Evict error
    * - ``test_l2_evict_after_snoop_response``,
        ``test_mshr_miss_held_behind_writeback``,
        ``test_mshr_victim_vs_drain_select``, ``test_mshr_victim_vs_snoop``,
@@ -607,15 +608,11 @@ and of the self-checks on the behavioral LSU.
        loads and the final memory, and the core model checks every SC result
        against the reservation. Reports the worst answer with its case.
      - DR-05, PM-4
-     - seeds 1, 2, 3 and 5 pass with the answer time of the interface
-       specification, worst answers 33, 37, 35 and 32 cycles. Seed 4 fails since
-       the SQ to store buffer hand-off was registered, listed in
-       ``dv/known_failing.txt``: the AMO + load + SB round under RVWMO
-       that sends its SnpToInvalid 44 cycles after the line's first request
-       does not finish, and the round limit fires in cycle 17,984. At that
-       point the L2 model holds no open or queued snoop, hart 0 has retired
-       no load since cycle 15,000, and the largest answer of the run was 39
-       cycles. The seed passes on the tree just before that change.
+     - seeds 1 to 5 pass (tree ``cdd5903``), worst answers 37, 37, 36,
+       37 and 33 cycles. Seed 4 failed for a time after the SQ to store
+       buffer hand-off was registered: the AMO + load + SB round under
+       RVWMO that sends its SnpToInvalid 44 cycles after the line's first
+       request did not finish, and the round limit fired in cycle 17,984
    * - ``snoop_bound_stack_mh``, ``snoop_bound_stack_mh_seed2`` to
        ``_seed5``
      - Four-LSU bench. Hart 0 runs eleven of the same combinations in
@@ -629,7 +626,8 @@ and of the self-checks on the behavioral LSU.
        coherence order. The stricter outcome check of
        ``snoop_bound_stack`` is not made here.
      - DR-05
-     - pass on seeds 1 to 5; worst answer 30 cycles (seed 4)
+     - pass on seeds 1 to 5 (tree ``cdd5903``); worst answer 33 cycles
+       (seeds 1 to 3)
    * - ``snoop_stack_random_mh``, ``snoop_stack_random_mh_seed2`` to
        ``_seed10``
      - Four-LSU bench. Every hart runs 1,200 ops in groups on three shared
@@ -648,15 +646,13 @@ and of the self-checks on the behavioral LSU.
        order, and the configuration monitor checks the MSHR limit. Reports
        the largest answer with its snoop.
      - DR-05, PM-4
-     - fail on all ten seeds until the snoop hold budget is merged, listed in
-       ``dv/known_failing.txt``. On every seed a SnpToInvalid of a hot line,
-       taken in the cycle it was presented, is still unanswered 41 cycles
-       later, and ``a_snoop_bound`` stops the run in the same cycle (seed 1:
-       hart 1, line 0x3d00000, presented in cycle 449, while a way disable
-       of that hart was in progress). Seed 5 also has an SC that succeeds
-       after a snoop of its line, accepted before its LR's result, was
-       answered (hart 3, cycle 12,053). No run reaches the end, so no
-       largest answer is reported.
+     - pass on all ten seeds (tree ``cdd5903``), largest answer 38 cycles on
+       every seed. Before the snoop hold budget was merged, every seed stopped
+       on ``a_snoop_bound`` with a SnpToInvalid of a hot line unanswered 41
+       cycles after it was taken (seed 1: hart 1, line 0x3d00000, presented in
+       cycle 449 during a way disable of that hart), and seed 5 also had an SC
+       that succeeded after a snoop of its line, accepted before its LR's
+       result, was answered (hart 3, cycle 12,053)
    * - ``snoop_fill_storm_mh``, ``snoop_fill_storm_mh_seed2`` to
        ``_seed5``
      - Four-LSU bench, two harts in TSO and two in RVWMO. The seed picks two
@@ -1914,7 +1910,8 @@ cycle and operation where each first went wrong.
        (reserved) and invalid, in S mode, S with SUM, S with MXR and U mode.
        Cause and ``tval`` of each fault, and no fault where none is due.
      -
-     - fails: a second ``amo_done`` for a faulting SC
+     - passes (tree ``cdd5903``). On earlier RTL a faulting SC got a second
+       ``amo_done``
    * - ``xl_split_fault``
      - A split load whose first part forwards from an older store and whose
        second part falls in an unmapped page (page fault, ``tval`` the next
@@ -1965,10 +1962,10 @@ cycle and operation where each first went wrong.
        has retired or trapped, the leaf must have A set when the access was
        permitted and A clear when it took a page fault.
      -
-     - fails until the walk request carries the privilege, SUM, MXR and
-       access type and the walker model checks the leaf before it sets A,
-       listed in ``dv/known_failing.txt``: A is set in all nine leaves whose
-       access faulted (first a store to a read-only page, cycle 167)
+     - passes (tree ``cdd5903``). Before the walk request carried the
+       privilege, SUM, MXR and access type and the walker model checked the
+       leaf before it set A, A was set in all nine leaves whose access faulted
+       (first a store to a read-only page, cycle 167)
    * - ``xl_walk_id_head``, ``xl_walk_id_head_min``
      - Sv39 in S mode over clean pages (V, R, W and A set, D clear) that are
        already in the DTLB. The oldest store issues 12 cycles after its
@@ -1981,10 +1978,11 @@ cycle and operation where each first went wrong.
        round that is not done within 2,000 cycles stops the run with the
        cycle watchdog. ``xl_walk_id_head_min`` runs on the smallest build.
      -
-     - fails on seed 1 in ``make test``, listed in ``dv/known_failing.txt``:
-       in round 0 the oldest store never gets ``st_done`` and no D update is
-       presented, so the run stops in cycle 2,142 (2,162 on the smallest
-       build). The later rounds are not reached
+     - passes on seed 1 (tree ``cbe292a``): the eight rounds end in cycle
+       2,812 with 44 D update requests, and in cycle 2,956 on the smallest
+       build. Before a releasing part took the walk ID over, round 0 stopped
+       in cycle 2,142 (2,162 on the smallest build) with the oldest store
+       never given ``st_done`` and no D update presented
    * - ``xl_cbo_perm_mix``
      - CBO.CLEAN, CBO.FLUSH and CBO.INVAL, each alone, on a line that a
        writable alias of the same frame has just made dirty. PMP entry 0
@@ -1997,10 +1995,11 @@ cycle and operation where each first went wrong.
        a read-write page over W-only PMP must perform the operation, which
        leaves the hart without the line.
      -
-     - fails on seed 1 in ``make test``, listed in ``dv/known_failing.txt``:
-       the three operations on the read-only page over W-only PMP complete
-       without a fault and release the dirty line (first at cycle 156). The
-       other 18 cases pass
+     - passes on seed 1 (tree ``cbe292a``) with the expected outcome for
+       all 21 operations. Before a line operation was checked as a load or
+       as a store in full, the three operations on the read-only page over
+       W-only PMP completed without a fault and released the dirty line
+       (first at cycle 156)
    * - ``xl_apply_point``, ``xl_apply_point_seed2`` to ``_seed5``
      - 4,000 random loads and stores over eight pages that two ASIDs map to
        other frames with other permissions. At 70 to 90 random points the
@@ -2101,7 +2100,8 @@ cycle and operation where each first went wrong.
        lines: WriteBack seen for CLEAN and FLUSH, a new read after FLUSH and
        INVAL, then 200 CBOs mixed with loads and stores.
      -
-     - fails: a load after a CBO hangs
+     - passes on seeds 1, 2 and 4 (tree ``cdd5903``). On earlier RTL a load
+       after a CBO hung
    * - ``amo_prefetch``
      - PREFETCH.R and PREFETCH.W write back zero without a fault, also to an
        unmapped page, a read-only page and a non-canonical address; some must
@@ -2225,35 +2225,40 @@ core model in the acknowledge cycle.
      - Sixteen memory model switches, alternating direction, under L1-hit
        traffic with the L2 at 30 cycles. Measures the acknowledge against
        150 cycles after the last older commit.
-     - passes: at most 17 cycles (RVWMO to TSO) and 10 cycles (TSO to RVWMO) after the last older commit
+     - passes (tree ``cdd5903``): at most 26 cycles (RVWMO to TSO) and 34
+       cycles (TSO to RVWMO) after the last older commit, the drain included
    * - ``cfg_mode_random``, ``cfg_fwd_random``, ``cfg_mdp_random``,
        ``cfg_lq_limit_random``, ``cfg_sq_limit_random``,
        ``cfg_mshr_limit_random``, ``cfg_way_random``, ``cfg_all_random``
      - 7,000 random ops over 52 lines (12 of them in one set) with kills,
        fences and snoops, and an apply every 150 to 700 cycles that changes
        the named field (both directions), or up to three fields at once.
-     - fail: ``cfg_fwd_random``, ``cfg_lq_limit_random``, ``cfg_sq_limit_random``,
-       ``cfg_way_random`` and ``cfg_mdp_random`` on the MSHR snoop assertion
-       ``a_snoop_bound`` (which ``lsu_random`` also hits), the other three
-       on a load that is issued and never written back. On the tree of
-       ``release_after_snoop``, ``cfg_way_random`` passes on seed 1. With
-       the release hold of every unanswered snoop, ``cfg_all_random``
-       passes on seed 1. The others were not run there
+     - pass on seed 1 in ``make test`` (tree ``cdd5903``). On earlier RTL
+       ``cfg_fwd_random``, ``cfg_lq_limit_random``, ``cfg_sq_limit_random``,
+       ``cfg_way_random`` and ``cfg_mdp_random`` failed on the MSHR snoop
+       assertion ``a_snoop_bound``, and the other three on a load that was
+       issued and never written back. Before the release hold of every
+       unanswered snoop, ``cfg_all_random`` failed the L2 model's release
+       order check
    * - ``cfg_reject``
      - Seven invalid sets (no way, each limit zero or above the build) and a
        write of unbuilt ways only, under traffic, then a valid apply that
        clears STATUS bit 1.
-     - fails: a load is issued and never written back, and the watchdog stops the test (every rejected apply was acknowledged in *t+1* as specified)
+     - passes (tree ``cdd5903``). On earlier RTL a load was issued and never
+       written back, and the watchdog stopped the test, after every rejected
+       apply had been acknowledged in *t+1* as specified
    * - ``cfg_back_to_back``
      - Twelve pairs of applies with the request low for one cycle between
        them, then an apply that changes nothing.
-     - fails: a load is issued and never written back, and the watchdog stops the test
+     - passes (tree ``cdd5903``). On earlier RTL a load was issued and never
+       written back, and the watchdog stopped the test
    * - ``cfg_reset_mid_apply``, ``cfg_reset_mid_flush``
      - A reset during an apply that waits for a model change and an LQ
        limit of 4, or during the flush of a dirty way 0. After reset the
        active and shadow sets must read their reset values, and the same
        apply must then succeed under traffic.
-     - fail: a load is issued and never written back, and the watchdog stops the test
+     - pass (tree ``cdd5903``). On earlier RTL a load was issued and never
+       written back, and the watchdog stopped the test
    * - ``cfg_flush_snoop_all``
      - Way 0 filled with 64 dirty and 64 clean lines, then disabled, with a
        snoop (SnpToShared or SnpToInvalid) to every one of the 128 lines
@@ -2429,9 +2434,10 @@ behavioral LSU the memory image is observed every cycle instead.
        the L2 when a fill arrives must be in the answer to the next snoop,
        and every snoop must be answered within 40 cycles. The watchdog stops
        the test after 1,000 cycles without progress.
-     - fails: 34 of 147 fills were followed by an answer without the head
-       store; at most 5 fills before a store became visible, worst answer
-       13 cycles (known issue)
+     - passes (tree ``cdd5903``): 113 fills, at most 2 fills of the line
+       before the next store became visible, worst answer 18 cycles. On
+       earlier RTL 34 of 147 fills were followed by an answer without the head
+       store
 
 A release (rl) is carried only by AMO, LR and SC, which close the epoch
 anyway, so ``sb_epoch_release`` runs AMO.rl and SC.rl. The core model sees a
@@ -2550,14 +2556,15 @@ the load. Pairs are dispatched 80 cycles apart, more than the 8 cycles after
    * - ``mdp_replay_count``
      - One 5,000-op random program whose PCs repeat in a 97-instruction loop,
        run with the predictor on and then off. Reports both replay counts.
-     - fails: a load is issued and never written back, and the watchdog stops the test
+     - passes (tree ``cdd5903``): 143 replays with the predictor on and 232
+       with it off. On earlier RTL a load was issued and never written back,
+       and the watchdog stopped the test
 
 Measurements
 ------------
 
-The tests print these on ``MEASURE`` lines. The figures below come from one
-run of ``lsu_hit_miss``, ``lsu_forward``, ``lsu_throughput`` and the snoop
-tests on the default build (the runs behind ``make test``).
+The tests print these on ``MEASURE`` lines. The figures below come from the
+``make test`` stage of the CI run of tree ``cdd5903`` on the default build.
 
 .. list-table::
    :header-rows: 1
@@ -2600,50 +2607,47 @@ tests on the default build (the runs behind ``make test``).
    * - memory model switch, from the last older commit to the acknowledge
      - ``cfg_mode_switch_time``
      - 150 cycles after the drain
-     - 13 cycles RVWMO to TSO, 17 cycles TSO to RVWMO
+     - 26 cycles RVWMO to TSO, 34 cycles TSO to RVWMO, the drain included
    * - largest snoop response time during a way flush
      - ``cfg_flush_snoop_all``
      - 40 cycles
-     - 17 cycles
+     - 25 cycles
    * - replays of one random program, predictor on and off
      - ``mdp_replay_count``
      - reported only
-     - not measured on the merged RTL (the run stops on a load that is never
-       written back); 221 and 206 on the earlier RTL, which has no predictor
+     - 143 and 232
    * - largest snoop response time
      - every passing test with snoops
      - 40 cycles
-     - 37 cycles (``mh_atomics``, ``lrsc_progress_mh``,
-       ``snoop_bound_stack_seed2``), in the runs listed under Tests
+     - 39 cycles (``snoop_sc_read_fill``, every seed)
    * - largest snoop answer with every hold stacked on one line
-     - ``snoop_bound_stack`` (seeds 1, 2, 3 and 5)
+     - ``snoop_bound_stack`` (seeds 1 to 5)
      - 40 cycles
      - 37 cycles
    * - largest snoop answer with the holds stacked on one line, snoops
        sent for another hart's load or store
      - ``snoop_bound_stack_mh`` (seeds 1 to 5)
      - 40 cycles
-     - 30 cycles
+     - 33 cycles
    * - largest snoop answer with the holds stacked at random on shared lines
        of four harts, way flushes and an MSHR limit of 1
      - ``snoop_stack_random_mh`` (seeds 1 to 10)
      - 40 cycles
-     - not measured, because every seed stops at its first answer above
-       40 cycles
+     - 38 cycles on every seed
    * - largest snoop answer with fill bursts, coherence reads and ownership
        checks aimed at the sets of partly written store buffer entries,
        four harts
      - ``snoop_fill_storm_mh`` (seeds 1 to 5)
      - 40 cycles
-     - 33 cycles (seed 1)
+     - 31 cycles (seed 1)
    * - largest snoop answer with two store buffer lines held at once
      - ``snoop_two_sb_lines`` (seeds 1 and 2)
      - 40 cycles
-     - 20 cycles
+     - 21 cycles
    * - largest snoop answer with three store buffer lines held at once
      - ``snoop_three_sb_lines`` (seeds 1 to 3)
      - 40 cycles
-     - 26 cycles
+     - 25 cycles
    * - largest snoop answer with an SC swept past a reservation refusal
      - ``snoop_sc_after_refusal`` (seeds 1 to 3)
      - 40 cycles
@@ -2657,26 +2661,23 @@ tests on the default build (the runs behind ``make test``).
        one line that the others store to
      - ``lrsc_progress_mh``
      - reported only
-     - 7 of 167 SCs failed (4.2%), seed 1
+     - 8 of 168 SCs failed (4.8%), seed 1
    * - one fully dirty way disabled, L2 at 30 cycles, request to acknowledge
      - ``cfg_smoke``
      - 600 cycles
-     - 455 cycles
+     - 454 cycles
    * - largest snoop response time during a way flush
      - ``cfg_smoke``
      - 40 cycles
-     - 11 cycles
+     - 27 cycles
    * - memory model switch, from the last ownership fill of a waiting store
        to the acknowledge (an upper bound on the time after the drain)
      - ``cfg_smoke``
      - 150 cycles after the drain
-     - 9 cycles in both directions
+     - 12 cycles in both directions
 
-The rows above that name the tests of the reconfiguration, store buffer,
-throughput and predictor sections come from the runs described under
-Reconfiguration tests. The earlier RTL, before the reworked units were
-merged, gave 644 cycles for the way disable and 69.9% and 68.9% for the way 0
-throughput.
+The earlier RTL, before the reworked units were merged, gave 644 cycles for
+the way disable and 69.9% and 68.9% for the way 0 throughput.
 
 Coverage
 --------
@@ -3349,9 +3350,10 @@ README's known issues give the miss. An error, an
 unknown status or the wall-clock limit fails ``make formal`` whether or not
 the proof is listed. The limit is 480 seconds (``FORMAL_TIMEOUT``), 1,800
 seconds for ``sq_drain_prove`` (``FORMAL_TIMEOUT_sq_drain_prove``), which
-also carries the SQ's copy of its head entry, 900 seconds for the store
-buffer and data cache tasks, the snoop sequencer's match, alone, pair,
-four-snoop bound and cover tasks, and the write under way tasks.
+also carries the SQ's copy of its head entry, 3,600 seconds for
+``snoop_seq_bound_induction``, and 900 seconds for the store buffer and
+data cache tasks, the snoop sequencer's match, alone, pair and cover tasks,
+and the write under way tasks.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
@@ -3917,9 +3919,9 @@ cannot be reached.
 (``smtbmc bitwuzla``), so the bound holds for every reachable state. The
 bound itself (``over_bound``) is asserted beside the deadline in both
 tasks. The four-snoop task needs about 11 minutes of processor time, nearly
-all of it in the induction step, which leaves little room under its
-900-second limit on a loaded machine. An induction of length 6 fails its
-step, so the length cannot be cut to save time.
+all of it in the induction step. Beside a loaded test run it took 1,760 s,
+so its limit is 3,600 seconds. An induction of length 6 fails its step, so
+the length cannot be cut to save time.
 
 ``formal_sva_snoop_seq`` and ``formal_sva_snoop_seq_stacked`` in ``make
 test`` run the harness for 60,000 cycles with a reset in mid-traffic, the
@@ -3936,9 +3938,12 @@ Write under way proofs
 
 The data cache proofs (``dv/formal/write_bound``) drive ``sfl_dcache`` at 4
 ways with the data macros cut out. Every request names one of two lines of
-set 0, and each line is installed only in the way of its own number. The
-harness plays the store buffer, the MSHRs, the atomics unit and the snoop
-sequencer:
+set 0, and each line is installed only in the way of its own number. Ways 0
+and 1 share no macro group, so a load, a coherence read or the other store
+buffer entry meets a write under way on its macros only when it names the
+same line. Only fill beats, which may go to ways 2 and 3, reach the macro
+groups of a write under way from another way. The harness plays the store
+buffer, the MSHRs, the atomics unit and the snoop sequencer:
 
 * The store buffer holds two entries. The older is offered as rank 0 with
   every word that is left, the lowest row of each bank first. The younger
