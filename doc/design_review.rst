@@ -1059,3 +1059,129 @@ lands. The status column is updated whenever the test suite runs.
      - ``test_mshr_victim_vs_drain_select``, ``mshr_sb_one_way``
      - fixed. Both tests pass on tree ``422d684``, ``mshr_sb_one_way`` on
        seeds 1, 2 and 3
+   * - MG-1
+     - Review of the data macro groups. The words 4 to 7 of a line in way
+       *v* are placed in group *v* XOR ``NUM_WAYS``/2, and the parameter
+       table supports 4 to 8 ways. With ``NUM_WAYS`` = 6 there are groups 0
+       to 5, and ``NUM_WAYS``/2 is 3. Way 4 then places its words 4 to 7 in
+       group 7 and way 5 in group 6, neither of which exists, while ways 0
+       and 3 and ways 1 and 2 pair as intended. With 5 or 7 ways, way 4
+       names group 6 or 7 in the same way. The builds of 4 and 8 ways are
+       not affected.
+     - medium
+     - Proposed for the specification. Either the supported values become
+       4 and 8 only, or the partner of way *v* becomes
+       (*v* + ``NUM_WAYS``/2) mod ``NUM_WAYS``, which equals
+       *v* XOR ``NUM_WAYS``/2 at 4 and 8 ways and pairs every way at 6, and
+       the supported values become 4, 6 and 8. An odd count leaves one way
+       without a partner under any pairing. The build should reject an
+       unsupported value at elaboration. The RTL was not read for this row.
+     - none yet (no build other than 4 and 8 ways is run)
+     - open
+   * - MG-2
+     - Review of the data macro groups against the snoop answer bound. A
+       line read of way *v* now also waits for fill beats, held merges and
+       writes under way in way *v* XOR ``NUM_WAYS``/2 of any set. These
+       cases were worked for a snoop alone (budget spent in cycle 23) with
+       snoop A of line X in way 2 and 8 ways: a write under way W of line
+       Z in way 6 of another set that began in cycle 21, with fill beats of
+       a way 2 line written in cycles 22 (group 2) and 23 (group 6) and W's
+       held merge waiting for them. W's last words are taken by cycle 26
+       and W ends by 28, so A's forced lookup in 26, which W does not send
+       back, has its rows read in 28 and 29 and its last beat in 34. When W
+       is an entry of X, A is sent back, the repeat is in 30 and the answer
+       time is 37 as in the worst-case table. An AMO of line Y in way 6
+       taken in cycle 21 has its rows read by 26, its answer in 28 and its
+       word due in 30. A's lookup follows that read at the port, and its
+       rows are read by 29. A row read on the word's group can only refuse
+       the word, never wait for it.
+       A fill beat and a row read on one group in one cycle, a write under
+       way and a coherence read, and two loads on one macro at different
+       rows resolve by the priority table. No case failed, and the worst
+       cases stay at 37 cycles and at 40 for the AMO or SC line read.
+     - none
+     - None needed.
+     - ``write_under_way_merge`` and ``lsu_throughput_way0``. The sweeps
+       ``snoop_worst_answer`` and ``snoop_worst_answer_wide`` are listed as
+       failing because they do not reach the 40-cycle case. None was run
+       for this review
+     - no fault found
+   * - MG-3
+     - Found while working the atomic word waits of MG-2, and not caused by
+       the macro groups. The Line lock text allows the word of an AMO or SC
+       at most 2 cycles of refusals by lookups and line losses in its set
+       and line reads on its group, which keeps the lock within 12 cycles.
+       Nothing limits the lookups of other lines of the set during the
+       lock. The AMO of line X (set 5, way 2) starts its lock in cycle *R*,
+       a fill beat of a way 2 line accepted in *R* is written on group 2 in
+       *R* + 1, so the read is answered in *R* + 5 and the word is due in
+       *R* + 7. SnpToInvalid of four S lines of set 5 in other ways are
+       presented in *R* + 4 to *R* + 7 and looked up in *R* + 7 to *R* + 10,
+       and their line losses are reported in *R* + 8 to *R* + 11. The word
+       is refused in *R* + 7 to *R* + 11 and written in *R* + 12, so the lock
+       lasts 13 cycles. With the fill beats and held merge of the text's own
+       case the word is written in *R* + 14. Victim evictions in the set
+       refuse the word in the same way.
+     - low
+     - Proposed. Either the port takes no lookup in the set of a held line
+       from the read's answer until the word is written, or the Line lock
+       text and ``a_lock_bound`` allow one refusal cycle for every lookup
+       taken after the op's read, and the response wait figure of 93
+       cycles, which counts a lock of 12, grows to match. The snoop answer
+       bound is not affected, because each such refusal falls in the port
+       share of the snoop that causes it.
+     - none yet (``a_lock_bound`` in every test would report it)
+     - open
+   * - RH-1
+     - Review of the release hold for unanswered snoops. A WriteBack or
+       Evict of line X is picked in cycle *p* and presented from *p* + 1.
+       These cases were worked: a snoop of X accepted before *p* and still
+       held (the slot holds X, so no pick until the cycle after its last
+       transfer is accepted, and the release is presented one cycle later),
+       accepted in *p* (the pick is blocked by the accept), accepted in
+       *p* + 1 (answered I without data from the writeback buffer or
+       tracker while the L2 may already take the release, which the L2 rule
+       on crossing snoops allows), accepted while the release is presented
+       and not yet taken or while it waits for its acknowledge (answered I
+       without data), and accepted after the acknowledge (answered from the
+       cache state). With four snoops held and the oldest release held,
+       younger releases wait behind it and reads go ahead, and no snoop
+       answer waits for a release, because a snoop of a line in the
+       writeback buffer or tracker meets no hold. A reset between an answer
+       of I without data and the release loses the release with the rest
+       of the L1, as the Reset section states. No case failed. The L2 rules
+       do not forbid a new snoop of X in the cycle after each answer, which
+       would keep X's release and every later release back without bound,
+       but the directory has then recorded the L1 as I or waits for the
+       WriteBack, so it does not do so.
+     - none
+     - None needed.
+     - ``release_after_snoop`` (snoop swept from 4 cycles before to 40
+       after the miss that evicts the line), ``cbo_upgrade_race``; not run
+       for this review
+     - no fault found
+   * - WT-1
+     - Review of the walk ID take-over. The README lists that a part which
+       took over a released ID can complete without it when its page's
+       entry is refilled with D set, and that the ID then stays reserved
+       under the retired ROB index. The consequence is worse than a lost
+       ID. Store X (ROB 40) leaves ID 0 reserved in this way and retires.
+       Until the ROB has moved about 256 indices past 40, index 40 compares
+       older than every live op, so no part can release ID 0 and no kill
+       covers it. Loads of ROB 60 to
+       62 miss on three pages and take IDs 1 to 3. The load of ROB 63
+       misses on a fourth page, finds every ID busy and none releasable,
+       and waits on a busy ID, which the lowest-index pick makes ID 0. The
+       request of ID 0 is loaded only while ``rob_head_i`` names index 40,
+       which cannot happen before ROB 63 retires, so ID 0 never closes,
+       ROB 63 never executes again and the hart stops until an interrupt
+       kills it. A later store that needs D on X's page, for example after
+       software has cleared D, joins ID 0 and stops in the same way.
+     - high
+     - Proposed. A D update whose owner compares older than ``rob_head_i``
+       is closed unsent, as for a killed owner. An owner can be older than
+       the head only after it has completed without the update or has been
+       killed, because a store, AMO, SC or CBO.ZERO that needs D stays on
+       ``rob_head_i`` until its update has been presented.
+     - none yet
+     - open
