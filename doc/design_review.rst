@@ -1069,15 +1069,12 @@ lands. The status column is updated whenever the test suite runs.
        names group 6 or 7 in the same way. The builds of 4 and 8 ways are
        not affected.
      - medium
-     - Proposed for the specification. Either the supported values become
-       4 and 8 only, or the partner of way *v* becomes
-       (*v* + ``NUM_WAYS``/2) mod ``NUM_WAYS``, which equals
-       *v* XOR ``NUM_WAYS``/2 at 4 and 8 ways and pairs every way at 6, and
-       the supported values become 4, 6 and 8. An odd count leaves one way
-       without a partner under any pairing. The build should reject an
-       unsupported value at elaboration. The RTL was not read for this row.
-     - none yet (no build other than 4 and 8 ways is run)
-     - open
+     - Specification and RTL changed. ``NUM_WAYS`` supports 4 and 8
+       only, and ``sfl_lsu`` stops elaboration with an error for any other
+       value. Pairing ways at 6 was not taken up, because no build needs it.
+     - slang on ``sfl_lsu`` with ``-G NUM_WAYS=6`` ends with the error, and
+       ``make lint`` elaborates the 4-way and 8-way builds
+     - fixed
    * - MG-2
      - Review of the data macro groups against the snoop answer bound. A
        line read of way *v* now also waits for fill beats, held merges and

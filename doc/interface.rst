@@ -42,7 +42,7 @@ Parameters
      - miss status holding registers
    * - ``NUM_WAYS``
      - 8
-     - 4 to 8
+     - 4 or 8
      - L1D ways of 8 KiB (128 sets of 64-byte lines)
 
 The store buffer has 16 entries of 64 bytes, the physical address is 48 bits
