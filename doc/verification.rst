@@ -1985,6 +1985,31 @@ cycle and operation where each first went wrong.
        in round 0 the oldest store never gets ``st_done`` and no D update is
        presented, so the run stops in cycle 2,142 (2,162 on the smallest
        build). The later rounds are not reached
+   * - ``xl_walk_id_takeover``, ``_seed2`` to ``_seed5``
+     - Sv39 in S mode. A held load is the ROB head. Behind it, two loads
+       walk two 4 KiB pieces of one clean 2 MiB page together, and the walk
+       of the second piece is held. The leaf is then given D in memory, as
+       another hart would do. Three younger stores hit clean pages and take
+       walk IDs for their D updates, so all four IDs are busy when the
+       oldest store hits the 2 MiB entry with D clear. The held fill, with D
+       set, is presented from 2 cycles before to 13 cycles after the store
+       is released, one offset a round. After each round, four loads to new
+       pages are issued together with every fill held, and all four walk
+       IDs must be requested within 64 cycles, because no op is in flight.
+       The run stops at the first round that fails. At the end, 520 loads
+       are run one at a time so that ``rob_head_i`` names each of the 512
+       ROB indices, and no D update may be presented. The walker model also
+       checks every D update against the ROB head (a store, AMO, SC or
+       CBO.ZERO of that page). The test does not run against the behavioral
+       LSU.
+     -
+     - fails on seeds 1 to 5, listed in ``dv/known_failing.txt``: in round
+       2 (fill in the store's issue cycle) the store completes 9 cycles
+       after its issue without a D update, the probe gets three walk IDs
+       (cycle 1,600 on seed 1), and when a load of the sweep has the
+       store's ROB index, a D update of the store's page is presented
+       (cycle 4,958 on seed 1). Rounds 0 and 1 pass, and the later rounds
+       are not reached
    * - ``xl_cbo_perm_mix``
      - CBO.CLEAN, CBO.FLUSH and CBO.INVAL, each alone, on a line that a
        writable alias of the same frame has just made dirty. PMP entry 0

@@ -471,6 +471,16 @@ ARGS_xl_walk_id_head_min := +TEST=xl_walk_id_head
 TESTS += $(foreach t,$(XLATE_FAULT_TESTS),tb_ideal_$(t))
 $(foreach t,$(XLATE_FAULT_TESTS),$(eval BENCH_tb_ideal_$(t) := dv/tests/ideal)$(eval TOP_tb_ideal_$(t) := sfl_tb_top)$(eval ARGS_tb_ideal_$(t) := +TEST=$(t)))
 
+# The oldest store takes over a walk ID released by a younger D update while an
+# older load holds the ROB head, and its 2 MiB page is filled again with D set at
+# a swept cycle around its issue. Four misses with no op in flight must then get
+# all four walk IDs. Seeds 1 to 5.
+TESTS += xl_walk_id_takeover
+BENCH_xl_walk_id_takeover := dv/tests/lsu
+TOP_xl_walk_id_takeover := sfl_tb_top
+ARGS_xl_walk_id_takeover := +TEST=xl_walk_id_takeover
+$(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,xl_walk_id_takeover,$(s))))
+
 # Coherence port faults: a victim line's release against a snoop of that
 # line, swept over 45 cycles, a CBO.FLUSH or CBO.INVAL of an S line against
 # the Upgrade of a younger store to that line, swept over the store's commit,

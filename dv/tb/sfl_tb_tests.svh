@@ -184,7 +184,7 @@ class sfl_tb_tests;
         extension.ideal = ideal;
         extension.run_mshr();
       end
-      "xl_walk_id_head", "xl_cbo_perm_mix": begin
+      "xl_walk_id_head", "xl_cbo_perm_mix", "xl_walk_id_takeover": begin
         sfl_tb_xlate_fault_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_xlate_faults();

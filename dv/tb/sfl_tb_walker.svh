@@ -28,6 +28,10 @@ class sfl_tb_walker;
   int unsigned walks;
   logic [43:0] next_table_ppn;
 
+  // Walks that a test keeps from finishing
+  bit hold_all;
+  bit hold_vpn[logic [35:0]];
+
   // Translation inputs, driven over the defaults when drive_xlate is set
   bit drive_xlate;
   xlate_cfg_t cfg;
@@ -391,7 +395,7 @@ class sfl_tb_walker;
     log.push_back(entry);
   endfunction
 
-  // A D update is presented only for the store-type op that is the ROB head
+  // A D update is presented only for a store, AMO, SC or CBO.ZERO of its page that is the ROB head
   function void check_presented(walk_req_t req);
     if (req.set_dirty) begin
       if (!req.is_store)
@@ -399,7 +403,9 @@ class sfl_tb_walker;
       if (core != null) begin
         sfl_tb_op head = core.dispatched_count != 0 ? core.stream[0] : null;
         logic [63:0] last = head == null ? '0 : head.va + 64'(head.bytes() - 1);
-        if (head == null || !head.writes() || (head.va[47:12] != req.vpn && last[47:12] != req.vpn))
+        bit sets_dirty = head != null && (head.mtype inside {MOP_STORE, MOP_AMO, MOP_SC} ||
+                                          (head.mtype == MOP_CBO && head.cbo_op == CBO_ZERO));
+        if (!sets_dirty || (head.va[47:12] != req.vpn && last[47:12] != req.vpn))
           sfl_tb_log::error($sformatf("walker %0d: D-bit update for vpn %h while the ROB head is %s", hart, req.vpn,
                                       head == null ? "empty" : head.describe()));
         else if (head.rob != vif.rob_head)
@@ -447,7 +453,8 @@ class sfl_tb_walker;
 
     // Finish due walks, in any order
     for (int i = 0; i < walking.size(); i++) begin
-      if (walking[i].due > sfl_tb_log::cycle || !path_clear(walking[i].req)) continue;
+      if (walking[i].due > sfl_tb_log::cycle || hold_all || hold_vpn.exists(walking[i].req.vpn)) continue;
+      if (!path_clear(walking[i].req)) continue;
       fill_queue.push_back(walk(walking[i].req));
       walking.delete(i);
       break;

@@ -238,6 +238,15 @@ dv/formal/known_failing.txt):
   rose to 8,883 s (tree cdd5903), from 7,543 s (tree 8682881), mostly in
   the proofs (the four-snoop bound takes about 650 s of it) and the
   mutants. The two-core time of this tree was not measured.
+- xl_walk_id_takeover fails on seeds 1 to 5. A store that takes over a
+  released walk ID is woken by the report of that release, like the parts
+  that waited on the released D update. When its page is filled again with
+  D set in between (a fill in the store's issue cycle), the store
+  completes without a D update and its ID stays reserved under its ROB
+  index after it retires. Four misses with no op in flight then get only
+  three walk IDs, and when `rob_head_i` names that ROB index again, 502 ops
+  later on seed 1, a D update is presented for a page that no live op
+  writes.
 
 Not built or not run:
 - Timing at full size was last measured on tree 9c64905, with the cache's
@@ -462,13 +471,6 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   lasts too long, but it never requires one, and it takes "waits for its
   lookup or line read" as "has no response presented yet", so a hold-off
   in the cycles between the line read and the response passes unchecked.
-- A part that takes over a released walk ID is woken by the report of that
-  release, like the parts that waited on the released D update. If the
-  page's entry was refilled with D set in between, the part completes
-  without its ID, which stays reserved under a retired ROB index. The ID is
-  then unavailable until that index looks younger than a part that needs
-  one, and if `rob_head_i` later names the same index, a D update is
-  presented for a page that no live op writes.
 - The L2 model's reset of one hart clears the busy flag of that hart's own
   transactions while snoops that they sent to other L1s stay open, so a
   later request can send a second snoop of the line to one L1 or be served
