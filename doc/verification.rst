@@ -2003,13 +2003,13 @@ cycle and operation where each first went wrong.
        CBO.ZERO of that page). The test does not run against the behavioral
        LSU.
      -
-     - fails on seeds 1 to 5, listed in ``dv/known_failing.txt``: in round
-       2 (fill in the store's issue cycle) the store completes 9 cycles
-       after its issue without a D update, the probe gets three walk IDs
-       (cycle 1,600 on seed 1), and when a load of the sweep has the
-       store's ROB index, a D update of the store's page is presented
-       (cycle 4,958 on seed 1). Rounds 0 and 1 pass, and the later rounds
-       are not reached
+     - fails on seeds 1 to 5 in ``make test``, listed in
+       ``dv/known_failing.txt``: in round 2 (fill in the store's issue
+       cycle) the store completes 9 cycles after its issue without a D
+       update, the probe gets three walk IDs (cycle 1,600 on seed 1), and
+       when a load of the sweep has the store's ROB index, a D update of
+       the store's page is presented (cycle 4,958 on seed 1). Rounds 0 and
+       1 pass, and the later rounds are not reached
    * - ``xl_cbo_perm_mix``
      - CBO.CLEAN, CBO.FLUSH and CBO.INVAL, each alone, on a line that a
        writable alias of the same frame has just made dirty. PMP entry 0
