@@ -304,7 +304,9 @@ dispatch is never accepted beyond the queue depths. The L2 model checks the
 request rules: transaction IDs in their ranges and not reused while open, no
 read for a line whose WriteBack or Evict is unacknowledged, no read from the
 recorded owner or a sharer (unless a snoop that took the copy is still open),
-no WriteBack or Evict first presented while a snoop of its line that the LSU
+no Upgrade for a line that the directory does not record in S at that LSU
+(unless a snoop took the S copy after the LSU chose the Upgrade, which the
+Upgrade's data response covers), no WriteBack or Evict first presented while a snoop of its line that the LSU
 accepted in an earlier cycle has no accepted last response transfer,
 contiguous WriteBack beats, the snoop outcome table, and a snoop answer within
 40 cycles.
@@ -1146,16 +1148,21 @@ and of the self-checks on the behavioral LSU.
        of X. The store data for A is given 0 to 10 (X owned) or 0 to 32 (X
        in I) cycles after the CBO commits, and in half of the rounds three
        other S lines are snooped at that time to keep the coherence port
-       busy, 176 rounds. When the store to A sends an Upgrade, the release
-       of A must follow the Upgrade's response and match the granted state
-       (WriteBack for M, Evict for E). After each round the directory must
-       record the LSU as owner of A, and a SnpToInvalid of A must return
-       data. The test fails unless rounds of both orders (Upgrade, then
-       release, and release, then ReadUnique) are reached.
+       busy, 176 rounds. The requests of A in a round must be one of two
+       orders. Either the store to A sends an Upgrade while A is in S, the
+       release of A follows the Upgrade's response and matches the granted
+       state (WriteBack for M, Evict for E), and a ReadUnique of A follows,
+       or A is released from S with an Evict and a ReadUnique follows. Any
+       other order fails the round, among them an Upgrade presented after
+       the release, when A is in I, a second Upgrade, another request of A
+       ahead of the release, or no ReadUnique after it. After each round the
+       directory must record the LSU as owner of A, and a SnpToInvalid of A
+       must return data. The test fails unless rounds of both orders are
+       reached.
      -
-     - passes on seed 1 (about 68,300 cycles): in 134 rounds the release
-       of A follows the Upgrade's response, and in 42 the store to A asks
-       with ReadUnique after the release
+     - passes on seed 1 (68,319 cycles): in 134 rounds the release of A
+       follows the Upgrade's response, and in 42 the store to A asks with
+       ReadUnique after the release. No Upgrade came after a release
    * - ``write_under_way_merge``
      - One LSU in TSO with one way enabled, release acknowledges after 150
        to 400 cycles and the request channel ready in 60% of cycles, no
@@ -1166,6 +1173,10 @@ and of the self-checks on the behavioral LSU.
        stores have been committed and answered 0 to 7 cycles later, so that
        E1 and E2 are offered together after the fill. The data cache's
        ``a_write_under_way_ends`` checks the end of the write under way.
+       The test does not count the rounds in which E2 starts a write under
+       way behind the partial word of E1, because the drain offer and its
+       ranks are not seen at the ports, and the load slot probe gives only
+       the bank and way of a drain word, not its entry or rank.
      -
      - passes on seed 1 (64 rounds, 13,791 cycles)
 
@@ -2178,9 +2189,13 @@ acknowledge cycle on. It then checks these rules:
        force (the larger of the two while an apply is pending), and are at
        most a reduced limit at its acknowledge
    * - a load dispatched with forwarding disabled never forwards
-     - at each writeback of such a load, if the youngest older own store to
-       any of its bytes has not committed and the value written back is that
-       store's value, it is an error. A load that waited is counted, and
+     - at each writeback of such a load, every byte is compared with each
+       older own store to that byte that had not committed before the
+       writeback cycle. A byte that equals such a store's value and none of
+       the values that memory and the committed stores gave the byte from
+       the load's issue to the writeback is an error. Where the store's value
+       equals one of those, the check cannot tell a forwarded byte from a
+       cache read and lets it pass. A load that waited is counted, and
        ``cfg_fwd_random`` and ``cfg_fwd_disable_inflight`` fail if none did
    * - a line leaves the L1 only when no read of it is open
      - a WriteBack or Evict of a line while the same LSU has a read or Upgrade
@@ -4372,7 +4387,13 @@ The testbench has these limits:
   release that overtakes the LSU's own Upgrade therefore shows as an Upgrade
   answered with data, and the directory and the LSU still agree on the
   owner. ``cbo_upgrade_race`` checks the order of the two requests at the
-  port instead.
+  port instead. An Upgrade that the LSU sends after its own release of the
+  line is an error in every test, because the directory no longer records
+  the S copy.
+* The L2 model excuses an Upgrade for a line whose S copy a snoop took, until
+  the next response of that LSU for the line. An Upgrade chosen after such a
+  snoop, which the interface specification does not allow, is therefore not
+  caught in that window.
 * Whether a snoop lookup was forced, and when the coherence port performed
   it, cannot be seen at the ports. The forced snoop tests sweep the cycle
   of the event they aim at over every offset instead, and rely on

@@ -193,6 +193,7 @@ class sfl_tb_l2;
   sfl_tb_snoop_wait_t waits[$];
   int unsigned reads_of_line[logic [41:0]];
   longint unsigned fill_done_cycle[logic [41:0]];
+  bit snooped_out[int][logic [41:0]];
 
   // Statistics
   int unsigned requests[l2_req_op_e];
@@ -221,6 +222,7 @@ class sfl_tb_l2;
   int unsigned snoops_deferred;
   int unsigned beats_dropped;
   int unsigned release_order_violations;
+  int unsigned upgrades_without_copy;
   longint unsigned last_request_cycle;
 
   function new(sfl_tb_ports port_list, bit loopback, sfl_tb_memory image, sfl_tb_refmodel model);
@@ -307,6 +309,7 @@ class sfl_tb_l2;
     port.hold_allowed = 0;
     port.first_beat_taken = 0;
     error_line[hart].delete();
+    snooped_out.delete(hart);
     begin
       sfl_tb_bus_error_t keep[$];
       foreach (bus_errors_owed[i]) if (bus_errors_owed[i].hart != hart) keep.push_back(bus_errors_owed[i]);
@@ -418,6 +421,7 @@ class sfl_tb_l2;
       default: error_pct = knobs.upgrade_error_pct;
     endcase
     txn.state = TXN_RESPONDING;
+    if (snooped_out.exists(txn.hart)) snooped_out[txn.hart].delete(txn.line);
     sfl_tb_log::debug($sformatf("l2 %0d: respond %s line %h owner %0d sharers %b", txn.hart, txn.op.name(), txn.line,
                                 entry.owner, entry.sharers));
     others = (entry.owner >= 0 && entry.owner != txn.hart) || (entry.sharers & ~(4'b1 << txn.hart)) != 0;
@@ -884,6 +888,17 @@ class sfl_tb_l2;
       sfl_tb_log::error($sformatf("l2 %0d: %s for line %h from its recorded owner", hart, req.op.name(), req.addr));
     if (req.op != L2_UPGRADE && entry.sharers[hart] && !snoop_pending(port, req.addr))
       sfl_tb_log::error($sformatf("l2 %0d: %s for line %h from a recorded sharer", hart, req.op.name(), req.addr));
+    // An Upgrade asks for a copy in S. A snoop may have taken that copy after the L1 chose the Upgrade, and the
+    // Upgrade's response then brings data, so only a copy that a snoop took is excused.
+    if (req.op == L2_UPGRADE) begin
+      bit taken = snooped_out.exists(hart) && snooped_out[hart].exists(req.addr);
+      if (!entry.sharers[hart] && !snoop_pending(port, req.addr) && !taken) begin
+        upgrades_without_copy++;
+        sfl_tb_log::error($sformatf("l2 %0d: Upgrade for line %h, which the directory does not record in S there (owner %0d, sharers %b) and no snoop took from it",
+                                    hart, req.addr, entry.owner, entry.sharers));
+      end
+      if (taken) snooped_out[hart].delete(req.addr);
+    end
     // A read whose last beat was accepted is closed for the L1, even while the model waits for the snoop sent ahead of it
     foreach (pending[i])
       if (!pending[i].injected && pending[i].hart == hart && pending[i].line == req.addr &&
@@ -1069,6 +1084,7 @@ class sfl_tb_l2;
       if (rsp.state == MESI_S && !entry.sharers[hart])
         sfl_tb_log::error($sformatf("l2 %0d: keeps line %h in S, but the directory has no copy there (a WriteBack or Evict overtook its snoop answer)",
                                     hart, snoop.snoop.addr));
+      if (entry.sharers[hart] && rsp.state == MESI_I) snooped_out[hart][snoop.snoop.addr] = 1;
       entry.sharers[hart] = rsp.state == MESI_S;
     end
     if (snoop.txn.snoops_open != 0) snoop.txn.snoops_open--;

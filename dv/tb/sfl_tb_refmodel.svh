@@ -50,6 +50,7 @@ class sfl_tb_hart_ref;
   sfl_tb_byte_version_t spec[logic [47:0]][$];
   sfl_tb_store_t stores[$];
   logic [7:0] history[logic [47:0]][$];
+  longint unsigned history_cycle[logic [47:0]][$];
   int unsigned last_store[logic [47:0]];
   longint unsigned last_commit[logic [47:0]];
   int unsigned observed[logic [47:0]];
@@ -205,11 +206,19 @@ class sfl_tb_refmodel;
       begin
         sfl_tb_byte_version_t versions[$] = ref_hart.spec[addr];
         logic [7:0] values[$];
-        if (ref_hart.history.exists(addr)) values = ref_hart.history[addr];
-        else values.push_back(base.read_byte(addr));
+        longint unsigned cycles[$];
+        if (ref_hart.history.exists(addr)) begin
+          values = ref_hart.history[addr];
+          cycles = ref_hart.history_cycle[addr];
+        end else begin
+          values.push_back(base.read_byte(addr));
+          cycles.push_back(0);
+        end
         versions[slot].committed = 1;
         values.push_back(versions[slot].value);
+        cycles.push_back(sfl_tb_log::cycle);
         ref_hart.history[addr] = values;
+        ref_hart.history_cycle[addr] = cycles;
         ref_hart.last_store[addr] = id;
         ref_hart.last_commit[addr] = sfl_tb_log::cycle;
         // Keep only the newest committed version below the speculative ones
@@ -294,6 +303,7 @@ class sfl_tb_refmodel;
       sfl_tb_byte_version_t versions[$];
       sfl_tb_byte_version_t version;
       logic [7:0] values[$];
+      longint unsigned cycles[$];
       if (ref_hart.spec.exists(byte_addr)) versions = ref_hart.spec[byte_addr];
       while (versions.size() != 0 && versions[0].committed) void'(versions.pop_front());
       version.value = data[b*8 +: 8];
@@ -302,10 +312,17 @@ class sfl_tb_refmodel;
       version.committed = 1;
       versions.push_front(version);
       ref_hart.spec[byte_addr] = versions;
-      if (ref_hart.history.exists(byte_addr)) values = ref_hart.history[byte_addr];
-      else values.push_back(base.read_byte(byte_addr));
+      if (ref_hart.history.exists(byte_addr)) begin
+        values = ref_hart.history[byte_addr];
+        cycles = ref_hart.history_cycle[byte_addr];
+      end else begin
+        values.push_back(base.read_byte(byte_addr));
+        cycles.push_back(0);
+      end
       values.push_back(data[b*8 +: 8]);
+      cycles.push_back(record.commit_cycle);
       ref_hart.history[byte_addr] = values;
+      ref_hart.history_cycle[byte_addr] = cycles;
       ref_hart.last_store[byte_addr] = record.store_id;
       ref_hart.last_commit[byte_addr] = sfl_tb_log::cycle;
     end

@@ -95,6 +95,7 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
   int unsigned reads_sent[int][logic [41:0]];
   int unsigned fwd_disabled_overlaps;
   int unsigned fwd_disabled_checked;
+  int unsigned fwd_disabled_telling;
   longint unsigned last_progress_report;
 
   function new(sfl_tb_ports port_list, int unsigned lq_size, int unsigned sq_size, string test_name,
@@ -338,48 +339,72 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
     end
   endfunction
 
-  // A load dispatched with forwarding disabled never writes back a store's value before that store committed
+  // A load dispatched with forwarding disabled takes no byte from a store that has not committed. A byte that
+  // equals an uncommitted older store and none of the values that memory and the committed stores gave it
+  // while the load executed can only have been forwarded. A byte for which the two agree cannot be told apart.
   function void check_forward(int h, sfl_tb_op op, logic [63:0] seen);
     sfl_tb_cfg_model model = cfg[h];
     sfl_tb_hart_ref ref_hart = env.refmodel.harts[h];
+    longint unsigned now = sfl_tb_log::cycle;
     bit from_store = 0;
-    bit telltale = 0;
     bit waited = 0;
-    string source = "";
+    bit telling = 0;
+    string taken = "";
     if (op.mtype != MOP_LOAD || !model.setting_of.exists(op.order)) return;
     if (!model.settings[model.setting_of[op.order]].fwd_disable) return;
+    if (env.refmodel.line_unknown(h, op.pa, op.bytes())) return;
     for (int b = 0; b < op.bytes(); b++) begin
-      logic [47:0] addr = op.va[47:0] + 48'(b);
+      logic [47:0] addr = op.pa + 48'(b);
+      logic [7:0] value = seen[b*8 +: 8];
       sfl_tb_byte_version_t versions[$];
-      int position = -1;
-      logic [7:0] below;
-      bit distinct;
+      logic [7:0] values[$];
+      longint unsigned cycles[$];
+      logic [7:0] cached[$];
+      bit differs = 0;
       if (!ref_hart.spec.exists(addr)) continue;
       versions = ref_hart.spec[addr];
-      foreach (versions[k]) if (versions[k].order < op.order) position = k;
-      if (position < 0) continue;
-      from_store = 1;
-      if (position > 0) below = versions[position - 1].value;
-      else if (ref_hart.history.exists(addr) && !versions[position].committed) below = ref_hart.history[addr][$];
-      else below = env.refmodel.base.read_byte(addr);
-      distinct = below != versions[position].value;
-      if (!env.refmodel.store_by_id.exists(versions[position].store_id)) continue;
-      begin
-        sfl_tb_store_t store = env.refmodel.store_by_id[versions[position].store_id];
+
+      // Collect the values of the byte in memory from the load's issue to this cycle
+      if (ref_hart.history.exists(addr)) begin
+        values = ref_hart.history[addr];
+        cycles = ref_hart.history_cycle[addr];
+      end else begin
+        values.push_back(env.refmodel.base.read_byte(addr));
+        cycles.push_back(0);
+      end
+      foreach (values[k]) begin
+        bit later = k + 1 < values.size();
+        if (cycles[k] >= now && k != 0) continue;
+        if (later && cycles[k + 1] < now && cycles[k + 1] <= op.addr_issue_cycle) continue;
+        cached.push_back(values[k]);
+      end
+
+      // Compare the byte with each older store that has not committed before this cycle
+      foreach (versions[k]) begin
+        sfl_tb_store_t store;
+        bit pending;
+        if (versions[k].order >= op.order) continue;
+        from_store = 1;
+        if (!env.refmodel.store_by_id.exists(versions[k].store_id)) continue;
+        store = env.refmodel.store_by_id[versions[k].store_id];
         if (!store.committed || store.commit_cycle >= op.addr_issue_cycle) waited = 1;
-        // Count only a byte whose uncommitted store changes the value that the load would otherwise see
-        if ((!store.committed || store.commit_cycle >= sfl_tb_log::cycle) && distinct) begin
-          telltale = 1;
-          source = $sformatf("store %0d to %h", store.store_id, store.addr);
-        end
+        pending = !store.committed || store.commit_cycle >= now;
+        if (!pending) continue;
+        differs = 1;
+        foreach (cached[c]) if (cached[c] == versions[k].value) differs = 0;
+        if (differs) telling = 1;
+        if (differs && value == versions[k].value && taken == "")
+          taken = $sformatf("byte %h is %h from uncommitted store %0d to %h, and memory and the committed stores gave %p",
+                            addr, value, store.store_id, store.addr, cached);
       end
     end
     if (!from_store) return;
     fwd_disabled_checked++;
     if (waited) fwd_disabled_overlaps++;
-    if (telltale && seen == op.expected)
-      sfl_tb_log::error($sformatf("hart %0d: %s, dispatched with forwarding disabled, wrote back the value of uncommitted %s",
-                                  h, op.describe(), source));
+    if (telling) fwd_disabled_telling++;
+    if (taken != "")
+      sfl_tb_log::error($sformatf("hart %0d: %s, dispatched with forwarding disabled, wrote back %h in cycle %0d, issued in cycle %0d: %s",
+                                  h, op.describe(), seen, now, op.addr_issue_cycle, taken));
   endfunction
 
   // Record WriteBacks, Evicts and reads of each line, and check releases against open reads
@@ -659,8 +684,8 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
     if (cfg[0].accepted < 4)
       sfl_tb_log::error($sformatf("only %0d applies of %s were accepted", cfg[0].accepted, field));
     if (field == "fwd") begin
-      sfl_tb_log::info($sformatf("forwarding: %0d loads dispatched with forwarding disabled read an older store, %0d of them issued before it committed",
-                                 fwd_disabled_checked, fwd_disabled_overlaps));
+      sfl_tb_log::info($sformatf("forwarding: %0d loads dispatched with forwarding disabled read an older store, %0d of them issued before it committed, %0d written back before a store whose byte differed from memory",
+                                 fwd_disabled_checked, fwd_disabled_overlaps, fwd_disabled_telling));
       if (fwd_disabled_overlaps == 0)
         sfl_tb_log::error("no load dispatched with forwarding disabled met an uncommitted older store");
     end
@@ -1239,8 +1264,8 @@ class sfl_tb_cfg_tests extends sfl_tb_tests;
       run_idle();
       quiet();
     end
-    sfl_tb_log::info($sformatf("forwarding: %0d loads dispatched with forwarding disabled read an older store, %0d issued before it committed",
-                               fwd_disabled_checked, fwd_disabled_overlaps));
+    sfl_tb_log::info($sformatf("forwarding: %0d loads dispatched with forwarding disabled read an older store, %0d issued before it committed, %0d written back before a store whose byte differed from memory",
+                               fwd_disabled_checked, fwd_disabled_overlaps, fwd_disabled_telling));
     if (fwd_disabled_overlaps == 0)
       sfl_tb_log::error("no load dispatched with forwarding disabled met an uncommitted older store");
     finish_run();

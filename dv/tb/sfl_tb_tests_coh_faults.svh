@@ -1,5 +1,11 @@
 // Coherence port fault cases
 
+// One request of the watched line at the port of hart 0
+typedef struct {
+  l2_req_op_e      op;
+  longint unsigned cycle;
+} sfl_tb_line_request_t;
+
 class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
   localparam int GAP_FIRST = -4;
   localparam int GAP_LAST = 40;
@@ -15,7 +21,9 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
   longint unsigned upgrade_done_at;
   bit upgrade_data;
   mesi_e upgrade_grant;
+  bit upgrade_error;
   longint unsigned unique_at;
+  sfl_tb_line_request_t line_requests[$];
 
   function new(sfl_tb_ports port_list, int unsigned lq_size, int unsigned sq_size, string test_name,
                int unsigned test_seed);
@@ -53,7 +61,9 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
     upgrade_done_at = 0;
     upgrade_data = 0;
     upgrade_grant = MESI_I;
+    upgrade_error = 0;
     unique_at = 0;
+    line_requests.delete();
   endfunction
 
   function void watch_line();
@@ -69,10 +79,12 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
       upgrade_done_at = sfl_tb_log::cycle;
       upgrade_data = vif.l2_rsp.op == L2_RSP_DATA;
       upgrade_grant = vif.l2_rsp.grant;
+      upgrade_error = vif.l2_rsp.error;
     end
 
-    // Note the first release, Upgrade and ReadUnique of the line
+    // Note every request of the line, and the first release, Upgrade and ReadUnique
     if (!first || req.addr != watched) return;
+    if (!(req.op == L2_WRITEBACK && req.beat)) line_requests.push_back('{op: req.op, cycle: sfl_tb_log::cycle});
     if (release_at == 0 && (req.op == L2_EVICT || (req.op == L2_WRITEBACK && !req.beat))) begin
       release_at = sfl_tb_log::cycle;
       release_kind = req.op;
@@ -201,7 +213,10 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
   // data, which keeps the coherence port busy. The store to A asks with an
   // Upgrade when it finds A in S, and the line operation must then wait for
   // the Upgrade's response and release A from the granted state (WriteBack
-  // for M, Evict for E). After the round the directory must record the L1 as
+  // for M, Evict for E). The requests of A must therefore be an Upgrade, the
+  // release and a ReadUnique, or an Evict and a ReadUnique, and any other
+  // order fails the round, among them an Upgrade sent after the release,
+  // when A is in I. After the round the directory must record the L1 as
   // owner of A and a SnpToInvalid of A must return the data.
   task cbo_upgrade_race();
     logic [41:0] busy_lines[$];
@@ -386,12 +401,26 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
     finish_run();
   endtask
 
-  // Check the order of the Upgrade and the release, and the release against the granted state
+  // Check the requests of A against the orders that the line operation allows
   function void judge_cbo_round(logic [41:0] a_line, string label);
     string released = "none";
     string upgrade = "none";
     string read_unique = "none";
+    string request_list = "";
     string seen;
+    int release_index = -1;
+    int unique_index = -1;
+    int upgrades = 0;
+    mesi_e held = MESI_S;
+    l2_req_op_e expected_release;
+    foreach (line_requests[i]) begin
+      request_list = {request_list, i == 0 ? "" : ", ", $sformatf("%s in cycle %0d", line_requests[i].op.name(),
+                                                         line_requests[i].cycle)};
+      if (release_index < 0 && line_requests[i].op inside {L2_WRITEBACK, L2_EVICT}) release_index = i;
+      if (release_index >= 0 && unique_index < 0 && line_requests[i].op == L2_READ_UNIQUE) unique_index = i;
+      if (line_requests[i].op == L2_UPGRADE) upgrades++;
+    end
+    if (request_list == "") request_list = "none";
     if (release_at != 0) released = $sformatf("%s in cycle %0d", release_kind.name(), release_at);
     if (upgrade_at != 0) begin
       string answer = upgrade_data ? "data" : "a grant";
@@ -400,27 +429,51 @@ class sfl_tb_coh_fault_tests extends sfl_tb_mshr_tests;
     end
     if (unique_at != 0) read_unique = $sformatf("in cycle %0d", unique_at);
     seen = $sformatf("release %s, Upgrade %s, ReadUnique %s", released, upgrade, read_unique);
-    sfl_tb_log::info($sformatf("%s: %s", label, seen));
-    if (release_at == 0) begin
+    sfl_tb_log::info($sformatf("%s: %s; requests of A: %s", label, seen, request_list));
+    if (release_index < 0) begin
       sfl_tb_log::error($sformatf("%s: the CBO of A, which was held in S, sent no WriteBack or Evict", label));
       return;
     end
-    if (upgrade_at == 0 || upgrade_at > release_at) begin
-      if (unique_at > release_at) events["release of A, then a ReadUnique of A"]++;
-      else events["release of A without a later ownership request of A"]++;
+
+    // Allow at most one Upgrade, and only while A is still in S ahead of the release
+    if (upgrade_at != 0 && upgrade_at > release_at) begin
+      sfl_tb_log::error($sformatf("%s: Upgrade of A presented in cycle %0d after the %s of A in cycle %0d, while the L1 held A in I (requests of A: %s)",
+                                  label, upgrade_at, release_kind.name(), release_at, request_list));
+      events["Upgrade of A after the release of A"]++;
       return;
     end
-    if (upgrade_done_at == 0 || release_at <= upgrade_done_at) begin
-      sfl_tb_log::error($sformatf("%s: the line operation released A while the Upgrade of A was outstanding (%s)",
-                                  label, seen));
-      events["release of A while its Upgrade was outstanding"]++;
+    if (upgrades > 1) begin
+      sfl_tb_log::error($sformatf("%s: %0d Upgrades of A (requests of A: %s)", label, upgrades, request_list));
       return;
     end
-    events["Upgrade of A, then the release of A after its response"]++;
-    if (upgrade_grant == MESI_M && release_kind != L2_WRITEBACK ||
-        upgrade_grant == MESI_E && release_kind != L2_EVICT ||
-        !(upgrade_grant inside {MESI_M, MESI_E}))
-      sfl_tb_log::error($sformatf("%s: the line operation after the Upgrade did not act on the granted state (%s)",
-                                  label, seen));
+    if (release_index > (upgrade_at != 0 ? 1 : 0)) begin
+      sfl_tb_log::error($sformatf("%s: A, held in S, was asked for with another request ahead of the release (requests of A: %s)",
+                                  label, request_list));
+      return;
+    end
+
+    // Release only after the Upgrade's response, from the state it left
+    if (upgrade_at != 0) begin
+      if (upgrade_done_at == 0 || release_at <= upgrade_done_at) begin
+        sfl_tb_log::error($sformatf("%s: the line operation released A while the Upgrade of A was outstanding (%s)",
+                                    label, seen));
+        events["release of A while its Upgrade was outstanding"]++;
+        return;
+      end
+      if (!upgrade_error) held = upgrade_grant;
+    end
+    expected_release = held == MESI_M ? L2_WRITEBACK : L2_EVICT;
+    if (!(held inside {MESI_M, MESI_E, MESI_S}) || release_kind != expected_release)
+      sfl_tb_log::error($sformatf("%s: the line operation did not act on the state %s that the L1 held (%s)", label,
+                                  held.name(), seen));
+
+    // The store to A writes after the line operation, so it asks for A again from I
+    if (unique_index != release_index + 1) begin
+      sfl_tb_log::error($sformatf("%s: no ReadUnique of A followed the release as the next request of A (requests of A: %s)",
+                                  label, request_list));
+      return;
+    end
+    if (upgrade_at != 0) events["Upgrade of A, then the release of A after its response"]++;
+    else events["release of A, then a ReadUnique of A"]++;
   endfunction
 endclass

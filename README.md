@@ -478,6 +478,16 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   of a line operation that releases a line under Upgrade does not show in
   its directory. cbo_upgrade_race catches that fault by the order of the two
   requests at the port.
+- The L2 model excuses an Upgrade for a line whose S copy a snoop took, until
+  the next response of that LSU for the line, so an Upgrade chosen after such
+  a snoop is not caught in that window.
+- write_under_way_merge does not count the rounds that reach its case, a
+  later rank of a drain offer starting a write under way behind a partial
+  word of rank 0. The offer and its ranks are not seen at the ports, so the
+  test relies on the data cache's own assertion.
+- With forwarding disabled, the cfg tests cannot tell a forwarded byte from
+  a cache read when the uncommitted store's value equals a value that memory
+  and the committed stores gave the byte while the load executed.
 - The write under way proof offers every remaining word in every cycle and
   does not model the repeated offer that drops later entries' words for a
   cycle after a clash. Only reasoning shows that this stays within the
