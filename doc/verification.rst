@@ -3577,11 +3577,27 @@ four-snoop bound and cover tasks, and the write under way tasks.
    * - ``write_bound_cover``
      - the same
      - A write under way lasts 3 cycles after its first word, the younger
-       entry starts behind the older one, a forced lookup is sent back, and
-       the same snoop is then served.
+       entry starts behind the older one, a forced lookup is sent back, the
+       same snoop is then served, a load of the other line reaches E3
+       beside a write under way, and a younger entry of the other line
+       starts behind the older one.
      - ``smtbmc boolector``
      - 22 steps
-     - reached in steps 13, 11, 14 and 18, 85 s of processor time
+     - reached in steps 13, 11, 14, 18, 11 and 14, 99 s of processor time
+   * - ``write_bound_prove_partner``
+     - as ``write_bound_prove``, with line 1 in way 2, which shares the data
+       macro groups of way 0
+     - the properties and invariants of ``write_bound_prove``
+     - ``smtbmc bitwuzla``, k-induction
+     - unbounded (induction length 6)
+     - proved, 57 s on a loaded machine. Length 2 does not close here (see
+       below)
+   * - ``write_bound_cover_partner``
+     - the same
+     - the cover points of ``write_bound_cover``
+     - ``smtbmc boolector``
+     - 22 steps
+     - reached in steps 13, 11, 14, 18, 11 and 14, 177 s of processor time
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
        ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``,
        ``sb_drain_cover``, ``amo_own_cover``, ``cache_own_cover``
@@ -3951,8 +3967,11 @@ Write under way proofs
 
 The data cache proofs (``dv/formal/write_bound``) drive ``sfl_dcache`` at 4
 ways with the data macros cut out. Every request names one of two lines of
-set 0, and each line is installed only in the way of its own number. The
-harness plays the store buffer, the MSHRs, the atomics unit and the snoop
+set 0. Line 0 is installed only in way 0, and line 1 only in way 1, or in
+way 2 in the partner tasks. Ways 0 and 2 share their data macro groups, so
+only the partner tasks let loads, coherence reads and the younger store
+buffer entry of one line meet a write under way of the other line on the
+same macros. The harness plays the store buffer, the MSHRs, the atomics unit and the snoop
 sequencer:
 
 * The store buffer holds two entries. The older is offered as rank 0 with
@@ -3963,8 +3982,8 @@ sequencer:
   found in E or M and that was not lost since, and is offered only while
   that holds. An entry that has written a word is offered in every cycle,
   which is what the bound of a write under way takes from the store buffer.
-* An eviction by way writes the line's tag into the empty way of its
-  number, and the install follows. Fill beats come two in a row, only into
+* An eviction by way writes the line's tag into the empty way of that
+  line, and the install follows. Fill beats come two in a row, only into
   a way that holds no line, and each is written in the cycle after it is
   accepted. No first beat is accepted while the response channel is held
   off, and the channel is never held off in the cycle after a first beat.
@@ -4025,8 +4044,8 @@ register file macros of the coherence port's tag copy, which have no reset.
        entry and the atomics unit never hold lines together, and nothing is
        busy in the cycle before the ready outputs open.
    * - ``a_state_kept``
-     - Ways 2 and 3 of set 0 hold no line, and an owned line is in E or M
-       until its loss is reported.
+     - The two ways of set 0 that no harness line uses hold no line, and an
+       owned line is in E or M until its loss is reported.
    * - ``a_live_kept``
      - A way that holds a line is live in the harness, and an eviction
        prepares only a way that holds none.
@@ -4045,8 +4064,8 @@ register file macros of the coherence port's tag copy, which have no reset.
      - Pending fill beats go into a way that holds no line, and none is
        pending after the first cycle of a hold-off.
    * - ``a_merge_kept``
-     - The merge stage holds words of a line in M, in the way of its
-       number, and keeps a word past the next cycle only after a fill beat
+     - The merge stage holds words of a line in M, in the way of that
+       line, and keeps a word past the next cycle only after a fill beat
        on its macro group.
    * - ``a_track_kept``
      - The started entry is tracked in its way with a count above 0.
@@ -4058,7 +4077,12 @@ register file macros of the coherence port's tag copy, which have no reset.
        after the first word is no longer than the count.
 
 With the invariants, length 2 is the shortest induction that closes, and
-length 1 fails its induction step. Without them, k-induction of length 20
+length 1 fails its induction step. With line 1 in way 2, length 2 fails its
+induction step. That step starts from a state with line 1's entry 4 cycles
+into its write and words 1 to 4 left, and only word 1 is taken, so the
+count reaches 5. A one-off run of the same harness in bmc mode, which is
+not a make target, found no such run in 24 steps from reset (260 s), and
+length 6 closes, so ``write_bound_prove_partner`` uses length 6. Without them, k-induction of length 20
 failed its induction step and abc pdr ran 11 minutes without a result.
 With them, abc pdr (the ``pdr`` task of ``write_bound.sby``) also proves
 the properties and the invariants, in 446 s on a loaded machine. One of

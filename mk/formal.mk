@@ -48,10 +48,14 @@ FORMAL_TIMEOUT_snoop_seq_cover ?= 900
 
 # Data cache writes under way and forced lookups. The prove task is a
 # k-induction of length 2, which closes because the harness also asserts the
-# invariants of the cache and its environment
-FORMAL_PROOFS += write_bound/prove write_bound/cover
+# invariants of the cache and its environment. The partner tasks place the
+# second line in the way that shares the data macro groups of the first,
+# where the induction closes only at length 6.
+FORMAL_PROOFS += write_bound/prove write_bound/cover write_bound/prove_partner write_bound/cover_partner
 FORMAL_TIMEOUT_write_bound_prove ?= 900
 FORMAL_TIMEOUT_write_bound_cover ?= 900
+FORMAL_TIMEOUT_write_bound_prove_partner ?= 900
+FORMAL_TIMEOUT_write_bound_cover_partner ?= 900
 
 formal_name = $(subst /,_,$(1))
 formal_folder = $(firstword $(subst /, ,$(1)))

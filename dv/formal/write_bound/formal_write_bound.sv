@@ -2,7 +2,8 @@
 module formal_write_bound
   import sfl_pkg::*;
 #(
-  parameter int unsigned NUM_WAYS = 4
+  parameter int unsigned NUM_WAYS = 4,
+  parameter int unsigned SECOND_WAY = 1
 ) (
   input logic                        clk_i,
   input logic                        rst_ni,
@@ -53,10 +54,19 @@ module formal_write_bound
   localparam int unsigned WriteCycles = 5;
   localparam int unsigned HoldoffWriteEnd = 6;
 
-  // Two lines of set 0. Each line is installed only in the way of its own
-  // number, so a line never sits in two ways.
+  // Two lines of set 0. Line 0 is installed only in way 0 and line 1 only in
+  // SECOND_WAY, so a line never sits in two ways. With SECOND_WAY at
+  // NUM_WAYS/2 the two lines share their data macro groups.
   function automatic line_addr_t line_of(logic pick);
     return {tag_t'(pick), set_idx_t'(0)};
+  endfunction
+
+  function automatic way_t way_of(logic pick);
+    return pick ? way_t'(SECOND_WAY) : way_t'(0);
+  endfunction
+
+  function automatic logic way_used(int way);
+    return (way == 0) || (way == int'(SECOND_WAY));
   endfunction
 
   function automatic logic pick_of(line_addr_t line);
@@ -247,7 +257,7 @@ module formal_write_bound
                    && owned_q[entry_line_i]) begin
         next_valid_q <= 1'b1;
         next_line_q  <= entry_line_i;
-        next_way_q   <= way_t'(entry_line_i);
+        next_way_q   <= way_of(entry_line_i);
         next_left_q  <= entry_word_i;
         next_full_q  <= entry_full_i;
       end
@@ -255,7 +265,7 @@ module formal_write_bound
                  && owned_q[entry_line_i]) begin
       entry_valid_q <= 1'b1;
       entry_line_q  <= entry_line_i;
-      entry_way_q   <= way_t'(entry_line_i);
+      entry_way_q   <= way_of(entry_line_i);
       entry_left_q  <= entry_word_i;
       entry_full_q  <= entry_full_i;
     end
@@ -279,7 +289,7 @@ module formal_write_bound
   // accepted.
   assign accept_first = fill_start_i && !holdoff_q && !accept_second_q
                         && (32'(fill_way_i) < NUM_WAYS) && !way_live_q[fill_way_i]
-                        && !(install_ok && (fill_way_i == 2'(install_line_i)));
+                        && !(install_ok && (way_t'(fill_way_i) == way_of(install_line_i)));
   assign fill_valid = write_first_q || write_second_q;
 
   always_comb begin
@@ -361,7 +371,7 @@ module formal_write_bound
     req[COH_CLIENT_VICTIM].op            = COH_EVICT;
     req[COH_CLIENT_VICTIM].line          = line_of(victim_line_q);
     req[COH_CLIENT_VICTIM].by_way        = 1'b1;
-    req[COH_CLIENT_VICTIM].way           = way_t'(victim_line_q);
+    req[COH_CLIENT_VICTIM].way           = way_of(victim_line_q);
     req[COH_CLIENT_VICTIM].new_tag_valid = 1'b1;
     req[COH_CLIENT_VICTIM].new_tag       = tag_t'(victim_line_q);
     req_valid[COH_CLIENT_AMO]            = atomic_req_q;
@@ -483,7 +493,7 @@ module formal_write_bound
   assign amo_busy_line = '{valid: lock_q, line: line_of(lock_line_q)};
 
   // Allocate a way for a line as the MSHRs do: an eviction by way writes
-  // the line's tag into the empty way of its number, and the install
+  // the line's tag into the empty way of that line, and the install
   // follows. Fill beats go only into a way that holds no line. Install a
   // line only while the store buffer neither owns it nor offers its words
   // and no lookup is under way.
@@ -493,7 +503,7 @@ module formal_write_bound
                       && !(next_offer && (next_line_q == install_line_i))
                       && !u_dcache.coh_lookup_active
                       && !((accept_second_q || write_first_q || write_second_q)
-                           && (fill_way_q == way_t'(install_line_i)));
+                           && (fill_way_q == way_of(install_line_i)));
   assign snoop_empties = snoop_answer && !rsp.retry && rsp.hit && snoop_invalid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -507,7 +517,7 @@ module formal_write_bound
       if (victim_req_q && req_ready[COH_CLIENT_VICTIM]) begin
         victim_req_q  <= 1'b0;
         victim_wait_q <= 1'b1;
-      end else if (!victim_req_q && !victim_wait_q && victim_new_i && !way_live_q[victim_line_i]
+      end else if (!victim_req_q && !victim_wait_q && victim_new_i && !way_live_q[way_of(victim_line_i)]
                    && !alloc_q[victim_line_i]) begin
         victim_req_q  <= 1'b1;
         victim_line_q <= victim_line_i;
@@ -517,9 +527,9 @@ module formal_write_bound
         if (!rsp.retry) alloc_q[victim_line_q] <= 1'b1;
         else victim_req_q <= 1'b1;
       end
-      if (snoop_empties) way_live_q[pick_of(rsp.line)] <= 1'b0;
+      if (snoop_empties) way_live_q[way_of(pick_of(rsp.line))] <= 1'b0;
       if (install_ok) begin
-        way_live_q[install_line_i] <= 1'b1;
+        way_live_q[way_of(install_line_i)] <= 1'b1;
         alloc_q[install_line_i]    <= 1'b0;
       end
     end
@@ -564,7 +574,7 @@ module formal_write_bound
     end
     install       = '0;
     install.set   = '0;
-    install.way   = way_t'(install_line_i);
+    install.way   = way_of(install_line_i);
     install.tag   = tag_t'(install_line_i);
     install.state = install_state_i;
     install.dirty = (install_state_i == MESI_M);
@@ -866,11 +876,8 @@ module formal_write_bound
 
     // An ownership check that found its line owned still finds it so
     if (in_answer[COH_CLIENT_SB] && answer.hit && !answer.retry && (answer.state inside {MESI_E, MESI_M})
-        && !((answer.way == way_t'(pick_of(
-            answer.line
-        ))) && (set_state[pick_of(
-            answer.line
-        )] inside {MESI_E, MESI_M}))) begin
+        && !((answer.way == way_of(pick_of(answer.line)))
+             && (set_state[way_of(pick_of(answer.line))] inside {MESI_E, MESI_M}))) begin
       pipe_kept = 1'b0;
     end
   end
@@ -902,13 +909,13 @@ module formal_write_bound
     if (u_dcache.sb_open_q.valid && (u_dcache.sb_open_q.line != line_of(entry_line_q)))
       entry_kept = 1'b0;
     if (entry_started_q && !entry_valid_q) entry_kept = 1'b0;
-    if (entry_valid_q && ((entry_left_q == '0) || (entry_way_q != way_t'(entry_line_q))))
+    if (entry_valid_q && ((entry_left_q == '0) || (entry_way_q != way_of(entry_line_q))))
       entry_kept = 1'b0;
     if (entry_valid_q && entry_started_q && !(owned_q[entry_line_q] && !lost[entry_line_q])) begin
       entry_kept = 1'b0;
     end
     if (entry_valid_q && atomic_busy) entry_kept = 1'b0;
-    if (next_valid_q && !(entry_valid_q && (next_left_q != '0) && (next_way_q == way_t'(next_line_q))))
+    if (next_valid_q && !(entry_valid_q && (next_left_q != '0) && (next_way_q == way_of(next_line_q))))
       entry_kept = 1'b0;
     if ((2'(atomic_req_q) + 2'(atomic_wait_q) + 2'(lock_q)) > 2'd1) entry_kept = 1'b0;
 
@@ -919,25 +926,33 @@ module formal_write_bound
     end
   end
 
-  // Check the line states of set 0. Lines sit only in the way of their own
-  // number, and an owned line is in E or M until its loss is reported.
+  // Check the line states of set 0. Each line sits only in its own way, the
+  // other ways stay empty, and an owned line is in E or M until its loss is
+  // reported.
   always_comb begin
-    state_kept = (set_state[2] == MESI_I) && (set_state[3] == MESI_I);
+    state_kept = 1'b1;
+    for (int way = 0; way < 4; way++) begin
+      if (!way_used(way) && (set_state[way] != MESI_I)) state_kept = 1'b0;
+    end
     for (int l = 0; l < Lines; l++) begin
-      if (owned_q[l] && !lost[l] && !(set_state[l] inside {MESI_E, MESI_M})) state_kept = 1'b0;
+      if (owned_q[l] && !lost[l] && !(set_state[way_of(l[0])] inside {MESI_E, MESI_M})) state_kept = 1'b0;
     end
   end
 
   // Check the ways that hold lines against the harness. A way is prepared by
   // an eviction only while it holds no line.
   always_comb begin
-    live_kept = way_live_q[3:2] == '0;
+    live_kept = 1'b1;
+    for (int way = 0; way < 4; way++) begin
+      if (!way_used(way) && way_live_q[way]) live_kept = 1'b0;
+    end
     for (int l = 0; l < Lines; l++) begin
-      if ((set_state[l] != MESI_I) && !way_live_q[l]) live_kept = 1'b0;
-      if (alloc_q[l] && (way_live_q[l] || (set_state[l] != MESI_I))) live_kept = 1'b0;
+      if ((set_state[way_of(l[0])] != MESI_I) && !way_live_q[way_of(l[0])]) live_kept = 1'b0;
+      if (alloc_q[l] && (way_live_q[way_of(l[0])] || (set_state[way_of(l[0])] != MESI_I))) live_kept = 1'b0;
     end
     if ((victim_req_q || victim_wait_q)
-        && (way_live_q[victim_line_q] || alloc_q[victim_line_q] || (set_state[victim_line_q] != MESI_I))) begin
+        && (way_live_q[way_of(victim_line_q)] || alloc_q[victim_line_q]
+            || (set_state[way_of(victim_line_q)] != MESI_I))) begin
       live_kept = 1'b0;
     end
     if (victim_req_q && victim_wait_q) live_kept = 1'b0;
@@ -962,7 +977,8 @@ module formal_write_bound
       snoop_answer_kept = 1'b0;
     end
     if (snoop_emptied
-        && !((set_state[snoop_line_q] == MESI_I) && way_live_q[snoop_line_q] && !alloc_q[snoop_line_q])) begin
+        && !((set_state[way_of(snoop_line_q)] == MESI_I) && way_live_q[way_of(snoop_line_q)]
+             && !alloc_q[snoop_line_q])) begin
       snoop_answer_kept = 1'b0;
     end
   end
@@ -985,7 +1001,7 @@ module formal_write_bound
     // The tag write of an eviction lands with its answer
     tags_kept = !u_dcache.u_coh.tag_write_valid_q || in_answer[COH_CLIENT_VICTIM];
     if (u_dcache.u_coh.tag_write_valid_q
-        && !((u_dcache.u_coh.tag_write_set_q == '0) && (u_dcache.u_coh.tag_write_way_q == way_t'(victim_line_q))
+        && !((u_dcache.u_coh.tag_write_set_q == '0) && (u_dcache.u_coh.tag_write_way_q == way_of(victim_line_q))
              && (u_dcache.u_coh.tag_write_tag_q == tag_t'(victim_line_q)))) begin
       tags_kept = 1'b0;
     end
@@ -995,8 +1011,11 @@ module formal_write_bound
     // A way that holds or will hold a line has its tag, in the macro and in
     // the lookup stage
     for (int l = 0; l < Lines; l++) begin
-      if (((set_state[l] != MESI_I) || alloc_q[l]) && (coh_tags[l] != tag_t'(l))) tags_kept = 1'b0;
-      if (lookup_valid && (set_state[l] != MESI_I) && (u_dcache.u_coh.set_tags[l] != tag_t'(l))) begin
+      if (((set_state[way_of(l[0])] != MESI_I) || alloc_q[l]) && (coh_tags[way_of(l[0])] != tag_t'(l))) begin
+        tags_kept = 1'b0;
+      end
+      if (lookup_valid && (set_state[way_of(l[0])] != MESI_I)
+          && (u_dcache.u_coh.set_tags[way_of(l[0])] != tag_t'(l))) begin
         tags_kept = 1'b0;
       end
     end
@@ -1010,7 +1029,7 @@ module formal_write_bound
       waits_kept = waits_kept && snoop_valid_q &&
           (u_dcache.u_coh.wait_line_q[0] == line_of(snoop_line_q));
       waits_kept = waits_kept && (u_dcache.u_coh.wait_set_q[0] == '0);
-      waits_kept = waits_kept && (u_dcache.u_coh.wait_way_q[0] == way_t'(snoop_line_q));
+      waits_kept = waits_kept && (u_dcache.u_coh.wait_way_q[0] == way_of(snoop_line_q));
       waits_kept = waits_kept && !in_line_stages[COH_CLIENT_SNOOP];
       waits_kept = waits_kept && !(in_answer[COH_CLIENT_SNOOP] && !answer.retry);
       if (u_dcache.u_coh.wait_block_q[0] && u_dcache.sb_open_q.valid
@@ -1033,8 +1052,8 @@ module formal_write_bound
     if (holdoff_q && (holdoff_cycles_q != '0) && write_second_q) fill_kept = 1'b0;
   end
 
-  // Check the merge stage. It holds words of a line in M in the way of its
-  // number, and keeps a word past the first cycle only after a
+  // Check the merge stage. It holds words of a line in M in the way of that
+  // line, and keeps a word past the first cycle only after a
   // fill beat on its macro group, which goes into the other way of the group.
   always_comb begin
     merge_kept = 1'b1;
@@ -1047,8 +1066,8 @@ module formal_write_bound
         end
       end
       merge_kept = merge_kept &&
-          (u_dcache.u_data.merge_way_q == way_t'(pick_of(u_dcache.u_data.merge_line_q)));
-      merge_kept = merge_kept && (set_state[pick_of(u_dcache.u_data.merge_line_q)] == MESI_M);
+          (u_dcache.u_data.merge_way_q == way_of(pick_of(u_dcache.u_data.merge_line_q)));
+      merge_kept = merge_kept && (set_state[way_of(pick_of(u_dcache.u_data.merge_line_q))] == MESI_M);
     end
   end
 
@@ -1130,6 +1149,11 @@ module formal_write_bound
   cover property (@(posedge clk_i) rst_ni && next_starts);
   cover property (@(posedge clk_i) rst_ni && forced_back);
   cover property (@(posedge clk_i) rst_ni && snoop_answer && !rsp.retry && snoop_forced_q && back_once_q);
+
+  // Reach a load and a younger entry of the other line beside a write under way
+  cover property (@(posedge clk_i) rst_ni && under_way && !first_word && e3[0].req.valid
+                                   && (way_of(load_line_i[0]) != track_way_q));
+  cover property (@(posedge clk_i) rst_ni && next_starts && (next_line_q != entry_line_q));
 `else
   a_write_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_too_long);

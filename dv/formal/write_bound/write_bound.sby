@@ -2,6 +2,8 @@
 prove
 pdr
 cover
+prove_partner: partner
+cover_partner: partner
 
 [options]
 prove: mode prove
@@ -9,15 +11,24 @@ prove: depth 2
 pdr: mode prove
 cover: mode cover
 cover: depth 22
+prove_partner: mode prove
+prove_partner: depth 6
+cover_partner: mode cover
+cover_partner: depth 22
 vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla
 pdr: abc pdr
 cover: smtbmc boolector
+prove_partner: smtbmc bitwuzla
+cover_partner: smtbmc boolector
 
 [script]
-read_slang -D FORMAL --top formal_write_bound --blackboxed-module sfl_ram_1p sfl_pkg.sv fakeram_256x64.sv fakeregfile_64x64.sv sfl_ram_1p.sv sfl_rf_1r1w.sv sfl_bit_pick.sv sfl_bit_pick_from.sv sfl_onehot_encode.sv sfl_dcache_tag_copy.sv sfl_dcache_victim.sv sfl_dcache_state.sv sfl_dcache_data.sv sfl_dcache_coh.sv sfl_dcache_load_pipe.sv sfl_dcache.sv formal_write_bound.sv
+# The partner tasks put line 1 in way 2, which shares the data macro groups
+# of line 0 in way 0
+~partner: read_slang -D FORMAL --top formal_write_bound --blackboxed-module sfl_ram_1p sfl_pkg.sv fakeram_256x64.sv fakeregfile_64x64.sv sfl_ram_1p.sv sfl_rf_1r1w.sv sfl_bit_pick.sv sfl_bit_pick_from.sv sfl_onehot_encode.sv sfl_dcache_tag_copy.sv sfl_dcache_victim.sv sfl_dcache_state.sv sfl_dcache_data.sv sfl_dcache_coh.sv sfl_dcache_load_pipe.sv sfl_dcache.sv formal_write_bound.sv
+partner: read_slang -D FORMAL -G SECOND_WAY=2 --top formal_write_bound --blackboxed-module sfl_ram_1p sfl_pkg.sv fakeram_256x64.sv fakeregfile_64x64.sv sfl_ram_1p.sv sfl_rf_1r1w.sv sfl_bit_pick.sv sfl_bit_pick_from.sv sfl_onehot_encode.sv sfl_dcache_tag_copy.sv sfl_dcache_victim.sv sfl_dcache_state.sv sfl_dcache_data.sv sfl_dcache_coh.sv sfl_dcache_load_pipe.sv sfl_dcache.sv formal_write_bound.sv
 cutpoint -blackbox
 prep -top formal_write_bound
 # Remove the state and tag flops of the sets that no request names, which
