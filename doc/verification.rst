@@ -304,7 +304,9 @@ dispatch is never accepted beyond the queue depths. The L2 model checks the
 request rules: transaction IDs in their ranges and not reused while open, no
 read for a line whose WriteBack or Evict is unacknowledged, no read from the
 recorded owner or a sharer (unless a snoop that took the copy is still open),
-no WriteBack or Evict first presented while a snoop of its line that the LSU
+no Upgrade for a line that the directory does not record in S at that LSU
+(unless a snoop took the S copy after the LSU chose the Upgrade, which the
+Upgrade's data response covers), no WriteBack or Evict first presented while a snoop of its line that the LSU
 accepted in an earlier cycle has no accepted last response transfer,
 contiguous WriteBack beats, the snoop outcome table, and a snoop answer within
 40 cycles.
@@ -1142,16 +1144,21 @@ and of the self-checks on the behavioral LSU.
        of X. The store data for A is given 0 to 10 (X owned) or 0 to 32 (X
        in I) cycles after the CBO commits, and in half of the rounds three
        other S lines are snooped at that time to keep the coherence port
-       busy, 176 rounds. When the store to A sends an Upgrade, the release
-       of A must follow the Upgrade's response and match the granted state
-       (WriteBack for M, Evict for E). After each round the directory must
-       record the LSU as owner of A, and a SnpToInvalid of A must return
-       data. The test fails unless rounds of both orders (Upgrade, then
-       release, and release, then ReadUnique) are reached.
+       busy, 176 rounds. The requests of A in a round must be one of two
+       orders. Either the store to A sends an Upgrade while A is in S, the
+       release of A follows the Upgrade's response and matches the granted
+       state (WriteBack for M, Evict for E), and a ReadUnique of A follows,
+       or A is released from S with an Evict and a ReadUnique follows. Any
+       other order fails the round, among them an Upgrade presented after
+       the release, when A is in I, a second Upgrade, another request of A
+       ahead of the release, or no ReadUnique after it. After each round the
+       directory must record the LSU as owner of A, and a SnpToInvalid of A
+       must return data. The test fails unless rounds of both orders are
+       reached.
      -
-     - passes on seed 1 (about 68,300 cycles): in 134 rounds the release
-       of A follows the Upgrade's response, and in 42 the store to A asks
-       with ReadUnique after the release
+     - passes on seed 1 (68,319 cycles): in 134 rounds the release of A
+       follows the Upgrade's response, and in 42 the store to A asks with
+       ReadUnique after the release. No Upgrade came after a release
    * - ``write_under_way_merge``
      - One LSU in TSO with one way enabled, release acknowledges after 150
        to 400 cycles and the request channel ready in 60% of cycles, no
@@ -1162,6 +1169,10 @@ and of the self-checks on the behavioral LSU.
        stores have been committed and answered 0 to 7 cycles later, so that
        E1 and E2 are offered together after the fill. The data cache's
        ``a_write_under_way_ends`` checks the end of the write under way.
+       The test does not count the rounds in which E2 starts a write under
+       way behind the partial word of E1, because the drain offer and its
+       ranks are not seen at the ports, and the load slot probe gives only
+       the bank and way of a drain word, not its entry or rank.
      -
      - passes on seed 1 (64 rounds, 13,791 cycles)
 
@@ -2203,9 +2214,13 @@ acknowledge cycle on. It then checks these rules:
        force (the larger of the two while an apply is pending), and are at
        most a reduced limit at its acknowledge
    * - a load dispatched with forwarding disabled never forwards
-     - at each writeback of such a load, if the youngest older own store to
-       any of its bytes has not committed and the value written back is that
-       store's value, it is an error. A load that waited is counted, and
+     - at each writeback of such a load, every byte is compared with each
+       older own store to that byte that had not committed before the
+       writeback cycle. A byte that equals such a store's value and none of
+       the values that memory and the committed stores gave the byte from
+       the load's issue to the writeback is an error. Where the store's value
+       equals one of those, the check cannot tell a forwarded byte from a
+       cache read and lets it pass. A load that waited is counted, and
        ``cfg_fwd_random`` and ``cfg_fwd_disable_inflight`` fail if none did
    * - a line leaves the L1 only when no read of it is open
      - a WriteBack or Evict of a line while the same LSU has a read or Upgrade
@@ -3589,11 +3604,27 @@ and the write under way tasks.
    * - ``write_bound_cover``
      - the same
      - A write under way lasts 3 cycles after its first word, the younger
-       entry starts behind the older one, a forced lookup is sent back, and
-       the same snoop is then served.
+       entry starts behind the older one, a forced lookup is sent back, the
+       same snoop is then served, a load of the other line reaches E3
+       beside a write under way, and a younger entry of the other line
+       starts behind the older one.
      - ``smtbmc boolector``
      - 22 steps
-     - reached in steps 13, 11, 14 and 18, 85 s of processor time
+     - reached in steps 13, 11, 14, 18, 11 and 14, 99 s of processor time
+   * - ``write_bound_prove_partner``
+     - as ``write_bound_prove``, with line 1 in way 2, which shares the data
+       macro groups of way 0
+     - the properties and invariants of ``write_bound_prove``
+     - ``smtbmc bitwuzla``, k-induction
+     - unbounded (induction length 6)
+     - proved, 57 s on a loaded machine. Length 2 does not close here (see
+       below)
+   * - ``write_bound_cover_partner``
+     - the same
+     - the cover points of ``write_bound_cover``
+     - ``smtbmc boolector``
+     - 22 steps
+     - reached in steps 13, 11, 14, 18, 11 and 14, 177 s of processor time
    * - ``fifo_cover``, ``rr_arb_cover``, ``oldest_pick_cover``,
        ``lq_replay_cover``, ``cfg_apply_cover``, ``sq_drain_cover``,
        ``sb_drain_cover``, ``amo_own_cover``, ``cache_own_cover``
@@ -3963,12 +3994,12 @@ Write under way proofs
 
 The data cache proofs (``dv/formal/write_bound``) drive ``sfl_dcache`` at 4
 ways with the data macros cut out. Every request names one of two lines of
-set 0, and each line is installed only in the way of its own number. Ways 0
-and 1 share no macro group, so a load, a coherence read or the other store
-buffer entry meets a write under way on its macros only when it names the
-same line. Only fill beats, which may go to ways 2 and 3, reach the macro
-groups of a write under way from another way. The harness plays the store
-buffer, the MSHRs, the atomics unit and the snoop sequencer:
+set 0. Line 0 is installed only in way 0, and line 1 only in way 1, or in
+way 2 in the partner tasks. Ways 0 and 2 share their data macro groups, so
+only the partner tasks let loads, coherence reads and the younger store
+buffer entry of one line meet a write under way of the other line on the
+same macros. The harness plays the store buffer, the MSHRs, the atomics unit and the snoop
+sequencer:
 
 * The store buffer holds two entries. The older is offered as rank 0 with
   every word that is left, the lowest row of each bank first. The younger
@@ -3978,8 +4009,8 @@ buffer, the MSHRs, the atomics unit and the snoop sequencer:
   found in E or M and that was not lost since, and is offered only while
   that holds. An entry that has written a word is offered in every cycle,
   which is what the bound of a write under way takes from the store buffer.
-* An eviction by way writes the line's tag into the empty way of its
-  number, and the install follows. Fill beats come two in a row, only into
+* An eviction by way writes the line's tag into the empty way of that
+  line, and the install follows. Fill beats come two in a row, only into
   a way that holds no line, and each is written in the cycle after it is
   accepted. No first beat is accepted while the response channel is held
   off, and the channel is never held off in the cycle after a first beat.
@@ -4040,8 +4071,8 @@ register file macros of the coherence port's tag copy, which have no reset.
        entry and the atomics unit never hold lines together, and nothing is
        busy in the cycle before the ready outputs open.
    * - ``a_state_kept``
-     - Ways 2 and 3 of set 0 hold no line, and an owned line is in E or M
-       until its loss is reported.
+     - The two ways of set 0 that no harness line uses hold no line, and an
+       owned line is in E or M until its loss is reported.
    * - ``a_live_kept``
      - A way that holds a line is live in the harness, and an eviction
        prepares only a way that holds none.
@@ -4060,8 +4091,8 @@ register file macros of the coherence port's tag copy, which have no reset.
      - Pending fill beats go into a way that holds no line, and none is
        pending after the first cycle of a hold-off.
    * - ``a_merge_kept``
-     - The merge stage holds words of a line in M, in the way of its
-       number, and keeps a word past the next cycle only after a fill beat
+     - The merge stage holds words of a line in M, in the way of that
+       line, and keeps a word past the next cycle only after a fill beat
        on its macro group.
    * - ``a_track_kept``
      - The started entry is tracked in its way with a count above 0.
@@ -4073,7 +4104,12 @@ register file macros of the coherence port's tag copy, which have no reset.
        after the first word is no longer than the count.
 
 With the invariants, length 2 is the shortest induction that closes, and
-length 1 fails its induction step. Without them, k-induction of length 20
+length 1 fails its induction step. With line 1 in way 2, length 2 fails its
+induction step. That step starts from a state with line 1's entry 4 cycles
+into its write and words 1 to 4 left, and only word 1 is taken, so the
+count reaches 5. A one-off run of the same harness in bmc mode, which is
+not a make target, found no such run in 24 steps from reset (260 s), and
+length 6 closes, so ``write_bound_prove_partner`` uses length 6. Without them, k-induction of length 20
 failed its induction step and abc pdr ran 11 minutes without a result.
 With them, abc pdr (the ``pdr`` task of ``write_bound.sby``) also proves
 the properties and the invariants, in 446 s on a loaded machine. One of
@@ -4402,7 +4438,13 @@ The testbench has these limits:
   release that overtakes the LSU's own Upgrade therefore shows as an Upgrade
   answered with data, and the directory and the LSU still agree on the
   owner. ``cbo_upgrade_race`` checks the order of the two requests at the
-  port instead.
+  port instead. An Upgrade that the LSU sends after its own release of the
+  line is an error in every test, because the directory no longer records
+  the S copy.
+* The L2 model excuses an Upgrade for a line whose S copy a snoop took, until
+  the next response of that LSU for the line. An Upgrade chosen after such a
+  snoop, which the interface specification does not allow, is therefore not
+  caught in that window.
 * Whether a snoop lookup was forced, and when the coherence port performed
   it, cannot be seen at the ports. The forced snoop tests sweep the cycle
   of the event they aim at over every offset instead, and rely on
