@@ -3493,7 +3493,8 @@ four-snoop bound and cover tasks, and the write under way tasks.
        group of invariants under Snoop sequencer proofs holds as well.
      - ``smtbmc bitwuzla``, k-induction
      - unbounded (induction length 4)
-     - proved, 100 s of processor time on a loaded machine
+     - proved, 475 s of wall-clock time on a loaded machine with the atomic
+       write limit of the alone task
    * - ``snoop_seq_order``
      - the same, four snoops
      - The second group of invariants under Snoop sequencer proofs, given
@@ -3509,7 +3510,9 @@ four-snoop bound and cover tasks, and the write under way tasks.
        response channel.
      - ``abc pdr``
      - unbounded
-     - proved, 418 s of processor time (435 s on a loaded machine)
+     - proved, 219 s of wall-clock time on a loaded machine with an atomic
+       write reported up to *c* + 7. Up to *c* + 8 it ends in a
+       counterexample at step 63.
    * - ``snoop_seq_holdoff``
      - the same, four snoops
      - ``response_holdoff_o``, which drives ``l2_rsp_ready_o`` low in the
@@ -3748,7 +3751,8 @@ number.
      - interface specification, Forced lookups
    * - No store buffer entry or merge of a line is reported under way from
        cycle *c* + 5 of a held snoop of the line, and no atomic write from
-       cycle *c* + 7, where *c* is the cycle in which the budget is spent.
+       cycle *c* + 8 in the match and alone tasks or from *c* + 7 in the
+       others, where *c* is the cycle in which the budget is spent.
      - interface specification, Forced lookups (Word writes that delay a
        forced lookup)
    * - No MSHR of the line is in a fill phase from cycle *c* + 3 of a held
@@ -4066,6 +4070,165 @@ entries started behind an older entry in the same offer.
 ``a_forced_back_once``, ``a_writing_reported``, ``a_drain_order`` and the
 invariants hold throughout.
 
+Snoop answer waits
+~~~~~~~~~~~~~~~~~~
+
+The table lists every cycle in which a snoop can wait between its
+presentation and the acceptance of its last response transfer, as the RTL
+of ``sfl_mshr_snoop``, ``sfl_dcache_coh``, ``sfl_dcache_data``,
+``sfl_dcache``, ``sfl_sb`` and ``sfl_amo`` has it. Cycle numbers are those
+of the answer time, and *c* is the cycle in which the snoop's budget is
+spent (23 for a snoop alone). The exception is the case of Response
+hold-off in which a snoop accepted in cycle *c* - 1 spent the budget, and
+its limits are given in parentheses. Every assertion named runs in every
+simulation. A proof of kind k-induction or pdr holds for every reachable
+state. ``snoop_seq_alone`` uses pdr, and ``snoop_seq_match``,
+``snoop_seq_order``, ``snoop_seq_pair``, ``snoop_seq_bound_induction`` and
+``write_bound_prove`` use k-induction.
+
+.. list-table:: Waits of a snoop
+   :header-rows: 1
+   :widths: 24 16 20 20 20
+
+   * - wait in the RTL
+     - counted in the interface specification
+     - largest wait and its bound
+     - assertion
+     - proof
+   * - input (``l2_snp_ready_o`` low: ``alive_i`` low or no free slot)
+     - Snoop answer time
+     - 0, four slots for four snoops outstanding
+     - ``a_at_most_four_snoops``, ``a_snoop_closed_in_reset``
+     - ``snoop_seq_match``
+   * - pick and request register (``lookup_pick``, ``req_valid_q``, two
+       lookups in flight at most)
+     - Snoop answer time (lookup in cycle 3)
+     - 2 alone, else within the port share
+     - ``a_flight_in_range``, ``a_request_stable``
+     - every ``snoop_seq`` task
+   * - holds and every refusal, port loss and repeat before the spend
+       (``recent_match``, ``sb_holds``, ``merge_holds``, ``amo_holds``,
+       ``spent_waiting``)
+     - Holds, hold budget
+     - to cycle *c*, the budget rule
+     - ``a_snoop_bound`` on the whole answer only
+     - ``snoop_seq_alone``, ``snoop_seq_pair``,
+       ``snoop_seq_bound_induction``, with the holds as free inputs
+   * - other held snoops first (oldest first, ``behind_q``, spent ones
+       first) and their response beats
+     - port share of the hold budget. The beats are not named.
+     - 6 port cycles and 2 beats for each
+     - ``a_spent_first``
+     - ``snoop_seq_order``, ``snoop_seq_pair``,
+       ``snoop_seq_bound_induction``
+   * - victim, flush or atomics request taken by *c* - 2, before
+       ``urgent_o`` rose (``lookup_q``, ``read_valid_q``)
+     - Snoop answer time. The wait of its line read is not counted.
+     - port free by *c* + 2, or by *c* + 7 (*c* + 8) when its read waits
+       for a write under way in its way
+     - ``a_urgent_no_read``
+     - none for the read wait. ``snoop_seq`` holds the port for 3 cycles
+       after a read.
+   * - forced lookup sent back by a store buffer write or held merge of its
+       line (``sb_started``, ``merge_holds``), wait for ``writing_i``, and
+       the repeat in *E* + 2
+     - Forced lookups
+     - *E* at most *c* + 5 (*c* + 6, and 28), sent back once
+     - ``a_forced_refused_once``, ``a_write_under_way_ends``,
+       ``a_store_write_by_limit``
+     - ``write_bound_prove`` for one snoop. ``snoop_seq`` assumes *E* at
+       most *c* + 5.
+   * - forced lookup sent back by the line lock (``amo_lock_i``)
+     - Forced lookups, Line lock
+     - *E* at most *c* + 8 alone, later by the refusals that other held
+       snoops cause, and never later than 31
+     - ``a_forced_refused_once``, ``a_lock_bound`` (12 cycles from the
+       lock's start), ``a_atomic_write_by_limit`` (cycle 31 only)
+     - ``snoop_seq_alone`` with *E* at most *c* + 8. The other
+       ``snoop_seq`` tasks assume *c* + 7, and ``write_bound`` ends the
+       lock at will.
+   * - fill of the snoop's line (``fill_match``, an MSHR in a fill phase)
+     - Fills that meet a snoop
+     - over by *c* + 3 (*c* + 4)
+     - ``a_fill_wait_ends`` (beats only), ``a_no_fill_after_spent``,
+       ``a_fill_wait_by_limit``
+     - none for the MSHR. ``snoop_seq`` assumes *c* + 3.
+   * - WriteBack or Evict outstanding (``track_match``)
+     - Fills that meet a snoop
+     - 0, answered I without a lookup
+     - none
+     - every ``snoop_seq`` task
+   * - line read rows (``coh_read_go_o`` low for a fill beat, a write under
+       way or a held merge on the way or macro group)
+     - Snoop answer time, Worst case
+     - no fill beat after *c* (*c* + 1), writes over by *c* + 5 (*c* + 6)
+     - ``a_no_fill_after_spent``, ``a_write_under_way_ends``
+     - none. ``snoop_seq`` reads a line in exactly 2 rows.
+   * - lookup answer (``rsp_valid_q``, ``read_rsp_valid_q``)
+     - Snoop answer time
+     - 1, or 4 with data
+     - none
+     - every ``snoop_seq`` task
+   * - snoop lookup sent back while the read stage is busy
+       (``read_free_next``)
+     - not counted
+     - 0, because the port takes a snoop only with the read stage empty
+     - ``a_accept_when_free``, ``a_overlap_flush_only``
+     - none
+   * - response register and beats (``u_send_pick``, ``out_q``)
+     - Snoop answer time (beats in cycles 9 and 10)
+     - 1 or 2 beats
+     - ``a_response_stable``, ``a_send_slot_owned``
+     - ``snoop_seq_pair``, ``snoop_seq_bound_induction``
+   * - L2 hold-off of the snoop response channel (``out_stall``)
+     - left out of the count
+     - any length, ``age_q`` stands still
+     - ``a_snoop_bound`` counts the same way
+     - ``snoop_seq_match``
+
+The limits of the fill wait, the store buffer writes and the line lock
+rest on two mechanisms that the table does not list as waits. The response
+hold-off keeps fill beats away from cycle *c* on (``snoop_seq_holdoff``
+proves that the hold-off is asked for only when the specification allows,
+and ``a_no_fill_after_spent`` checks that it comes early enough). The stop
+of new store buffer entries keeps writes from starting from cycle *c* - 1
+(``a_stop_covers_urgent``, ``a_no_start_in_stop``).
+
+``a_store_write_by_limit``, ``a_atomic_write_by_limit`` and
+``a_fill_wait_by_limit`` are placed in ``sfl_tb_snoop_probe``, which the
+top-level bench binds into the sequencer. Each one checks a limit of the
+table, counted from the cycle in which that snoop's budget was spent.
+
+Where the table names no proof, the 40 cycles rest on reasoning and on the
+assertions in simulation. Note these gaps in particular:
+
+* ``snoop_seq_alone`` allows an atomic write up to cycle *c* + 7, which
+  covers the one case that the specification puts at exactly 40 cycles (an
+  AMO whose line read waits for fill beats and a held merge). The same task
+  with the write allowed up to *c* + 8 ends in a counterexample, so the
+  sequencer has no cycle to spare there. The tasks with more than one snoop
+  assume that no atomic write of the line is reported from *c* + 7 of any
+  held snoop of the line. The RTL does not keep this assumption when other
+  held snoops refuse the AMO's word. In a case worked from the RTL and not
+  simulated, three snoops are held (*c* = 11) and the AMO's read is answered
+  in cycle 16. Another snoop's lookup in the word's set, the loss of that
+  snoop's line and a row of its line read on the word's macro group refuse
+  the word in cycles 18 to 20, so it is written in cycle 21 and *E* is 22.
+  The snoop still answers in cycle 33. Such runs are outside
+  ``snoop_seq_pair`` and ``snoop_seq_bound_induction``, and only
+  ``a_snoop_bound`` and ``a_atomic_write_by_limit`` check them. No proof or harness bounds the
+  end of the line lock from the spend.
+* A victim, flush or atomics line read taken in cycle *c* - 2 can hold the
+  port until its rows pass a write under way in its way. For a snoop alone
+  the forced lookup then comes in cycle 31 and the last beat in cycle 38.
+  No proof models a line read longer than 2 rows.
+* The limits that the exception allows (*c* + 6, *c* + 9 and *c* + 4) are
+  outside the ``snoop_seq`` limits, so those cases are covered only by
+  ``a_snoop_bound`` and the three limit assertions in simulation.
+* ``write_bound_prove`` proves the store buffer write limit and a single
+  refusal for one snoop at a time. With more snoops, a forced lookup sent
+  back once is checked only by ``a_forced_refused_once``.
+
 Mutants
 -------
 
@@ -4377,6 +4540,12 @@ The testbench has these limits:
   it, cannot be seen at the ports. The forced snoop tests sweep the cycle
   of the event they aim at over every offset instead, and rely on
   ``a_forced_refused_once`` and ``a_snoop_bound`` for what happens inside.
+* The 40-cycle snoop answer is proved by pdr for a snoop alone only. The
+  proofs of two and four snoops assume that an AMO's word write ends by
+  cycle *c* + 7 of the budget, which other held snoops can delay beyond,
+  and no proof models a line read that waits for a write under way or a
+  fill beat. Those cases are checked in simulation only (see Snoop answer
+  waits).
 * The litmus tests have not been run thousands of times per mode (see Long
   runs). In ``litmus_mp_atomic`` the reader saw the new flag in only one of
   150 iterations, so the window in which MP could relax is reached rarely.

@@ -44,7 +44,14 @@ module formal_snoop_seq
   // Longest write under way and fill wait after the budget is spent, in
   // cycles of the answer time (Forced lookups, Fills that meet a snoop)
   localparam int unsigned StoreWriteEnd = 5;
+  // Allow an atomic write one cycle longer for the match and single snoop
+  // tasks, which is the limit of a snoop alone. The deadline of stacked
+  // snoops still counts the shorter one.
+`ifdef SNOOP_ATOMIC_LIMIT
+  localparam int unsigned AtomicWriteEnd = 8;
+`else
   localparam int unsigned AtomicWriteEnd = 7;
+`endif
   localparam int unsigned FillWaitEnd = 3;
 
   // Every address is one of two lines of one set

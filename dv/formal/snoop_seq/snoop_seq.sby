@@ -45,6 +45,8 @@ if task == "holdoff":
     defines.append("-D SNOOP_HOLDOFF_ONLY")
 if task == "alone":
     defines.append("-G SNOOPS=1")
+if task in ("match", "alone"):
+    defines.append("-D SNOOP_ATOMIC_LIMIT")
 if task == "pair":
     defines.append("-G SNOOPS=2")
 if task == "order":
