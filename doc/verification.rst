@@ -4197,7 +4197,15 @@ of new store buffer entries keeps writes from starting from cycle *c* - 1
 ``a_store_write_by_limit``, ``a_atomic_write_by_limit`` and
 ``a_fill_wait_by_limit`` are placed in ``sfl_tb_snoop_probe``, which the
 top-level bench binds into the sequencer. Each one checks a limit of the
-table, counted from the cycle in which that snoop's budget was spent.
+table, counted from the cycle in which that snoop's budget was spent. With
+every limit set to 0 in a copy of the probe, the store check fired in
+``mh_random`` (a write in cycle 12 after a spend in cycle 11) and the
+atomic check in ``snoop_sc_after_refusal`` (cycle 23), while the fill check
+fired in none of the seven snoop tests run (``amo_snoop_lock``,
+``snoop_late_partial_entry``, ``snoop_share_stack``,
+``snoop_sc_after_refusal``, ``snoop_three_sb_lines``,
+``snoop_forced_set_eviction``, ``mh_random``). No test is known to reach a
+fill wait after the spend.
 
 Where the table names no proof, the 40 cycles rest on reasoning and on the
 assertions in simulation. Note these gaps in particular:
