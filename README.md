@@ -256,6 +256,20 @@ dv/formal/known_failing.txt):
   never woken and the LSU hangs once it reaches the ROB head. No test
   reaches that hang.
 
+- The 40-cycle snoop answer is proved only under the sequencer harness's
+  limits on the waits around it (doc/verification.rst, Snoop answer waits).
+  For a snoop alone those limits match the specification, and the
+  specification's 40-cycle case of an AMO read behind fill beats and a
+  held merge leaves no cycle to spare (the harness with one more cycle ends
+  in a counterexample). With two or four snoops held, the proofs still
+  assume an AMO write over by cycle *c* + 7, while lookups and line reads
+  of the other held snoops can refuse the word later (worked by hand to
+  cycle *c* + 11, answered by cycle 33), and no proof models a victim,
+  flush or atomics line read that waits for a store buffer write in its
+  way. These limits are checked in every simulation by a_snoop_bound and
+  the probe assertions a_store_write_by_limit, a_atomic_write_by_limit and
+  a_fill_wait_by_limit, not by a proof.
+
 Not built or not run:
 - Timing at full size was last measured on tree 9c64905, with the cache's
   shorter accept, the drain lead rule and the line lock hold-off. It misses
