@@ -1127,7 +1127,10 @@ lands. The status column is updated whenever the test suite runs.
        cycles, which counts a lock of 12, grows to match. The snoop answer
        bound is not affected, because each such refusal falls in the port
        share of the snoop that causes it.
-     - none yet (``a_lock_bound`` in every test would report it)
+     - ``lock_set_snoops`` (seeds 1 to 3), which fails and is listed in
+       dv/known_failing.txt. ``a_lock_bound`` fires with three snoops of the
+       set presented from *R* + 3 and no fills, and with the assertion stop
+       lifted the lock holds the response channel off for up to 16 cycles
      - open
    * - RH-1
      - Review of the release hold for unanswered snoops. A WriteBack or

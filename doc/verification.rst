@@ -965,6 +965,36 @@ and of the self-checks on the behavioral LSU.
        byte store failed, because the store's drain ends after the
        reservation has let the snoop go, and those rounds reached 33 cycles
        at most
+   * - ``lock_set_snoops``, ``_seed2``, ``_seed3``
+     - One LSU, in both modes. Line X is placed in way 2 of set 5 behind two
+       loaded lines and owned, and two lines are loaded into ways 0 and 1 of
+       nine other sets. In each round four other lines of set 5 are held in
+       S, and an AMO.D of X, or an SC of X after an LR, gets its data in a
+       set cycle. Three or four SnpToInvalid of the S lines are presented
+       one a cycle, the first from 3 cycles before to 8 cycles after the
+       lock's predicted first cycle *R*, without fills or with the fills of
+       three PREFETCH.R of cold lines of the other sets, which go to way 2
+       and so to X's macro groups, presented back to back up to *R*. A
+       calibration round without snoops or fills sets *R* for each op and
+       mode. A low ``l2_rsp_ready_o`` in cycle *t* + 1 is counted for the
+       lock only when no held snoop met the hold-off condition in cycle *t*
+       (as the L2 model computes it). The lock held its line in every cycle
+       before such a cycle, so the span from the first to the last of them
+       is at most the lock's length, and the test fails when it exceeds 12
+       cycles (a lock in *R* to *R* + 11 holds the channel off in *R* + 1 to
+       *R* + 12). It also fails a round without such a cycle, a channel
+       that opens between them and an SC that fails.
+     - MG-3
+     - fails on seeds 1, 2 and 3, listed in dv/known_failing.txt:
+       ``a_lock_bound`` in ``sfl_amo`` fires in the 13th cycle of the lock in
+       the round with three snoops presented from *R* + 3 and no fills
+       (seed 1 in RVWMO at cycle 2298, seed 2 in TSO, seed 3 in RVWMO). Run
+       on seed 1 with the assertion stop lifted (``+verilator+error+limit``),
+       the sweep of 292 rounds gave lock hold-offs of up to 16 cycles, 13 in
+       the failing round, and 16 with four snoops from *R* + 4 and a last
+       fill beat accepted in *R*, for the AMO and the SC in both modes. No
+       round was undecided, every SC succeeded and the largest snoop answer
+       was 13 cycles
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,

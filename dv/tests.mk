@@ -425,6 +425,14 @@ TESTS := $(filter-out snoop_worst_answer_wide,$(TESTS))
 SLOW_TESTS += snoop_worst_answer_wide
 endif
 
+# AMO and SC line locks with snoops of four S lines of the locked line's set
+# presented around the lock's first cycle, with and without fills into the
+# locked line's way, on seeds 1 to 3
+LOCK_TESTS := lock_set_snoops
+TESTS += $(LOCK_TESTS)
+$(foreach t,$(LOCK_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach t,$(LOCK_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
+
 # A store to the line of a store buffer entry committed around the cycle in
 # which that entry and another are picked together, with a snoop in the other
 # entry's set and a forced snoop of the joined line, on seeds 1 to 3

@@ -154,6 +154,7 @@ class sfl_tb_l2_port;
   bit            snoop_driven;
   int unsigned   rsp_stall_run;
   bit            snp_rsp_ready;
+  bit            snoop_hold;
   longint unsigned reset_cycle;
 
   function new(int index, virtual sfl_lsu_if port);
@@ -787,6 +788,7 @@ class sfl_tb_l2;
       if (presented) continue;
       if (snoop.spent || answer_cycle + 2 + 6 * (held - 1 + accepting) >= 23) allowed = 1;
     end
+    port.snoop_hold = allowed;
 
     // An atomic op between its dispatch and its result may hold its line lock, which holds the channel off too
     if (vif.atomic_open === 1'b1) allowed = 1;

@@ -15,6 +15,7 @@ typedef class sfl_tb_review_tests;
 typedef class sfl_tb_corner_tests;
 typedef class sfl_tb_holdoff_tests;
 typedef class sfl_tb_worst_tests;
+typedef class sfl_tb_lock_tests;
 typedef class sfl_tb_join_tests;
 typedef class sfl_tb_mshr_tests;
 typedef class sfl_tb_xlate_fault_tests;
@@ -173,6 +174,11 @@ class sfl_tb_tests;
         sfl_tb_worst_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_worst();
+      end
+      "lock_set_snoops": begin
+        sfl_tb_lock_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_lock();
       end
       "sb_join_at_pick": begin
         sfl_tb_join_tests extension = new(ports, lq_depth, sq_depth, name, seed);
@@ -1235,6 +1241,7 @@ endclass
 `include "sfl_tb_tests_corner.svh"
 `include "sfl_tb_tests_holdoff.svh"
 `include "sfl_tb_tests_worst.svh"
+`include "sfl_tb_tests_lock.svh"
 `include "sfl_tb_tests_join.svh"
 `include "sfl_tb_tests_mshr.svh"
 `include "sfl_tb_tests_xlate_faults.svh"
