@@ -256,6 +256,17 @@ dv/formal/known_failing.txt):
   never woken and the LSU hangs once it reaches the ROB head. No test
   reaches that hang.
 
+- lock_set_snoops fails on seeds 1 to 3. An AMO or SC holds its line for
+  more than the 12 cycles of the specification (Line lock) when snoops of
+  other lines of its set are looked up during the lock, because each such
+  lookup and line loss refuses the op's word. With four snoops of S lines
+  of the set and a fill beat of the line's way in the lock's first cycle,
+  the response channel is held off for 16 cycles, and a_lock_bound fires
+  in the lock's 13th cycle. The snoop answers stay within 13 cycles, but
+  the 93-cycle wait of an L2 response in the specification's L2 rules
+  counts a lock of 12. The RTL is not changed yet, because keeping the
+  lock to 12 cycles means holding other snoops' lookups behind the op's
+  word, and the 40-cycle snoop answer would have to be counted again.
 - The 40-cycle snoop answer is proved only under the sequencer harness's
   limits on the waits around it (doc/verification.rst, Snoop answer waits).
   For a snoop alone those limits match the specification, and the
