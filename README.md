@@ -83,7 +83,8 @@ written in SystemVerilog for the ASAP7 PDK.
   no fill beat reaches a write under way or a forced line read. The channel
   is held off in the same way while an AMO, LR or SC holds its line, so
   only beats accepted before that hold-off takes effect can delay the op's
-  line read and word write, and the lock ends within 12 cycles. The partly
+  line read and word write. The lock ends within 12 cycles unless lookups
+  of other lines of its set refuse the op's word (Known issues). The partly
   written store buffer entry takes its data macros ahead of loads,
   coherence reads and lookups of its set, so a write under way ends within
   5 cycles of its first word. Until a forced lookup is served the
