@@ -722,9 +722,10 @@ a miss does) and executes again after it.
 A store, AMO, SC or CBO.ZERO that hits an entry with W set and D clear, and
 passes its checks, needs a D update. It waits on a walk ID that is reserved
 for the update, and the request is not presented until ``rob_head_i`` equals
-the ROB index of the oldest op waiting on that ID in a cycle without
-``kill_valid_i``. The request, with ``is_store``, ``set_accessed`` and
-``set_dirty`` set, is presented from the next cycle. Once presented it
+the ROB index of the oldest op waiting on that ID, in a cycle without
+``kill_valid_i`` and without a part of that op on the same page in E2. The
+request, with ``is_store``, ``set_accessed`` and ``set_dirty`` set, is
+presented from the next cycle. Once presented it
 completes even if a kill (for example an interrupt) then covers the op. A
 killed op never has its D update presented, so D is set only for a store, AMO,
 SC or CBO.ZERO that was the non-speculative ROB head. The core must name an op
@@ -734,6 +735,15 @@ Later parts that need D on the same page and ASID wait on the same ID, and the
 oldest of them is the one that must reach the head. A part needing a walk ID
 when all four are busy releases a D update that has not been presented and is
 held for a younger op. Its waiting parts execute again and ask for D anew.
+
+A D update that has not been presented is dropped when the op it is held for
+no longer needs it. This happens when that op executes again and does not
+need D on the page (for example because the entry was refilled with D set, or
+the part now faults or misses), and when ``rob_head_i`` names an op younger
+than it. The ID is then reported as for a fill, and its other waiting parts
+execute again. A part that finds every ID busy with D updates that it may not
+release waits on walk ID 0, which is reported when the D update held on it
+ends.
 
 SFENCE.VMA
 ^^^^^^^^^^

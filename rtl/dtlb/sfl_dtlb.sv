@@ -136,6 +136,7 @@ module sfl_dtlb
   // E2 checks
   // ---------------------------------------------------------------------------
 
+  logic     [ADDR_PIPES-1:0] translated;
   logic     [ADDR_PIPES-1:0] need_walk;
   logic     [ADDR_PIPES-1:0] need_dirty;
   logic     [ADDR_PIPES-1:0] may_wait;
@@ -245,6 +246,7 @@ module sfl_dtlb
       end
     end
 
+    assign translated[pipe] = translate && live && !req.fault.valid;
     assign wait_walk = need_walk[pipe] || need_dirty[pipe];
     assign unused_entry = ^{entry.vpn, entry.asid, entry.is_global, entry.leaf_size};
     assign may_wait[pipe] = !is_prefetch;
@@ -310,6 +312,7 @@ module sfl_dtlb
     .priv_i           (xlate_q.priv),
     .sum_i            (xlate_q.sum),
     .mxr_i            (xlate_q.mxr),
+    .translated_i     (translated),
     .need_walk_i      (need_walk),
     .need_dirty_i     (need_dirty),
     .may_wait_i       (may_wait),

@@ -11,6 +11,7 @@ module sfl_dtlb_walk
   input  priv_e                    priv_i,
   input  logic                     sum_i,
   input  logic                     mxr_i,
+  input  logic       [PORTS-1:0]   translated_i,
   input  logic       [PORTS-1:0]   need_walk_i,
   input  logic       [PORTS-1:0]   need_dirty_i,
   input  logic       [PORTS-1:0]   may_wait_i,
@@ -65,6 +66,9 @@ module sfl_dtlb_walk
   slot_vec_t              stale_q;
   slot_vec_t              stale_d;
   slot_vec_t              close;
+  slot_vec_t              abandon;
+  slot_vec_t              abandon_q;
+  slot_vec_t              retired;
   slot_vec_t              report_q;
   slot_vec_t              done_pend_q;
   slot_vec_t              done_pend_d;
@@ -125,6 +129,8 @@ module sfl_dtlb_walk
   // flags ripple from port to port. The page and age compares are made once,
   // in parallel, and a new slot takes its flags from the port-to-port compares.
   slot_vec_t                          cancel;
+  slot_vec_t                          owner_back;
+  slot_vec_t                          head_owned;
   slot_vec_t                          head_slot;
   slot_vec_t                          release_slot;
   logic      [PORTS-1:0][PORTS-1:0]   same_page;
@@ -142,13 +148,41 @@ module sfl_dtlb_walk
     end
   end
 
-  // Find D updates owned by the head, which are presented next and never released
+  // Drop unsent D updates whose owner has left the ROB
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      head_slot[slot] = busy_q[slot] && dirty_q[slot] && !loaded_q[slot] &&
+      retired[slot] = busy_q[slot] && dirty_q[slot] && !loaded_q[slot] &&
+          rob_older(owner_q[slot], rob_head_i);
+    end
+  end
+
+  // Find unsent D updates whose owner executes again
+  always_comb begin
+    owner_back = '0;
+    abandon    = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (translated_i[port] && key_hit[port][slot] && (rob_i[port] == owner_q[slot])) begin
+          owner_back[slot] = 1'b1;
+          abandon[slot]    = abandon[slot] || !need_dirty_i[port];
+        end
+      end
+    end
+    owner_back = owner_back & dirty_q & ~loaded_q;
+    abandon    = abandon & owner_back;
+  end
+
+  // Find D updates owned by the head, which are never released
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      head_owned[slot] = busy_q[slot] && dirty_q[slot] && !loaded_q[slot] &&
           (owner_q[slot] == rob_head_i) && !kill_valid_i;
     end
   end
+
+  // Present a head D update next, but hold it back in the cycle its owner
+  // executes again, so that an owner that no longer needs D drops it instead
+  assign head_slot = head_owned & ~owner_back & ~abandon_q;
 
   // Compare the ports with each other
   always_comb begin
@@ -225,7 +259,7 @@ module sfl_dtlb_walk
     // pick off the port-to-port chain. A later port may then release a slot
     // that an earlier port joined or took in this cycle. It takes the slot
     // over, and the earlier part is woken by the report of the release.
-    assign yield = busy_q & dirty_q & ~loaded_q & ~head_slot & owner_younger[port];
+    assign yield = busy_q & dirty_q & ~loaded_q & ~head_owned & owner_younger[port];
     assign plain = busy_in & ~dirty_in;
 
     sfl_bit_pick #(
@@ -287,6 +321,11 @@ module sfl_dtlb_walk
           released = yield_pick;
         end else if (plain_found) begin
           chosen = plain_pick;
+        end else begin
+          // Every slot is busy with a D update that this part may not
+          // release. Wait on slot 0, which ends in a report like every D
+          // update, because one whose owner has left is dropped.
+          chosen[0] = 1'b1;
         end
       end
     end
@@ -315,6 +354,8 @@ module sfl_dtlb_walk
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_owner
       assign owner_out[slot] = owned[slot] ? rob_i[port] : owner_in[slot];
     end
+
+    `SFL_ASSERT(a_wait_on_busy_slot, (want && may_wait_i[port]) |-> ((chosen & busy_out) != '0))
   end
 
   assign busy_d       = g_attach[PORTS-1].busy_out;
@@ -369,7 +410,7 @@ module sfl_dtlb_walk
 
   // Keep a released slot busy for its new owner, and only report it
   always_comb begin
-    close = cancel;
+    close = cancel | retired | abandon_q;
     if (fill_valid_q) begin
       close[fill_q.id] = 1'b1;
     end
@@ -439,6 +480,7 @@ module sfl_dtlb_walk
       sent_q      <= '0;
       stale_q     <= '0;
       report_q    <= '0;
+      abandon_q   <= '0;
       done_pend_q <= '0;
       store_q     <= '0;
       manage_q    <= '0;
@@ -450,6 +492,7 @@ module sfl_dtlb_walk
       sent_q      <= sent_d;
       stale_q     <= stale_d;
       report_q    <= close | release_slot;
+      abandon_q   <= abandon & ~close;
       done_pend_q <= done_pend_d;
       store_q     <= store_d;
       manage_q    <= manage_d;
@@ -473,7 +516,8 @@ module sfl_dtlb_walk
 
   // Send a D update only for the head, in a cycle without a kill. A candidate
   // never closes in this cycle: a sent walk is loaded, a cancel needs a kill,
-  // and a head slot is never released.
+  // a dropped D update is held out of head_slot, and a head slot is never
+  // released.
   assign req_candidate = busy_q & ~loaded_q & (~dirty_q | head_slot);
 
   sfl_bit_pick #(
@@ -567,7 +611,15 @@ module sfl_dtlb_walk
   `SFL_ASSERT(a_idle_slot_clear, ((loaded_q | stale_q) & ~busy_q) == '0)
   `SFL_ASSERT(a_one_fill_per_walk, fill_valid_o |-> !(fill_fire && (walk_fill_i.id == fill_o.id)))
   `SFL_ASSERT(a_candidate_stays_open, (req_candidate & close) == '0)
-  `SFL_ASSERT(a_release_unsent_update, (release_slot & (loaded_q | head_slot)) == '0)
+  `SFL_ASSERT(a_release_unsent_update,
+              ((release_slot & sent_q) == '0) && !(req_valid_q && release_slot[req_q.id]))
   `SFL_ASSERT(a_no_request_in_fence, (walk_req_valid_o && !$past(walk_req_valid_o)) |-> !$past(fence_pending_i))
+
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
+    `SFL_ASSERT(a_update_ends_with_owner,
+                (busy_q[slot] && dirty_q[slot] && !loaded_q[slot] &&
+                 rob_older(owner_q[slot], rob_head_i)) |=> !busy_q[slot])
+  end
 
 endmodule

@@ -291,7 +291,7 @@ Not built or not run:
   6889f9f), the LQ at 8 entries (tree e962201), the store buffer at 4
   entries (tree 6f496b2) and the SQ at 12 entries (tree d145031). The DTLB
   has changed since, with the mends of this release, and its unit run
-  gives +345.2 ps of setup slack at WC (`make synth SYNTH_TOP=sfl_dtlb
+  gives +295.4 ps of setup slack at WC (`make synth SYNTH_TOP=sfl_dtlb
   SYNTH_BUILD=dtlb16`). In the round with the reset timed, the DTLB layout
   was ended by the kernel for lack of memory in detailed routing beside two
   other layouts, and the SQ layout was stopped in detailed routing. The
@@ -462,13 +462,6 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   lasts too long, but it never requires one, and it takes "waits for its
   lookup or line read" as "has no response presented yet", so a hold-off
   in the cycles between the line read and the response passes unchecked.
-- A part that takes over a released walk ID is woken by the report of that
-  release, like the parts that waited on the released D update. If the
-  page's entry was refilled with D set in between, the part completes
-  without its ID, which stays reserved under a retired ROB index. The ID is
-  then unavailable until that index looks younger than a part that needs
-  one, and if `rob_head_i` later names the same index, a D update is
-  presented for a page that no live op writes.
 - The L2 model's reset of one hart clears the busy flag of that hart's own
   transactions while snoops that they sent to other L1s stay open, so a
   later request can send a second snoop of the line to one L1 or be served
