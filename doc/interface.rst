@@ -739,9 +739,8 @@ held for a younger op. Its waiting parts execute again and ask for D anew.
 A D update that has not been presented is dropped when the op it is held for
 no longer needs it. This happens when that op executes again and does not
 need D on the page (for example because the entry was refilled with D set, or
-the part now faults or misses), and when ``rob_head_i`` names an op younger
-than it. The ID is then reported as for a fill, and its other waiting parts
-execute again. A part that finds every ID busy with D updates that it may not
+the part now faults or misses). The ID is then reported as for a fill, and its
+other waiting parts execute again. A part that finds every ID busy with D updates that it may not
 release waits on walk ID 0, which is reported when the D update held on it
 ends.
 

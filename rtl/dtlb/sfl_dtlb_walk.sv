@@ -68,7 +68,6 @@ module sfl_dtlb_walk
   slot_vec_t              close;
   slot_vec_t              abandon;
   slot_vec_t              abandon_q;
-  slot_vec_t              retired;
   slot_vec_t              report_q;
   slot_vec_t              done_pend_q;
   slot_vec_t              done_pend_d;
@@ -145,14 +144,6 @@ module sfl_dtlb_walk
     for (int slot = 0; slot < SLOTS; slot++) begin
       cancel[slot] = busy_q[slot] && dirty_q[slot] && !loaded_q[slot] &&
           killed(kill_valid_i, kill_i, owner_q[slot]);
-    end
-  end
-
-  // Drop unsent D updates whose owner has left the ROB
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      retired[slot] = busy_q[slot] && dirty_q[slot] && !loaded_q[slot] &&
-          rob_older(owner_q[slot], rob_head_i);
     end
   end
 
@@ -324,7 +315,7 @@ module sfl_dtlb_walk
         end else begin
           // Every slot is busy with a D update that this part may not
           // release. Wait on slot 0, which ends in a report like every D
-          // update, because one whose owner has left is dropped.
+          // update, because one whose owner no longer needs it is dropped.
           chosen[0] = 1'b1;
         end
       end
@@ -410,7 +401,7 @@ module sfl_dtlb_walk
 
   // Keep a released slot busy for its new owner, and only report it
   always_comb begin
-    close = cancel | retired | abandon_q;
+    close = cancel | abandon_q;
     if (fill_valid_q) begin
       close[fill_q.id] = 1'b1;
     end
@@ -617,9 +608,7 @@ module sfl_dtlb_walk
 
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
-    `SFL_ASSERT(a_update_ends_with_owner,
-                (busy_q[slot] && dirty_q[slot] && !loaded_q[slot] &&
-                 rob_older(owner_q[slot], rob_head_i)) |=> !busy_q[slot])
+    `SFL_ASSERT(a_update_ends_with_owner, (abandon[slot] && !close[slot]) |=> ##1 !busy_q[slot])
   end
 
 endmodule
