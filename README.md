@@ -291,7 +291,7 @@ Not built or not run:
   6889f9f), the LQ at 8 entries (tree e962201), the store buffer at 4
   entries (tree 6f496b2) and the SQ at 12 entries (tree d145031). The DTLB
   has changed since, with the mends of this release, and its unit run
-  gives +295.4 ps of setup slack at WC (`make synth SYNTH_TOP=sfl_dtlb
+  gives +307.8 ps of setup slack at WC (`make synth SYNTH_TOP=sfl_dtlb
   SYNTH_BUILD=dtlb16`). In the round with the reset timed, the DTLB layout
   was ended by the kernel for lack of memory in detailed routing beside two
   other layouts, and the SQ layout was stopped in detailed routing. The
@@ -462,6 +462,15 @@ Weaknesses found by reasoning or by reading the code, not covered by a test:
   lasts too long, but it never requires one, and it takes "waits for its
   lookup or line read" as "has no response presented yet", so a hold-off
   in the cycles between the line read and the response passes unchecked.
+- An unsent D update is dropped when a part of its owner executes again,
+  translated, on the same page, ASID and mode, and does not need D. An
+  owner that leaves its queue without such an execution (for example after
+  a change of privilege or ASID that no kill covers) leaves its walk ID
+  reserved under its ROB index, and a D update can then be presented when
+  `rob_head_i` names that index again. A drop of every unsent D update whose
+  owner is older than `rob_head_i` would close this, but the DTLB unit bench
+  names a younger op on `rob_head_i` while an older one waits for its D
+  update, so that rule was left out.
 - The L2 model's reset of one hart clears the busy flag of that hart's own
   transactions while snoops that they sent to other L1s stay open, so a
   later request can send a second snoop of the line to one L1 or be served
