@@ -2042,13 +2042,14 @@ cycle and operation where each first went wrong.
        CBO.ZERO of that page). The test does not run against the behavioral
        LSU.
      -
-     - fails on seeds 1 to 5 in ``make test``, listed in
-       ``dv/known_failing.txt``: in round 2 (fill in the store's issue
-       cycle) the store completes 9 cycles after its issue without a D
-       update, the probe gets three walk IDs (cycle 1,600 on seed 1), and
-       when a load of the sweep has the store's ROB index, a D update of
-       the store's page is presented (cycle 4,958 on seed 1). Rounds 0 and
-       1 pass, and the later rounds are not reached
+     - passes on seeds 1 to 5 (tree ``07fa8e8``): on seed 1 all 16 rounds
+       walk both pieces, 9 D updates of the oldest store are presented, and
+       every probe gets four walk IDs. Before an unsent D update was dropped
+       when its owner executes again without needing D, round 2 (fill in
+       the store's issue cycle) failed on every seed: the store completed 9
+       cycles after its issue without a D update, the probe got three walk
+       IDs (cycle 1,600 on seed 1), and a D update of the store's page was
+       presented under a load with the store's ROB index (cycle 4,958)
    * - ``xl_cbo_perm_mix``
      - CBO.CLEAN, CBO.FLUSH and CBO.INVAL, each alone, on a line that a
        writable alias of the same frame has just made dirty. PMP entry 0

@@ -243,20 +243,6 @@ dv/formal/known_failing.txt):
   rose to 8,883 s (tree cdd5903), from 7,543 s (tree 8682881), mostly in
   the proofs (the four-snoop bound takes about 650 s of it) and the
   mutants. The two-core time of this tree was not measured.
-- xl_walk_id_takeover fails on seeds 1 to 5. A store that takes over a
-  released walk ID is woken by the report of that release, like the parts
-  that waited on the released D update. When its page is filled again with
-  D set in between (a fill in the store's issue cycle), the store
-  completes without a D update and its ID stays reserved under its ROB
-  index after it retires. Four misses with no op in flight then get only
-  three walk IDs, and when `rob_head_i` names that ROB index again, 502 ops
-  later on seed 1, a D update is presented for a page that no live op
-  writes. By reading `sfl_dtlb_walk` and the LQ wake-up, a part that finds
-  no slot to join, take, release or wait on is given walk ID 0 and wakes
-  only on its report, so if slot 0 is the one left reserved, that part is
-  never woken and the LSU hangs once it reaches the ROB head. No test
-  reaches that hang.
-
 - lock_set_snoops fails on seeds 1 to 3. An AMO or SC holds its line for
   more than the 12 cycles of the specification (Line lock) when snoops of
   other lines of its set are looked up during the lock, because each such
