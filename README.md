@@ -450,6 +450,9 @@ Not built or not run:
   fault needs an older AMO, LR or SC, and only the LQ's assertion
   a_replay_unretired checks that case in every test.
 Weaknesses found by reasoning or by reading the code, not covered by a test:
+- When xl_walk_id_takeover finds a fault, its sweep of the ROB indices
+  goes on after the error and grew to about 11 GB of memory in the runs
+  that showed the fault. Run it under a memory limit when the DTLB changes.
 - CBO.CLEAN invalidates a dirty line after writing it back, because the L2
   port has no write-back-and-keep request, and CBO.INVAL writes dirty data
   back.
