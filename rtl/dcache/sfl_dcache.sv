@@ -217,8 +217,16 @@ module sfl_dcache
 
   // Take the AMO ready from the urgent accept, which no load holds back
   logic [BANKS-1:0] urgent_accept;
+  logic [BANKS-1:0] load_yield;
+  logic [BANKS-1:0] drain_taken;
   assign amo_wr_ready_o = amo_wr_i.valid && urgent_accept[amo_wr_i.word[BANK_W-1:0]];
-  assign drain_accept_o = amo_wr_i.valid ? '0 : array_accept;
+
+  // Build the accept port here from the urgent accept and the load yield,
+  // apart from the data module's own accept. That one drives the macros and
+  // the merge registers, and its buffer tree would lie on the port path. The
+  // logic of this module reads drain_taken.
+  assign drain_accept_o = amo_wr_i.valid ? '0 : (urgent_accept & ~load_yield);
+  assign drain_taken    = amo_wr_i.valid ? '0 : array_accept;
 
   // Find the lowest rank of the offer. While an entry is open, its words are
   // that rank: rank 0 of a new offer, or the first entry of refused words,
@@ -359,6 +367,7 @@ module sfl_dcache
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
     .urgent_accept_o(urgent_accept),
+    .load_yield_o   (load_yield),
     .drain_blocked_i(drain_blocked),
     .drain_under_way_i(drain_under_way),
     .merge_line_o   (merge_line),
@@ -479,7 +488,7 @@ module sfl_dcache
     track_line = '0;
     track_way  = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      track_pick[bank] = drain_accept_o[bank] && ((track_beaten_by[bank] & drain_accept_o) == '0);
+      track_pick[bank] = drain_taken[bank] && ((track_beaten_by[bank] & drain_taken) == '0);
       if (track_pick[bank]) begin
         track_line = track_line | drain_i.word[bank].line;
         track_way  = track_way | drain_i.word[bank].way;
@@ -496,7 +505,7 @@ module sfl_dcache
       amo_track_line_q  <= '0;
       amo_track_way_q   <= '0;
     end else begin
-      if (drain_accept_o != '0) begin
+      if (drain_taken != '0) begin
         sb_track_valid_q <= 1'b1;
         sb_track_line_q  <= track_line;
         sb_track_way_q   <= track_way;
@@ -539,7 +548,7 @@ module sfl_dcache
     for (int bank = 0; bank < BANKS; bank++) begin
       if (drain_i.word[bank].valid) begin
         rank_line[drain_i.word[bank].rank] = drain_i.word[bank].line;
-        if (drain_accept_o[bank]) begin
+        if (drain_taken[bank]) begin
           rank_any[drain_i.word[bank].rank] = 1'b1;
         end else begin
           rank_all[drain_i.word[bank].rank] = 1'b0;
@@ -612,6 +621,7 @@ module sfl_dcache
   `SFL_ASSERT(a_line_lost_one_slot, !line_lost_o[1].valid)
   `SFL_ASSERT(a_accept_owned_line, (array_accept & ~drain_owned) == '0)
   `SFL_ASSERT(a_amo_ready_written, amo_wr_ready_o |-> array_accept[amo_wr_i.word[BANK_W-1:0]])
+  `SFL_ASSERT(a_accept_port_taken, drain_accept_o == drain_taken)
   `SFL_ASSERT_ONEHOT0(a_one_track_pick, track_pick)
   `SFL_ASSERT(a_track_pick_on_accept, (drain_accept_o != '0) |-> (track_pick != '0))
 

@@ -18,6 +18,7 @@ module sfl_dcache_data
   input  logic                                        drain_hold_i,
   output logic         [     BANKS-1:0]               drain_accept_o,
   output logic         [     BANKS-1:0]               urgent_accept_o,
+  output logic         [     BANKS-1:0]               load_yield_o,
   input  logic         [     BANKS-1:0]               drain_blocked_i,
   input  logic         [     BANKS-1:0]               drain_under_way_i,
   output line_event_t                                 merge_line_o,
@@ -383,13 +384,14 @@ module sfl_dcache_data
   // urgent or the word belongs to a write under way. A word that yields also
   // holds back the words that wait for it. The load term enters after the
   // rank order, because it comes from the E3 tag compare and the accept
-  // leaves the unit.
+  // leaves the unit. The unit builds its accept port from urgent_accept_o
+  // and load_yield_o.
   logic [BANKS-1:0] load_block;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_block
     assign load_block[bank] = !urgent && !drain_under_way_i[bank] && load_on[bank][word_group[bank]];
-    assign drain_accept_o[bank] = urgent_accept_o[bank]
-                                  && ((load_block & (word_waits[bank] | (BANKS'(1) << bank))) == '0);
+    assign load_yield_o[bank] = (load_block & (word_waits[bank] | (BANKS'(1) << bank))) != '0;
+    assign drain_accept_o[bank] = urgent_accept_o[bank] && !load_yield_o[bank];
   end
 
   // Drive each macro from its highest requester
