@@ -960,9 +960,77 @@ gives -3.4 ps of setup slack at WC on one endpoint of 12,812, from a rank bit
 of ``drain_i`` to ``drain_accept_o[0]``, and +547.5 ps at BC, with 64,152
 cells and 31 macros. On tree ``b532c9a`` it gave +173.4 ps and +629.0 ps
 with 60,665 cells, and the worst path that ends at a flop went from
-+576.1 ps to +428.4 ps. Between the rank compare and the accept the two
-trees differ only in the macro-group terms, and no change has been made to
-shorten the path.
++576.1 ps to +428.4 ps. On tree ``0849565`` the miss had grown to -81.9 ps
+on 2 endpoints, from a rank bit of ``drain_i`` through the drain block of its
+word, the urgent accept and the load yield to ``drain_accept_o[3]``. About
+240 ps of that path was the buffer tree of the data module's accept, which
+also drives the enables, rows and write enables of the macros and the merge
+registers. Tree ``2332037`` moves the port off that tree:
+
+- The data module also gives the load yield of each word
+  (``load_yield_o``), the term that holds a word back for a load on its
+  macro or on the macro of a word it waits for. Its own accept is the urgent
+  accept without the load yield, as before.
+- ``sfl_dcache`` builds ``drain_accept_o`` from ``urgent_accept_o`` and
+  ``load_yield_o`` with its own gates. Its own logic (the line tracking and
+  the open entry) reads the data module's accept, cleared while an AMO word
+  is offered (``drain_taken``), and the assertion ``a_accept_port_taken``
+  checks in every test that the two agree.
+
+Nothing seen at a port changes. Yosys (``equiv_make``, ``equiv_simple`` and
+``equiv_induct``, with the macros removed) proved the data module equivalent
+to that of tree ``0849565`` at 4 and 8 ways, with ``load_yield_o`` taken out
+of its ports. The same check of ``sfl_dcache`` at 4 and 8 ways, with
+``equiv_struct`` ahead of ``equiv_simple -short`` and the other cache
+modules, whose text is unchanged, left as black boxes, proved every output
+and register equivalent. On tree ``2332037``, ``lsu_throughput`` gives 96.3%
+random and 97.0% sequential under RVWMO and 95.7% and 97.5% under TSO, and
+``lsu_throughput_way0`` 90.9% random and 98.1% sequential, the same as the
+README's figures.
+
+.. list-table:: Unit runs of ``sfl_dcache``, ``ways4``, eight macros per way
+   :header-rows: 1
+
+   * - figure
+     - tree ``0849565``
+     - tree ``2332037``
+   * - cells
+     - 63,732 and 31 macros
+     - 63,484 and 31 macros
+   * - setup slack, WC
+     - -81.9 ps, 2 failing endpoints of 12,812
+     - +110.0 ps, no failing endpoint of 12,812
+   * - setup slack, BC
+     - +514.3 ps
+     - +592.5 ps
+   * - hold slack before clock tree synthesis, WC
+     - -24.0 ps on 3,272 endpoints
+     - -24.0 ps on 3,272 endpoints
+   * - hold slack before clock tree synthesis, BC
+     - -24.0 ps on 326 endpoints
+     - -24.0 ps on 326 endpoints
+   * - worst path from ``e3_i``
+     - +51.8 ps, to ``drain_accept_o``
+     - +273.1 ps, to ``drain_accept_o``
+   * - worst path from ``drain_i``
+     - -81.9 ps, to ``drain_accept_o``
+     - +190.7 ps to ``drain_accept_o``, and +113.3 ps to ``amo_wr_ready_o``
+   * - worst path from ``amo_wr_i``
+     - -3.0 ps, to ``drain_accept_o``
+     - +220.1 ps to ``drain_accept_o``, and +110.0 ps to ``amo_wr_ready_o``
+   * - worst path that ends at a flop
+     - not measured
+     - +313.5 ps
+
+The figures come from ``make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4``
+and ``report_checks -from`` on the same netlist. The run takes about
+2.5 minutes (125 s of synthesis). The worst path now runs from the AMO valid
+through the AMO select of the drain words, the macro group compare of the
+AMO word's drain check and the urgent accept, and ends in the bank select of
+``amo_wr_ready_o``. The two copies of the accept stay apart only because the
+data module is synthesized as a module of its own. With
+``SYNTH_HIERARCHICAL=0`` ABC may merge them, and the buffer tree would return
+to the port path.
 
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives

@@ -227,12 +227,6 @@ dv/formal/known_failing.txt):
   the start of detailed routing with -143.2 ps of setup slack at WC on the
   port paths from `e3_i` to `drain_accept_o` and -22.4 ps of hold slack at
   WC into the data macros, after global routing with no overflow.
-- The cache at 4 ways misses setup at WC by -3.4 ps on one endpoint in its
-  unit synthesis since each way was spread over eight data macros (tree
-  23f6039, from a rank bit of `drain_i` to `drain_accept_o[0]`), against
-  +173.4 ps before (tree b532c9a). BC has +547.5 ps, against +629.0 ps
-  (`make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`). The path lies on
-  the accept that limits the full-size run above.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below,
   an earlier tree). On eight cores shared with a layout its processor time
   rose to 8,883 s (tree cdd5903), from 7,543 s (tree 8682881), mostly in
@@ -256,15 +250,17 @@ Not built or not run:
   meets both corners with +255.7 ps at WC and +671.8 ps at BC (53,554
   cells), and the AMO's answer has +363.2 ps (`make synth SYNTH_TOP=sfl_mshr
   SYNTH_BUILD=mshr4`).
-  `sfl_dcache` at 4 ways (tree f6e42e2) meets both corners with +173.4 ps
-  at WC and +629.0 ps at BC (60,665 cells), with every port timed against
-  its 781 ps budget. The worst paths from `e3_i`, `drain_i` and `amo_wr_i`
-  have +173.4 ps, +176.5 ps and +181.4 ps at WC, and its paths that end at
-  flops have +576.1 ps or more (`make synth SYNTH_TOP=sfl_dcache
-  SYNTH_BUILD=ways4`). Tree 76ff708 gave +20.1 ps, from `amo_wr_i` through
-  the AMO select of the drain words, and tree 154f2d1 gave -221.9 ps on 5
-  paths from `e3_i`, before the load check of the drain accept was moved
-  behind its rank order. Its second layout misses (above).
+  `sfl_dcache` at 4 ways, with eight data macros per way (tree 2332037),
+  meets both corners with +110.0 ps at WC and +592.5 ps at BC (63,484
+  cells), with every port timed against its 781 ps budget. The worst paths
+  from `e3_i`, `drain_i` and `amo_wr_i` have +273.1 ps, +113.3 ps and
+  +110.0 ps at WC, the last two to `amo_wr_ready_o`, and its paths that end
+  at flops have +313.5 ps or more (`make synth SYNTH_TOP=sfl_dcache
+  SYNTH_BUILD=ways4`). Tree 0849565 missed WC by -81.9 ps on 2 endpoints,
+  from a rank bit of `drain_i` to `drain_accept_o[3]`, before the accept
+  port was built apart from the accept that drives the macros. Tree
+  f6e42e2, with four macros per way, gave +173.4 ps. Its second layout
+  misses (above).
 - The worst-case snoop answer of the specification (cycle 37 when a store
   buffer entry sends the forced lookup back, 38 when an AMO or SC does, and
   40 when fill beats and a held merge in the op's way also delay the AMO or
