@@ -219,7 +219,11 @@ module sfl_dcache
   logic [BANKS-1:0] urgent_accept;
   logic [BANKS-1:0] load_yield;
   logic [BANKS-1:0] drain_taken;
-  assign amo_wr_ready_o = amo_wr_i.valid && urgent_accept[amo_wr_i.word[BANK_W-1:0]];
+  logic [BANKS-1:0] amo_bank;
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_amo_bank
+    assign amo_bank[bank] = amo_wr_i.valid && (amo_wr_i.word[BANK_W-1:0] == BANK_W'(bank));
+  end
+  assign amo_wr_ready_o = (amo_bank & urgent_accept) != '0;
 
   // Build the accept port here from the urgent accept and the load yield,
   // apart from the data module's own accept. That one drives the macros and
