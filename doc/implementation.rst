@@ -965,7 +965,8 @@ on 2 endpoints, from a rank bit of ``drain_i`` through the drain block of its
 word, the urgent accept and the load yield to ``drain_accept_o[3]``. About
 240 ps of that path was the buffer tree of the data module's accept, which
 also drives the enables, rows and write enables of the macros and the merge
-registers. Tree ``2332037`` moves the port off that tree:
+registers. Trees ``2332037`` and ``4f68910`` move the port off that tree
+and shorten the AMO ready:
 
 - The data module also gives the load yield of each word
   (``load_yield_o``), the term that holds a word back for a load on its
@@ -976,14 +977,18 @@ registers. Tree ``2332037`` moves the port off that tree:
   the open entry) reads the data module's accept, cleared while an AMO word
   is offered (``drain_taken``), and the assertion ``a_accept_port_taken``
   checks in every test that the two agree.
+- On tree ``4f68910``, ``amo_wr_ready_o`` ANDs the urgent accept of each
+  bank with a decoded AMO bank and ORs the results, instead of indexing the
+  urgent accept by the AMO word. On tree ``2332037`` that index was the end
+  of the worst path.
 
 Nothing seen at a port changes. Yosys (``equiv_make``, ``equiv_simple`` and
 ``equiv_induct``, with the macros removed) proved the data module equivalent
 to that of tree ``0849565`` at 4 and 8 ways, with ``load_yield_o`` taken out
-of its ports. The same check of ``sfl_dcache`` at 4 and 8 ways, with
-``equiv_struct`` ahead of ``equiv_simple -short`` and the other cache
-modules, whose text is unchanged, left as black boxes, proved every output
-and register equivalent. On tree ``2332037``, ``lsu_throughput`` gives 96.3%
+of its ports. The same check of ``sfl_dcache`` on tree ``4f68910`` at 4 and
+8 ways, with ``equiv_struct`` ahead of ``equiv_simple -short`` and the other
+cache modules, whose text is unchanged, left as black boxes, proved every
+output and register equivalent. On tree ``4f68910``, ``lsu_throughput`` gives 96.3%
 random and 97.0% sequential under RVWMO and 95.7% and 97.5% under TSO, and
 ``lsu_throughput_way0`` 90.9% random and 98.1% sequential, the same as the
 README's figures.
@@ -994,40 +999,51 @@ README's figures.
    * - figure
      - tree ``0849565``
      - tree ``2332037``
+     - tree ``4f68910``
    * - cells
      - 63,732 and 31 macros
      - 63,484 and 31 macros
+     - 62,489 and 31 macros
    * - setup slack, WC
      - -81.9 ps, 2 failing endpoints of 12,812
      - +110.0 ps, no failing endpoint of 12,812
+     - +182.4 ps, no failing endpoint of 12,812
    * - setup slack, BC
      - +514.3 ps
      - +592.5 ps
+     - +629.2 ps
    * - hold slack before clock tree synthesis, WC
+     - -24.0 ps on 3,272 endpoints
      - -24.0 ps on 3,272 endpoints
      - -24.0 ps on 3,272 endpoints
    * - hold slack before clock tree synthesis, BC
      - -24.0 ps on 326 endpoints
      - -24.0 ps on 326 endpoints
+     - -24.0 ps on 646 endpoints
    * - worst path from ``e3_i``
      - +51.8 ps, to ``drain_accept_o``
      - +273.1 ps, to ``drain_accept_o``
+     - +307.3 ps, to ``drain_accept_o``
    * - worst path from ``drain_i``
      - -81.9 ps, to ``drain_accept_o``
      - +190.7 ps to ``drain_accept_o``, and +113.3 ps to ``amo_wr_ready_o``
+     - +207.9 ps to ``drain_accept_o``, and +182.4 ps to ``amo_wr_ready_o``
    * - worst path from ``amo_wr_i``
      - -3.0 ps, to ``drain_accept_o``
      - +220.1 ps to ``drain_accept_o``, and +110.0 ps to ``amo_wr_ready_o``
+     - +231.6 ps to ``drain_accept_o``, and +206.1 ps to ``amo_wr_ready_o``
    * - worst path that ends at a flop
      - not measured
      - +313.5 ps
+     - +442.5 ps
 
 The figures come from ``make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4``
 and ``report_checks -from`` on the same netlist. The run takes about
-2.5 minutes (125 s of synthesis). The worst path now runs from the AMO valid
-through the AMO select of the drain words, the macro group compare of the
-AMO word's drain check and the urgent accept, and ends in the bank select of
-``amo_wr_ready_o``. The two copies of the accept stay apart only because the
+2.5 minutes (125 s of synthesis). On tree ``4f68910`` the worst path runs
+from a drain word's field (``drain_i[205]``) through the urgent accept to
+``amo_wr_ready_o``. In the RTL the drain words reach the urgent accept only
+while no AMO word is offered, and the ready is low then, so the path is never
+sensitized. Static timing counts it all the same. The two copies of the accept stay apart only because the
 data module is synthesized as a module of its own. With
 ``SYNTH_HIERARCHICAL=0`` ABC may merge them, and the buffer tree would return
 to the port path.

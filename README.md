@@ -250,12 +250,12 @@ Not built or not run:
   meets both corners with +255.7 ps at WC and +671.8 ps at BC (53,554
   cells), and the AMO's answer has +363.2 ps (`make synth SYNTH_TOP=sfl_mshr
   SYNTH_BUILD=mshr4`).
-  `sfl_dcache` at 4 ways, with eight data macros per way (tree 2332037),
-  meets both corners with +110.0 ps at WC and +592.5 ps at BC (63,484
+  `sfl_dcache` at 4 ways, with eight data macros per way (tree 4f68910),
+  meets both corners with +182.4 ps at WC and +629.2 ps at BC (62,489
   cells), with every port timed against its 781 ps budget. The worst paths
-  from `e3_i`, `drain_i` and `amo_wr_i` have +273.1 ps, +113.3 ps and
-  +110.0 ps at WC, the last two to `amo_wr_ready_o`, and its paths that end
-  at flops have +313.5 ps or more (`make synth SYNTH_TOP=sfl_dcache
+  from `e3_i`, `drain_i` and `amo_wr_i` have +307.3 ps, +182.4 ps and
+  +206.1 ps at WC, the last two to `amo_wr_ready_o`, and its paths that end
+  at flops have +442.5 ps or more (`make synth SYNTH_TOP=sfl_dcache
   SYNTH_BUILD=ways4`). Tree 0849565 missed WC by -81.9 ps on 2 endpoints,
   from a rank bit of `drain_i` to `drain_accept_o[3]`, before the accept
   port was built apart from the accept that drives the macros. Tree
