@@ -10,15 +10,17 @@
 
   always #(HALF_PERIOD) clk = ~clk;
 
+  localparam int unsigned MAX_WIDTH = 2048;
+
   // Check one control output
-  function automatic int check_control(input string name, input logic [1023:0] value, input int cycle);
+  function automatic int check_control(input string name, input logic [MAX_WIDTH-1:0] value, input int cycle);
     if (!$isunknown(value)) return 0;
     $display("gate: cycle %0d %s is unknown", cycle, name);
     return 1;
   endfunction
 
   // Count the unknown bits of a data output
-  function automatic int unknown_bits(input logic [1023:0] value, input int width);
+  function automatic int unknown_bits(input logic [MAX_WIDTH-1:0] value, input int width);
     int count = 0;
     for (int bit_index = 0; bit_index < width; bit_index++) begin
       if ($isunknown(value[bit_index])) count++;
@@ -27,10 +29,28 @@
   endfunction
 
   // Report a data output beside the valid that qualifies it
-  task automatic report_data(input string name, input logic [1023:0] value, input int width, input string valid_name,
-                             input logic valid);
+  task automatic report_data(input string name, input logic [MAX_WIDTH-1:0] value, input int width,
+                             input string valid_name, input logic valid);
+    if (width > MAX_WIDTH) begin
+      $display("gate: %s is %0d bits wide, more than the %0d that the bench reads", name, width, MAX_WIDTH);
+      unknown_cycles++;
+    end
     $display("gate: %s has %0d unknown bits while %s is %b", name, unknown_bits(value, width), valid_name, valid);
   endtask
+
+  // Build an idle payload array, X but for the leading valid bit of each element
+  function automatic logic [MAX_WIDTH-1:0] idle_payload(input int count, input int width);
+    logic [MAX_WIDTH-1:0] value = 'x;
+    for (int element = 0; element < count; element++) value[element*width+width-1] = 1'b0;
+    return value;
+  endfunction
+
+  // Gather the leading valid bit of each element of a payload array
+  function automatic logic [63:0] lead_bits(input logic [MAX_WIDTH-1:0] value, input int count, input int width);
+    logic [63:0] bits = '0;
+    for (int element = 0; element < count; element++) bits[element] = value[element*width+width-1];
+    return bits;
+  endfunction
 
   initial begin
     // Start with every flop and the reset at X, then assert the reset
