@@ -1569,28 +1569,30 @@ on three cores of the loaded machine, and the layout passed every check of
 Gate-level checks
 -----------------
 
-The gate-level checks run on the synthesized netlist of one unit of the
-default build, named by ``GATE_TOP``. The netlist of the whole LSU (about
-880,000 cells at full size and 498,222 in the smallest build) is too large to
-simulate here in reasonable time. Synthesize the unit first and then run both
-checks:
+The gate-level checks run on the synthesized netlist of one unit, named by
+``GATE_TOP``, at the build list that the unit is laid out with. The netlist
+of the whole LSU (about 880,000 cells at full size and 498,222 in the
+smallest build) is too large to simulate here in reasonable time. Synthesize
+the unit at its build first and then run both checks:
 
 .. code-block:: sh
 
    make synth SYNTH_TOP=sfl_cfg
    make gate
 
-   make synth SYNTH_TOP=sfl_amo
-   make gate GATE_TOP=sfl_amo
-
-   make synth SYNTH_TOP=sfl_agu
-   make gate GATE_TOP=sfl_agu
+   make synth SYNTH_TOP=sfl_sq SYNTH_BUILD=sq12
+   make gate GATE_TOP=sfl_sq
 
 ``make gate-reset`` and ``make gate-test`` run one check each. Both read
 ``$(BUILD)/synth/results/asap7/<unit>/base/1_2_yosys.v`` unless you set
-``GATE_NETLIST``. Note that ``make synth`` empties ``$(BUILD)/synth``, so
-only the unit synthesized last has its netlist there. Each unit has its own
-work folder, ``$(BUILD)/gate/<unit>``. The targets are not part of CI.
+``GATE_NETLIST``, for example to the netlist of a layout run in
+``$(BUILD)/pnr/<unit>-<build>/results/asap7/<unit>/base``. Note that
+``make synth`` empties ``$(BUILD)/synth``, so only the unit synthesized last
+has its netlist there. ``GATE_BUILD`` names the list in ``rtl/builds``. It
+defaults to the unit's layout build in the table below, and the netlist must
+have been synthesized from that list, because its sizes are built in. Each
+unit and build has its own work folder, ``$(BUILD)/gate/<unit>-<build>``.
+The targets are not part of CI.
 
 .. list-table:: Gate-level checks
    :header-rows: 1
@@ -1599,102 +1601,182 @@ work folder, ``$(BUILD)/gate/<unit>``. The targets are not part of CI.
      - simulator and cell models
      - pass condition
    * - ``make gate-reset``
-     - Icarus Verilog with the PDK's own ASAP7 cell models, bench
-       ``dv/gate/tb_reset_<unit>.sv``
+     - Icarus Verilog with the PDK's own ASAP7 cell models and the macro
+       simulation models, bench ``dv/gate/tb_reset_<unit>.sv``
      - Every flop and the reset start at X. After five cycles of reset,
        every control output is known in each of the 32 cycles that follow.
    * - ``make gate-test``
-     - Verilator on the one-LSU bench, with the netlist in place of the
-       unit's RTL and every other unit as RTL
+     - Verilator on the one-LSU bench built with the list's parameters and
+       defines, with the netlist in place of the unit's RTL and every other
+       unit as RTL
      - the unit's top-level test passes on seed 1 (``GATE_SEED``)
 
 .. list-table:: Units with gate-level checks
    :header-rows: 1
 
    * - ``GATE_TOP``
+     - ``GATE_BUILD``
      - control outputs checked after reset
-     - inputs held at X in the reset check
      - top-level test
    * - ``sfl_cfg``
+     - ``default``
      - ``cfg_req_ready_o``, ``cfg_rsp_valid_o``, ``apply_ack_o``,
        ``apply_status_o``, ``active_cfg_o``, ``dispatch_stop_o``,
        ``flush_req_valid_o``, ``flush_pending_o``
-     - ``cfg_req_i``, ``coh_rsp_i``
      - ``cfg_smoke``
    * - ``sfl_amo``
+     - ``default``
      - ``head_done_o``, ``amo_done_valid_o``, ``coh_req_valid_o``,
        ``miss_valid_o``, ``cbo_done_o``, ``lock_o`` and the valid bits of
        ``word_wr_o`` and ``busy_line_o``
-     - ``kill_i``, ``head_i``, ``coh_rsp_i``, ``cbo_i``
      - ``amo_ops``
    * - ``sfl_agu``
+     - ``default``
      - ``dispatch_ready_o``, ``disp_valid_o``, ``ld_issue_ready_o``,
        ``st_issue_ready_o``, ``tag_rd_valid_o`` and the valid bits of
        ``e2_o``
-     - ``dispatch_uop_i``, ``kill_i``, ``ld_issue_i``, ``st_issue_i``,
-       ``lq_replay_i``, ``sq_replay_i``, ``lq_info_i``, ``sq_info_i``
      - ``lsu_split``
+   * - ``sfl_mdp``
+     - ``default``
+     - the valid bits of ``dep_o``
+     - ``mdp_pair_trains``
+   * - ``sfl_dtlb``
+     - ``dtlb16``
+     - ``sfence_ready_o``, ``walk_req_valid_o``, ``walk_fill_ready_o`` and
+       the valid bits of ``e3_o`` and ``walk_done_o``
+     - ``xl_sv39_pages``
+   * - ``sfl_lq``
+     - ``lq8``
+     - ``lq_count_o``, ``replay_valid_o``, ``violation_valid_o``,
+       ``mdp_train_valid_o``
+     - ``lsu_random``
+   * - ``sfl_sb``
+     - ``sb4``
+     - ``write_ready_o``, ``own_req_valid_o``, ``own_miss_valid_o``,
+       ``cbo_valid_o``, ``empty_o``, the status of ``fwd_o``, the urgent,
+       in-order and word valid bits of ``drain_o`` and the valid bits of
+       ``release_evt_o`` and ``busy_line_o``
+     - ``lsu_random``
+   * - ``sfl_sq``
+     - ``sq12``
+     - ``sq_count_o``, ``replay_valid_o``, ``std_ready_o``,
+       ``st_done_valid_o``, ``commit_empty_o``, ``sb_write_valid_o``,
+       ``amo_head_valid_o``, the status of ``fwd_o`` and the valid bits of
+       ``data_evt_o``, ``addr_evt_o``, ``drain_evt_o`` and ``order_block_o``
+     - ``lsu_forward``
+   * - ``sfl_mshr``
+     - ``mshr4``
+     - every valid, ready, accepted and count output: the accepted bits of
+       the three miss responses, ``snoop_req_valid_o``, ``snoop_urgent_o``,
+       ``victim_req_valid_o``, ``fill_wr_valid_o``, ``install_valid_o``,
+       ``fill_error_o``, ``mshr_free_o``, ``busy_count_o``, the four L2
+       channel valids and readies, ``bus_err_valid_o``, ``busy_ways_o``,
+       ``release_credit_o``, ``release_space_o`` and the valid bits of
+       ``snoop_wait_o``, ``snoop_stop_o`` and ``fill_done_o``
+     - ``lsu_hit_miss``
 
 In the reset check every valid, ready, event and count input is held idle
-and the data inputs in the table are held at X, so an X that leaks from a
-data bus into control is caught. The ``sfl_amo`` and ``sfl_agu`` benches
-hold ``active_cfg_i`` at zero, so the AGU sees queue limits of zero and
-keeps ``dispatch_ready_o`` at zero. The data outputs are reported with their
-unknown bit count but do not fail the check. Pick another top-level test
-with ``GATE_TEST``. A unit without a reset bench or a listed test cannot be
-checked, and both targets fail for it.
+and every data input is held at X, so an X that leaks from a data bus into
+control is caught. The pipe payloads into the DTLB, LQ, SB and SQ
+(``e2_i``, ``e3_i`` and ``ld_result_i``) are X but for their valid bits.
+The configuration, PMP and PMA inputs and the LQ retire pointer are held at
+zero, and the queue-empty inputs at one. The ``sfl_amo`` and ``sfl_agu``
+benches hold ``active_cfg_i`` at zero, so the AGU sees queue limits of zero
+and keeps ``dispatch_ready_o`` at zero. The data outputs are reported with
+their unknown bit count but do not fail the check. The LQ's
+``prefetch_write_o`` is among them, because it is the bit of the entry that
+the op in E3 names, so it follows the X index of an idle op. With the E3
+payloads held at zero instead, a one-off run outside the check found it
+known in all 32 cycles. With the reset held at X instead of asserted, a
+one-off run of each bench failed in all 32 cycles, but for the ``sfl_mdp``
+bench. Its only control outputs, the valid bits of ``dep_o``, follow the
+idle dispatch valids without a reset, so it shows only that no X from the
+data inputs reaches them. Pick another top-level test with ``GATE_TEST``. A
+unit without a reset bench or a listed test cannot be checked, and both
+targets fail for it.
 
 Verilator does not read the user-defined primitives of the PDK's cell
 models, so ``make gate-test`` builds its cell models from the functions in
 the ASAP7 Liberty files with Yosys. The netlist module is renamed
 ``<unit>_netlist``, and a shell with the unit's own name, parameters and
-ports instantiates it. The shell is generated on every run into
-``$(BUILD)/gate/<unit>/<unit>.sv`` from the unit's RTL by
-``dv/tests/model/shell.awk``, the same script that writes the benches'
-shell of the LSU library. It stops the simulation at time zero when it is
-given parameters other than the RTL defaults, because those are built into
-the netlist. The netlist carries no assertions, so the unit's own
+ports instantiates it. The shell is generated on every run into the work
+folder from the unit's RTL by ``dv/tests/model/shell.awk``, the same script
+that writes the benches' shell of the LSU library. It stops the simulation
+at time zero when it is given parameters other than those built into the
+netlist. The bench instantiates the LSU without parameters, so the target
+copies ``rtl/top/sfl_lsu.sv`` into the work folder with the list's ``-G``
+values as its defaults, passes the list's defines to Verilator, and gives
+the test the same values as plusargs. A unit's parameters that the list sets
+take its values in the shell too, so a top that passes other sizes down is
+stopped by the shell. The netlist carries no assertions, so the unit's own
 assertions do not run in this test.
 
-Every check fails when the netlist, the unit's RTL, its reset bench or test,
-Icarus Verilog 13, Yosys, Verilator or the ASAP7 cell models or Liberty
-files are missing.
+Every check fails when the netlist, the build list, the unit's RTL, its
+reset bench or test, Icarus Verilog 13, Yosys, Verilator or the ASAP7 cell
+models or Liberty files are missing, and when the build list holds a line
+other than the top's file list, a ``-G`` parameter or a define.
 
 .. list-table:: Gate-level results
    :header-rows: 1
 
-   * - unit and netlist
+   * - unit, build and netlist
      - ``make gate-reset``
      - ``make gate-test``
-   * - ``sfl_cfg``, 1,236 cells
-     - passed, every control output known in all 32 cycles after reset,
-       and no unknown bit on the two data outputs
-     - ``cfg_smoke`` passed on seed 1
-   * - ``sfl_amo``, 5,479 cells
-     - passed, every control output known in all 32 cycles after reset.
-       ``miss_req_o`` has 42 and ``word_wr_o`` 109 unknown bits, while their
-       valid bits are 0.
-     - ``amo_ops`` passed on seed 1 (144 AMO results, final memory
-       compared, largest snoop answer 27 cycles). Building the bench took
-       about 25 minutes on two cores.
-   * - ``sfl_agu``, 5,450 cells
-     - passed, every control output known in all 32 cycles after reset.
-       ``disp_uop_o`` has 333, ``e2_o`` 342, ``tag_rd_index_o`` 12,
-       ``lq_info_idx_o`` 12 and ``sq_info_idx_o`` 6 unknown bits, while
-       the valids that qualify them are 0.
-     - ``lsu_split`` passed on seed 1 (1,656 loads and 1,344 stores checked
-       against the reference model, final memory compared, 42 snoops with
-       a largest answer of 27 cycles). Building the bench took 47 minutes
-       with ``-j3`` on a loaded machine.
+   * - ``sfl_cfg``, default, 1,236 cells
+     - passed, and no unknown bit on the two data outputs
+     - not run on this netlist
+   * - ``sfl_amo``, default, 5,479 cells
+     - passed. ``miss_req_o`` has 42 and ``word_wr_o`` 109 unknown bits,
+       while their valid bits are 0.
+     - not run on this netlist
+   * - ``sfl_agu``, default, 5,450 cells
+     - passed. ``disp_uop_o`` has 333, ``e2_o`` 342, ``tag_rd_index_o`` 12,
+       ``lq_info_idx_o`` 12 and ``sq_info_idx_o`` 6 unknown bits, while the
+       valids that qualify them are 0.
+     - not run on this netlist
+   * - ``sfl_mdp``, default, 27,824 cells and 3 macros
+     - passed. ``dep_o`` has 39 unknown bits, while its valid bits are 0.
+     - ``mdp_pair_trains`` passed on seed 1 in 2,166 cycles (20 loads and
+       22 stores checked against the reference model, final memory
+       compared, one replay of the first pair and none after training)
+   * - ``sfl_dtlb``, dtlb16, 45,783 cells
+     - passed. ``e3_o`` has 513 unknown bits, while its valid bits are 0.
+     - ``xl_sv39_pages`` not finished, its bench was still compiling when
+       these results were written
+   * - ``sfl_lq``, lq8, 35,337 cells
+     - passed. ``info_o`` has 70, ``prefetch_write_o`` 2, ``split_data_o``
+       128 and ``mdp_train_sq_idx_o`` 6 unknown bits.
+     - not run
+   * - ``sfl_sb``, sb4, 39,817 cells
+     - passed. ``own_req_o`` has 49, ``own_miss_req_o`` 45 and ``cbo_o`` 42
+       unknown bits, while their valids are 0.
+     - not run
+   * - ``sfl_sq``, sq12, 42,823 cells
+     - passed. ``info_o`` has 36, ``replay_o`` 64, ``st_done_o`` 73 and
+       ``pc_read_o`` 64 unknown bits.
+     - ``lsu_forward`` passed on seed 1 in 2,373 cycles with an SQ of 12
+       entries (220 loads and 156 stores checked against the reference
+       model, final memory compared, 116 snoops with a largest answer of
+       27 cycles, SQ forwarding load-to-use of 4 cycles)
+   * - ``sfl_mshr``, mshr4, 52,997 cells
+     - passed. ``fill_wr_o`` has 256 and ``bus_err_line_o`` 42 unknown
+       bits, while their valids are 0.
+     - ``lsu_hit_miss`` not finished. The first build of its bench was
+       stopped by the kernel's out-of-memory killer in Verilator at 5.4 GB
+       beside the layout runs, and the second was still compiling when
+       these results were written.
 
-The ``sfl_cfg`` and ``sfl_amo`` runs were made on scripts newer than
-``065b464`` but with its RTL. The ``sfl_agu`` netlist and both of its
-checks are of the RTL of tree ``6ecc112``. All three netlists come from
-``make synth SYNTH_TOP=<unit>`` on the default build, with a worst setup
-slack at WC of +1,405 ps (``sfl_cfg``), +744 ps (``sfl_amo``) and +389.5
-ps (``sfl_agu``). The ``sfl_amo`` unit was synthesized with
-``BUILD=build/amo`` and read through ``GATE_NETLIST``. An earlier run of
-both ``sfl_cfg`` checks, with the hand-written shell, passed on tree
-``f7c05ca``. The first ``make gate-test`` on this tree did not link,
-because the shared simulation flags no longer carry Verilator's
-``--main``. The target now passes it itself.
+Every reset check passed with every control output known in all 32 cycles
+after reset. The netlists are those that the layout runs synthesized, from
+tree ``b532c9a`` for ``sfl_cfg``, ``sfl_amo``, ``sfl_agu``, ``sfl_mdp`` and
+``sfl_sq``, ``66b18e2`` for ``sfl_dtlb``, ``bf69f63`` for ``sfl_mshr`` and
+``0849565`` for ``sfl_lq`` and ``sfl_sb``. The RTL of each of these units is
+the same in those trees as in this release. The cells are the ASAP7 standard
+cells of the netlist. The benches of ``make gate-test`` were built with
+``SIM_OPT=-O0`` and one compile job beside the layout runs, which took 44
+minutes for ``sfl_mdp`` and 51 for ``sfl_sq``.
+
+An earlier release ran both checks of ``sfl_cfg``, ``sfl_amo`` and
+``sfl_agu`` on netlists of trees ``065b464`` and ``6ecc112``, where
+``cfg_smoke``, ``amo_ops`` and ``lsu_split`` passed on seed 1. The tests of
+those three units have not been run on the netlists above.

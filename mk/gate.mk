@@ -101,7 +101,7 @@ gate_set_defaults = for setting in $(patsubst -G%,%,$(GATE_PARAMS)); do \
 # Copy the LSU top with the build's parameters
 $(GATE_LSU_TOP): gate-tools FORCE
 	@mkdir -p $(GATE_DIR)
-	@echo "gate: $(TOP) with the parameters of $(GATE_BUILD_LIST):$(if $(GATE_PARAMS), $(GATE_PARAMS), none)"
+	@echo "gate: $(TOP) with the settings of $(GATE_BUILD_LIST): $(or $(strip $(GATE_PARAMS) $(GATE_DEFINES)),none)"
 	@cp rtl/top/$(TOP).sv $@.tmp
 	@$(call gate_set_defaults,$@.tmp)
 	@for setting in $(patsubst -G%,%,$(GATE_PARAMS)); do \
