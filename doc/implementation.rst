@@ -1679,8 +1679,9 @@ In the reset check every valid, ready, event and count input is held idle
 and every data input is held at X, so an X that leaks from a data bus into
 control is caught. The pipe payloads into the DTLB, LQ, SB and SQ
 (``e2_i``, ``e3_i`` and ``ld_result_i``) are X but for their valid bits.
-The configuration, PMP and PMA inputs and the LQ retire pointer are held at
-zero, and the queue-empty inputs at one. The ``sfl_amo`` and ``sfl_agu``
+The active configuration, the translation settings, the PMP configuration,
+the PMA table and the LQ retire pointer are held at zero, the PMP addresses
+at X and the queue-empty inputs at one. The ``sfl_amo`` and ``sfl_agu``
 benches hold ``active_cfg_i`` at zero, so the AGU sees queue limits of zero
 and keeps ``dispatch_ready_o`` at zero. The data outputs are reported with
 their unknown bit count but do not fail the check. The LQ's
@@ -1691,9 +1692,10 @@ known in all 32 cycles. With the reset held at X instead of asserted, a
 one-off run of each bench failed in all 32 cycles, but for the ``sfl_mdp``
 bench. Its only control outputs, the valid bits of ``dep_o``, follow the
 idle dispatch valids without a reset, so it shows only that no X from the
-data inputs reaches them. Pick another top-level test with ``GATE_TEST``. A
-unit without a reset bench or a listed test cannot be checked, and both
-targets fail for it.
+data inputs reaches them.
+
+Pick another top-level test with ``GATE_TEST``. A unit without a reset bench
+or a listed test cannot be checked, and both targets fail for it.
 
 Verilator does not read the user-defined primitives of the PDK's cell
 models, so ``make gate-test`` builds its cell models from the functions in

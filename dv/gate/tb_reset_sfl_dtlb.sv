@@ -51,16 +51,20 @@ module tb_reset_sfl_dtlb;
     unknown += check_control("e3_o.req.valid", lead_bits(dut.e3_o, PIPES, E3_W), cycle);
     unknown += check_control("walk_req_valid_o", dut.walk_req_valid_o, cycle);
     unknown += check_control("walk_fill_ready_o", dut.walk_fill_ready_o, cycle);
-    unknown += check_control("walk_done_o.valid", lead_bits(dut.walk_done_o, 1, $bits(dut.walk_done_o)), cycle);
+    unknown += check_control(
+        "walk_done_o.valid", lead_bits(dut.walk_done_o, 1, $bits(dut.walk_done_o)), cycle
+    );
     return unknown;
   endfunction
 
   // Report the data outputs, which their valids qualify
   task automatic report_outputs();
-    report_data("e3_o", dut.e3_o, $bits(dut.e3_o), "a valid bit", |lead_bits(dut.e3_o, PIPES, E3_W));
-    report_data("walk_req_o", dut.walk_req_o, $bits(dut.walk_req_o), "walk_req_valid_o", dut.walk_req_valid_o);
-    report_data("walk_done_o", dut.walk_done_o, $bits(dut.walk_done_o), "its valid",
-                lead_bits(dut.walk_done_o, 1, $bits(dut.walk_done_o)) != 0);
+    report_data("e3_o", dut.e3_o, $bits(dut.e3_o), "a valid bit", |lead_bits(dut.e3_o, PIPES, E3_W
+                ));
+    report_data("walk_req_o", dut.walk_req_o, $bits(dut.walk_req_o), "walk_req_valid_o",
+                dut.walk_req_valid_o);
+    report_data("walk_done_o", dut.walk_done_o, $bits(dut.walk_done_o), "its valid", lead_bits(
+                dut.walk_done_o, 1, $bits(dut.walk_done_o)) != 0);
   endtask
 
 endmodule

@@ -78,16 +78,18 @@ module tb_reset_sfl_lq;
   // Report the data outputs, which their valids qualify
   task automatic report_outputs();
     report_data("info_o", dut.info_o, $bits(dut.info_o), "a known info_idx_i", 1'b0);
-    report_data("replay_o", dut.replay_o, $bits(dut.replay_o), "replay_valid_o", |dut.replay_valid_o);
-    report_data("prefetch_write_o", dut.prefetch_write_o, $bits(dut.prefetch_write_o), "an E3 valid",
-                |lead_bits(dut.e3_i, PIPES, E3_W));
-    report_data("split_data_o", dut.split_data_o, $bits(dut.split_data_o), "any result valid", 1'b0);
-    report_data("violation_rob_o", dut.violation_rob_o, $bits(dut.violation_rob_o), "violation_valid_o",
-                dut.violation_valid_o);
-    report_data("mdp_train_pc_o", dut.mdp_train_pc_o, $bits(dut.mdp_train_pc_o), "mdp_train_valid_o",
-                dut.mdp_train_valid_o);
-    report_data("mdp_train_sq_idx_o", dut.mdp_train_sq_idx_o, $bits(dut.mdp_train_sq_idx_o), "mdp_train_valid_o",
-                dut.mdp_train_valid_o);
+    report_data("replay_o", dut.replay_o, $bits(dut.replay_o), "replay_valid_o",
+                |dut.replay_valid_o);
+    report_data("prefetch_write_o", dut.prefetch_write_o, $bits(dut.prefetch_write_o),
+                "an E3 valid", |lead_bits(dut.e3_i, PIPES, E3_W));
+    report_data("split_data_o", dut.split_data_o, $bits(dut.split_data_o), "any result valid",
+                1'b0);
+    report_data("violation_rob_o", dut.violation_rob_o, $bits(dut.violation_rob_o),
+                "violation_valid_o", dut.violation_valid_o);
+    report_data("mdp_train_pc_o", dut.mdp_train_pc_o, $bits(dut.mdp_train_pc_o),
+                "mdp_train_valid_o", dut.mdp_train_valid_o);
+    report_data("mdp_train_sq_idx_o", dut.mdp_train_sq_idx_o, $bits(dut.mdp_train_sq_idx_o),
+                "mdp_train_valid_o", dut.mdp_train_valid_o);
   endtask
 
 endmodule

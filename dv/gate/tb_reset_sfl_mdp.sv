@@ -36,7 +36,8 @@ module tb_reset_sfl_mdp;
 
   // Report the data outputs, which their valids qualify
   task automatic report_outputs();
-    report_data("dep_o", dut.dep_o, $bits(dut.dep_o), "a valid bit", |lead_bits(dut.dep_o, SLOTS, DEP_W));
+    report_data("dep_o", dut.dep_o, $bits(dut.dep_o), "a valid bit", |lead_bits(
+                dut.dep_o, SLOTS, DEP_W));
   endtask
 
 endmodule

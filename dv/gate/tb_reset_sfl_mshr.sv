@@ -77,17 +77,29 @@ module tb_reset_sfl_mshr;
   // Check the control outputs
   function automatic int check_controls(input int cycle);
     int unknown = 0;
-    unknown += check_control("miss_rsp_o.accepted", lead_bits(dut.miss_rsp_o, LOAD_PIPES, RSP_W), cycle);
-    unknown += check_control("own_miss_rsp_o.accepted", lead_bits(dut.own_miss_rsp_o, 1, RSP_W), cycle);
-    unknown += check_control("amo_miss_rsp_o.accepted", lead_bits(dut.amo_miss_rsp_o, 1, RSP_W), cycle);
+    unknown += check_control(
+        "miss_rsp_o.accepted", lead_bits(dut.miss_rsp_o, LOAD_PIPES, RSP_W), cycle
+    );
+    unknown += check_control(
+        "own_miss_rsp_o.accepted", lead_bits(dut.own_miss_rsp_o, 1, RSP_W), cycle
+    );
+    unknown += check_control(
+        "amo_miss_rsp_o.accepted", lead_bits(dut.amo_miss_rsp_o, 1, RSP_W), cycle
+    );
     unknown += check_control("snoop_req_valid_o", dut.snoop_req_valid_o, cycle);
     unknown += check_control("snoop_urgent_o", dut.snoop_urgent_o, cycle);
-    unknown += check_control("snoop_wait_o.valid", lead_bits(dut.snoop_wait_o, SNOOPS, LINE_EVENT_W), cycle);
-    unknown += check_control("snoop_stop_o.valid", lead_bits(dut.snoop_stop_o, SNOOPS, LINE_EVENT_W), cycle);
+    unknown += check_control(
+        "snoop_wait_o.valid", lead_bits(dut.snoop_wait_o, SNOOPS, LINE_EVENT_W), cycle
+    );
+    unknown += check_control(
+        "snoop_stop_o.valid", lead_bits(dut.snoop_stop_o, SNOOPS, LINE_EVENT_W), cycle
+    );
     unknown += check_control("victim_req_valid_o", dut.victim_req_valid_o, cycle);
     unknown += check_control("fill_wr_valid_o", dut.fill_wr_valid_o, cycle);
     unknown += check_control("install_valid_o", dut.install_valid_o, cycle);
-    unknown += check_control("fill_done_o.valid", lead_bits(dut.fill_done_o, 1, $bits(dut.fill_done_o)), cycle);
+    unknown += check_control(
+        "fill_done_o.valid", lead_bits(dut.fill_done_o, 1, $bits(dut.fill_done_o)), cycle
+    );
     unknown += check_control("fill_error_o", dut.fill_error_o, cycle);
     unknown += check_control("mshr_free_o", dut.mshr_free_o, cycle);
     unknown += check_control("busy_count_o", dut.busy_count_o, cycle);
@@ -104,16 +116,21 @@ module tb_reset_sfl_mshr;
 
   // Report the data outputs, which their valids qualify
   task automatic report_outputs();
-    report_data("miss_rsp_o", dut.miss_rsp_o, $bits(dut.miss_rsp_o), "an accepted bit",
-                |lead_bits(dut.miss_rsp_o, LOAD_PIPES, RSP_W));
+    report_data("miss_rsp_o", dut.miss_rsp_o, $bits(dut.miss_rsp_o), "an accepted bit", |lead_bits(
+                dut.miss_rsp_o, LOAD_PIPES, RSP_W));
     report_data("victim_set_o", dut.victim_set_o, $bits(dut.victim_set_o), "a miss valid", 1'b0);
-    report_data("victim_exclude_o", dut.victim_exclude_o, $bits(dut.victim_exclude_o), "a miss valid", 1'b0);
-    report_data("snoop_req_o", dut.snoop_req_o, $bits(dut.snoop_req_o), "snoop_req_valid_o", dut.snoop_req_valid_o);
+    report_data("victim_exclude_o", dut.victim_exclude_o, $bits(dut.victim_exclude_o),
+                "a miss valid", 1'b0);
+    report_data("snoop_req_o", dut.snoop_req_o, $bits(dut.snoop_req_o), "snoop_req_valid_o",
+                dut.snoop_req_valid_o);
     report_data("victim_req_o", dut.victim_req_o, $bits(dut.victim_req_o), "victim_req_valid_o",
                 dut.victim_req_valid_o);
-    report_data("fill_wr_o", dut.fill_wr_o, $bits(dut.fill_wr_o), "fill_wr_valid_o", dut.fill_wr_valid_o);
-    report_data("install_o", dut.install_o, $bits(dut.install_o), "install_valid_o", dut.install_valid_o);
-    report_data("l2_req_o", dut.l2_req_o, $bits(dut.l2_req_o), "l2_req_valid_o", dut.l2_req_valid_o);
+    report_data("fill_wr_o", dut.fill_wr_o, $bits(dut.fill_wr_o), "fill_wr_valid_o",
+                dut.fill_wr_valid_o);
+    report_data("install_o", dut.install_o, $bits(dut.install_o), "install_valid_o",
+                dut.install_valid_o);
+    report_data("l2_req_o", dut.l2_req_o, $bits(dut.l2_req_o), "l2_req_valid_o",
+                dut.l2_req_valid_o);
     report_data("l2_snp_rsp_o", dut.l2_snp_rsp_o, $bits(dut.l2_snp_rsp_o), "l2_snp_rsp_valid_o",
                 dut.l2_snp_rsp_valid_o);
     report_data("bus_err_line_o", dut.bus_err_line_o, $bits(dut.bus_err_line_o), "bus_err_valid_o",

@@ -76,11 +76,16 @@ module tb_reset_sfl_sb;
     unknown += check_control("own_miss_valid_o", dut.own_miss_valid_o, cycle);
     unknown += check_control("drain_o.urgent", dut.drain_o[$bits(dut.drain_o)-1], cycle);
     unknown += check_control("drain_o.in_order", dut.drain_o[$bits(dut.drain_o)-2], cycle);
-    unknown += check_control("drain_o.word.valid", lead_bits(dut.drain_o, BANKS, DRAIN_WORD_W), cycle);
+    unknown += check_control(
+        "drain_o.word.valid", lead_bits(dut.drain_o, BANKS, DRAIN_WORD_W), cycle
+    );
     unknown += check_control("cbo_valid_o", dut.cbo_valid_o, cycle);
-    unknown += check_control("release_evt_o.valid", lead_bits(dut.release_evt_o, 1, $bits(dut.release_evt_o)),
-                             cycle);
-    unknown += check_control("busy_line_o.valid", lead_bits(dut.busy_line_o, 1, $bits(dut.busy_line_o)), cycle);
+    unknown += check_control(
+        "release_evt_o.valid", lead_bits(dut.release_evt_o, 1, $bits(dut.release_evt_o)), cycle
+    );
+    unknown += check_control(
+        "busy_line_o.valid", lead_bits(dut.busy_line_o, 1, $bits(dut.busy_line_o)), cycle
+    );
     unknown += check_control("empty_o", dut.empty_o, cycle);
     return unknown;
   endfunction
@@ -88,14 +93,15 @@ module tb_reset_sfl_sb;
   // Report the data outputs, which their valids qualify
   task automatic report_outputs();
     report_data("fwd_o", dut.fwd_o, $bits(dut.fwd_o), "a status other than none", |fwd_status());
-    report_data("own_req_o", dut.own_req_o, $bits(dut.own_req_o), "own_req_valid_o", dut.own_req_valid_o);
+    report_data("own_req_o", dut.own_req_o, $bits(dut.own_req_o), "own_req_valid_o",
+                dut.own_req_valid_o);
     report_data("own_miss_req_o", dut.own_miss_req_o, $bits(dut.own_miss_req_o), "own_miss_valid_o",
                 dut.own_miss_valid_o);
-    report_data("drain_o", dut.drain_o, $bits(dut.drain_o), "a word valid",
-                |lead_bits(dut.drain_o, BANKS, DRAIN_WORD_W));
+    report_data("drain_o", dut.drain_o, $bits(dut.drain_o), "a word valid", |lead_bits(
+                dut.drain_o, BANKS, DRAIN_WORD_W));
     report_data("cbo_o", dut.cbo_o, $bits(dut.cbo_o), "cbo_valid_o", dut.cbo_valid_o);
-    report_data("busy_line_o", dut.busy_line_o, $bits(dut.busy_line_o), "its valid",
-                lead_bits(dut.busy_line_o, 1, $bits(dut.busy_line_o)) != 0);
+    report_data("busy_line_o", dut.busy_line_o, $bits(dut.busy_line_o), "its valid", lead_bits(
+                dut.busy_line_o, 1, $bits(dut.busy_line_o)) != 0);
   endtask
 
 endmodule

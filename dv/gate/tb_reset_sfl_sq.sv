@@ -79,11 +79,18 @@ module tb_reset_sfl_sq;
     unknown += check_control("fwd_o.status", fwd_status(), cycle);
     unknown += check_control("std_ready_o", dut.std_ready_o, cycle);
     unknown += check_control("st_done_valid_o", dut.st_done_valid_o, cycle);
-    unknown += check_control("data_evt_o.valid", lead_bits(dut.data_evt_o, 1, $bits(dut.data_evt_o)), cycle);
-    unknown += check_control("addr_evt_o.valid", lead_bits(dut.addr_evt_o, 1, $bits(dut.addr_evt_o)), cycle);
-    unknown += check_control("drain_evt_o.valid", lead_bits(dut.drain_evt_o, 1, $bits(dut.drain_evt_o)), cycle);
-    unknown += check_control("order_block_o.valid", lead_bits(dut.order_block_o, 1, $bits(dut.order_block_o)),
-                             cycle);
+    unknown += check_control(
+        "data_evt_o.valid", lead_bits(dut.data_evt_o, 1, $bits(dut.data_evt_o)), cycle
+    );
+    unknown += check_control(
+        "addr_evt_o.valid", lead_bits(dut.addr_evt_o, 1, $bits(dut.addr_evt_o)), cycle
+    );
+    unknown += check_control(
+        "drain_evt_o.valid", lead_bits(dut.drain_evt_o, 1, $bits(dut.drain_evt_o)), cycle
+    );
+    unknown += check_control(
+        "order_block_o.valid", lead_bits(dut.order_block_o, 1, $bits(dut.order_block_o)), cycle
+    );
     unknown += check_control("commit_empty_o", dut.commit_empty_o, cycle);
     unknown += check_control("sb_write_valid_o", dut.sb_write_valid_o, cycle);
     unknown += check_control("amo_head_valid_o", dut.amo_head_valid_o, cycle);
@@ -93,11 +100,15 @@ module tb_reset_sfl_sq;
   // Report the data outputs, which their valids qualify
   task automatic report_outputs();
     report_data("info_o", dut.info_o, $bits(dut.info_o), "a known info_idx_i", 1'b0);
-    report_data("replay_o", dut.replay_o, $bits(dut.replay_o), "replay_valid_o", dut.replay_valid_o);
+    report_data("replay_o", dut.replay_o, $bits(dut.replay_o), "replay_valid_o",
+                dut.replay_valid_o);
     report_data("fwd_o", dut.fwd_o, $bits(dut.fwd_o), "a status other than none", |fwd_status());
-    report_data("st_done_o", dut.st_done_o, $bits(dut.st_done_o), "st_done_valid_o", dut.st_done_valid_o);
-    report_data("sb_write_o", dut.sb_write_o, $bits(dut.sb_write_o), "sb_write_valid_o", dut.sb_write_valid_o);
-    report_data("amo_head_o", dut.amo_head_o, $bits(dut.amo_head_o), "amo_head_valid_o", dut.amo_head_valid_o);
+    report_data("st_done_o", dut.st_done_o, $bits(dut.st_done_o), "st_done_valid_o",
+                dut.st_done_valid_o);
+    report_data("sb_write_o", dut.sb_write_o, $bits(dut.sb_write_o), "sb_write_valid_o",
+                dut.sb_write_valid_o);
+    report_data("amo_head_o", dut.amo_head_o, $bits(dut.amo_head_o), "amo_head_valid_o",
+                dut.amo_head_valid_o);
     report_data("pc_read_o", dut.pc_read_o, $bits(dut.pc_read_o), "a known pc_read_idx_i", 1'b0);
   endtask
 
