@@ -1743,8 +1743,10 @@ other than the top's file list, a ``-G`` parameter or a define.
        compared, one replay of the first pair and none after training)
    * - ``sfl_dtlb``, dtlb16, 45,783 cells
      - passed. ``e3_o`` has 513 unknown bits, while its valid bits are 0.
-     - ``xl_sv39_pages`` not finished, its bench was still compiling when
-       these results were written
+     - ``xl_sv39_pages`` passed on seed 1 in 8,479 cycles with 16 DTLB
+       entries (11 walks with at most 4 outstanding, 1,764 loads and 1,518
+       stores checked against the reference model, 89 kills, final memory
+       compared, 138 snoops with a largest answer of 27 cycles)
    * - ``sfl_lq``, lq8, 35,337 cells
      - passed. ``info_o`` has 70, ``prefetch_write_o`` 2, ``split_data_o``
        128 and ``mdp_train_sq_idx_o`` 6 unknown bits.
@@ -1776,7 +1778,7 @@ tree ``b532c9a`` for ``sfl_cfg``, ``sfl_amo``, ``sfl_agu``, ``sfl_mdp`` and
 the same in those trees as in this release. The cells are the ASAP7 standard
 cells of the netlist. The benches of ``make gate-test`` were built with
 ``SIM_OPT=-O0`` and one compile job beside the layout runs, which took 44
-minutes for ``sfl_mdp`` and 51 for ``sfl_sq``.
+minutes for ``sfl_mdp``, 51 for ``sfl_sq`` and 30 for ``sfl_dtlb``.
 
 An earlier release ran both checks of ``sfl_cfg``, ``sfl_amo`` and
 ``sfl_agu`` on netlists of trees ``065b464`` and ``6ecc112``, where
