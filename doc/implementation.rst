@@ -1765,20 +1765,24 @@ other than the top's file list, a ``-G`` parameter or a define.
    * - ``sfl_mshr``, mshr4, 52,997 cells
      - passed. ``fill_wr_o`` has 256 and ``bus_err_line_o`` 42 unknown
        bits, while their valids are 0.
-     - ``lsu_hit_miss`` not finished. The first build of its bench was
-       stopped by the kernel's out-of-memory killer in Verilator at 5.4 GB
-       beside the layout runs, and the second was still compiling when
-       these results were written.
+     - ``lsu_hit_miss`` passed on seed 1 in 1,301 cycles with 4 MSHRs (32
+       ReadShared misses, 152 loads and 8 stores checked against the
+       reference model, final memory compared, 32 snoops with a largest
+       answer of 27 cycles)
 
 Every reset check passed with every control output known in all 32 cycles
 after reset. The netlists are those that the layout runs synthesized, from
 tree ``b532c9a`` for ``sfl_cfg``, ``sfl_amo``, ``sfl_agu``, ``sfl_mdp`` and
 ``sfl_sq``, ``66b18e2`` for ``sfl_dtlb``, ``bf69f63`` for ``sfl_mshr`` and
 ``0849565`` for ``sfl_lq`` and ``sfl_sb``. The RTL of each of these units is
-the same in those trees as in this release. The cells are the ASAP7 standard
-cells of the netlist. The benches of ``make gate-test`` were built with
+the same in those trees as in this release. The cell counts are the ASAP7
+standard cell instances of the netlist. The benches of ``make gate-test``
+were built with
 ``SIM_OPT=-O0`` and one compile job beside the layout runs, which took 44
-minutes for ``sfl_mdp``, 51 for ``sfl_sq`` and 30 for ``sfl_dtlb``.
+minutes for ``sfl_mdp``, 51 for ``sfl_sq`` and 30 each for ``sfl_dtlb``
+and ``sfl_mshr``. The first build of the ``sfl_mshr`` bench was stopped by
+the kernel's out-of-memory killer in Verilator at 5.4 GB, and the second
+passed. The tests of ``sfl_lq`` and ``sfl_sb`` have not been run.
 
 An earlier release ran both checks of ``sfl_cfg``, ``sfl_amo`` and
 ``sfl_agu`` on netlists of trees ``065b464`` and ``6ecc112``, where
