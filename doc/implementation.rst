@@ -1777,10 +1777,9 @@ tree ``b532c9a`` for ``sfl_cfg``, ``sfl_amo``, ``sfl_agu``, ``sfl_mdp`` and
 ``0849565`` for ``sfl_lq`` and ``sfl_sb``. The RTL of each of these units is
 the same in those trees as in this release. The cell counts are the ASAP7
 standard cell instances of the netlist. The benches of ``make gate-test``
-were built with
-``SIM_OPT=-O0`` and one compile job beside the layout runs, which took 44
-minutes for ``sfl_mdp``, 51 for ``sfl_sq`` and 30 each for ``sfl_dtlb``
-and ``sfl_mshr``. The first build of the ``sfl_mshr`` bench was stopped by
+were built with ``SIM_OPT=-O0`` and one compile job beside the layout runs,
+which took 44 minutes for ``sfl_mdp``, 51 for ``sfl_sq`` and 30 each for
+``sfl_dtlb`` and ``sfl_mshr``. The first build of the ``sfl_mshr`` bench was stopped by
 the kernel's out-of-memory killer in Verilator at 5.4 GB, and the second
 passed. The tests of ``sfl_lq`` and ``sfl_sb`` have not been run.
 
