@@ -25,19 +25,20 @@ Install Rumur (Debian package ``rumur``) and run::
     make model
 
 The target is defined in ``mk/model.mk`` and runs outside CI. For each run
-it writes a sized copy of the model into ``build/model``, generates the
-verifier, compiles it with ``cc -O2 -mcx16`` and runs it with a limit of
-five minutes. It prints one line for each step and the state count of each
-run, and keeps the verifier output in ``build/model/<run>.log``. A run
+it writes a sized copy of the model into the ``model`` folder of the build
+folder (``build/model`` unless you set ``BUILD``), generates the verifier,
+compiles it with ``cc -O2 -mcx16`` and runs it with a limit of five minutes.
+It prints one line for each step and the state count of each run, and keeps
+the verifier output in ``build/model/<run>.log``. A run
 fails on a missing tool or model file, a constant that cannot be sized, an
 invariant or assertion failure, an unexpected message, a deadlock, a cover
 point that was never hit, a verifier crash or the time limit.
 
-The table gives one run of ``make model`` on tree ``04fd5ee``, started
-with ``nice -n 10 taskset -c 5-7`` on the 8-core build machine while other
-builds and simulations kept a load average of about 20. The verifier runs
-eight threads on those three cores, so its time depends mostly on that
-load.
+The table gives one run of ``make model`` on tree ``0849565``, started
+with ``nice -n 19`` on the 8-core build machine while layouts kept seven of
+its cores busy and the load average was about 20. The verifier runs eight
+threads, so its time depends mostly on that load. The whole target took
+386 s, including the generation and compilation of the five verifiers.
 
 .. list-table::
    :header-rows: 1
@@ -52,40 +53,42 @@ load.
      - messages, three L1s, one line, error responses
      - 66,600
      - 264,818
-     - 3 s
+     - 2 s
      - no error
    * - l2_messages_2x2
      - messages, two L1s, two lines, no error responses
      - 3,964,155
      - 17,914,153
-     - 175 s
+     - 68 s
      - no error
    * - l1_pipeline_tso
      - pipeline, TSO drain, store buffer of two entries, no atomic ops, one
        snoop outstanding
      - 516,096
      - 5,346,132
-     - 98 s
+     - 32 s
      - no error
    * - l1_pipeline_rvwmo
      - pipeline, RVWMO drain, store buffer of two entries, no atomic ops,
        one snoop outstanding
      - 499,444
      - 5,172,460
-     - 94 s
+     - 43 s
      - no error
    * - l1_pipeline_atomics
      - pipeline, AMO, LR and SC with the line lock, one fill of another set
        for each op, store buffer of one entry, one snoop outstanding
      - 1,240,636
      - 14,231,359
-     - 190 s
+     - 124 s
      - no error
 
 Each run covers only its own size, and "What the models leave out" below
-lists what none of them checks. The l2_messages_2x2 run took 175 to 238 s
-in three runs on this machine under the load above, so it is close to the
-limit, and so is the atomics run (190 and 223 s). Before the line lock, both pipeline runs had LR, SC and
+lists what none of them checks. The state counts equal those of the earlier
+runs on tree ``04fd5ee``, whose models are the same. There, with the
+verifier confined to three cores (``taskset -c 5-7``) beside a load average
+of about 20, the l2_messages_2x2 run took 175 to 238 s in three runs and the
+atomics run 190 and 223 s, close to the limit. Before the line lock, both pipeline runs had LR, SC and
 reservation expiry with the store buffer of two entries and took about
 170 s. With the line lock, AMOs and the fills of other sets added, the TSO
 run stopped at the limit after about 1,240,000 states, so the atomic ops

@@ -1,6 +1,6 @@
 # Protocol models (Rumur)
 
-MODEL_DIR ?= build/model
+MODEL_DIR ?= $(BUILD)/model
 MODEL_SRC := dv/protocol
 MODEL_RUMUR ?= rumur
 MODEL_CC ?= cc

@@ -208,7 +208,7 @@ converter reads (doc/programs.rst).
 | gate-level reset from X, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | every control output known | known in all 32 cycles after reset for all three (RTL of tree 065b464 for `sfl_cfg` and `sfl_amo`, 6ecc112 for `sfl_agu`) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,978 s (33 minutes) on eight cores shared with a layout on four of them, 8,883 s of processor time (tree cdd5903). Lint, test (364 tests), elaboration, coverage and formal passed, and mutants failed on M035, which the AMO load pressure test of that tree no longer killed (30 killed, 2 proved equivalent, 2 waived of 35); amo_load_pressure was changed after that run, and on a mutant copy it now kills M035. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
-| protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 3 to 190 s each on a loaded machine (tree 04fd5ee); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
+| protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 2 to 124 s each and 386 s for the target, on a machine shared with layouts (tree 0849565); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 62b2e60; doc/verification.rst) | `make litmus` |
 
 ## Known issues
@@ -349,8 +349,10 @@ Not built or not run:
   refusals of WR-1. The rule that the L1 never holds off the channel between
   the two beats of a response is built into the model rather than checked,
   and the response wait bound (93 cycles) and the reset of HB-18 are not
-  model-checked. The l2_messages_2x2 and atomics runs take up to 238 and
-  223 s on the loaded machine, close to their limit.
+  model-checked. On tree 0849565 the l2_messages_2x2 and atomics runs took
+  68 and 124 s beside layouts on seven of the eight cores. Confined to
+  three cores of a loaded machine (tree 04fd5ee) they took up to 238 and
+  223 s, close to their limit.
 - Litmus: `make litmus` ran in full (2,500 iterations per form and mode)
   on tree 62b2e60. On tree 6f496b2, whose RTL is that of this tree, it was
   stopped after 36 of its 120 shards (750 iterations per form and mode of
