@@ -946,9 +946,11 @@ and of the self-checks on the behavioral LSU.
        the count of each answer time from 30 cycles on, and in how many
        rounds the AMO took its line ahead of the snoop.
      - WR-1
-     - fails on seed 1 (48 rounds, about 12,000 cycles), listed in
-       dv/known_failing.txt: largest answer 34 cycles, none over 40. With
-       four data macros per way the largest answer was 39 cycles. The
+     - fails on seed 1 (48 rounds, 13,970 cycles), listed in
+       dv/known_failing.txt: largest answer 34 cycles under RVWMO and 31
+       under TSO, none over 40, and the forced lookup took the line before
+       the AMO in every round (tree 0849565). With four data macros per way
+       the largest answer was 39 cycles. The
        AMO then took its line ahead of the snoop in 13 rounds, and in each of
        them the answer came 9 cycles after the AMO's result. In the 39-cycle
        rounds the line lock held the fill beats off from cycle 22, so the
@@ -962,13 +964,19 @@ and of the self-checks on the behavioral LSU.
        the snoop and the fill beats placed around a free cycle in cycle 17,
        19 or 21, or running without one. It runs only with ``SLOW=1``.
      - WR-1
-     - not run with eight data macros per way. With four it failed on
-       seed 1 (1,008 rounds, about 237,000 cycles, 9 minutes), listed in
-       dv/known_failing.txt: largest answer 39 cycles, none over 40. The AMO took its line ahead of the snoop in 28 of 432 rounds,
-       never later than in the default sweep. All 288 SCs after an LR and a
-       byte store failed, because the store's drain ends after the
-       reservation has let the snoop go, and those rounds reached 33 cycles
-       at most
+     - fails on seed 1 (1,008 rounds, 238,099 cycles), listed in
+       dv/known_failing.txt: largest answer 35 cycles in each mode, none
+       over 40 (tree 0849565). The answer times from 30 cycles on were 30
+       (458 answers), 31 (82), 33 (93), 34 (61) and 35 (9). The AMO took
+       its line after the snoop in all 432 rounds behind a partial entry.
+       All 288 SCs after an LR and a byte store failed, because the store's
+       drain ends after the reservation has let the snoop go, and those
+       rounds and the 288 with an AMO after the store reached 33 cycles at
+       most. The run took 587 s, 377 s of processor time, beside layouts
+       on seven of the eight cores, and a first run stopped at the former
+       600 s limit at about cycle 187,000. With four data macros per way
+       the largest answer was 39 cycles, and the AMO took its line ahead of
+       the snoop in 28 of 432 rounds
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,

@@ -420,6 +420,10 @@ ARGS_snoop_sc_read_fill_burst := +TEST=snoop_sc_read_fill_burst
 WORST_TESTS := snoop_worst_answer snoop_worst_answer_wide
 TESTS += $(WORST_TESTS)
 $(foreach t,$(WORST_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# Give the wide sweep 30 minutes, because beside layouts it ran past the
+# default 600 s limit at about cycle 187,000
+TIMEOUT_snoop_worst_answer_wide := 1800
 ifneq ($(SLOW),1)
 TESTS := $(filter-out snoop_worst_answer_wide,$(TESTS))
 SLOW_TESTS += snoop_worst_answer_wide

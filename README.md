@@ -190,7 +190,7 @@ converter reads (doc/programs.rst).
 | largest snoop response with fill bursts of up to 24 beats, coherence reads and ownership checks aimed at the sets of partly written store buffer entries, four LSUs, five seeds | 40 cycles | 33 cycles (29, 28, 31, 33 and 30 by seed), 6,139 to 7,985 cycles of response hold-off per run | `make test` (snoop_fill_storm_mh) |
 | largest snoop response in the hold-off review cases: next entry in the way of a forced line read / snoop accepted in the cycle before a budget ends, beside a fill / four-snoop stream on four LSUs, three seeds each | 40 cycles | 31 / 24 / 27 cycles | `make test` (snoop_next_entry_way, snoop_late_accept_fill, snoop_holdoff_stream_mh) |
 | largest snoop response with an SC line read beside a fill beat written into its way in the cycle the budget ends, one way enabled, three seeds | 40 cycles | 39 cycles on every seed (38 with the beat a cycle earlier or later, or with no fill) | `make test` (snoop_sc_read_fill) |
-| largest snoop response in the sweep aimed at the worst case of the specification (AMO line read behind fill beats and a held merge), both modes, seed 1 / 1,008 rounds | 40 cycles | 34 cycles on seed 1 / 39 cycles with four data macros per way, not run since; the 40-cycle case was not reached (dv/known_failing.txt) | `make test` (snoop_worst_answer, snoop_worst_answer_wide with SLOW=1) |
+| largest snoop response in the sweep aimed at the worst case of the specification (AMO line read behind fill beats and a held merge), both modes, seed 1 / 1,008 rounds | 40 cycles | 34 cycles under RVWMO and 31 under TSO over 48 rounds / 35 cycles in each mode over 1,008 rounds, no answer over 40 (tree 0849565); the 40-cycle case was not reached (dv/known_failing.txt) | `make test` (snoop_worst_answer, snoop_worst_answer_wide with SLOW=1) |
 | largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 93 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 18 / 25 cycles | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
@@ -275,8 +275,12 @@ Not built or not run:
   per way both reached 39 cycles in both modes, never more, and the latest
   AMO that took its line ahead of the snoop did so about one cycle earlier
   than the 40-cycle case needs. With each way spread over eight macros
-  snoop_worst_answer reaches 34 cycles, and snoop_worst_answer_wide has not
-  been run. Both sweeps are
+  (tree 0849565) snoop_worst_answer reaches 34 cycles under RVWMO and 31
+  under TSO over its 48 rounds, and snoop_worst_answer_wide 35 cycles in
+  each mode over 1,008 rounds. In every round of either sweep with an AMO
+  behind a partial entry, the snoop took the line before the AMO. The wide sweep took 587 s beside layouts and now has a
+  limit of 1,800 s, because a first run stopped at the default 600 s.
+  Both sweeps are
   listed in dv/known_failing.txt, because they were written to fail when
   the case is not reached, and whether the RTL can reach it is not known. The bound is
   checked in every test by a_snoop_bound, a_forced_refused_once,
