@@ -1319,14 +1319,17 @@ above ended r0=0 r1=1 in 9 runs, r0=1 r1=0 in 8 and r0=1 r1=1 in 58.
 Outcomes
 ~~~~~~~~
 
-The table sums the 120 shards of a complete ``make litmus`` run (seeds 1 to
-10 of every test, 2,500 iterations per form and mode, all passed) on tree
-62b2e60, with the response hold-off, the write under way priority, the
-drain that keeps a partly written entry leading and the hold-off during a
-line lock. The shards took 36 minutes, three at a time, on a machine that
-was also running a layout. An earlier complete run on tree 6de135d, before
-those changes, also saw no forbidden outcome. The forbidden column counts
-the relaxed outcome in a form that the mode forbids.
+The table sums the 120 shards of a complete ``make -j2 litmus`` run (seeds
+1 to 10 of every test, 2,500 iterations per form and mode, all passed) on
+tree 0849565. The run was started under ``nice -n 19`` beside layouts on
+seven of the eight cores and took 6,702 s from start to end. The shards
+took 7,249 s of processor time. For about 19 minutes of that time both
+shards were stopped, and for about 18 more minutes one was, while the
+protocol models and the snoop sweeps ran, so the wall times of
+``litmus_sb_shard3`` and ``litmus_sb_atomic_shard3`` (1,301 and 2,330 s)
+include the stop. The complete runs on trees 62b2e60 and 6de135d also saw
+no forbidden outcome. The forbidden column counts the relaxed outcome in a
+form that the mode forbids.
 
 .. list-table:: Litmus outcomes of ``make litmus``
    :header-rows: 1
@@ -1343,264 +1346,264 @@ the relaxed outcome in a form that the mode forbids.
      - plain
      - RVWMO
      - 2,500
-     - 410
+     - 420
      - 0
-     - flag=0 data=0: 942; flag=0 data=1: 562; flag=1 data=0: 410; flag=1 data=1: 586
+     - flag=0 data=0: 947; flag=0 data=1: 574; flag=1 data=0: 420; flag=1 data=1: 559
    * - ``litmus_mp``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 911; flag=0 data=1: 1450; flag=1 data=1: 139
+     - flag=0 data=0: 933; flag=0 data=1: 1461; flag=1 data=1: 106
    * - ``litmus_mp``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 918; flag=0 data=1: 1007; flag=1 data=1: 575
+     - flag=0 data=0: 992; flag=0 data=1: 936; flag=1 data=1: 572
    * - ``litmus_mp``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 983; flag=0 data=1: 1389; flag=1 data=1: 128
+     - flag=0 data=0: 1006; flag=0 data=1: 1379; flag=1 data=1: 115
    * - ``litmus_mp_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 264; flag=0 data=1: 1781; flag=1 data=1: 455
+     - flag=0 data=0: 271; flag=0 data=1: 1786; flag=1 data=1: 443
    * - ``litmus_mp_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - flag=0 data=0: 619; flag=0 data=1: 1715; flag=1 data=1: 166
+     - flag=0 data=0: 648; flag=0 data=1: 1688; flag=1 data=1: 164
    * - ``litmus_sb``
      - plain
      - RVWMO
      - 2,500
-     - 1,439
+     - 1,435
      - 0
-     - r0=0 r1=0: 1439; r0=0 r1=1: 454; r0=1 r1=0: 463; r0=1 r1=1: 144
+     - r0=0 r1=0: 1435; r0=0 r1=1: 459; r0=1 r1=0: 459; r0=1 r1=1: 147
    * - ``litmus_sb``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 282; r0=1 r1=0: 278; r0=1 r1=1: 1940
+     - r0=0 r1=1: 280; r0=1 r1=0: 268; r0=1 r1=1: 1952
    * - ``litmus_sb``
      - plain
      - TSO
      - 2,500
-     - 1,351
+     - 1,441
      - 0
-     - r0=0 r1=0: 1351; r0=0 r1=1: 494; r0=1 r1=0: 482; r0=1 r1=1: 173
+     - r0=0 r1=0: 1441; r0=0 r1=1: 462; r0=1 r1=0: 449; r0=1 r1=1: 148
    * - ``litmus_sb``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 293; r0=1 r1=0: 265; r0=1 r1=1: 1942
+     - r0=0 r1=1: 296; r0=1 r1=0: 252; r0=1 r1=1: 1952
    * - ``litmus_sb_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 243; r0=1 r1=0: 243; r0=1 r1=1: 2014
+     - r0=0 r1=1: 257; r0=1 r1=0: 256; r0=1 r1=1: 1987
    * - ``litmus_sb_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=1: 251; r0=1 r1=0: 269; r0=1 r1=1: 1980
+     - r0=0 r1=1: 237; r0=1 r1=0: 272; r0=1 r1=1: 1991
    * - ``litmus_lb``
      - plain
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2005; r0=0 r1=1: 259; r0=1 r1=0: 236
+     - r0=0 r1=0: 2020; r0=0 r1=1: 255; r0=1 r1=0: 225
    * - ``litmus_lb``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2485; r0=0 r1=1: 7; r0=1 r1=0: 8
+     - r0=0 r1=0: 2478; r0=1 r1=0: 10; r0=0 r1=1: 12
    * - ``litmus_lb``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2180; r0=0 r1=1: 170; r0=1 r1=0: 150
+     - r0=0 r1=0: 2180; r0=0 r1=1: 143; r0=1 r1=0: 177
    * - ``litmus_lb``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2472; r0=0 r1=1: 14; r0=1 r1=0: 14
+     - r0=0 r1=0: 2476; r0=0 r1=1: 13; r0=1 r1=0: 11
    * - ``litmus_lb_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1963; r0=0 r1=1: 280; r0=1 r1=0: 257
+     - r0=0 r1=0: 1971; r0=0 r1=1: 279; r0=1 r1=0: 250
    * - ``litmus_lb_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 2028; r0=0 r1=1: 175; r0=1 r1=0: 297
+     - r0=0 r1=0: 2030; r0=0 r1=1: 278; r0=1 r1=0: 192
    * - ``litmus_iriw``
      - plain
      - RVWMO
      - 2,500
      - 43
      - 0
-     - x,y=00 y,x=00: 415; x,y=00 y,x=01: 186; x,y=00 y,x=10: 130; x,y=00 y,x=11: 244; x,y=01 y,x=00: 190; x,y=01 y,x=01: 71; x,y=01 y,x=10: 131; x,y=01 y,x=11: 148; x,y=10 y,x=00: 108; x,y=10 y,x=01: 142; x,y=10 y,x=10: 43; x,y=10 y,x=11: 88; x,y=11 y,x=00: 199; x,y=11 y,x=01: 131; x,y=11 y,x=10: 111; x,y=11 y,x=11: 163
+     - x,y=00 y,x=00: 432; x,y=00 y,x=01: 203; x,y=00 y,x=10: 128; x,y=00 y,x=11: 243; x,y=01 y,x=00: 182; x,y=01 y,x=01: 73; x,y=01 y,x=10: 131; x,y=01 y,x=11: 147; x,y=10 y,x=00: 111; x,y=10 y,x=01: 132; x,y=10 y,x=10: 43; x,y=10 y,x=11: 95; x,y=11 y,x=00: 192; x,y=11 y,x=01: 131; x,y=11 y,x=10: 102; x,y=11 y,x=11: 155
    * - ``litmus_iriw``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=00: 120; x,y=00 y,x=01: 216; x,y=00 y,x=11: 183; x,y=01 y,x=00: 219; x,y=01 y,x=01: 405; x,y=01 y,x=10: 2; x,y=01 y,x=11: 423; x,y=10 y,x=01: 1; x,y=11 y,x=00: 158; x,y=11 y,x=01: 421; x,y=11 y,x=10: 2; x,y=11 y,x=11: 350
+     - x,y=00 y,x=00: 112; x,y=00 y,x=01: 234; x,y=00 y,x=11: 156; x,y=01 y,x=00: 254; x,y=01 y,x=01: 398; x,y=01 y,x=11: 402; x,y=11 y,x=00: 175; x,y=11 y,x=01: 440; x,y=11 y,x=11: 329
    * - ``litmus_iriw``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=00: 292; x,y=00 y,x=01: 204; x,y=00 y,x=11: 294; x,y=01 y,x=00: 236; x,y=01 y,x=01: 128; x,y=01 y,x=10: 23; x,y=01 y,x=11: 291; x,y=10 y,x=01: 25; x,y=10 y,x=11: 6; x,y=11 y,x=00: 297; x,y=11 y,x=01: 299; x,y=11 y,x=10: 9; x,y=11 y,x=11: 396
+     - x,y=00 y,x=00: 308; x,y=00 y,x=01: 202; x,y=00 y,x=11: 297; x,y=01 y,x=00: 229; x,y=01 y,x=01: 107; x,y=01 y,x=10: 24; x,y=01 y,x=11: 315; x,y=10 y,x=01: 25; x,y=10 y,x=11: 10; x,y=11 y,x=00: 273; x,y=11 y,x=01: 287; x,y=11 y,x=11: 415; x,y=11 y,x=10: 7; x,y=10 y,x=00: 1
    * - ``litmus_iriw``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=00: 119; x,y=00 y,x=01: 246; x,y=00 y,x=11: 158; x,y=01 y,x=00: 231; x,y=01 y,x=01: 398; x,y=01 y,x=11: 407; x,y=10 y,x=01: 1; x,y=10 y,x=11: 1; x,y=11 y,x=00: 171; x,y=11 y,x=01: 415; x,y=11 y,x=11: 353
+     - x,y=00 y,x=00: 121; x,y=00 y,x=01: 247; x,y=00 y,x=11: 173; x,y=01 y,x=00: 255; x,y=01 y,x=01: 370; x,y=01 y,x=11: 401; x,y=11 y,x=00: 164; x,y=11 y,x=01: 438; x,y=11 y,x=11: 327; x,y=01 y,x=10: 1; x,y=10 y,x=01: 2; x,y=11 y,x=10: 1
    * - ``litmus_iriw_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=01: 29; x,y=00 y,x=11: 77; x,y=01 y,x=00: 20; x,y=01 y,x=01: 206; x,y=01 y,x=11: 500; x,y=11 y,x=00: 78; x,y=11 y,x=01: 449; x,y=11 y,x=11: 1141
+     - x,y=00 y,x=01: 33; x,y=00 y,x=11: 87; x,y=01 y,x=00: 19; x,y=01 y,x=01: 182; x,y=01 y,x=11: 508; x,y=11 y,x=00: 82; x,y=11 y,x=01: 469; x,y=11 y,x=11: 1120
    * - ``litmus_iriw_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - x,y=00 y,x=01: 31; x,y=00 y,x=11: 62; x,y=01 y,x=00: 33; x,y=01 y,x=01: 192; x,y=01 y,x=11: 482; x,y=11 y,x=00: 64; x,y=11 y,x=01: 493; x,y=11 y,x=11: 1143
+     - x,y=00 y,x=01: 32; x,y=00 y,x=11: 80; x,y=01 y,x=00: 22; x,y=01 y,x=01: 209; x,y=01 y,x=11: 495; x,y=11 y,x=00: 80; x,y=11 y,x=01: 492; x,y=11 y,x=11: 1090
    * - ``litmus_2p2w``
      - plain
      - RVWMO
      - 2,500
-     - 284
+     - 279
      - 0
-     - x=1 y=1: 284; x=1 y=2: 713; x=2 y=1: 800; x=2 y=2: 703
+     - x=1 y=1: 279; x=1 y=2: 738; x=2 y=1: 792; x=2 y=2: 691
    * - ``litmus_2p2w``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 603; x=2 y=1: 612; x=2 y=2: 1285
+     - x=1 y=2: 457; x=2 y=1: 790; x=2 y=2: 1253
    * - ``litmus_2p2w``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 751; x=2 y=1: 865; x=2 y=2: 884
+     - x=1 y=2: 829; x=2 y=1: 739; x=2 y=2: 932
    * - ``litmus_2p2w``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 753; x=2 y=1: 542; x=2 y=2: 1205
+     - x=1 y=2: 555; x=2 y=1: 776; x=2 y=2: 1169
    * - ``litmus_2p2w_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 199; x=2 y=1: 209; x=2 y=2: 2092
+     - x=1 y=2: 196; x=2 y=1: 215; x=2 y=2: 2089
    * - ``litmus_2p2w_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - x=1 y=2: 293; x=2 y=1: 345; x=2 y=2: 1862
+     - x=1 y=2: 348; x=2 y=1: 327; x=2 y=2: 1825
    * - ``litmus_corr``
      - plain
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1392; r0=0 r1=1: 2; r0=1 r1=1: 1106
+     - r0=0 r1=0: 1381; r0=1 r1=1: 1116; r0=0 r1=1: 3
    * - ``litmus_corr``
      - fence
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1128; r0=0 r1=1: 27; r0=1 r1=1: 1345
+     - r0=0 r1=0: 1084; r0=0 r1=1: 14; r0=1 r1=1: 1402
    * - ``litmus_corr``
      - plain
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1410; r0=0 r1=1: 1; r0=1 r1=1: 1089
+     - r0=0 r1=0: 1442; r0=1 r1=1: 1057; r0=0 r1=1: 1
    * - ``litmus_corr``
      - fence
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1126; r0=0 r1=1: 13; r0=1 r1=1: 1361
+     - r0=0 r1=0: 1084; r0=0 r1=1: 21; r0=1 r1=1: 1395
    * - ``litmus_corr_atomic``
      - atomic
      - RVWMO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1470; r0=0 r1=1: 6; r0=1 r1=1: 1024
+     - r0=0 r1=0: 1493; r0=1 r1=1: 1006; r0=0 r1=1: 1
    * - ``litmus_corr_atomic``
      - atomic
      - TSO
      - 2,500
      - 0
      - 0
-     - r0=0 r1=0: 1480; r0=0 r1=1: 2; r0=1 r1=1: 1018
+     - r0=0 r1=0: 1530; r0=1 r1=1: 969; r0=0 r1=1: 1
 
 No forbidden outcome was seen, and every round passed the axiom check of
 its mode. MP never relaxed under TSO, in any form, nor in the fenced and
-atomic forms under RVWMO. Plain MP under RVWMO relaxed in 410 of 2,500
+atomic forms under RVWMO. Plain MP under RVWMO relaxed in 420 of 2,500
 runs. RVWMO allows that outcome without a fence, and the test counts it as
 allowed, so the requirement that MP never relax is read as MP with fences
 or AMOs in either mode and every MP form under TSO. Plain SB relaxed in both
-modes (1,439 and 1,351 of 2,500), which both modes allow, and never with a
+modes (1,435 and 1,441 of 2,500), which both modes allow, and never with a
 fence or AMOs. Plain IRIW and 2+2W relaxed only under RVWMO, which allows
-them (43 and 284 of 2,500). LB never relaxed, although RVWMO allows it
+them (43 and 279 of 2,500). LB never relaxed, although RVWMO allows it
 in the plain form, and CoRR never relaxed.
 
 Program replay

@@ -209,7 +209,7 @@ converter reads (doc/programs.rst).
 | gate-level top-level test, `sfl_cfg`, `sfl_amo` and `sfl_agu` netlists | passes | cfg_smoke, amo_ops and lsu_split pass on seed 1 (RTL of tree 065b464 for the first two, 6ecc112 for lsu_split) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,978 s (33 minutes) on eight cores shared with a layout on four of them, 8,883 s of processor time (tree cdd5903). Lint, test (364 tests), elaboration, coverage and formal passed, and mutants failed on M035, which the AMO load pressure test of that tree no longer killed (30 killed, 2 proved equivalent, 2 waived of 35); amo_load_pressure was changed after that run, and on a mutant copy it now kills M035. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 2 to 124 s each and 386 s for the target, on a machine shared with layouts (tree 0849565); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
-| litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 62b2e60; doc/verification.rst) | `make litmus` |
+| litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO, all 120 shards passed, 6,702 s on a machine shared with layouts (tree 0849565; doc/verification.rst) | `make litmus` |
 
 ## Known issues
 
@@ -357,17 +357,17 @@ Not built or not run:
   68 and 124 s beside layouts on seven of the eight cores. Confined to
   three cores of a loaded machine (tree 04fd5ee) they took up to 238 and
   223 s, close to their limit.
-- Litmus: `make litmus` ran in full (2,500 iterations per form and mode)
-  on tree 62b2e60. On tree 6f496b2, whose RTL is that of this tree, it was
-  stopped after 36 of its 120 shards (750 iterations per form and mode of
-  every test), to free cores for other checks, and every shard run passed
-  with no forbidden outcome. Plain MP relaxes under RVWMO (410 of 2,500 runs), which
-  RVWMO allows. MP never relaxed under TSO or with fences or AMOs under
-  RVWMO, which is how the requirement that MP never relaxes is read here.
-  Plain SB relaxes under both modes, which both models allow, and never
-  relaxed with a fence or AMOs. Plain LB never relaxed, although RVWMO
-  allows it, so that outcome of the axiom check is not exercised by the
-  LSU.
+- Litmus: `make -j2 litmus` ran in full (2,500 iterations per form and
+  mode, 120 shards) on tree 0849565 and every shard passed with no
+  forbidden outcome. It took 6,702 s beside layouts on seven of the eight
+  cores, with its shards stopped for part of that time while the protocol
+  models and the snoop sweeps ran. Plain MP relaxes under RVWMO (420 of
+  2,500 runs), which RVWMO allows. MP never relaxed under TSO or with
+  fences or AMOs under RVWMO, which is how the requirement that MP never
+  relaxes is read here. Plain SB relaxes under both modes, which both
+  models allow, and never relaxed with a fence or AMOs. Plain LB never
+  relaxed, although RVWMO allows it, so that outcome of the axiom check is
+  not exercised by the LSU.
 - Cover points: two are listed as misses in dv/coverage/cover_misses.txt
   with their reasons. The first corner case with all four events in one
   cycle cannot occur under the specification, because an SC performs only
