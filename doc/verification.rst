@@ -2154,6 +2154,7 @@ cycle and operation where each first went wrong.
      -
      - passes on the RTL (10,440 cycles, 49 LR/SC lock
        acquisitions in 156 attempts) and on the behavioral bench
+
 Reconfiguration tests
 ---------------------
 
