@@ -195,7 +195,7 @@ whose RTL is that of this release, unless a row names another run.
 | largest snoop response with fill bursts of up to 24 beats, coherence reads and ownership checks aimed at the sets of partly written store buffer entries, four LSUs, five seeds | 40 cycles | 31 cycles (31, 28, 28, 28 and 30 by seed), 6,275 to 7,632 cycles of response hold-off per run | `make test` (snoop_fill_storm_mh) |
 | largest snoop response in the hold-off review cases: next entry in the way of a forced line read / snoop accepted in the cycle before a budget ends, beside a fill / four-snoop stream on four LSUs, three seeds each | 40 cycles | 31 / 24 / 27 cycles | `make test` (snoop_next_entry_way, snoop_late_accept_fill, snoop_holdoff_stream_mh) |
 | largest snoop response with an SC line read beside a fill beat written into its way in the cycle the budget ends, one way enabled, three seeds | 40 cycles | 39 cycles on every seed (38 with the beat a cycle earlier or later, or with no fill) | `make test` (snoop_sc_read_fill) |
-| largest snoop response in the sweep aimed at the worst case of the specification (AMO line read behind fill beats and a held merge), both modes, seed 1 / 1,008 rounds | 40 cycles | 34 cycles on seed 1 / 39 cycles with four data macros per way, not run since; the 40-cycle case was not reached (dv/known_failing.txt) | `make test` (snoop_worst_answer, snoop_worst_answer_wide with SLOW=1) |
+| largest snoop response in the sweep aimed at the worst case of the specification (AMO line read behind fill beats and a held merge), both modes, seed 1 / 1,008 rounds | 40 cycles | 34 cycles under RVWMO and 31 under TSO over 48 rounds / 35 cycles in each mode over 1,008 rounds, no answer over 40 (tree 0849565); the 40-cycle case was not reached (dv/known_failing.txt) | `make test` (snoop_worst_answer, snoop_worst_answer_wide with SLOW=1) |
 | largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 93 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 26 / 34 cycles after the last older store committed, its drain included | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
@@ -213,8 +213,8 @@ whose RTL is that of this release, unless a row names another run.
 | gate-level reset from X, the netlists of every laid-out unit at its layout build | every control output known | known in all 32 cycles after reset for `sfl_cfg`, `sfl_amo`, `sfl_agu`, `sfl_mdp`, `sfl_dtlb` (dtlb16), `sfl_lq` (lq8), `sfl_sb` (sb4), `sfl_sq` (sq12) and `sfl_mshr` (mshr4), on the netlists that the layout runs synthesized from trees b532c9a, 66b18e2 (`sfl_dtlb`), bf69f63 (`sfl_mshr`) and 0849565 (`sfl_lq`, `sfl_sb`), whose unit RTL is that of this release | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, the same netlists | passes | mdp_pair_trains (`sfl_mdp`), lsu_forward (`sfl_sq` at sq12) xl_sv39_pages (`sfl_dtlb` at dtlb16) and lsu_hit_miss (`sfl_mshr` at mshr4) pass on seed 1; the tests of `sfl_lq`, `sfl_sb`, `sfl_cfg`, `sfl_amo` and `sfl_agu` have not been run on these netlists (doc/implementation.rst) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,978 s (33 minutes) on eight cores shared with a layout on four of them, 8,883 s of processor time (tree cdd5903). Lint, test (364 tests), elaboration, coverage and formal passed, and mutants failed on M035, which the AMO load pressure test of that tree no longer killed (30 killed, 2 proved equivalent, 2 waived of 35); amo_load_pressure was changed after that run, and on a mutant copy it now kills M035. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
-| protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 3 to 190 s each on a loaded machine (tree 04fd5ee); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
-| litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO (tree 62b2e60; doc/verification.rst) | `make litmus` |
+| protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 2 to 124 s each and 386 s for the target, on a machine shared with layouts (tree 0849565); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
+| litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO, all 120 shards passed, 6,702 s on a machine shared with layouts (tree 0849565; doc/verification.rst) | `make litmus` |
 
 ## Known issues
 
@@ -300,8 +300,12 @@ Not built or not run:
   per way both reached 39 cycles in both modes, never more, and the latest
   AMO that took its line ahead of the snoop did so about one cycle earlier
   than the 40-cycle case needs. With each way spread over eight macros
-  snoop_worst_answer reaches 34 cycles, and snoop_worst_answer_wide has not
-  been run. Both sweeps are
+  (tree 0849565) snoop_worst_answer reaches 34 cycles under RVWMO and 31
+  under TSO over its 48 rounds, and snoop_worst_answer_wide 35 cycles in
+  each mode over 1,008 rounds. In every round of either sweep with an AMO
+  behind a partial entry, the snoop took the line before the AMO. The wide sweep took 587 s beside layouts and now has a
+  limit of 1,800 s, because a first run stopped at the default 600 s.
+  Both sweeps are
   listed in dv/known_failing.txt, because they were written to fail when
   the case is not reached, and whether the RTL can reach it is not known. The bound is
   checked in every test by a_snoop_bound, a_forced_refused_once,
@@ -381,19 +385,21 @@ Not built or not run:
   refusals of WR-1. The rule that the L1 never holds off the channel between
   the two beats of a response is built into the model rather than checked,
   and the response wait bound (93 cycles) and the reset of HB-18 are not
-  model-checked. The l2_messages_2x2 and atomics runs take up to 238 and
-  223 s on the loaded machine, close to their limit.
-- Litmus: `make litmus` ran in full (2,500 iterations per form and mode)
-  on tree 62b2e60. On tree 6f496b2, whose RTL is that of this tree, it was
-  stopped after 36 of its 120 shards (750 iterations per form and mode of
-  every test), to free cores for other checks, and every shard run passed
-  with no forbidden outcome. Plain MP relaxes under RVWMO (410 of 2,500 runs), which
-  RVWMO allows. MP never relaxed under TSO or with fences or AMOs under
-  RVWMO, which is how the requirement that MP never relaxes is read here.
-  Plain SB relaxes under both modes, which both models allow, and never
-  relaxed with a fence or AMOs. Plain LB never relaxed, although RVWMO
-  allows it, so that outcome of the axiom check is not exercised by the
-  LSU.
+  model-checked. On tree 0849565 the l2_messages_2x2 and atomics runs took
+  68 and 124 s beside layouts on seven of the eight cores. Confined to
+  three cores of a loaded machine (tree 04fd5ee) they took up to 238 and
+  223 s, close to their limit.
+- Litmus: `make -j2 litmus` ran in full (2,500 iterations per form and
+  mode, 120 shards) on tree 0849565 and every shard passed with no
+  forbidden outcome. It took 6,702 s beside layouts on seven of the eight
+  cores, with its shards stopped for part of that time while the protocol
+  models and the snoop sweeps ran. Plain MP relaxes under RVWMO (420 of
+  2,500 runs), which RVWMO allows. MP never relaxed under TSO or with
+  fences or AMOs under RVWMO, which is how the requirement that MP never
+  relaxes is read here. Plain SB relaxes under both modes, which both
+  models allow, and never relaxed with a fence or AMOs. Plain LB never
+  relaxed, although RVWMO allows it, so that outcome of the axiom check is
+  not exercised by the LSU.
 - Cover points: two are listed as misses in dv/coverage/cover_misses.txt
   with their reasons. The first corner case with all four events in one
   cycle cannot occur under the specification, because an SC performs only
