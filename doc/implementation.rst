@@ -1825,12 +1825,15 @@ other than the top's file list, a ``-G`` parameter or a define.
      - ``mdp_pair_trains`` passed on seed 1 in 2,166 cycles (20 loads and
        22 stores checked against the reference model, final memory
        compared, one replay of the first pair and none after training)
-   * - ``sfl_dtlb``, dtlb16, 45,783 cells
+   * - ``sfl_dtlb``, dtlb16, 45,409 cells
      - passed. ``e3_o`` has 513 unknown bits, while its valid bits are 0.
-     - ``xl_sv39_pages`` passed on seed 1 in 8,479 cycles with 16 DTLB
-       entries (11 walks with at most 4 outstanding, 1,764 loads and 1,518
-       stores checked against the reference model, 89 kills, final memory
-       compared, 138 snoops with a largest answer of 27 cycles)
+     - not run on this netlist. On the netlist of tree ``66b18e2`` (45,783
+       cells, before an unsent D update was dropped when its owner no
+       longer needs it), ``xl_sv39_pages`` passed on seed 1 in 8,479 cycles
+       with 16 DTLB entries (11 walks with at most 4 outstanding, 1,764
+       loads and 1,518 stores checked against the reference model, 89
+       kills, final memory compared, 138 snoops with a largest answer of 27
+       cycles), and the reset check passed as well
    * - ``sfl_lq``, lq8, 35,337 cells
      - passed. ``info_o`` has 70, ``prefetch_write_o`` 2, ``split_data_o``
        128 and ``mdp_train_sq_idx_o`` 6 unknown bits.
@@ -1857,13 +1860,13 @@ other than the top's file list, a ``-G`` parameter or a define.
 Every reset check passed with every control output known in all 32 cycles
 after reset. The netlists are those that the layout runs synthesized, from
 tree ``b532c9a`` for ``sfl_cfg``, ``sfl_amo``, ``sfl_agu``, ``sfl_mdp`` and
-``sfl_sq``, ``66b18e2`` for ``sfl_dtlb``, ``bf69f63`` for ``sfl_mshr`` and
+``sfl_sq``, ``07fa8e8`` for ``sfl_dtlb``, ``bf69f63`` for ``sfl_mshr`` and
 ``0849565`` for ``sfl_lq`` and ``sfl_sb``. The RTL of each of these units is
 the same in those trees as in this release. The cell counts are the ASAP7
 standard cell instances of the netlist. The benches of ``make gate-test``
 were built with ``SIM_OPT=-O0`` and one compile job beside the layout runs,
 which took 44 minutes for ``sfl_mdp``, 51 for ``sfl_sq`` and 30 each for
-``sfl_dtlb`` and ``sfl_mshr``. The first build of the ``sfl_mshr`` bench was stopped by
+``sfl_dtlb`` (on the ``66b18e2`` netlist) and ``sfl_mshr``. The first build of the ``sfl_mshr`` bench was stopped by
 the kernel's out-of-memory killer in Verilator at 5.4 GB, and the second
 passed. The tests of ``sfl_lq`` and ``sfl_sb`` have not been run.
 

@@ -210,8 +210,8 @@ whose RTL is that of this release, unless a row names another run.
 | layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 39,528 nets routed, no DRC violation, +210.4 / +31.4 ps at WC and +997.4 / +20.5 ps at BC, 39,333 cells (tree 6f496b2; before the drain offer was built from registers, tree bbdaba5 gave +238.6 / +37.6 ps and +994.3 / +24.5 ps); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
 | layout of `sfl_mshr` at 4 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 57,730 nets routed, no DRC violation, +101.4 / +32.9 ps at WC and +598.9 / +22.6 ps at BC, 56,704 cells (tree bf69f63, whose MSHR RTL is that of this release, with the release hold and busy way mends); before them and before `rst_ni` was timed, tree 1d5c5d6 gave +114.4 / +36.8 ps and +621.6 / +24.6 ps | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
 | layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
-| gate-level reset from X, the netlists of every laid-out unit at its layout build | every control output known | known in all 32 cycles after reset for `sfl_cfg`, `sfl_amo`, `sfl_agu`, `sfl_mdp`, `sfl_dtlb` (dtlb16), `sfl_lq` (lq8), `sfl_sb` (sb4), `sfl_sq` (sq12) and `sfl_mshr` (mshr4), on the netlists that the layout runs synthesized from trees b532c9a, 66b18e2 (`sfl_dtlb`), bf69f63 (`sfl_mshr`) and 0849565 (`sfl_lq`, `sfl_sb`), whose unit RTL is that of this release | `make gate-reset GATE_TOP=<unit>` |
-| gate-level top-level test, the same netlists | passes | mdp_pair_trains (`sfl_mdp`), lsu_forward (`sfl_sq` at sq12) xl_sv39_pages (`sfl_dtlb` at dtlb16) and lsu_hit_miss (`sfl_mshr` at mshr4) pass on seed 1; the tests of `sfl_lq`, `sfl_sb`, `sfl_cfg`, `sfl_amo` and `sfl_agu` have not been run on these netlists (doc/implementation.rst) | `make gate-test GATE_TOP=<unit>` |
+| gate-level reset from X, the netlists of every laid-out unit at its layout build | every control output known | known in all 32 cycles after reset for `sfl_cfg`, `sfl_amo`, `sfl_agu`, `sfl_mdp`, `sfl_dtlb` (dtlb16), `sfl_lq` (lq8), `sfl_sb` (sb4), `sfl_sq` (sq12) and `sfl_mshr` (mshr4), on the netlists that the layout runs synthesized from trees b532c9a, 07fa8e8 (`sfl_dtlb`), bf69f63 (`sfl_mshr`) and 0849565 (`sfl_lq`, `sfl_sb`), whose unit RTL is that of this release | `make gate-reset GATE_TOP=<unit>` |
+| gate-level top-level test, the same netlists | passes | mdp_pair_trains (`sfl_mdp`), lsu_forward (`sfl_sq` at sq12) and lsu_hit_miss (`sfl_mshr` at mshr4) pass on seed 1, and xl_sv39_pages (`sfl_dtlb` at dtlb16) on the netlist of tree 66b18e2, before the D update drop; the tests of `sfl_dtlb` on its release netlist and of `sfl_lq`, `sfl_sb`, `sfl_cfg`, `sfl_amo` and `sfl_agu` have not been run (doc/implementation.rst) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,978 s (33 minutes) on eight cores shared with a layout on four of them, 8,883 s of processor time (tree cdd5903). Lint, test (364 tests), elaboration, coverage and formal passed, and mutants failed on M035, which the AMO load pressure test of that tree no longer killed (30 killed, 2 proved equivalent, 2 waived of 35); amo_load_pressure was changed after that run, and on a mutant copy it now kills M035. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 2 to 124 s each and 386 s for the target, on a machine shared with layouts (tree 0849565); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO, all 120 shards passed, 6,702 s on a machine shared with layouts (tree 0849565; doc/verification.rst) | `make litmus` |
@@ -345,7 +345,7 @@ Not built or not run:
 - The gate-level checks run on unit netlists only, because the whole LSU's
   netlist is too large to simulate here. The reset check holds the valid
   and request inputs idle and drives X only on the data inputs.
-- The gate-level top-level tests of `sfl_lq`, `sfl_sb`, `sfl_cfg`,
+- The gate-level top-level tests of `sfl_dtlb`, `sfl_lq`, `sfl_sb`, `sfl_cfg`,
   `sfl_amo` and `sfl_agu` have not been run on the
   netlists of this release, because each bench takes 30 to 50 minutes to
   build beside the layout runs. The reset check of `sfl_mdp` passes even
