@@ -200,8 +200,8 @@ whose RTL is that of this release, unless a row names another run.
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 26 / 34 cycles after the last older store committed, its drain included | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 143 / 232 | `make test` (mdp_replay_count) |
-| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree cdd5903); 2 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | 36 of 36 tasks pass (tree cdd5903): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match and order invariants, its answer bound with one, two and four snoops (four by k-induction of length 8, 1,013 s), its response hold-off rule and the data cache's writes under way (one snoop, two store buffer entries, two lines of one set); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks | `make formal` |
+| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree a29ba2b); 2 points listed as misses with their reasons | `make coverage` |
+| formal proofs | all proved | 38 of 38 tasks pass (tree a29ba2b): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match and order invariants, its answer bound with one, two and four snoops (four by k-induction of length 8, 605 s), its response hold-off rule and the data cache's writes under way (one snoop, two store buffer entries, two lines of one set, in ways that share no macro group and, in the partner tasks, in ways that share theirs); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -165.6 ps / +964.9 ps, 161 of 88,223 endpoints fail at WC, all from the store buffer's drain offer, 924,128 cells (tree 9c64905, before the MSHR allocation and store buffer offer changes of this release); earlier: -65.3 ps (tree bbac5c7), +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,257.5 / +18.6 ps at WC and +1,557.9 / +21.6 ps at BC; `sfl_amo` +499.6 / +14.0 ps and +834.7 / +20.2 ps; `sfl_agu` +307.0 / +8.3 ps and +706.9 / +9.7 ps (tree b532c9a, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_mdp` |
@@ -212,7 +212,7 @@ whose RTL is that of this release, unless a row names another run.
 | layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, the netlists of every laid-out unit at its layout build | every control output known | known in all 32 cycles after reset for `sfl_cfg`, `sfl_amo`, `sfl_agu`, `sfl_mdp`, `sfl_dtlb` (dtlb16), `sfl_lq` (lq8), `sfl_sb` (sb4), `sfl_sq` (sq12) and `sfl_mshr` (mshr4), on the netlists that the layout runs synthesized from trees b532c9a, 07fa8e8 (`sfl_dtlb`), bf69f63 (`sfl_mshr`) and 0849565 (`sfl_lq`, `sfl_sb`), whose unit RTL is that of this release | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, the same netlists | passes | mdp_pair_trains (`sfl_mdp`), lsu_forward (`sfl_sq` at sq12) and lsu_hit_miss (`sfl_mshr` at mshr4) pass on seed 1, and xl_sv39_pages (`sfl_dtlb` at dtlb16) on the netlist of tree 66b18e2, before the D update drop; the tests of `sfl_dtlb` on its release netlist and of `sfl_lq`, `sfl_sb`, `sfl_cfg`, `sfl_amo` and `sfl_agu` have not been run (doc/implementation.rst) | `make gate-test GATE_TOP=<unit>` |
-| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,978 s (33 minutes) on eight cores shared with a layout on four of them, 8,883 s of processor time (tree cdd5903). Lint, test (364 tests), elaboration, coverage and formal passed, and mutants failed on M035, which the AMO load pressure test of that tree no longer killed (30 killed, 2 proved equivalent, 2 waived of 35); amo_load_pressure was changed after that run, and on a mutant copy it now kills M035. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
+| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 2,999 s (50 minutes) on three cores (`taskset -c 5-7`) shared with layouts on the other five, 7,748 s of processor time (tree a29ba2b): every stage passed, with 369 tests passed and 4 known failures, 38 of 38 proofs, and 31 mutants killed, 2 proved equivalent and 2 waived of 35. The commits after that tree change documents, dv/known_failing.txt, a time limit of a test that runs only with `SLOW=1` and the folder of `make model`. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 2 to 124 s each and 386 s for the target, on a machine shared with layouts (tree 0849565); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO, all 120 shards passed, 6,702 s on a machine shared with layouts (tree 0849565; doc/verification.rst) | `make litmus` |
 
@@ -233,10 +233,10 @@ dv/formal/known_failing.txt):
   port paths from `e3_i` to `drain_accept_o` and -22.4 ps of hold slack at
   WC into the data macros, after global routing with no overflow.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below,
-  an earlier tree). On eight cores shared with a layout its processor time
-  rose to 8,883 s (tree cdd5903), from 7,543 s (tree 8682881), mostly in
-  the proofs (the four-snoop bound takes about 650 s of it) and the
-  mutants. The two-core time of this tree was not measured.
+  an earlier tree). On three cores shared with layouts it took 50 minutes
+  and 7,748 s of processor time (tree a29ba2b), against 8,883 s on tree
+  cdd5903 and 7,543 s on tree 8682881. The two-core time of this tree was
+  not measured.
 - lock_set_snoops fails on seeds 1 to 3. An AMO or SC holds its line for
   more than the 12 cycles of the specification (Line lock) when snoops of
   other lines of its set are looked up during the lock, because each such
