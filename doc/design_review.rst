@@ -1178,10 +1178,16 @@ lands. The status column is updated whenever the test suite runs.
        kills it. A later store that needs D on X's page, for example after
        software has cleared D, joins ID 0 and stops in the same way.
      - high
-     - Proposed. A D update whose owner compares older than ``rob_head_i``
-       is closed unsent, as for a killed owner. An owner can be older than
-       the head only after it has completed without the update or has been
-       killed, because a store, AMO, SC or CBO.ZERO that needs D stays on
-       ``rob_head_i`` until its update has been presented.
-     - none yet
-     - open
+     - RTL and specification changed. An unsent D update is dropped, with
+       the usual report, when a part of its owner executes again on the
+       same page, ASID and mode and does not need D, and the head D update
+       is held back in the cycle its owner is in E2 so that such an owner
+       drops it. The proposed close of every unsent D update whose owner
+       compares older than ``rob_head_i`` was not taken, because the DTLB
+       unit bench names a younger op on ``rob_head_i`` while an older one
+       waits for its D update. An owner that leaves its queue without
+       executing again therefore still leaves its ID reserved (README,
+       weaknesses).
+     - ``xl_walk_id_takeover`` (seeds 1 to 5), which failed before the
+       change and passes after it (tree ``07fa8e8``)
+     - fixed for an owner that executes again, open for one that does not

@@ -1310,18 +1310,44 @@ net is buffered by the flow's placement repair.
      - +32.9 ps / +22.6 ps
      - 84 min on four cores shared with other layouts and test builds
      - ``bf69f63``
+   * - ``sfl_mdp``, default
+     - 28,650 and 3 macros
+     - 28,879, all routed
+     - 0
+     - +82.1 ps / +567.2 ps
+     - +14.2 ps / +16.9 ps
+     - 108 min on three cores shared with other layouts and test builds
+     - ``b532c9a``
+   * - ``sfl_sq``, ``sq12``
+     - 42,221
+     - 42,862, all routed
+     - 0
+     - +61.7 ps / +596.3 ps
+     - +20.1 ps / +18.7 ps
+     - 74 min on three to eight cores shared with test builds
+     - ``b532c9a``
+   * - ``sfl_lq``, ``lq8``
+     - 36,647
+     - 37,690, all routed
+     - 0
+     - +200.6 ps / +666.4 ps
+     - +23.6 ps / +20.1 ps
+     - 46 min on two to eight cores shared with test builds
+     - ``0849565``
+@@DTLB_SB_ROWS@@
 
-The RTL of these units in the trees named is that of this release, and the
+The RTL of these units in the trees named is that of this release. The
 MSHR run includes the release hold and the busy ways of a set under an
-ownership lookup. The other units of that round have not passed yet. The DTLB at 16 entries
-(tree ``66b18e2``, with the walk ID and line operation mends) was ended by
-the kernel for lack of memory in its first detailed routing iteration,
-beside two other layouts and the test builds. The SQ at 12 entries (tree
-``b532c9a``) was ended by mistake in detailed routing and started again,
-and its second run was stopped to free memory and cores for the others.
-The layouts of ``sfl_mdp``, the LQ at 8 entries and the store buffer at 4
-entries were not run in this round. The runs of the older rows below timed
-no path from ``rst_ni``.
+ownership lookup, and the DTLB run the walk ID take-over, the line
+operation permission check and the drop of an unsent D update whose owner
+no longer needs it. Detailed routing of these units takes 9 to 14 GB of
+memory each, so the runs of ``sfl_mdp``, ``sfl_sq``, ``sfl_lq``,
+``sfl_dtlb`` and ``sfl_sb`` were taken through global routing side by side
+and then routed one at a time. The ORFS targets ``route`` and the final
+report were started on the global routing result in the same work folder,
+and ``make pnr-check`` then timed and checked each one. The run times add
+the stages up to global routing and the resumed part. The runs of the
+older rows below timed no path from ``rst_ni``.
 
 .. list-table:: Units laid out with ``make pnr PNR_TOP=<unit>``
    :header-rows: 1
