@@ -1334,7 +1334,22 @@ net is buffered by the flow's placement repair.
      - +23.6 ps / +20.1 ps
      - 46 min on two to eight cores shared with test builds
      - ``0849565``
-@@DTLB_SB_ROWS@@
+   * - ``sfl_dtlb``, ``dtlb16``
+     - 47,760
+     - 49,522, all routed
+     - 0
+     - +39.4 ps / +960.5 ps
+     - +6.8 ps / +6.5 ps
+     - 55 min on two to eight cores shared with test builds
+     - ``07fa8e8``
+   * - ``sfl_sb``, ``sb4``
+     - 39,342
+     - 39,534, all routed
+     - 0
+     - +222.7 ps / +968.8 ps
+     - +27.6 ps / +25.9 ps
+     - 54 min on two to eight cores shared with test builds
+     - ``0849565``
 
 The RTL of these units in the trees named is that of this release. The
 MSHR run includes the release hold and the busy ways of a set under an
@@ -1480,6 +1495,7 @@ older rows below timed no path from ``rst_ni``.
      - +18.8 ps at WC (estimate), BC not timed
      - stopped after 96 min
      - ``6ecc112``
+
 Each of the first ten runs passes ``scripts/pnr_check.sh``. The other
 rows are runs that did not reach the check, with the figures they had
 when they stopped. Their slacks come from the flow's estimate after global

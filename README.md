@@ -204,12 +204,12 @@ whose RTL is that of this release, unless a row names another run.
 | formal proofs | all proved | 38 of 38 tasks pass (tree a29ba2b): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match and order invariants, its answer bound with one, two and four snoops (four by k-induction of length 8, 605 s), its response hold-off rule and the data cache's writes under way (one snoop, two store buffer entries, two lines of one set, in ways that share no macro group and, in the partner tasks, in ways that share theirs); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -165.6 ps / +964.9 ps, 161 of 88,223 endpoints fail at WC, all from the store buffer's drain offer, 924,128 cells (tree 9c64905, before the MSHR allocation and store buffer offer changes of this release); earlier: -65.3 ps (tree bbac5c7), +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,257.5 / +18.6 ps at WC and +1,557.9 / +21.6 ps at BC; `sfl_amo` +499.6 / +14.0 ps and +834.7 / +20.2 ps; `sfl_agu` +307.0 / +8.3 ps and +706.9 / +9.7 ps (tree b532c9a, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
-| layout of `sfl_mdp`, default build: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,902 nets routed, no DRC violation, +74.3 / +16.7 ps at WC and +575.3 / +17.7 ps at BC, 28,672 cells and 3 macros (tree bbac5c7); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_mdp` |
-| layout of `sfl_dtlb` at 16 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,629 nets routed, no DRC violation, +44.1 / +9.9 ps at WC and +985.4 / +11.7 ps at BC, 47,859 cells (tree 6889f9f); laid out before `rst_ni` was timed and before the walk ID and line operation mends, not yet laid out again | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
-| layout of `sfl_lq` at 8 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,678 nets routed, no DRC violation, +187.0 / +15.1 ps at WC and +674.5 / +16.2 ps at BC, 36,631 cells (tree e962201); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_lq PNR_BUILD=lq8` |
-| layout of `sfl_sb` at 4 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 39,528 nets routed, no DRC violation, +210.4 / +31.4 ps at WC and +997.4 / +20.5 ps at BC, 39,333 cells (tree 6f496b2; before the drain offer was built from registers, tree bbdaba5 gave +238.6 / +37.6 ps and +994.3 / +24.5 ps); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
+| layout of `sfl_mdp`, default build, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,879 nets routed, no DRC violation, +82.1 / +14.2 ps at WC and +567.2 / +16.9 ps at BC, 28,650 cells and 3 macros (tree b532c9a, whose MDP RTL is that of this release); before `rst_ni` was timed, tree bbac5c7 gave +74.3 / +16.7 ps and +575.3 / +17.7 ps | `make pnr PNR_TOP=sfl_mdp` |
+| layout of `sfl_dtlb` at 16 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,522 nets routed, no DRC violation, +39.4 / +6.8 ps at WC and +960.5 / +6.5 ps at BC, 47,760 cells (tree 07fa8e8, whose DTLB RTL is that of this release, with the walk ID take-over, the line operation permission check and the D update drop); before them and before `rst_ni` was timed, tree 6889f9f gave +44.1 / +9.9 ps and +985.4 / +11.7 ps | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
+| layout of `sfl_lq` at 8 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,690 nets routed, no DRC violation, +200.6 / +23.6 ps at WC and +666.4 / +20.1 ps at BC, 36,647 cells (tree 0849565, whose LQ RTL is that of this release); before `rst_ni` was timed, tree e962201 gave +187.0 / +15.1 ps and +674.5 / +16.2 ps | `make pnr PNR_TOP=sfl_lq PNR_BUILD=lq8` |
+| layout of `sfl_sb` at 4 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 39,534 nets routed, no DRC violation, +222.7 / +27.6 ps at WC and +968.8 / +25.9 ps at BC, 39,342 cells (tree 0849565, whose store buffer RTL is that of this release); before `rst_ni` was timed, tree 6f496b2 gave +210.4 / +31.4 ps and +997.4 / +20.5 ps | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
 | layout of `sfl_mshr` at 4 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 57,730 nets routed, no DRC violation, +101.4 / +32.9 ps at WC and +598.9 / +22.6 ps at BC, 56,704 cells (tree bf69f63, whose MSHR RTL is that of this release, with the release hold and busy way mends); before them and before `rst_ni` was timed, tree 1d5c5d6 gave +114.4 / +36.8 ps and +621.6 / +24.6 ps | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
-| layout of `sfl_sq` at 12 entries: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,861 nets routed, no DRC violation, +54.4 / +22.0 ps at WC and +594.1 / +20.6 ps at BC, 42,223 cells (tree d145031, with more of M2 and M3 held back in global routing; the first layout on tree 6ecc112 stopped in detailed routing with 2,264 violations); laid out before `rst_ni` was timed, not yet laid out again | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
+| layout of `sfl_sq` at 12 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,862 nets routed, no DRC violation, +61.7 / +20.1 ps at WC and +596.3 / +18.7 ps at BC, 42,221 cells (tree b532c9a, whose SQ RTL is that of this release); before `rst_ni` was timed, tree d145031 gave +54.4 / +22.0 ps and +594.1 / +20.6 ps | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, the netlists of every laid-out unit at its layout build | every control output known | known in all 32 cycles after reset for `sfl_cfg`, `sfl_amo`, `sfl_agu`, `sfl_mdp`, `sfl_dtlb` (dtlb16), `sfl_lq` (lq8), `sfl_sb` (sb4), `sfl_sq` (sq12) and `sfl_mshr` (mshr4), on the netlists that the layout runs synthesized from trees b532c9a, 07fa8e8 (`sfl_dtlb`), bf69f63 (`sfl_mshr`) and 0849565 (`sfl_lq`, `sfl_sb`), whose unit RTL is that of this release | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, the same netlists | passes | mdp_pair_trains (`sfl_mdp`), lsu_forward (`sfl_sq` at sq12) and lsu_hit_miss (`sfl_mshr` at mshr4) pass on seed 1, and xl_sv39_pages (`sfl_dtlb` at dtlb16) on the netlist of tree 66b18e2, before the D update drop; the tests of `sfl_dtlb` on its release netlist and of `sfl_lq`, `sfl_sb`, `sfl_cfg`, `sfl_amo` and `sfl_agu` have not been run (doc/implementation.rst) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 2,999 s (50 minutes) on three cores (`taskset -c 5-7`) shared with layouts on the other five, 7,748 s of processor time (tree a29ba2b): every stage passed, with 369 tests passed and 4 known failures, 38 of 38 proofs, and 31 mutants killed, 2 proved equivalent and 2 waived of 35. The commits after that tree change documents, dv/known_failing.txt, a time limit of a test that runs only with `SLOW=1` and the folder of `make model`. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
@@ -311,21 +311,15 @@ Not built or not run:
   checked in every test by a_snoop_bound, a_forced_refused_once,
   a_write_under_way_ends, a_no_fill_after_spent and a_fill_wait_ends, and
   by the proofs above as far as they reach.
-- Since `rst_ni` is timed like a data input, four units have been laid
-  out again and pass (`make pnr`): the configuration controller, the
-  atomics unit and the AGU (tree b532c9a), and the MSHRs at 4 entries
-  (tree bf69f63, with the mends of this release). The other five units
-  that had passed their layouts did so before the reset release was timed:
-  the dependence predictor (tree bbac5c7), the DTLB at 16 entries (tree
-  6889f9f), the LQ at 8 entries (tree e962201), the store buffer at 4
-  entries (tree 6f496b2) and the SQ at 12 entries (tree d145031). The DTLB
-  has changed since, with the mends of this release, and its unit run
-  gives +307.8 ps of setup slack at WC (`make synth SYNTH_TOP=sfl_dtlb
-  SYNTH_BUILD=dtlb16`). In the round with the reset timed, the DTLB layout
-  was ended by the kernel for lack of memory in detailed routing beside two
-  other layouts, and the SQ layout was stopped in detailed routing. The
-  layouts of the dependence predictor, the LQ and the store buffer were
-  not run. The SQ
+- Since `rst_ni` is timed like a data input, every unit that has passed a
+  layout has been laid out again and passes (`make pnr`): the
+  configuration controller, the atomics unit and the AGU (tree b532c9a),
+  the MSHRs at 4 entries (tree bf69f63), the dependence predictor and the
+  SQ at 12 entries (tree b532c9a), the LQ at 8 entries and the store buffer
+  at 4 entries (tree 0849565) and the DTLB at 16 entries (tree 07fa8e8),
+  each tree with the unit RTL of this release. Detailed routing takes 9 to
+  14 GB per unit, so the last five were routed one at a time from their
+  global routing results (doc/implementation.rst). The SQ
   needed the large units' global routing setting, which holds back 70% of
   M2 and 60% of M3. Its first layout on tree 6ecc112, without it, was stopped in detailed
   routing after 96 minutes with 2,264 violations, two thirds of them on M2.
