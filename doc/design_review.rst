@@ -1070,7 +1070,7 @@ lands. The status column is updated whenever the test suite runs.
        not affected.
      - medium
      - Specification and RTL changed. ``NUM_WAYS`` supports 4 and 8
-       only, and ``sfl_lsu`` stops elaboration with an error for any other
+       only, and ``sfl_dcache`` stops elaboration with an error for any other
        value. Pairing ways at 6 was not taken up, because no build needs it.
      - slang on ``sfl_lsu`` with ``-G NUM_WAYS=6`` ends with the error, and
        ``make lint`` elaborates the 4-way and 8-way builds

@@ -91,13 +91,6 @@ module sfl_lsu
 
   localparam int unsigned ADDR_PIPES = LOAD_PIPES + 1;
 
-  // Reject way counts whose halves do not pair. The data macro group of a
-  // way's upper words is the way XOR NUM_WAYS/2, which names a missing group
-  // at 5, 6 or 7 ways.
-  if (NUM_WAYS != 4 && NUM_WAYS != 8) begin : g_bad_ways
-    $error("sfl_lsu: NUM_WAYS must be 4 or 8");
-  end
-
   // Configuration and dispatch
   lsu_cfg_t                            active_cfg;
   logic                                dispatch_stop;
