@@ -131,6 +131,7 @@ module sfl_dtlb_walk
   slot_vec_t                          owner_back;
   slot_vec_t                          head_owned;
   slot_vec_t                          head_slot;
+  slot_vec_t                          releasable;
   slot_vec_t                          release_slot;
   logic      [PORTS-1:0][PORTS-1:0]   same_page;
   logic      [PORTS-1:0][PORTS-1:0]   port_older;
@@ -174,6 +175,10 @@ module sfl_dtlb_walk
   // Present a head D update next, but hold it back in the cycle its owner
   // executes again, so that an owner that no longer needs D drops it instead
   assign head_slot = head_owned & ~owner_back & ~abandon_q;
+
+  // Keep sent and head D updates out of every release. A slot that a port
+  // takes in this cycle is neither, so these flags need no update per port.
+  assign releasable = ~loaded_q & ~head_owned;
 
   // Compare the ports with each other
   always_comb begin
@@ -246,11 +251,10 @@ module sfl_dtlb_walk
     assign merge = key_in[port] & (need_dirty_i[port] ? dirty_in : ~dirty_in);
     assign free  = ~busy_in;
 
-    // Pick the D update to release from the registered table, to keep the
-    // pick off the port-to-port chain. A later port may then release a slot
-    // that an earlier port joined or took in this cycle. It takes the slot
-    // over, and the earlier part is woken by the report of the release.
-    assign yield = busy_q & dirty_q & ~loaded_q & ~head_owned & owner_younger[port];
+    // Pick the D update to release from the slots as the earlier ports left
+    // them. A D update that an earlier port took in this cycle for a younger
+    // op must be releasable here, or this part would wait on it.
+    assign yield = busy_in & dirty_in & younger_in[port] & releasable;
     assign plain = busy_in & ~dirty_in;
 
     sfl_bit_pick #(
@@ -313,9 +317,9 @@ module sfl_dtlb_walk
         end else if (plain_found) begin
           chosen = plain_pick;
         end else begin
-          // Every slot is busy with a D update that this part may not
-          // release. Wait on slot 0, which ends in a report like every D
-          // update, because one whose owner no longer needs it is dropped.
+          // Wait on slot 0. Every slot then holds a D update that is sent,
+          // owned by the head or held for an op no younger than this part,
+          // and a later port can only hand it to an older op.
           chosen[0] = 1'b1;
         end
       end
@@ -610,5 +614,20 @@ module sfl_dtlb_walk
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     `SFL_ASSERT(a_update_ends_with_owner, (abandon[slot] && !close[slot]) |=> ##1 !busy_q[slot])
   end
+
+`ifndef SYNTHESIS
+  // Check each waiting part against the slots as every port left them
+  for (genvar port = 0; port < PORTS; port++) begin : g_wait_check
+    slot_vec_t held_for_younger;
+
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      assign held_for_younger[slot] = busy_d[slot] && dirty_d[slot] && !loaded_q[slot] &&
+          rob_older(rob_i[port], owner_d[slot]);
+    end
+
+    `SFL_ASSERT(a_wait_not_on_younger_update,
+                (g_attach[port].want && may_wait_i[port]) |-> ((g_attach[port].chosen & held_for_younger) == '0))
+  end
+`endif
 
 endmodule
