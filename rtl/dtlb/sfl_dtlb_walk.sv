@@ -137,6 +137,7 @@ module sfl_dtlb_walk
   logic      [PORTS-1:0][PORTS-1:0]   port_older;
   slot_vec_t [PORTS-1:0]              key_hit;
   slot_vec_t [PORTS-1:0]              owner_younger;
+  slot_vec_t [PORTS-1:0]              yield_base;
   slot_vec_t [PORTS-1:0]              allocated;
   slot_vec_t [PORTS-1:0]              claimed;
 
@@ -197,6 +198,7 @@ module sfl_dtlb_walk
           (vpn_q[slot] == vpn_i[port]) && (asid_q[slot] == asid_i) && (mode_q[slot] == mode_i);
       assign owner_younger[port][slot] = rob_older(rob_i[port], owner_q[slot]);
     end
+    assign yield_base[port] = busy_q & dirty_q & releasable & owner_younger[port];
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_attach
@@ -205,12 +207,14 @@ module sfl_dtlb_walk
     slot_vec_t                         release_in;
     slot_vec_t [PORTS-1:0]             key_in;
     slot_vec_t [PORTS-1:0]             younger_in;
+    slot_vec_t [PORTS-1:0]             yield_in;
     rob_idx_t  [SLOTS-1:0]             owner_in;
     slot_vec_t                         busy_out;
     slot_vec_t                         dirty_out;
     slot_vec_t                         release_out;
     slot_vec_t [PORTS-1:0]             key_out;
     slot_vec_t [PORTS-1:0]             younger_out;
+    slot_vec_t [PORTS-1:0]             yield_out;
     rob_idx_t  [SLOTS-1:0]             owner_out;
     logic                              want;
     slot_vec_t                         merge;
@@ -225,6 +229,11 @@ module sfl_dtlb_walk
     logic                              free_found;
     logic                              yield_found;
     logic                              plain_found;
+    logic                              use_merge;
+    logic                              use_free;
+    logic                              use_yield;
+    logic                              use_plain;
+    logic                              use_fallback;
     slot_vec_t                         chosen;
     slot_vec_t                         taken;
     slot_vec_t                         owned;
@@ -237,6 +246,7 @@ module sfl_dtlb_walk
       assign release_in = '0;
       assign key_in     = key_hit;
       assign younger_in = owner_younger;
+      assign yield_in   = yield_base;
       assign owner_in   = owner_q;
     end else begin : g_next
       assign busy_in    = g_attach[port-1].busy_out;
@@ -244,6 +254,7 @@ module sfl_dtlb_walk
       assign release_in = g_attach[port-1].release_out;
       assign key_in     = g_attach[port-1].key_out;
       assign younger_in = g_attach[port-1].younger_out;
+      assign yield_in   = g_attach[port-1].yield_out;
       assign owner_in   = g_attach[port-1].owner_out;
     end
 
@@ -251,10 +262,9 @@ module sfl_dtlb_walk
     assign merge = key_in[port] & (need_dirty_i[port] ? dirty_in : ~dirty_in);
     assign free  = ~busy_in;
 
-    // Pick the D update to release from the slots as the earlier ports left
-    // them. A D update that an earlier port took in this cycle for a younger
-    // op must be releasable here, or this part would wait on it.
-    assign yield = busy_in & dirty_in & younger_in[port] & releasable;
+    // Release only D updates held for younger ops as the earlier ports left
+    // them, or this part could wait on one that an earlier port just took
+    assign yield = yield_in[port];
     assign plain = busy_in & ~dirty_in;
 
     sfl_bit_pick #(
@@ -294,36 +304,24 @@ module sfl_dtlb_walk
     // The releasing part takes the slot over at once. A freed slot would go
     // to a younger waiter that executes again on an earlier pipe in the same
     // cycle, and the two would trade the slot forever.
-    always_comb begin
-      chosen   = '0;
-      taken    = '0;
-      owned    = '0;
-      released = '0;
-      if (want) begin
-        if (merge_found) begin
-          chosen = merge_pick;
-          if (need_dirty_i[port]) begin
-            owned = merge_pick & younger_in[port];
-          end
-        end else if (free_found) begin
-          chosen = free_pick;
-          taken  = free_pick;
-          owned  = free_pick;
-        end else if (may_wait_i[port] && yield_found) begin
-          chosen   = yield_pick;
-          taken    = yield_pick;
-          owned    = yield_pick;
-          released = yield_pick;
-        end else if (plain_found) begin
-          chosen = plain_pick;
-        end else begin
-          // Wait on slot 0. Every slot then holds a D update that is sent,
-          // owned by the head or held for an op no younger than this part,
-          // and a later port can only hand it to an older op.
-          chosen[0] = 1'b1;
-        end
-      end
-    end
+    assign use_merge = want && merge_found;
+    assign use_free  = want && !merge_found && free_found;
+    assign use_yield = want && !merge_found && !free_found && may_wait_i[port] && yield_found;
+    assign use_plain = want && !merge_found && !free_found && !(may_wait_i[port] && yield_found) &&
+        plain_found;
+
+    // Wait on slot 0 when nothing else fits. Every slot then holds a D update
+    // that is sent, owned by the head or held for an op no younger than this
+    // part, and a later port can only hand it to an older op.
+    assign use_fallback = want && !merge_found && !free_found && !(may_wait_i[port] && yield_found) &&
+        !plain_found;
+
+    // Select with flat AND-OR terms, to keep the port-to-port chain short
+    assign taken    = ({SLOTS{use_free}} & free_pick) | ({SLOTS{use_yield}} & yield_pick);
+    assign owned    = taken | ({SLOTS{use_merge && need_dirty_i[port]}} & merge_pick & younger_in[port]);
+    assign released = {SLOTS{use_yield}} & yield_pick;
+    assign chosen   = taken | ({SLOTS{use_merge}} & merge_pick) | ({SLOTS{use_plain}} & plain_pick) |
+        slot_vec_t'(use_fallback);
 
     sfl_onehot_encode #(
       .N(SLOTS)
@@ -344,6 +342,8 @@ module sfl_dtlb_walk
       assign key_out[other] = (key_in[other] & ~taken) | (taken & {SLOTS{same_page[other][port]}});
       assign younger_out[other] = (younger_in[other] & ~owned) |
           (owned & {SLOTS{port_older[other][port]}});
+      assign yield_out[other] = (yield_in[other] & ~owned) |
+          (owned & releasable & {SLOTS{need_dirty_i[port] && port_older[other][port]}});
     end
 
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_owner
@@ -360,7 +360,8 @@ module sfl_dtlb_walk
 
   // Flags that no port after the last one reads
   logic unused_last;
-  assign unused_last = ^{g_attach[PORTS-1].key_out, g_attach[PORTS-1].younger_out};
+  assign unused_last = ^{g_attach[PORTS-1].key_out, g_attach[PORTS-1].younger_out,
+                         g_attach[PORTS-1].yield_out};
 
   // Write the keys of new slots
   always_comb begin
