@@ -125,8 +125,10 @@ module sfl_dtlb_walk
   // ---------------------------------------------------------------------------
 
   // Each port sees the slots as the ports before it left them. Only one-bit
-  // flags ripple from port to port. The page and age compares are made once,
-  // in parallel, and a new slot takes its flags from the port-to-port compares.
+  // flags ripple from port to port, and each port passes on the flags that
+  // the later ports pick from (free, plain, and merge and release per later
+  // port). The page and age compares are made once, in parallel, and a slot
+  // claimed in the cycle takes its flags from the port-to-port compares.
   slot_vec_t                          cancel;
   slot_vec_t                          owner_back;
   slot_vec_t                          head_owned;
@@ -137,6 +139,7 @@ module sfl_dtlb_walk
   logic      [PORTS-1:0][PORTS-1:0]   port_older;
   slot_vec_t [PORTS-1:0]              key_hit;
   slot_vec_t [PORTS-1:0]              owner_younger;
+  slot_vec_t [PORTS-1:0]              merge_base;
   slot_vec_t [PORTS-1:0]              yield_base;
   slot_vec_t [PORTS-1:0]              allocated;
   slot_vec_t [PORTS-1:0]              claimed;
@@ -198,21 +201,26 @@ module sfl_dtlb_walk
           (vpn_q[slot] == vpn_i[port]) && (asid_q[slot] == asid_i) && (mode_q[slot] == mode_i);
       assign owner_younger[port][slot] = rob_older(rob_i[port], owner_q[slot]);
     end
+    assign merge_base[port] = key_hit[port] & (need_dirty_i[port] ? dirty_q : ~dirty_q);
     assign yield_base[port] = busy_q & dirty_q & releasable & owner_younger[port];
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_attach
     slot_vec_t                         busy_in;
     slot_vec_t                         dirty_in;
+    slot_vec_t                         free_in;
+    slot_vec_t                         plain_in;
     slot_vec_t                         release_in;
-    slot_vec_t [PORTS-1:0]             key_in;
+    slot_vec_t [PORTS-1:0]             merge_in;
     slot_vec_t [PORTS-1:0]             younger_in;
     slot_vec_t [PORTS-1:0]             yield_in;
     rob_idx_t  [SLOTS-1:0]             owner_in;
     slot_vec_t                         busy_out;
     slot_vec_t                         dirty_out;
+    slot_vec_t                         free_out;
+    slot_vec_t                         plain_out;
     slot_vec_t                         release_out;
-    slot_vec_t [PORTS-1:0]             key_out;
+    slot_vec_t [PORTS-1:0]             merge_out;
     slot_vec_t [PORTS-1:0]             younger_out;
     slot_vec_t [PORTS-1:0]             yield_out;
     rob_idx_t  [SLOTS-1:0]             owner_out;
@@ -243,29 +251,33 @@ module sfl_dtlb_walk
     if (port == 0) begin : g_first
       assign busy_in    = busy_q;
       assign dirty_in   = dirty_q;
+      assign free_in    = ~busy_q;
+      assign plain_in   = busy_q & ~dirty_q;
       assign release_in = '0;
-      assign key_in     = key_hit;
+      assign merge_in   = merge_base;
       assign younger_in = owner_younger;
       assign yield_in   = yield_base;
       assign owner_in   = owner_q;
     end else begin : g_next
       assign busy_in    = g_attach[port-1].busy_out;
       assign dirty_in   = g_attach[port-1].dirty_out;
+      assign free_in    = g_attach[port-1].free_out;
+      assign plain_in   = g_attach[port-1].plain_out;
       assign release_in = g_attach[port-1].release_out;
-      assign key_in     = g_attach[port-1].key_out;
+      assign merge_in   = g_attach[port-1].merge_out;
       assign younger_in = g_attach[port-1].younger_out;
       assign yield_in   = g_attach[port-1].yield_out;
       assign owner_in   = g_attach[port-1].owner_out;
     end
 
     assign want  = need_walk_i[port] || need_dirty_i[port];
-    assign merge = key_in[port] & (need_dirty_i[port] ? dirty_in : ~dirty_in);
-    assign free  = ~busy_in;
+    assign merge = merge_in[port];
+    assign free  = free_in;
+    assign plain = plain_in;
 
     // Release only D updates held for younger ops as the earlier ports left
     // them, or this part could wait on one that an earlier port just took
     assign yield = yield_in[port];
-    assign plain = busy_in & ~dirty_in;
 
     sfl_bit_pick #(
       .N(SLOTS)
@@ -336,10 +348,13 @@ module sfl_dtlb_walk
     // Pass the slots on to the next port
     assign busy_out    = busy_in | taken;
     assign dirty_out   = (dirty_in & ~taken) | (taken & {SLOTS{need_dirty_i[port]}});
+    assign free_out    = free_in & ~taken;
+    assign plain_out   = (plain_in & ~taken) | (taken & {SLOTS{!need_dirty_i[port]}});
     assign release_out = release_in | released;
 
     for (genvar other = 0; other < PORTS; other++) begin : g_other
-      assign key_out[other] = (key_in[other] & ~taken) | (taken & {SLOTS{same_page[other][port]}});
+      assign merge_out[other] = (merge_in[other] & ~taken) |
+          (taken & {SLOTS{same_page[other][port] && (need_dirty_i[other] == need_dirty_i[port])}});
       assign younger_out[other] = (younger_in[other] & ~owned) |
           (owned & {SLOTS{port_older[other][port]}});
       assign yield_out[other] = (yield_in[other] & ~owned) |
@@ -360,7 +375,8 @@ module sfl_dtlb_walk
 
   // Flags that no port after the last one reads
   logic unused_last;
-  assign unused_last = ^{g_attach[PORTS-1].key_out, g_attach[PORTS-1].younger_out,
+  assign unused_last = ^{g_attach[PORTS-1].free_out, g_attach[PORTS-1].plain_out,
+                         g_attach[PORTS-1].merge_out, g_attach[PORTS-1].younger_out,
                          g_attach[PORTS-1].yield_out};
 
   // Write the keys of new slots
