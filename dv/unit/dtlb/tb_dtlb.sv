@@ -667,12 +667,12 @@ module tb_dtlb
     tick(2);
   endtask
 
-  // Five stores and AMOs to clean pages whose oldest issues last, when every
-  // walk ID is held for a younger D update. A part that waits on a walk
+  // Ops in program order, each on a fixed pipe. A part that waits on a walk
   // executes again a fixed delay after its walk_done, per pipe kind.
   typedef struct {
     int          pipe;
     mop_type_e   mtype;
+    cbo_op_e     cbo_op;
     logic [63:0] va;
     longint      ready;
     bit          waiting;
@@ -681,40 +681,36 @@ module tb_dtlb
     bit          done;
   } queued_op_t;
 
-  task automatic run_head_release(logic [63:0] base, int first_rob, int load_delay, int store_delay,
-                                  int oldest_issue);
-    queued_op_t ops[5];
-    int pipes[5] = '{StorePipe, StorePipe, 0, StorePipe, 1};
-    int issue[5] = '{oldest_issue, 1, 0, 2, 1};
-    int unsigned start_dirty = dirty_requests;
+  function automatic queued_op_t queued_op(int pipe, mop_type_e mtype, logic [63:0] va, longint ready);
+    return '{pipe: pipe, mtype: mtype, cbo_op: CBO_ZERO, va: va, ready: ready, waiting: 0, id: '0, joined: 0,
+             done: 0};
+  endfunction
+
+  // Run the ops until all complete or the limit passes, retiring in program
+  // order from ROB index first_rob, and return how many completed
+  task automatic run_queue(ref queued_op_t ops[$], input int first_rob, int load_delay, int store_delay,
+                           int limit, output int completed);
     int head = 0;
     longint start = cycle;
-    $display("dtlb: oldest store issued %0d cycles late, load replay %0d, store replay %0d", oldest_issue,
-             load_delay, store_delay);
-    for (int i = 0; i < 5; i++) begin
-      map(base + 64'(i) * 64'h1000, LEVEL_4K, 44'(base[55:12]) + 44'(i), 0, 1, 1, 0, 0, 1, 0);
-      walk_in(0, MOP_LOAD, base + 64'(i) * 64'h1000, "clean page");
-    end
-    for (int i = 0; i < 5; i++) begin
-      ops[i] = '{pipe: pipes[i], mtype: (i == 2 || i == 4) ? MOP_AMO : MOP_STORE,
-                 va: base + 64'(i) * 64'h1000 + 64'h10, ready: cycle + 1 + issue[i], waiting: 0, id: '0,
-                 joined: 0, done: 0};
-    end
     rob_head = rob(first_rob);
 
-    while (head < 5 && cycle < start + 2000) begin
+    while (head < ops.size() && cycle < start + limit) begin
       int chosen[Pipes];
 
       // Present the oldest ready op of each pipe
       @(negedge clk);
       foreach (chosen[p]) chosen[p] = -1;
-      for (int i = 0; i < 5; i++) begin
+      foreach (ops[i]) begin
         if (!ops[i].done && !ops[i].waiting && ops[i].ready <= cycle && chosen[ops[i].pipe] < 0) begin
           chosen[ops[i].pipe] = i;
         end
       end
       for (int p = 0; p < Pipes; p++) begin
-        e2[p] = chosen[p] >= 0 ? part(ops[chosen[p]].mtype, ops[chosen[p]].va, first_rob + chosen[p]) : '0;
+        e2[p] = '0;
+        if (chosen[p] >= 0) begin
+          e2[p] = part(ops[chosen[p]].mtype, ops[chosen[p]].va, first_rob + chosen[p]);
+          e2[p].cbo_op = ops[chosen[p]].cbo_op;
+        end
       end
       @(posedge clk);
       #1;
@@ -734,7 +730,7 @@ module tb_dtlb
         end
       end
       if (walk_done.valid) begin
-        for (int i = 0; i < 5; i++) begin
+        foreach (ops[i]) begin
           if (ops[i].waiting && ops[i].id == walk_done.walk_id && ops[i].joined + 2 <= cycle) begin
             ops[i].waiting = 0;
             ops[i].ready = cycle + ((ops[i].pipe == StorePipe) ? store_delay : load_delay);
@@ -743,12 +739,88 @@ module tb_dtlb
       end
 
       // Retire in program order
-      while (head < 5 && ops[head].done) head++;
+      while (head < ops.size() && ops[head].done) head++;
       rob_head = rob(first_rob + head);
     end
     @(negedge clk);
     e2 = '0;
-    check(head == 5, $sformatf("every op completes, %0d of 5 after %0d cycles", head, cycle - start));
+    completed = head;
+    if (head < ops.size()) begin
+      foreach (ops[i]) begin
+        if (!ops[i].done) begin
+          $display("dtlb: op %0d not done, waiting %0d on walk %0d since cycle %0d", i, ops[i].waiting,
+                   ops[i].id, ops[i].joined);
+        end
+      end
+    end
+  endtask
+
+  // Five stores and AMOs to clean pages whose oldest issues last, when every
+  // walk ID is held for a younger D update
+  task automatic run_head_release(logic [63:0] base, int first_rob, int load_delay, int store_delay,
+                                  int oldest_issue);
+    queued_op_t ops[$];
+    int pipes[5] = '{StorePipe, StorePipe, 0, StorePipe, 1};
+    int issue[5] = '{oldest_issue, 1, 0, 2, 1};
+    int unsigned start_dirty = dirty_requests;
+    int completed;
+    $display("dtlb: oldest store issued %0d cycles late, load replay %0d, store replay %0d", oldest_issue,
+             load_delay, store_delay);
+    for (int i = 0; i < 5; i++) begin
+      map(base + 64'(i) * 64'h1000, LEVEL_4K, 44'(base[55:12]) + 44'(i), 0, 1, 1, 0, 0, 1, 0);
+      walk_in(0, MOP_LOAD, base + 64'(i) * 64'h1000, "clean page");
+    end
+    for (int i = 0; i < 5; i++) begin
+      ops.push_back(queued_op(pipes[i], (i == 2 || i == 4) ? MOP_AMO : MOP_STORE,
+                              base + 64'(i) * 64'h1000 + 64'h10, cycle + 1 + issue[i]));
+    end
+    run_queue(ops, first_rob, load_delay, store_delay, 2000, completed);
+    check(completed == 5, $sformatf("every op completes, %0d of 5", completed));
+    check(dirty_requests == start_dirty + 5, $sformatf("five D updates, saw %0d", dirty_requests - start_dirty));
+  endtask
+
+  // A load misses on walk ID 0 and three older stores hold IDs 1 to 3 for
+  // their D updates. An older store-like op on the store pipe and a younger
+  // AMO or SC on a load pipe both need D and wait on ID 0, then execute again
+  // in one cycle after its fill, when the younger one takes the free ID first.
+  // The older one must take that D update over, not wait on it.
+  task automatic run_pair_after_fill(logic [63:0] base, int first_rob, int younger_pipe, mop_type_e older_type,
+                                     mop_type_e younger_type);
+    queued_op_t ops[$];
+    int unsigned start_dirty = dirty_requests;
+    int unsigned saved_latency = walk_latency;
+    int load_pipe = 1 - younger_pipe;
+    int completed;
+    $display("dtlb: %s on the store pipe and younger %s on load pipe %0d after a fill", older_type.name(),
+             younger_type.name(), younger_pipe);
+
+    // Drop any D update that an earlier run left waiting
+    @(negedge clk);
+    kill_valid = 1'b1;
+    kill = '{rob: rob(0), inclusive: 1'b0};
+    @(negedge clk);
+    kill_valid = 1'b0;
+    tick(4);
+
+    // Map five clean pages into the DTLB, and a page with A and D set that is not in it
+    for (int i = 1; i <= 5; i++) begin
+      map(base + 64'(i) * 64'h1000, LEVEL_4K, 44'(base[55:12]) + 44'(i), 0, 1, 1, 0, 0, 1, 0);
+      walk_in(0, MOP_LOAD, base + 64'(i) * 64'h1000, "clean page");
+    end
+    map(base, LEVEL_4K, 44'(base[55:12]), 0, 1, 1, 0, 0, 1, 1);
+    walk_latency = 20;
+
+    // Queue the load, three stores, the older op and the younger op
+    ops.push_back(queued_op(load_pipe, MOP_LOAD, base + 64'h40, cycle + 1));
+    for (int i = 1; i <= 3; i++) ops.push_back(queued_op(StorePipe, MOP_STORE, base + 64'(i) * 64'h1000 + 64'h10,
+                                                         cycle + 1 + i));
+    ops.push_back(queued_op(StorePipe, older_type, base + 64'h4000 + 64'h40, cycle + 5));
+    ops.push_back(queued_op(younger_pipe, younger_type, base + 64'h5000 + 64'h10, cycle + 5));
+    if (older_type == MOP_CBO) ops[4].va[5:0] = '0;
+
+    run_queue(ops, first_rob, 4, 4, 1000, completed);
+    walk_latency = saved_latency;
+    check(completed == 6, $sformatf("every op completes, %0d of 6", completed));
     check(dirty_requests == start_dirty + 5, $sformatf("five D updates, saw %0d", dirty_requests - start_dirty));
   endtask
 
@@ -767,6 +839,14 @@ module tb_dtlb
     run_head_release(64'h6201_0000, 50, 3, 5, 12);
     run_head_release(64'h6202_0000, 60, 5, 3, 12);
     run_head_release(64'h6203_0000, 70, 4, 4, 5);
+    rob_head = rob(0);
+  endtask
+
+  task automatic test_pair_after_fill();
+    xlate_cfg = '{mode: SATP_SV39, asid: 16'h5, priv: PRIV_S, sum: 1'b0, mxr: 1'b0};
+    run_pair_after_fill(64'h6300_0000, 80, 1, MOP_STORE, MOP_AMO);
+    run_pair_after_fill(64'h6301_0000, 90, 0, MOP_STORE, MOP_AMO);
+    run_pair_after_fill(64'h6302_0000, 100, 1, MOP_CBO, MOP_SC);
     rob_head = rob(0);
   endtask
 
@@ -1090,6 +1170,8 @@ module tb_dtlb
     scoreboard.close_group("cache-block operation permissions");
     test_head_release();
     scoreboard.close_group("D update of the oldest store issued last");
+    test_pair_after_fill();
+    scoreboard.close_group("older and younger D updates after a fill");
     test_accessed_on_fault();
     scoreboard.close_group("A only for permitted accesses");
     test_apply_point();
