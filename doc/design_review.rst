@@ -1191,3 +1191,32 @@ lands. The status column is updated whenever the test suite runs.
      - ``xl_walk_id_takeover`` (seeds 1 to 5), which failed before the
        change and passes after it (tree ``07fa8e8``)
      - fixed for an owner that executes again, open for one that does not
+   * - WT-2
+     - Walk ID release between the pipes of one cycle. A load misses on ID 0,
+       and three older stores hold IDs 1 to 3 for D updates while the load is
+       the ROB head. An older store on the store pipe and a younger AMO on a
+       load pipe both need D and wait on ID 0. After its fill they execute
+       again in one cycle. The AMO takes the free ID 0 for its D update. The
+       store finds no free ID, and because the release was picked from the
+       registered table it finds nothing to release, so it waits on ID 0.
+       When the older stores have committed, the store is the head and waits
+       on a D update that is presented only when the younger AMO is the head,
+       so nothing retires again. Parts that wait on one walk execute again
+       in one cycle, so any two store-like ops to clean pages can meet this
+       (for example CBO.ZERO and a younger SC).
+     - high
+     - RTL and specification changed. Each pipe picks the D update to release
+       from the table as the earlier pipes left it, through one release flag
+       per slot that each pipe passes to the later ones, so the store takes
+       the AMO's update over and the AMO executes again after the report of
+       the release. A part that finds nothing to release waits on ID 0 only
+       when its D update is sent or held for an op no younger than the part,
+       and ``a_wait_not_on_younger_update`` checks every waiting part against
+       the table as the last pipe leaves it. The owner that leaves its queue
+       without executing again (WT-1) is a different cause and stays open.
+     - ``dtlb`` unit test, section of an older store or CBO.ZERO on the store
+       pipe and a younger AMO or SC on either load pipe after the fill, which
+       failed before the change with both ops left waiting on ID 0 and
+       passes after it; ``xl_walk_id_takeover`` (seeds 1 to 5),
+       ``xl_walk_id_head`` and ``xl_walk_id_head_min``
+     - fixed; no top-level test of the case yet

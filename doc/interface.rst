@@ -736,15 +736,19 @@ on ``rob_head_i`` only when no older op is left.
 Later parts that need D on the same page and ASID wait on the same ID, and the
 oldest of them is the one that must reach the head. A part needing a walk ID
 when all four are busy releases a D update that has not been presented and is
-held for a younger op. Its waiting parts execute again and ask for D anew.
+held for a younger op, and takes that ID. Parts of one cycle see the IDs as
+the parts on earlier pipes left them, so a D update that an earlier pipe took
+in the same cycle for a younger op is released in the same way. The waiting
+parts of a released D update execute again and ask for D anew. A part that
+finds every ID busy with D updates that it may not release waits on walk ID 0.
+That D update has then been presented or is held for an op no younger than
+the part, so the wait never depends on a younger op reaching the head.
 
 A D update that has not been presented is dropped when the op it is held for
 no longer needs it. This happens when that op executes again and does not
 need D on the page (for example because the entry was refilled with D set, or
 the part now faults or misses). The ID is then reported as for a fill, and its
-other waiting parts execute again. A part that finds every ID busy with D updates that it may not
-release waits on walk ID 0, which is reported when the D update held on it
-ends.
+other waiting parts execute again.
 
 SFENCE.VMA
 ^^^^^^^^^^

@@ -244,13 +244,21 @@ presented two cycles later, so the parts that waited on the update execute
 again and ask for D anew. The slot is never freed by a release, because a
 younger waiter that executes again on an earlier pipe in the same cycle as the
 releasing part would take a free slot first, and the two would trade it
-forever. The slot to release is picked from the registered table, so a later
-pipe can release a slot that an earlier pipe joined or took over in the same
-cycle. The later pipe's part then owns the slot, and the earlier part is woken
-by the ``walk_done`` of the release. A D update owned by the head is never
-released, because it is loaded as soon as the request register is free. The
-request register loads at most one slot a cycle, lowest index first, and holds
-it until accepted. No request is loaded while ``sfence_valid_i`` is high.
+forever. Each pipe picks the slot to release from the table as the earlier
+pipes left it, so it can release a D update that an earlier pipe took in the
+same cycle for a younger op, or one that an earlier pipe joined or took over
+for an op younger than its own part. The later pipe's part then owns the slot,
+and the earlier part is woken by the ``walk_done`` of the release. A D update
+that is sent or owned by the head is never released, because the head's
+update is loaded as soon as the request register is free. A part that finds
+no slot to merge into, take, release or wait on as a plain walk waits on slot
+0, whose D update is then sent, owned by the head or held for an op no younger
+than the part. A later pipe can only hand a slot to an older op, so no part
+waits on a slot held for a younger op. The assertion
+``a_wait_not_on_younger_update`` checks this against the table as the last
+pipe leaves it. The request register loads at most one slot a cycle, lowest
+index first, and holds it until accepted. No request is loaded while
+``sfence_valid_i`` is high.
 
 The settings register takes the translation, PMP and PMA inputs at every
 edge, and a change flag is registered from the compare of the PMP and PMA
@@ -263,8 +271,15 @@ pass from one pipe to the next. The VPN, ASID and mode of every busy slot are
 compared with each pipe's page, and the ROB index of every slot owner with
 each pipe's, in parallel at the start of the cycle. The pipes are also
 compared with each other, and a slot that an earlier pipe takes in the cycle
-gets its match and age flags from those compares. Each choice (merge, free,
-release, plain) is a lowest-index pick (``sfl_bit_pick``) over four slots.
+gets its match and age flags from those compares. Each pipe passes on the
+flags that the later pipes pick from, one select away from its own claim: the
+free and plain flags of every slot, and a merge flag and a release flag per
+slot for each later pipe. A slot that a pipe takes can be merged by a later
+pipe on the same page with the same D need, and a slot that it claims can be
+released by a later pipe when its own part needs D and is younger than the
+later pipe's part. Each choice (merge, free, release, plain) is a
+lowest-index pick (``sfl_bit_pick``) over four slots, and the choices are
+combined with flat AND-OR terms.
 
 The SQ and SB start their page-offset match on ``pipe_e2`` in E2.
 
