@@ -125,17 +125,22 @@ module sfl_dtlb_walk
   // ---------------------------------------------------------------------------
 
   // Each port sees the slots as the ports before it left them. Only one-bit
-  // flags ripple from port to port. The page and age compares are made once,
-  // in parallel, and a new slot takes its flags from the port-to-port compares.
+  // flags ripple from port to port, and each port passes on the flags that
+  // the later ports pick from (free, plain, and merge and release per later
+  // port). The page and age compares are made once, in parallel, and a slot
+  // claimed in the cycle takes its flags from the port-to-port compares.
   slot_vec_t                          cancel;
   slot_vec_t                          owner_back;
   slot_vec_t                          head_owned;
   slot_vec_t                          head_slot;
+  slot_vec_t                          releasable;
   slot_vec_t                          release_slot;
   logic      [PORTS-1:0][PORTS-1:0]   same_page;
   logic      [PORTS-1:0][PORTS-1:0]   port_older;
   slot_vec_t [PORTS-1:0]              key_hit;
   slot_vec_t [PORTS-1:0]              owner_younger;
+  slot_vec_t [PORTS-1:0]              merge_base;
+  slot_vec_t [PORTS-1:0]              yield_base;
   slot_vec_t [PORTS-1:0]              allocated;
   slot_vec_t [PORTS-1:0]              claimed;
 
@@ -175,6 +180,10 @@ module sfl_dtlb_walk
   // executes again, so that an owner that no longer needs D drops it instead
   assign head_slot = head_owned & ~owner_back & ~abandon_q;
 
+  // Keep sent and head D updates out of every release. A slot that a port
+  // takes in this cycle is neither, so these flags need no update per port.
+  assign releasable = ~loaded_q & ~head_owned;
+
   // Compare the ports with each other
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -192,20 +201,28 @@ module sfl_dtlb_walk
           (vpn_q[slot] == vpn_i[port]) && (asid_q[slot] == asid_i) && (mode_q[slot] == mode_i);
       assign owner_younger[port][slot] = rob_older(rob_i[port], owner_q[slot]);
     end
+    assign merge_base[port] = key_hit[port] & (need_dirty_i[port] ? dirty_q : ~dirty_q);
+    assign yield_base[port] = busy_q & dirty_q & releasable & owner_younger[port];
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_attach
     slot_vec_t                         busy_in;
     slot_vec_t                         dirty_in;
+    slot_vec_t                         free_in;
+    slot_vec_t                         plain_in;
     slot_vec_t                         release_in;
-    slot_vec_t [PORTS-1:0]             key_in;
+    slot_vec_t [PORTS-1:0]             merge_in;
     slot_vec_t [PORTS-1:0]             younger_in;
+    slot_vec_t [PORTS-1:0]             yield_in;
     rob_idx_t  [SLOTS-1:0]             owner_in;
     slot_vec_t                         busy_out;
     slot_vec_t                         dirty_out;
+    slot_vec_t                         free_out;
+    slot_vec_t                         plain_out;
     slot_vec_t                         release_out;
-    slot_vec_t [PORTS-1:0]             key_out;
+    slot_vec_t [PORTS-1:0]             merge_out;
     slot_vec_t [PORTS-1:0]             younger_out;
+    slot_vec_t [PORTS-1:0]             yield_out;
     rob_idx_t  [SLOTS-1:0]             owner_out;
     logic                              want;
     slot_vec_t                         merge;
@@ -220,6 +237,11 @@ module sfl_dtlb_walk
     logic                              free_found;
     logic                              yield_found;
     logic                              plain_found;
+    logic                              use_merge;
+    logic                              use_free;
+    logic                              use_yield;
+    logic                              use_plain;
+    logic                              use_fallback;
     slot_vec_t                         chosen;
     slot_vec_t                         taken;
     slot_vec_t                         owned;
@@ -229,29 +251,33 @@ module sfl_dtlb_walk
     if (port == 0) begin : g_first
       assign busy_in    = busy_q;
       assign dirty_in   = dirty_q;
+      assign free_in    = ~busy_q;
+      assign plain_in   = busy_q & ~dirty_q;
       assign release_in = '0;
-      assign key_in     = key_hit;
+      assign merge_in   = merge_base;
       assign younger_in = owner_younger;
+      assign yield_in   = yield_base;
       assign owner_in   = owner_q;
     end else begin : g_next
       assign busy_in    = g_attach[port-1].busy_out;
       assign dirty_in   = g_attach[port-1].dirty_out;
+      assign free_in    = g_attach[port-1].free_out;
+      assign plain_in   = g_attach[port-1].plain_out;
       assign release_in = g_attach[port-1].release_out;
-      assign key_in     = g_attach[port-1].key_out;
+      assign merge_in   = g_attach[port-1].merge_out;
       assign younger_in = g_attach[port-1].younger_out;
+      assign yield_in   = g_attach[port-1].yield_out;
       assign owner_in   = g_attach[port-1].owner_out;
     end
 
     assign want  = need_walk_i[port] || need_dirty_i[port];
-    assign merge = key_in[port] & (need_dirty_i[port] ? dirty_in : ~dirty_in);
-    assign free  = ~busy_in;
+    assign merge = merge_in[port];
+    assign free  = free_in;
+    assign plain = plain_in;
 
-    // Pick the D update to release from the registered table, to keep the
-    // pick off the port-to-port chain. A later port may then release a slot
-    // that an earlier port joined or took in this cycle. It takes the slot
-    // over, and the earlier part is woken by the report of the release.
-    assign yield = busy_q & dirty_q & ~loaded_q & ~head_owned & owner_younger[port];
-    assign plain = busy_in & ~dirty_in;
+    // Release only D updates held for younger ops as the earlier ports left
+    // them, or this part could wait on one that an earlier port just took
+    assign yield = yield_in[port];
 
     sfl_bit_pick #(
       .N(SLOTS)
@@ -290,36 +316,24 @@ module sfl_dtlb_walk
     // The releasing part takes the slot over at once. A freed slot would go
     // to a younger waiter that executes again on an earlier pipe in the same
     // cycle, and the two would trade the slot forever.
-    always_comb begin
-      chosen   = '0;
-      taken    = '0;
-      owned    = '0;
-      released = '0;
-      if (want) begin
-        if (merge_found) begin
-          chosen = merge_pick;
-          if (need_dirty_i[port]) begin
-            owned = merge_pick & younger_in[port];
-          end
-        end else if (free_found) begin
-          chosen = free_pick;
-          taken  = free_pick;
-          owned  = free_pick;
-        end else if (may_wait_i[port] && yield_found) begin
-          chosen   = yield_pick;
-          taken    = yield_pick;
-          owned    = yield_pick;
-          released = yield_pick;
-        end else if (plain_found) begin
-          chosen = plain_pick;
-        end else begin
-          // Every slot is busy with a D update that this part may not
-          // release. Wait on slot 0, which ends in a report like every D
-          // update, because one whose owner no longer needs it is dropped.
-          chosen[0] = 1'b1;
-        end
-      end
-    end
+    assign use_merge = want && merge_found;
+    assign use_free  = want && !merge_found && free_found;
+    assign use_yield = want && !merge_found && !free_found && may_wait_i[port] && yield_found;
+    assign use_plain = want && !merge_found && !free_found && !(may_wait_i[port] && yield_found) &&
+        plain_found;
+
+    // Wait on slot 0 when nothing else fits. Every slot then holds a D update
+    // that is sent, owned by the head or held for an op no younger than this
+    // part, and a later port can only hand it to an older op.
+    assign use_fallback = want && !merge_found && !free_found && !(may_wait_i[port] && yield_found) &&
+        !plain_found;
+
+    // Select with flat AND-OR terms, to keep the port-to-port chain short
+    assign taken    = ({SLOTS{use_free}} & free_pick) | ({SLOTS{use_yield}} & yield_pick);
+    assign owned    = taken | ({SLOTS{use_merge && need_dirty_i[port]}} & merge_pick & younger_in[port]);
+    assign released = {SLOTS{use_yield}} & yield_pick;
+    assign chosen   = taken | ({SLOTS{use_merge}} & merge_pick) | ({SLOTS{use_plain}} & plain_pick) |
+        slot_vec_t'(use_fallback);
 
     sfl_onehot_encode #(
       .N(SLOTS)
@@ -334,12 +348,17 @@ module sfl_dtlb_walk
     // Pass the slots on to the next port
     assign busy_out    = busy_in | taken;
     assign dirty_out   = (dirty_in & ~taken) | (taken & {SLOTS{need_dirty_i[port]}});
+    assign free_out    = free_in & ~taken;
+    assign plain_out   = (plain_in & ~taken) | (taken & {SLOTS{!need_dirty_i[port]}});
     assign release_out = release_in | released;
 
     for (genvar other = 0; other < PORTS; other++) begin : g_other
-      assign key_out[other] = (key_in[other] & ~taken) | (taken & {SLOTS{same_page[other][port]}});
+      assign merge_out[other] = (merge_in[other] & ~taken) |
+          (taken & {SLOTS{same_page[other][port] && (need_dirty_i[other] == need_dirty_i[port])}});
       assign younger_out[other] = (younger_in[other] & ~owned) |
           (owned & {SLOTS{port_older[other][port]}});
+      assign yield_out[other] = (yield_in[other] & ~owned) |
+          (owned & releasable & {SLOTS{need_dirty_i[port] && port_older[other][port]}});
     end
 
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_owner
@@ -356,7 +375,9 @@ module sfl_dtlb_walk
 
   // Flags that no port after the last one reads
   logic unused_last;
-  assign unused_last = ^{g_attach[PORTS-1].key_out, g_attach[PORTS-1].younger_out};
+  assign unused_last = ^{g_attach[PORTS-1].free_out, g_attach[PORTS-1].plain_out,
+                         g_attach[PORTS-1].merge_out, g_attach[PORTS-1].younger_out,
+                         g_attach[PORTS-1].yield_out};
 
   // Write the keys of new slots
   always_comb begin
@@ -610,5 +631,20 @@ module sfl_dtlb_walk
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     `SFL_ASSERT(a_update_ends_with_owner, (abandon[slot] && !close[slot]) |=> ##1 !busy_q[slot])
   end
+
+`ifndef SYNTHESIS
+  // Check each waiting part against the slots as every port left them
+  for (genvar port = 0; port < PORTS; port++) begin : g_wait_check
+    slot_vec_t held_for_younger;
+
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      assign held_for_younger[slot] = busy_d[slot] && dirty_d[slot] && !loaded_q[slot] &&
+          rob_older(rob_i[port], owner_d[slot]);
+    end
+
+    `SFL_ASSERT(a_wait_not_on_younger_update,
+                (g_attach[port].want && may_wait_i[port]) |-> ((g_attach[port].chosen & held_for_younger) == '0))
+  end
+`endif
 
 endmodule
