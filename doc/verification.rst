@@ -2061,6 +2061,53 @@ cycle and operation where each first went wrong.
        cycles after its issue without a D update, the probe got three walk
        IDs (cycle 1,600 on seed 1), and a D update of the store's page was
        presented under a load with the store's ROB index (cycle 4,958)
+   * - ``xl_walk_id_wait_younger``
+     - Sv39 in S mode, walker at 20 cycles and L2 at 120 in round 0. Page Q
+       has A and D set and is not in the DTLB, and pages P1 to P5 are clean
+       (V, R, W and A set, D clear) and were loaded into the DTLB after a
+       full SFENCE.VMA. In program order a load H of a new line in Q, stores
+       S1 to S3 to P1 to P3, a store S4 to P4 and an AMO A5 to P5 are
+       dispatched in two cycles. H issues at once and S1 to S3 four cycles
+       after the first dispatch, so H's walk and the D updates of S1 to S3
+       hold all four walk IDs. S4 (store pipe) and A5 (load pipe) issue
+       together 16 cycles after it. The other 47 rounds sweep the issue of
+       S4 from 8 to 30 cycles, A5 one cycle before or after S4, load pipe 0
+       or 1, the walker at 16, 20 or 24 cycles and the L2 at 100, 120 or
+       140. Each round prints whether S4 and A5 reached E2 inside H's walk
+       (``WAIT_WALK``), together after its fill (``WAIT_AFTER_FILL``) or
+       apart, from the walk requests, the fill and the issue cycles, and
+       at least one round must be ``WAIT_WALK``. Every op must complete
+       within 2,000 cycles of its round (the cycle watchdog), each writer
+       must have a D update of its page accepted while it is the ROB head,
+       no page of S1 to A5 may be walked in the round, every page must end
+       with A and D set and its PPN unchanged, and memory must match the
+       reference model. The test does not run against the behavioral LSU.
+     -
+     - fails on seed 1 (tree ``d14180c``): in round 0 S1 to S3 take IDs 1 to
+       3, S4 and A5 reach E2 in cycle 254 inside H's walk on ID 0, S1 to S3
+       get their D updates in cycles 409, 440 and 471, and S4 never gets
+       ``st_done`` and no D update of P4 or P5 is presented, so the round
+       stops in cycle 2,233
+   * - ``xl_dirty_random``, ``_seed2``, ``_seed3``
+     - Sv39 in S mode. Sixteen rounds of 30 random ops over ten clean pages
+       (A set, D clear) and three pages with A and D set, all new to the
+       DTLB in each round: loads, stores, AMOs, LR followed by an SC to the
+       same address, and CBO.ZERO, with issue delays of up to 16 cycles. The
+       walker latency is drawn from 8 to 48 cycles and the L2 latency from
+       30 to 150 cycles in each round. No op may go 2,000 cycles without one
+       retiring (the cycle watchdog), every op must retire without a trap,
+       memory must match the reference model, every clean page must end
+       with D set when a store, AMO, successful SC or CBO.ZERO to it retired
+       and with D clear when none did (a page written only by failed SCs is
+       not checked), and the walker model checks every D update against the
+       ROB head. The test does not run against the behavioral LSU.
+     -
+     - fails on seeds 1 and 3 and passes on seed 2 (tree ``d14180c``); of
+       seeds 1 to 12, nine stop. Seed 1 stops in round 11 (cycle 34,273)
+       with a store at the ROB head that has no D update of its page, and
+       seed 3 in round 7 (cycle 16,546) with a CBO.ZERO at the head and
+       younger stores, an SC and an AMO waiting behind it, in both with no
+       walk outstanding at the walker
    * - ``xl_cbo_perm_mix``
      - CBO.CLEAN, CBO.FLUSH and CBO.INVAL, each alone, on a line that a
        writable alias of the same frame has just made dirty. PMP entry 0

@@ -501,3 +501,9 @@ $(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,xl_walk_id_takeover,$(s))))
 COH_FAULT_TESTS := release_after_snoop cbo_upgrade_race write_under_way_merge
 TESTS += $(COH_FAULT_TESTS)
 $(foreach t,$(COH_FAULT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# Ops to clean pages waiting together on one walk with every walk ID busy, and random programs of them
+WALK_WAIT_TESTS := xl_walk_id_wait_younger xl_dirty_random
+TESTS += $(WALK_WAIT_TESTS)
+$(foreach t,$(WALK_WAIT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+$(foreach s,2 3,$(eval $(call seeded_test,xl_dirty_random,$(s))))
