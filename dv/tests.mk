@@ -502,8 +502,12 @@ COH_FAULT_TESTS := release_after_snoop cbo_upgrade_race write_under_way_merge
 TESTS += $(COH_FAULT_TESTS)
 $(foreach t,$(COH_FAULT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 
-# Ops to clean pages waiting together on one walk with every walk ID busy, and random programs of them
+# Ops to clean pages waiting together on one walk with every walk ID busy, on
+# the default and the smallest build, and random programs of them
 WALK_WAIT_TESTS := xl_walk_id_wait_younger xl_dirty_random
-TESTS += $(WALK_WAIT_TESTS)
+TESTS += $(WALK_WAIT_TESTS) xl_walk_id_wait_younger_min
 $(foreach t,$(WALK_WAIT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+BENCH_xl_walk_id_wait_younger_min := dv/tests/lsu_min
+TOP_xl_walk_id_wait_younger_min := sfl_tb_top
+ARGS_xl_walk_id_wait_younger_min := +TEST=xl_walk_id_wait_younger
 $(foreach s,2 3,$(eval $(call seeded_test,xl_dirty_random,$(s))))
