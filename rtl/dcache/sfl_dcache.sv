@@ -667,11 +667,9 @@ module sfl_dcache
                                                                   != line_lost_o[0].line))
   end
 
-  // Reject way counts whose halves do not pair. The data macro group of a
-  // way's upper words is the way XOR NUM_WAYS/2, which names a missing group
-  // at 5, 6 or 7 ways.
-  if (NUM_WAYS != 4 && NUM_WAYS != 8) begin : g_bad_ways
-    $error("sfl_dcache: NUM_WAYS must be 4 or 8");
+  // Reject way counts outside the supported range
+  if ((NUM_WAYS < 4) || (NUM_WAYS > 8)) begin : g_bad_ways
+    $error("sfl_dcache: NUM_WAYS must be 4 to 8");
   end
 
 endmodule

@@ -37,15 +37,24 @@ module sfl_dcache_data
   localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
   localparam int unsigned WayIdxW = $clog2(NUM_WAYS);
   localparam int unsigned HalfWays = NUM_WAYS / 2;
+  localparam int unsigned UpperStep = NUM_WAYS - HalfWays;
 
-  // Name the macro group of a half line. Word w of way v sits in group
-  // v ^ (w[2] ? NUM_WAYS/2 : 0), bank w[1:0], row {set, w[2]}, so one way
-  // spreads over eight macros and ways 0 and 1 share none.
+  // Name the macro group of a half line. Words 0 to 3 of way v sit in group
+  // v and words 4 to 7 in group v + UpperStep, wrapped below NUM_WAYS, in
+  // bank w[1:0] at row {set, w[2]}. One way thus spreads over eight macros,
+  // and ways 0 and 1 share none. At 4 and 8 ways the wrap is written as an
+  // XOR, which keeps an adder off the drain accept path.
   function automatic logic [WayIdxW-1:0] group_of(logic [WayIdxW-1:0] way, logic half);
-    return half ? (way ^ WayIdxW'(HalfWays)) : way;
+    if (!half) begin
+      return way;
+    end else if (NUM_WAYS == (1 << WayIdxW)) begin
+      return way ^ WayIdxW'(HalfWays);
+    end else begin
+      return (way >= WayIdxW'(HalfWays)) ? (way - WayIdxW'(HalfWays)) : (way + WayIdxW'(UpperStep));
+    end
   endfunction
 
-  // Move a one-hot way to its one-hot group
+  // Turn a one-hot way into its one-hot group by the same step
   function automatic logic [NUM_WAYS-1:0] groups_of(logic [NUM_WAYS-1:0] ways, logic half);
     return half ? {ways[HalfWays-1:0], ways[NUM_WAYS-1:HalfWays]} : ways;
   endfunction
@@ -464,6 +473,10 @@ module sfl_dcache_data
   end
 
   // Checks
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_group_checks
+    `SFL_ASSERT_INIT(a_group_forms_agree,
+                     groups_of(NUM_WAYS'(1) << way, 1'b1) == (NUM_WAYS'(1) << group_of(WayIdxW'(way), 1'b1)))
+  end
   `SFL_ASSERT_INIT(a_two_load_pipes, LOAD_PIPES == 2)
   `SFL_ASSERT_INIT(a_beat_covers_banks, BEAT_WORDS == BANKS)
   `SFL_ASSERT(a_fill_way_in_range, fill_valid_i |-> (32'(fill_i.way) < NUM_WAYS))

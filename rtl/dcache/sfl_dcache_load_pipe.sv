@@ -197,8 +197,9 @@ module sfl_dcache_load_pipe
     end
   end
 
-  // Select the word of the hit macro. The upper half of a line sits in the
-  // macro group of the way NUM_WAYS/2 away.
+  // Select the word of the hit macro. Words 4 to 7 of way v sit in group
+  // v + NUM_WAYS - NUM_WAYS/2, wrapped, so the one-hot way is turned by that
+  // step.
   assign e4_group = e4_q.pa[RowBit] ? {e4_way_q[NUM_WAYS/2-1:0], e4_way_q[NUM_WAYS-1:NUM_WAYS/2]} : e4_way_q;
 
   always_comb begin
