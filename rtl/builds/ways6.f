@@ -1,0 +1,2 @@
+-F ../sfl_lsu.f
+-GNUM_WAYS=6
