@@ -45,6 +45,7 @@ module formal_write_bound
 
   localparam int unsigned Lines = 2;
   localparam int unsigned WordIdxW = $clog2(LINE_WORDS);
+  localparam int unsigned GroupW = $clog2(NUM_WAYS);
   localparam int unsigned CountW = 3;
   localparam logic [CountW-1:0] CountMax = '1;
 
@@ -56,7 +57,8 @@ module formal_write_bound
 
   // Two lines of set 0. Line 0 is installed only in way 0 and line 1 only in
   // SECOND_WAY, so a line never sits in two ways. With SECOND_WAY at
-  // NUM_WAYS/2 the two lines share their data macro groups.
+  // NUM_WAYS/2 the two lines share the macro group of words 0 to 3 of line 0,
+  // and at an even way count the other group as well.
   function automatic line_addr_t line_of(logic pick);
     return {tag_t'(pick), set_idx_t'(0)};
   endfunction
@@ -71,6 +73,15 @@ module formal_write_bound
 
   function automatic logic pick_of(line_addr_t line);
     return line[SET_W];
+  endfunction
+
+  // Name the macro group of a half line. Words 4 to 7 of way v sit in group
+  // v + NUM_WAYS - NUM_WAYS/2, wrapped below NUM_WAYS.
+  function automatic logic [GroupW-1:0] group_of(way_t way, logic half);
+    logic [WAY_W:0] turned;
+    turned = {1'b0, way} + (half ? (WAY_W + 1)'(NUM_WAYS - NUM_WAYS / 2) : '0);
+    if (turned >= (WAY_W + 1)'(NUM_WAYS)) turned = turned - (WAY_W + 1)'(NUM_WAYS);
+    return turned[GroupW-1:0];
   endfunction
 
   lsu_cfg_t                      active_cfg;
@@ -646,7 +657,7 @@ module formal_write_bound
   logic              track_q;
   way_t              track_way_q;
   logic              fill_beat_q;
-  logic [       1:0] fill_group_q;
+  logic [GroupW-1:0] fill_group_q;
   logic [CountW-1:0] free_cycles_q;
   logic [CountW-1:0] holdoff_cycles_q;
   logic              before_holdoff_q;
@@ -669,7 +680,7 @@ module formal_write_bound
     end else begin
       track_q     <= first_word || under_way;
       fill_beat_q <= fill_valid;
-      fill_group_q <= fill_wr.way[1:0] ^ (fill_wr.beat ? 2'(NUM_WAYS / 2) : 2'd0);
+      fill_group_q <= group_of(fill_wr.way, fill_wr.beat);
       if (first_word) begin
         track_way_q      <= next_first ? next_way_q : entry_way_q;
         free_cycles_q    <= CountW'(1);
