@@ -1069,12 +1069,25 @@ lands. The status column is updated whenever the test suite runs.
        names group 6 or 7 in the same way. The builds of 4 and 8 ways are
        not affected.
      - medium
-     - Specification and RTL changed. ``NUM_WAYS`` supports 4 and 8
-       only, and ``sfl_dcache`` stops elaboration with an error for any other
-       value. Pairing ways at 6 was not taken up, because no build needs it.
-     - slang on ``sfl_lsu`` with ``-G NUM_WAYS=6`` ends with the error, and
-       ``make lint`` elaborates the 4-way and 8-way builds
-     - fixed
+     - Specification and RTL changed. Words 4 to 7 of way *v* are placed in
+       group (*v* + ``NUM_WAYS`` - ``NUM_WAYS``/2) mod ``NUM_WAYS``, which
+       is *v* XOR ``NUM_WAYS``/2 at 4 and 8 ways, so those builds do not
+       change, and which names only built groups at 5 to 7 ways. At 5 and 7
+       ways a way shares its two groups with two different ways. The waits
+       between coherence reads, fill beats, held merges, drain words and
+       loads each name the group of one row, not a partner way, so none of
+       them changes. ``NUM_WAYS`` supports 4 to 8, and
+       ``sfl_dcache`` stops elaboration outside that range.
+     - ``make lint`` on the ``ways5``, ``ways6`` and ``ways7`` builds,
+       ``lsu_random`` built at 5, 6 and 7 ways, and a Yosys equivalence
+       check of ``sfl_dcache_data`` and ``sfl_dcache`` at 4 and 8 ways
+       against the RTL before the change
+     - fixed. On tree ``814d91a`` the three lists pass ``make lint``,
+       ``lsu_random`` passes at 5, 6 and 7 ways on seeds 1 to 3, and Yosys
+       (``equiv_make``, ``equiv_struct``, ``equiv_simple`` and
+       ``equiv_induct``, with the macros as black boxes) proves every output
+       and register of both modules equal to those of tree ``d14180c`` at 4
+       and 8 ways
    * - MG-2
      - Review of the data macro groups against the snoop answer bound. A
        line read of way *v* now also waits for fill beats, held merges and

@@ -42,7 +42,7 @@ Parameters
      - miss status holding registers
    * - ``NUM_WAYS``
      - 8
-     - 4 or 8
+     - 4 to 8
      - L1D ways of 8 KiB (128 sets of 64-byte lines)
 
 The store buffer has 16 entries of 64 bytes, the physical address is 48 bits
@@ -343,12 +343,15 @@ closes the epoch, so younger stores write only after the operation has
 finished.
 
 The data of each way is kept in eight one-port data macros, the four banks of
-two macro groups. Word PA[5:3] of a line in way *v* is in bank PA[4:3] of
-group *v*, or of group *v* XOR ``NUM_WAYS``/2 when PA[5] is set, at row
-{set, PA[5]}. Two accesses use the same data macro when they use the same
-bank of the same group, and a fill beat or a row of a line read takes the
-four banks of one group. Ways *v* and *v* XOR ``NUM_WAYS``/2 share their
-groups, and no other two ways share one.
+two macro groups. Word PA[5:3] of a line in way *v* is in bank PA[4:3] at row
+{set, PA[5]}, in group *v* when PA[5] is clear and in group
+(*v* + ``NUM_WAYS`` - ``NUM_WAYS``/2) mod ``NUM_WAYS`` when it is set, where
+``NUM_WAYS``/2 is rounded down. Two accesses use the same data macro when
+they use the same bank of the same group, and a fill beat or a row of a line
+read takes the four banks of one group. With an even way count, way *v*
+shares both its groups with way (*v* + ``NUM_WAYS``/2) mod ``NUM_WAYS``. With
+5 or 7 ways a way shares each of its groups with a different way (at 5 ways,
+way 0 shares group 0 with way 2 and group 3 with way 3).
 
 The buffer writes up to one 64-bit word into each of the four data banks a
 cycle (four words in all), only into data macros that no load reads in that

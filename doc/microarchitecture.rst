@@ -293,26 +293,34 @@ one way spread over eight macros and ways 0 and 1 share none.
 
    * - word of the line
      - bank
-     - group, 8 ways
-     - group, 4 ways
+     - group
      - row
    * - 0 to 3
      - PA[4:3]
      - way
-     - way
      - {set, 0}
    * - 4 to 7
      - PA[4:3]
-     - way XOR 4
-     - way XOR 2
+     - (way + ``NUM_WAYS`` - ``NUM_WAYS``/2) mod ``NUM_WAYS``
      - {set, 1}
 
 A fill beat and a coherence row read each take one whole group, and a line
 takes two, so the rows of a group belong to two ways. Every requester names
 its macro from the way and PA[5] (``group_of`` in ``sfl_dcache_data``), and the
-load pipe selects the read word in E4 the same way. A coherence read waits for
-a fill beat or a write under way in its own way and also for one on its macro
-group, and a drain word that has not begun to write keeps off both as well.
+load pipe selects the read word in E4 the same way. At 4 and 8 ways
+``group_of`` forms the upper group as way XOR ``NUM_WAYS``/2, because an
+adder there would lie on the drain accept path. At 5 to 7 ways it subtracts
+``NUM_WAYS``/2 from a way at or above ``NUM_WAYS``/2 and adds
+``NUM_WAYS`` - ``NUM_WAYS``/2 to any other. The one-hot forms (``groups_of``,
+and ``e4_group`` in the load pipe, which has the same slices) turn the way
+vector by the same step, and ``a_group_forms_agree`` checks at elaboration
+that ``groups_of`` and ``group_of`` name the same group for every way.
+
+A coherence read waits for a fill beat or a write under way in its own way
+and also for one on the macro group of the row it reads, and a drain word
+that has not begun to write keeps off both as well. Every such wait is taken
+on the group of one row, so it holds at 5 and 7 ways too, where the two rows
+of a line share their groups with different ways.
 
 .. list-table:: Data macro priority, highest first
    :header-rows: 1
