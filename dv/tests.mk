@@ -501,3 +501,14 @@ $(foreach s,$(EXTRA_SEEDS),$(eval $(call seeded_test,xl_walk_id_takeover,$(s))))
 COH_FAULT_TESTS := release_after_snoop cbo_upgrade_race write_under_way_merge
 TESTS += $(COH_FAULT_TESTS)
 $(foreach t,$(COH_FAULT_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
+# One line in every way of 16 sets read back from the L1 and the L2, and random traffic, at 5 to 7 ways
+WAYS_FILL_TESTS := ways_fill_readback ways_fill_readback_ways5 ways_fill_readback_ways7
+TESTS += $(WAYS_FILL_TESTS) lsu_random_ways6
+$(foreach t,$(WAYS_FILL_TESTS) lsu_random_ways6,$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top))
+$(foreach t,$(WAYS_FILL_TESTS),$(eval ARGS_$(t) := +TEST=ways_fill_readback))
+ARGS_lsu_random_ways6 := +TEST=lsu_random
+VFLAGS_ways_fill_readback := -GNUM_WAYS=6
+VFLAGS_ways_fill_readback_ways5 := -GNUM_WAYS=5
+VFLAGS_ways_fill_readback_ways7 := -GNUM_WAYS=7
+VFLAGS_lsu_random_ways6 := -GNUM_WAYS=6

@@ -20,6 +20,7 @@ typedef class sfl_tb_join_tests;
 typedef class sfl_tb_mshr_tests;
 typedef class sfl_tb_xlate_fault_tests;
 typedef class sfl_tb_coh_fault_tests;
+typedef class sfl_tb_ways_tests;
 
 class sfl_tb_tests;
   sfl_tb_env env;
@@ -199,6 +200,11 @@ class sfl_tb_tests;
         sfl_tb_coh_fault_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_coh_faults();
+      end
+      "ways_fill_readback": begin
+        sfl_tb_ways_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_ways();
       end
       "dr05_reader_writer": reader_writer();
       "mh_random": multi_hart_random();
@@ -1246,3 +1252,4 @@ endclass
 `include "sfl_tb_tests_mshr.svh"
 `include "sfl_tb_tests_xlate_faults.svh"
 `include "sfl_tb_tests_coh_faults.svh"
+`include "sfl_tb_tests_ways.svh"
