@@ -511,3 +511,16 @@ BENCH_xl_walk_id_wait_younger_min := dv/tests/lsu_min
 TOP_xl_walk_id_wait_younger_min := sfl_tb_top
 ARGS_xl_walk_id_wait_younger_min := +TEST=xl_walk_id_wait_younger
 $(foreach s,2 3,$(eval $(call seeded_test,xl_dirty_random,$(s))))
+# One line in every way of 16 sets read back from the L1 and the L2, and random traffic, at 5 to 7 ways
+WAYS_FILL_TESTS := ways_fill_readback ways_fill_readback_ways5 ways_fill_readback_ways7
+WAYS_RANDOM_TESTS := lsu_random_ways5 lsu_random_ways6 lsu_random_ways7
+TESTS += $(WAYS_FILL_TESTS) $(WAYS_RANDOM_TESTS)
+$(foreach t,$(WAYS_FILL_TESTS) $(WAYS_RANDOM_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top))
+$(foreach t,$(WAYS_FILL_TESTS),$(eval ARGS_$(t) := +TEST=ways_fill_readback))
+$(foreach t,$(WAYS_RANDOM_TESTS),$(eval ARGS_$(t) := +TEST=lsu_random))
+VFLAGS_ways_fill_readback := -GNUM_WAYS=6
+VFLAGS_ways_fill_readback_ways5 := -GNUM_WAYS=5
+VFLAGS_ways_fill_readback_ways7 := -GNUM_WAYS=7
+VFLAGS_lsu_random_ways5 := -GNUM_WAYS=5
+VFLAGS_lsu_random_ways6 := -GNUM_WAYS=6
+VFLAGS_lsu_random_ways7 := -GNUM_WAYS=7
