@@ -96,7 +96,6 @@ module sfl_dcache_data
 
   // Macro ownership
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 fixed;
-  logic       [     BANKS-1:0][NUM_WAYS-1:0]                 load_on;
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 taken;
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 merge_here;
   logic       [     BANKS-1:0][NUM_WAYS-1:0]                 drain_here;
@@ -168,19 +167,6 @@ module sfl_dcache_data
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_coh_rdata
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
       assign coh_rdata_o[bank][way] = rdata_o[bank][group_of(WayIdxW'(way), coh_half_q)];
-    end
-  end
-
-  // Mark the macros that loads read in this cycle, from the E3 tag compare.
-  // The load pipe sets a way only for a load that reads, so no hit test.
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_on_bank
-    for (genvar group = 0; group < NUM_WAYS; group++) begin : g_load_on_group
-      logic [LOAD_PIPES-1:0] reads;
-      for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
-        assign reads[pipe] = load_groups[pipe][group] && (load_bank_i[pipe] == bank_idx_t'(bank));
-      end
-      assign load_on[bank][group] = reads != '0;
-      assign fixed[bank][group]   = fill_on_group[group] || coh_on_group[group];
     end
   end
 
@@ -359,6 +345,7 @@ module sfl_dcache_data
   // Mark the macros taken by requesters above the loads
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_taken_bank
     for (genvar group = 0; group < NUM_WAYS; group++) begin : g_taken_group
+      assign fixed[bank][group] = fill_on_group[group] || coh_on_group[group];
       assign merge_here[bank][group] = merge_go[bank] && (merge_group[bank] == WayIdxW'(group));
       assign drain_here[bank][group] = drain_accept_o[bank] && (word_group[bank] == WayIdxW'(group));
       assign taken[bank][group] = fixed[bank][group] || drain_here[bank][group]
@@ -382,17 +369,55 @@ module sfl_dcache_data
 
   // Keep the words off the macros that loads read, unless the offer is
   // urgent or the word belongs to a write under way. A word that yields also
-  // holds back the words that wait for it. The load term enters after the
-  // rank order, because it comes from the E3 tag compare and the accept
-  // leaves the unit. The unit builds its accept port from urgent_accept_o
-  // and load_yield_o.
-  logic [BANKS-1:0] load_block;
+  // holds back the words that wait for it. The load ways come from the E3
+  // tag compare and the accept leaves the unit, so every other term is
+  // worked out first from the offer and the load's bank and row half, and
+  // the ways enter last. The load pipe sets a way only for a load that
+  // reads, so the ways need no hit test. The unit builds its accept port
+  // from urgent_accept_o and load_yield_o.
+  logic [LOAD_PIPES-1:0][  NUM_WAYS-1:0] load_meets;
+  logic [     BANKS-1:0][LOAD_PIPES-1:0] word_held;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_block
-    assign load_block[bank] = !urgent && !drain_under_way_i[bank] && load_on[bank][word_group[bank]];
-    assign load_yield_o[bank] = (load_block & (word_waits[bank] | (BANKS'(1) << bank))) != '0;
-    assign drain_accept_o[bank] = urgent_accept_o[bank] && !load_yield_o[bank];
+  // Mark the ways whose read meets the yielding word of the load's bank
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load_meets
+    logic               word_open;
+    logic [WayIdxW-1:0] word_group_here;
+
+    assign word_open       = !urgent && !drain_under_way_i[load_bank_i[pipe]];
+    assign word_group_here = word_group[load_bank_i[pipe]];
+
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+      logic [WayIdxW-1:0] group;
+
+      assign group = group_of(WayIdxW'(way), load_row_i[pipe][0]);
+      assign load_meets[pipe][way] = word_open && (group == word_group_here);
+    end
   end
+
+  // Mark the pipes whose bank holds this word or a word it waits for
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_block
+    logic [BANKS-1:0] held_by;
+
+    assign held_by = word_waits[bank] | (BANKS'(1) << bank);
+
+    for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
+      assign word_held[bank][pipe] = held_by[load_bank_i[pipe]];
+    end
+  end
+
+  // Form the AND-OR in a module that synthesis keeps whole. Within the data
+  // module ABC takes every input as arriving at once, and it would move the
+  // load ways back under the drain terms to shorten their paths.
+  sfl_dcache_load_yield #(
+    .NUM_WAYS(NUM_WAYS)
+  ) u_load_yield (
+    .load_way_i  (load_way_i),
+    .load_meets_i(load_meets),
+    .word_held_i (word_held),
+    .load_yield_o(load_yield_o)
+  );
+
+  assign drain_accept_o = urgent_accept_o & ~load_yield_o;
 
   // Drive each macro from its highest requester
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
