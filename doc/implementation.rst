@@ -1048,6 +1048,61 @@ data module is synthesized as a module of its own. With
 ``SYNTH_HIERARCHICAL=0`` ABC may merge them, and the buffer tree would return
 to the port path.
 
+In the layout the paths from ``e3_i`` to ``drain_accept_o`` gain more
+wire than the other port paths, because the pins, the tag compare and the
+data macros lie far apart. Tree ``2ef4e1a`` therefore lets the read way of
+each load pipe enter the load yield last. From the offer and the load's
+bank and row half alone, the data module marks the ways whose read meets
+the macro of the yielding word in the load's bank (``load_meets``), and
+for each word the load pipes whose bank holds that word or a word it waits
+for (``word_held``). The module ``sfl_dcache_load_yield`` ANDs the read
+ways with these marks and ORs the results, in two AND-OR stages after the
+tag compare. It carries the ``keep_hierarchy`` attribute, because ABC maps the
+data module as if every input arrived at once and would otherwise fold
+the read way back under the drain terms. Nothing seen at a port changes.
+Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct``, with the
+macros cut out by ``expose -evert``) proved every output and register of
+the data module equivalent to that of tree ``d14180c`` at 4 and 8 ways.
+
+.. list-table:: Unit runs of ``sfl_dcache``, ``ways4``, before and after the load yield change
+   :header-rows: 1
+
+   * - figure
+     - tree ``d14180c``
+     - tree ``2ef4e1a``
+   * - cells
+     - 62,489 and 31 macros
+     - 64,508 and 31 macros
+   * - setup slack, WC
+     - +182.4 ps, no failing endpoint of 12,812
+     - +190.2 ps, no failing endpoint of 12,812
+   * - setup slack, BC
+     - +629.2 ps
+     - +627.6 ps
+   * - worst path from ``e3_i``
+     - +307.3 ps, to ``drain_accept_o``
+     - +511.4 ps, to ``drain_accept_o``
+   * - worst path from ``drain_i``
+     - +207.9 ps to ``drain_accept_o``, and +182.4 ps to ``amo_wr_ready_o``
+     - +215.3 ps to ``drain_accept_o``, and +190.2 ps to ``amo_wr_ready_o``
+   * - worst path from ``amo_wr_i``
+     - +231.6 ps to ``drain_accept_o``, and +206.1 ps to ``amo_wr_ready_o``
+     - +218.8 ps to ``drain_accept_o``, and +193.7 ps to ``amo_wr_ready_o``
+   * - worst path that ends at a flop
+     - +442.5 ps
+     - +371.4 ps
+
+The figures come from ``make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4``
+and ``report_checks -from`` on the same netlist. On tree ``2ef4e1a`` the
+worst path that ends at a flop runs from ``amo_wr_i`` through the AMO
+select of the drain words, ``load_meets``, the load yield and the data
+module's own accept to the open entry registers (``sb_open_q``). The 8-way
+build was not synthesized, and no layout has been run on this tree. The
+logs of ``lsu_random`` (five seeds), ``lsu_macro_conflict``,
+``lsu_throughput`` and ``lsu_throughput_way0`` match those of tree
+``d14180c`` line for line apart from the simulator's run times, so the
+throughput figures of the README are unchanged.
+
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives
 the whole design as one netlist and did not finish within an hour.
