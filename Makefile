@@ -35,7 +35,10 @@ SIM_JOBS ?= $(NPROC)
 # -O1, the run-once construction code at -O0, and long functions are split so
 # that no single file dominates a parallel compile
 SIM_OPT ?= -O1
-SIM_FLAGS := --cc --exe --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+# Keep an elaboration $error or $fatal fatal under -Wno-fatal, so that no
+# bench is built with parameters that the RTL refuses
+ELAB_CHECKS := -Werror-USERERROR -Werror-USERFATAL
+SIM_FLAGS := --cc --exe --timing --assert -Wno-fatal $(ELAB_CHECKS) --x-assign unique --x-initial unique \
              --output-split-cfuncs 2000 $(WAIVERS)
 SIM_MAKE_FLAGS = OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) OPT_SLOW=-O0 OBJCACHE=$(OBJCACHE)
 
@@ -241,7 +244,7 @@ test_plain = $(and $(filter $(SHARED_BENCH),$(call binary_bench,$(1))),$(if $(fi
 MODEL_LIST := dv/tests/model/model.f
 MODEL_PARAMS := LQ_DEPTH SQ_DEPTH MSHR_COUNT NUM_WAYS
 MODEL_DEFINES := SFL_SB_DEPTH SFL_DTLB_ENTRIES
-MODEL_FLAGS := --cc --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+MODEL_FLAGS := --cc --timing --assert -Wno-fatal $(ELAB_CHECKS) --x-assign unique --x-initial unique \
                --output-split-cfuncs 2000 -CFLAGS -DVL_TIME_CONTEXT --lib-create sfl_lsu_model $(WAIVERS)
 MODEL_FILES := sfl_lsu_model.o V$(TOP)__ALL.a
 empty :=

@@ -1867,7 +1867,7 @@ The stages share work where a check would otherwise run twice:
   slots of ``make -j``. A row of an LSU unit changes 5 of the 90 generated
   files of the LSU library (measured on M029), so ``ccache`` serves the rest.
 
-Four of the ten build lists (``lq64``, ``sq48``, ``mshr12`` and ``ways8``)
+Four of the 16 build lists (``lq64``, ``sq48``, ``mshr12`` and ``ways8``)
 give only the default parameters, so lint reads them once, as ``default``.
 
 Lint is mostly Verilator. A ``-Wall`` lint of a full-size build takes 46 s

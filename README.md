@@ -158,7 +158,9 @@ a top-level test verilates only its own LSU library and relinks the compiled
 testbench of the main build with it. Every C++ compile goes through ccache
 when it is installed. Use `make -j N` to bound all jobs.
 The builds in rtl/builds cover LQ 16 and 64, SQ 12 and 48, MSHR 4 and 12,
-4 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4 ways). Three
+4, 5, 6, 7 and 8 ways, and the smallest build (LQ 16, SQ 12, MSHR 4, 4
+ways). The tests ways_fill_readback and lsu_random run at 5, 6 and 7 ways
+in `make test`. Three
 more exist for layout only, because these units are too large to route
 here at their supported sizes: sb4 has a 4-entry store buffer, dtlb16 a
 16-entry DTLB and lq8 an 8-entry LQ. CI lints them, and the random tests
