@@ -284,23 +284,18 @@ module sfl_dcache
                               && in_lost_set
                               && !(drain_under_way[bank] && !lost_open_line);
 
-    assign drain_blocked[bank] = (drain_in_lookup[bank] && !drain_under_way[bank]) || drain_lost[bank]
-                                 || (drain_stopped[bank] && !amo_wr_i.valid);
+    // Let the AMO word through every lookup and line loss. The line lock
+    // sends back every lookup that would change the locked line, and a
+    // refusal for lookups of other lines would stretch the lock past its 12
+    // cycles while snoops keep coming.
+    assign drain_blocked[bank] = !amo_wr_i.valid && ((drain_in_lookup[bank] && !drain_under_way[bank])
+                                                     || drain_lost[bank] || drain_stopped[bank]);
 
-    // Compare the sets of the drain word and of the AMO word apart and pick
-    // the results with gates, not a mux, because Yosys (opt_share) moves such
-    // a mux ahead of the compares and the AMO select would lead into them.
     set_idx_t word_set;
-    set_idx_t amo_set;
-    set_idx_t lost_set;
 
     assign word_set = drain_i.word[bank].line[SET_W-1:0];
-    assign amo_set = amo_wr_i.line[SET_W-1:0];
-    assign lost_set = line_lost_o[0].line[SET_W-1:0];
-    assign in_lookup_set = (amo_wr_i.valid && (amo_set == coh_lookup_set))
-                           || (!amo_wr_i.valid && (word_set == coh_lookup_set));
-    assign in_lost_set = (amo_wr_i.valid && (amo_set == lost_set))
-                         || (!amo_wr_i.valid && (word_set == lost_set));
+    assign in_lookup_set = word_set == coh_lookup_set;
+    assign in_lost_set = word_set == line_lost_o[0].line[SET_W-1:0];
 
     // Name the word's set and way for the line state
     assign drain_set[bank] = array_wr.word[bank].line[SET_W-1:0];
@@ -626,6 +621,16 @@ module sfl_dcache
   `SFL_ASSERT(a_accept_owned_line, (array_accept & ~drain_owned) == '0)
   `SFL_ASSERT(a_amo_ready_written, amo_wr_ready_o |-> array_accept[amo_wr_i.word[BANK_W-1:0]])
   `SFL_ASSERT(a_accept_port_taken, drain_accept_o == drain_taken)
+
+  // Check that only the macros refuse the AMO word and that no lookup
+  // changes its line while it is offered
+  `SFL_ASSERT(a_amo_word_macro_refusal, amo_wr_i.valid && !amo_wr_ready_o
+                                        |-> coh_read || fill_wr_valid_i || merge_line.valid)
+  `SFL_ASSERT(a_amo_line_kept, amo_wr_i.valid && coh_update_valid
+                               |-> !((coh_update_set == amo_wr_i.line[SET_W-1:0])
+                                     && (coh_update_way == amo_wr_i.way)))
+  `SFL_ASSERT(a_amo_line_not_lost, amo_wr_i.valid && line_lost_o[0].valid
+                                   |-> (line_lost_o[0].line != amo_wr_i.line))
   `SFL_ASSERT_ONEHOT0(a_one_track_pick, track_pick)
   `SFL_ASSERT(a_track_pick_on_accept, (drain_accept_o != '0) |-> (track_pick != '0))
 

@@ -169,8 +169,10 @@ module sfl_dcache_coh
 
   // Look up a flush line while the first half of the previous line is read,
   // so that a dirty way streams at one line every two cycles. Other clients
-  // wait for the read, which keeps their answers in request order.
-  assign read_overlap = read_valid_q && !read_half_q && !lookup_q
+  // wait for the read, which keeps their answers in request order. The
+  // stream pauses during a line lock, because its reads of the locked way
+  // would refuse the atomic word in every cycle.
+  assign read_overlap = read_valid_q && !read_half_q && !lookup_q && !amo_lock_i
                         && (granted_client == COH_CLIENT_FLUSH);
   assign req_ready_o = (active_i && ((!lookup_q && !read_valid_q) || lookup_only || read_overlap))
                        ? grant : '0;
@@ -509,6 +511,7 @@ module sfl_dcache_coh
   `SFL_ASSERT(a_lookup_follows_accept, accept |=> lookup_q)
   `SFL_ASSERT(a_overlap_flush_only,
               accept && read_valid_q |-> (granted_client == COH_CLIENT_FLUSH))
+  `SFL_ASSERT(a_no_overlap_in_lock, accept && read_valid_q |-> !amo_lock_i)
   `SFL_ASSERT(a_one_answer_a_cycle, !(rsp_valid_q && read_rsp_valid_q))
   `SFL_ASSERT(a_read_stage_free, read_start |-> read_free_next)
   `SFL_ASSERT(
