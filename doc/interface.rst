@@ -1236,19 +1236,15 @@ lookup sent back in cycle *L*, where the budget is spent in cycle *c*.
        after cycle *c*, and a held merge waits only for fill beats, so the
        rows are read by cycle *c* + 3 and *A* is at most *c* + 5. *E* is
        therefore at most *c* + 8, or *c* + 9 when the fill beats end one
-       cycle later, and never later than cycle 31. The word is refused in a
-       cycle in which a fill beat, a held merge or a coherence read takes
-       its macro group, a lookup is in its set or the loss of a line of its set is
-       reported. For a snoop alone, when the read is answered by cycle
-       *c* + 2, the lookups, line losses and line reads of requests taken by
-       cycle *c* - 2 can refuse the word up to cycle *c* + 3, and the forced
-       lookup in one more cycle, so *E* is at most *c* + 6. When the read is
-       answered later, the port has served only the op since cycle *c* - 2
-       and only snoops since *c* - 1. The forced lookup is then performed in
-       cycle *A*, as soon as the read leaves the port, and the lock sends it
-       back until *E*, so nothing refuses the word in cycle *A* + 2. For
-       stacked snoops, every such refusal falls in a cycle charged to the
-       port share of the snoop that causes it.
+       cycle later, and never later than cycle 31. Lookups and line losses
+       never refuse the word, and no fill beat or held merge is left when
+       it is offered (see Line lock). Only the rows of a line read on its
+       way or macro group can refuse it, in cycles *A* + 2 and *A* + 3, when
+       the port performed that read's lookup in cycle *A* or *A* + 1. The
+       port performs no lookup of the locked line before cycle *A*, and a
+       lookup of it in cycle *A* or *A* + 1 keeps such a read off the port,
+       so when the lock sends a forced lookup back, the word is written in
+       cycle *A* + 2.
    * - an LR whose read of the line has been answered in cycle *A*
      - *E* = *A* + 2, when its reservation is set, and the forced snoop then
        takes the line
@@ -1524,11 +1520,11 @@ Line lock
 ~~~~~~~~~
 
 From the read of its line until its word is written, an AMO or a successful
-SC holds the line, at most 12 cycles within a snoop's hold budget. A forced
-snoop waits only for a word write under way, which is written 2 cycles after
-the read's answer (see Snoop answer time). An LR holds its line in the same way
-from its read until its reservation is set. The read is the coherence port's
-lookup of the op's line, and the lock starts in that cycle. A read that does
+SC holds the line, at most 12 cycles. A forced snoop waits only for a word
+write under way, which is written 2 cycles after the read's answer (see Snoop
+answer time). An LR holds its line in the same way from its read until its
+reservation is set. The read is the coherence port's lookup of the op's line,
+and the lock starts in that cycle. A read that does
 not find the line in E or M ends the lock in the cycle of its answer, and the
 op asks for ownership through an MSHR and reads the line again, so no lock is
 held while an Upgrade or ReadUnique is outstanding. A snoop, eviction
@@ -1544,13 +1540,51 @@ snoop's budget and its forced lookup, and the lock delays a forced snoop by
 one repeat at most (see Snoop answer time).
 
 While the lock is held, the L1 holds off the L2 response channel (see
-Response hold-off). For a lock that starts in cycle *R*, the last fill beat
-is written into the line's macro groups by cycle *R* + 2 and a merge write
-that waited for fill beats by *R* + 3. The read's two rows are then read by cycle
-*R* + 5, its answer comes by *R* + 7 and the word is written by *R* + 9,
-unless a lookup or a line loss in the line's set or a line read on its macro
-group refuses the word, which leaves 2 cycles of the 12. Without fill beats the
-answer comes in cycle *R* + 4 and the word is written in *R* + 6.
+Response hold-off), so no fill beat is written after cycle *R* + 2 of a lock
+that starts in cycle *R*. The word is accepted through every lookup and every
+line loss, because no lookup changes the locked line. Only a line read of the
+coherence port on the word's way or macro group can refuse it, in the cycles
+in which its rows are read. The port takes no request while a
+line read is under way, and while a lock is held a way flush waits for the
+end of the previous line's read as well, so only one line read can follow
+the op's read before the word is written. The longest lock starts in cycle
+*R* and lasts 12 cycles:
+
+.. list-table:: Longest line lock
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - *R*
+     - the coherence port looks the op's line up and the lock starts. The
+       first beat of a fill into the op's way is accepted
+   * - *R* + 1, *R* + 2
+     - the two beats are written into the op's way. The second is accepted
+       in *R* + 1, because the channel is never held off between the beats
+       of a response, and it is the last transfer before the hold-off
+   * - *R* + 3
+     - a merge write in the op's way that waited for the beats is written
+   * - *R* + 4, *R* + 5
+     - the op's two rows are read
+   * - *R* + 6
+     - the port is idle, because no request is presented
+   * - *R* + 7
+     - the op's read is answered, and the port takes the next request, for
+       example a snoop of an M line in the op's way or in the other way of
+       its macro groups
+   * - *R* + 8
+     - that request is looked up
+   * - *R* + 9, *R* + 10
+     - the word is offered and refused by the two rows of that request's
+       line read
+   * - *R* + 11
+     - the word is written in the last cycle of the lock
+
+Without fill beats the answer comes in cycle *R* + 4 and the word is written
+by *R* + 8. A snoop lookup of the locked line in the cycle of the answer or
+the next one keeps such a line read off the port, so when the lock sends a
+snoop back, the word is written 2 cycles after the answer (see Snoop answer
+time).
 
 Reservation
 ~~~~~~~~~~~

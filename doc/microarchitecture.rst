@@ -692,8 +692,9 @@ the read stage, one row of four words a cycle, and is answered two cycles
 after its last row. A request that reads no data is answered in the cycle
 after its lookup. Ownership checks and lookups are accepted back to back. A
 flush request is also accepted in the first read cycle of an earlier line, so
-its lookup overlaps the second row. If it then needs the read stage while the
-earlier line still holds it, it gets ``retry``. Only the flush client's
+its lookup overlaps the second row, except while ``amo_lock`` is high. If it
+then needs the read stage while the earlier line still holds it, it gets
+``retry``. Only the flush client's
 answers can therefore come out of request order, and the answers of every
 other client stay in order.
 
@@ -796,30 +797,39 @@ beats:
    * - cause
      - word of the write under way
      - any other drain word
+     - AMO or SC word (``amo_wr``)
    * - fill beat in the word's way or on its macro group
      - refused
      - refused
+     - never meets it
    * - coherence read of the word's way or macro group
      - accepted; the read waits (``coh_read_go`` low)
      - refused while the read waits or goes
+     - refused
    * - held merge on the word's macro
      - refused, and only the entry's own merge can be there
      - refused
+     - never meets it
    * - load on the word's macro
      - accepted; the load replays
      - refused unless the drain is urgent
+     - accepted; the load replays
    * - coherence lookup in the word's set
      - accepted
      - refused
+     - accepted
    * - ``line_lost`` in the word's set
      - accepted, unless it is the open line
      - refused
+     - accepted; never its own line
    * - a snoop near the end of its budget (``snoop_stop``)
      - accepted
      - refused, in every set
+     - accepted
    * - a wait register on the word's set and way
      - never meets it
      - refused
+     - accepted
 
 A lookup never takes the open line, because the SB busy line sends back every
 lookup that would change it (``a_open_line_kept`` in ``sfl_dcache_coh``), so
@@ -845,6 +855,24 @@ lookup.
 The line read of a forced lookup then meets at most the one write that was
 under way when the stop began, and that write ends by the cycle in which the
 budget is spent plus 5.
+
+The AMO or SC word is offered only under the line lock, after the fill beats
+and held merges that came before the lock's hold-off are written. The lock sends back every lookup that would
+change its line (``a_amo_line_kept``, ``a_amo_line_not_lost``), so the word
+goes through lookups and line losses in its set. Refusing it there would
+lengthen the lock by a cycle for every snoop or eviction of the set. Only
+the macros can refuse it (``a_amo_word_macro_refusal``), and of them only
+the two rows of one line read on its way or macro group. The port takes no
+request while a line read is under way, and the flush does not overlap its
+lookups while ``amo_lock`` is high (``a_no_overlap_in_lock`` in
+``sfl_dcache_coh``), which would otherwise let a way flush refuse the word
+in every cycle. A snoop lookup of the locked line in the answer's cycle or
+the next keeps such a read off the port, so a lock that sends a snoop back
+ends by the third cycle after that lookup. The testbench checks these two
+rules and the absence of fill beats beside the word with
+``a_atomic_word_refused_twice``, ``a_lock_ends_after_refusal`` and
+``a_atomic_word_after_fills`` (``sfl_tb_lock_probe``), because they rest on
+the timing of the atomics unit and the MSHRs' hold-off.
 
 ``victim_way`` picks, for ``victim_set``, an invalid enabled
 way first, then the pseudo-LRU way, among enabled ways that are not in
