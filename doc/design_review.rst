@@ -1105,10 +1105,10 @@ lands. The status column is updated whenever the test suite runs.
      - no fault found
    * - MG-3
      - Found while working the atomic word waits of MG-2, and not caused by
-       the macro groups. The Line lock text allows the word of an AMO or SC
+       the macro groups. The Line lock text allowed the word of an AMO or SC
        at most 2 cycles of refusals by lookups and line losses in its set
-       and line reads on its group, which keeps the lock within 12 cycles.
-       Nothing limits the lookups of other lines of the set during the
+       and line reads on its group, which kept the lock within 12 cycles.
+       Nothing limited the lookups of other lines of the set during the
        lock. The AMO of line X (set 5, way 2) starts its lock in cycle *R*,
        a fill beat of a way 2 line accepted in *R* is written on group 2 in
        *R* + 1, so the read is answered in *R* + 5 and the word is due in
@@ -1118,20 +1118,26 @@ lands. The status column is updated whenever the test suite runs.
        is refused in *R* + 7 to *R* + 11 and written in *R* + 12, so the lock
        lasts 13 cycles. With the fill beats and held merge of the text's own
        case the word is written in *R* + 14. Victim evictions in the set
-       refuse the word in the same way.
+       refuse the word in the same way. A way flush of X's way, or of the
+       way that shares its macro groups, overlapped each lookup with the
+       previous line's read, so its reads could refuse the word in every
+       cycle for as long as dirty lines of the way were left.
      - low
-     - Proposed. Either the port takes no lookup in the set of a held line
-       from the read's answer until the word is written, or the Line lock
-       text and ``a_lock_bound`` allow one refusal cycle for every lookup
-       taken after the op's read, and the response wait figure of 93
-       cycles, which counts a lock of 12, grows to match. The snoop answer
-       bound is not affected, because each such refusal falls in the port
-       share of the snoop that causes it.
-     - ``lock_set_snoops`` (seeds 1 to 3), which fails and is listed in
-       dv/known_failing.txt. ``a_lock_bound`` fires with three snoops of the
-       set presented from *R* + 3 and no fills, and with the assertion stop
-       lifted the lock holds the response channel off for up to 16 cycles
-     - open
+     - RTL and specification changed. The word is accepted through every
+       lookup and line loss, as the open store buffer entry is through those
+       of other lines, because the lock sends back every lookup that would
+       change its line. While the lock is held, the flush does not overlap
+       its lookups with line reads, so only the two rows of one line read
+       can refuse the word. The longest lock is 12 cycles, and the 93-cycle
+       response wait stands. A forced lookup that the lock sends back still
+       sees the word written 2 cycles after the read's answer, so the snoop
+       answer bound of 40 cycles is unchanged.
+     - ``lock_set_snoops`` (seeds 1 to 3), which failed before the change
+       and passes after it; ``a_lock_bound``, ``a_no_overlap_in_lock``,
+       ``a_amo_word_macro_refusal`` and the probe assertions
+       ``a_atomic_word_refused_twice`` and ``a_lock_ends_after_refusal`` in
+       every test. No test streams a way flush during a lock
+     - fixed
    * - RH-1
      - Review of the release hold for unanswered snoops. A WriteBack or
        Evict of line X is picked in cycle *p* and presented from *p* + 1.

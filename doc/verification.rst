@@ -995,16 +995,13 @@ and of the self-checks on the behavioral LSU.
        *R* + 12). It also fails a round without such a cycle, a channel
        that opens between them and an SC that fails.
      - MG-3
-     - fails on seeds 1, 2 and 3, listed in dv/known_failing.txt:
-       ``a_lock_bound`` in ``sfl_amo`` fires in the 13th cycle of the lock in
-       the round with three snoops presented from *R* + 3 and no fills
-       (seed 1 in RVWMO at cycle 2298, seed 2 in TSO, seed 3 in RVWMO). Run
-       on seed 1 with the assertion stop lifted (``+verilator+error+limit``),
-       the sweep of 292 rounds gave lock hold-offs of up to 16 cycles, 13 in
-       the failing round, and 16 with four snoops from *R* + 4 and a last
-       fill beat accepted in *R*, for the AMO and the SC in both modes. No
-       round was undecided, every SC succeeded and the largest snoop answer
-       was 13 cycles
+     - pass on seeds 1, 2 and 3, 292 rounds each: longest lock hold-off 8
+       cycles (AMO and SC with fills, in both modes), every SC succeeded, no
+       round undecided, and the largest snoop answer 13 cycles. Before the
+       line lock let the word through lookups of its set (tree
+       ``d14180c``), ``a_lock_bound`` fired in the 13th cycle of the lock
+       in the round with three snoops presented from *R* + 3 and no fills,
+       on every seed
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,
@@ -4249,10 +4246,13 @@ state. ``snoop_seq_alone`` uses pdr, and ``snoop_seq_match``,
        most *c* + 5.
    * - forced lookup sent back by the line lock (``amo_lock_i``)
      - Forced lookups, Line lock
-     - *E* at most *c* + 8 alone, later by the refusals that other held
-       snoops cause, and never later than 31
-     - ``a_forced_refused_once``, ``a_lock_bound`` (12 cycles from the
-       lock's start), ``a_atomic_write_by_limit`` (cycle 31 only)
+     - *E* = *A* + 3, at most *c* + 8 (*c* + 9) and never later than 31.
+       A lock that sends no forced lookup back can end up to two cycles
+       later, while the port reads the line that refused the word
+     - ``a_forced_refused_once``, ``a_lock_ends_after_refusal``,
+       ``a_atomic_word_refused_twice``, ``a_no_overlap_in_lock``,
+       ``a_lock_bound`` (12 cycles from the lock's start),
+       ``a_atomic_write_by_limit`` (*c* + 11 and 31)
      - ``snoop_seq_alone`` with *E* at most *c* + 8. The other
        ``snoop_seq`` tasks assume *c* + 7, and ``write_bound`` ends the
        lock at will.
@@ -4316,6 +4316,13 @@ fired in none of the seven snoop tests run (``amo_snoop_lock``,
 ``snoop_forced_set_eviction``, ``mh_random``). No test is known to reach a
 fill wait after the spend.
 
+``a_atomic_word_after_fills``, ``a_atomic_word_refused_twice`` and
+``a_lock_ends_after_refusal`` are placed in ``sfl_tb_lock_probe``, which the
+bench binds into ``sfl_lsu``. They check the rules of Line lock that rest on
+the atomics unit's timing and the MSHRs' hold-off as well as on the data
+cache, so the cache's own harnesses, which drive the atomic word freely, do
+not hold them.
+
 Where the table names no proof, the 40 cycles rest on reasoning and on the
 assertions in simulation. Note these gaps in particular:
 
@@ -4325,15 +4332,16 @@ assertions in simulation. Note these gaps in particular:
   with the write allowed up to *c* + 8 ends in a counterexample, so the
   sequencer has no cycle to spare there. The tasks with more than one snoop
   assume that no atomic write of the line is reported from *c* + 7 of any
-  held snoop of the line. The RTL does not keep this assumption when other
-  held snoops refuse the AMO's word. In a case worked from the RTL and not
-  simulated, three snoops are held (*c* = 11) and the AMO's read is answered
-  in cycle 16. Another snoop's lookup in the word's set, the loss of that
-  snoop's line and a row of its line read on the word's macro group refuse
-  the word in cycles 18 to 20, so it is written in cycle 21 and *E* is 22.
-  The snoop still answers in cycle 33. Such runs are outside
-  ``snoop_seq_pair`` and ``snoop_seq_bound_induction``, and only
-  ``a_snoop_bound`` and ``a_atomic_write_by_limit`` check them. No proof or harness bounds the
+  held snoop of the line. Whenever the lock sends a forced lookup back, the
+  RTL reports the write up to cycle *c* + 7 for stacked snoops as for a
+  snoop alone (``a_lock_ends_after_refusal``), one cycle more than these
+  tasks allow. Lookups and line losses of other held snoops never
+  refuse the AMO's word. The line read of another snoop can still refuse
+  it in two cycles and keep the write reported up to *c* + 9 (*c* + 10),
+  but that read keeps the port busy until the lock ends, so no lookup of
+  the locked line meets those cycles. Such runs are outside ``snoop_seq_pair`` and
+  ``snoop_seq_bound_induction``, and only ``a_snoop_bound`` and
+  ``a_atomic_write_by_limit`` check them. No proof or harness bounds the
   end of the line lock from the spend.
 * A victim, flush or atomics line read taken in cycle *c* - 2 can hold the
   port until its rows pass a write under way in its way. For a snoop alone
