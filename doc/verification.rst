@@ -4321,7 +4321,13 @@ fill wait after the spend.
 bench binds into ``sfl_lsu``. They check the rules of Line lock that rest on
 the atomics unit's timing and the MSHRs' hold-off as well as on the data
 cache, so the cache's own harnesses, which drive the atomic word freely, do
-not hold them.
+not hold them. With counters added to a copy of the probe, seed 1 of
+``amo_random`` and of ``mh_atomics`` each had one atomic word refused twice
+(the two rows of one line read) and 2 and 8 refused once. The lock sent
+snoop lookups back 21 times in ``amo_snoop_lock``, 108 in
+``snoop_sc_after_refusal`` and 40 in ``mh_atomics``, and the longest lock
+in the ten tests counted was 9 cycles. No test runs a way flush of the
+locked way during a lock.
 
 Where the table names no proof, the 40 cycles rest on reasoning and on the
 assertions in simulation. Note these gaps in particular:
