@@ -1005,6 +1005,46 @@ and of the self-checks on the behavioral LSU.
        fill beat accepted in *R*, for the AMO and the SC in both modes. No
        round was undecided, every SC succeeded and the largest snoop answer
        was 13 cycles
+   * - ``lock_set_snoops_three``
+     - One LSU, RVWMO. Line X is the first line of an untouched set and is
+       owned. Three other lines of the set are loaded and left in S by
+       SnpToShared, and an AMO.D of X gets its data at the ROB head. Three
+       SnpToInvalid of the S lines are presented one a cycle from *R* + 3,
+       and in a second round from *R* + 2. *R*, the hold-off measure and the
+       failing conditions are those of ``lock_set_snoops``, and the test
+       also fails when the first snoop is not presented in its planned
+       cycle.
+     - MG-3
+     - fails on seed 1, listed in dv/known_failing.txt: ``a_lock_bound``
+       fires in cycle 329, the 13th cycle of a lock from cycle 317, with the
+       snoops presented in cycles 320 to 322. With the assertion stop lifted
+       the lock holds the channel off in cycles 318 to 330 (13 cycles). The
+       round from *R* + 2 reaches 12 cycles, and the largest snoop answer is
+       8 cycles. The run takes about 1 s
+   * - ``lock_set_pressure``
+     - One LSU, both modes, the AMO.D and the SC after an LR, 48 rounds
+       each after a calibration round. The first snoop is presented from
+       *R* - 2 to *R* + 9, with 1 to 4 snoops of other lines of X's set one
+       a cycle. The lines are in S, E or M and get SnpToInvalid or
+       SnpToShared in turn, so that some answers carry data. Each round has
+       no fill, the held fill of a PREFETCH.R of the first line of an
+       untouched set (which goes to X's way, as X was placed the same way),
+       the held fill of a PREFETCH.R of another line of X's set, or a
+       PREFETCH.R younger than the op in X's full set, which evicts a
+       victim. The fill or the prefetch is timed from *R* - 3 to *R* + 2.
+       The hold-off measure and the failing conditions are those of
+       ``lock_set_snoops``, and every snoop answer must be within 40 cycles.
+     - MG-3
+     - fails on seed 1, listed in dv/known_failing.txt: ``a_lock_bound``
+       fires in the 13th cycle of the lock in the round of RVWMO, AMO, four
+       snoops from *R* + 3 and no fill. With the assertion stop lifted, the
+       196 rounds give lock hold-offs of up to 14 cycles, and one round of
+       each op and mode passes 12 cycles, with four snoops, with an eviction
+       and with a fill into X's way. The largest snoop answer is 19 cycles.
+       A victim left in 37 of the 48 eviction rounds (released from *R* + 8
+       to *R* + 25), and in the others a snoop had freed a way first. Seeds
+       2 and 3 fail in the same way (up to 14 cycles). The run takes about
+       20 s
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,

@@ -437,6 +437,12 @@ TESTS += $(LOCK_TESTS)
 $(foreach t,$(LOCK_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 $(foreach t,$(LOCK_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
 
+# Line lock bound at the L2 port: the three snoops of S lines of the set from
+# R + 3, and a sweep of snoops, fills and an eviction in the set, on seed 1
+LOCK_BOUND_TESTS := lock_set_snoops_three lock_set_pressure
+TESTS += $(LOCK_BOUND_TESTS)
+$(foreach t,$(LOCK_BOUND_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
 # A store to the line of a store buffer entry committed around the cycle in
 # which that entry and another are picked together, with a snoop in the other
 # entry's set and a forced snoop of the joined line, on seeds 1 to 3
