@@ -437,8 +437,7 @@ TESTS += $(LOCK_TESTS)
 $(foreach t,$(LOCK_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 $(foreach t,$(LOCK_TESTS),$(foreach s,2 3,$(eval $(call seeded_test,$(t),$(s)))))
 
-# Line lock bound at the L2 port: the three snoops of S lines of the set from
-# R + 3, and a sweep of snoops, fills and an eviction in the set, on seed 1
+# Line lock length at the L2 port with snoops, fills and an eviction in the locked line's set
 LOCK_BOUND_TESTS := lock_set_snoops_three lock_set_pressure
 TESTS += $(LOCK_BOUND_TESTS)
 $(foreach t,$(LOCK_BOUND_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
