@@ -1002,6 +1002,45 @@ and of the self-checks on the behavioral LSU.
        ``d14180c``), ``a_lock_bound`` fired in the 13th cycle of the lock
        in the round with three snoops presented from *R* + 3 and no fills,
        on every seed
+   * - ``lock_set_snoops_three``
+     - One LSU, RVWMO. Line X is the first line of an untouched set and is
+       owned. Three other lines of the set are loaded and left in S by
+       SnpToShared, and an AMO.D of X gets its data at the ROB head. Three
+       SnpToInvalid of the S lines are presented one a cycle from *R* + 3,
+       and in a second round from *R* + 2. *R*, the hold-off measure and the
+       failing conditions are those of ``lock_set_snoops``, and the test
+       also fails when the first snoop is not presented in its planned
+       cycle.
+     - MG-3
+     - pass on seed 1: the longest lock hold-off is 7 cycles and the
+       largest snoop answer 8 cycles. Before the line lock let the word
+       through lookups of its set (tree ``d14180c``), ``a_lock_bound`` fired
+       in the 13th cycle of the lock, with the snoops presented from
+       *R* + 3, and the channel was held off for 13 cycles. The run takes
+       about 1 s
+   * - ``lock_set_pressure``
+     - One LSU, both modes, the AMO.D and the SC after an LR, 48 rounds
+       each after a calibration round. The first snoop is presented from
+       *R* - 2 to *R* + 9, with 1 to 4 snoops of other lines of X's set one
+       a cycle. The lines are in S, E or M and get SnpToInvalid or
+       SnpToShared in turn, so that some answers carry data. Each round has
+       no fill, the held fill of a PREFETCH.R of the first line of an
+       untouched set (which goes to X's way, as X was placed the same way),
+       the held fill of a PREFETCH.R of another line of X's set, or a
+       PREFETCH.R younger than the op in X's full set, which evicts a
+       victim. The fill or the prefetch is timed from *R* - 3 to *R* + 2.
+       The hold-off measure and the failing conditions are those of
+       ``lock_set_snoops``, and every snoop answer must be within 40 cycles.
+     - MG-3
+     - pass on seeds 1, 2 and 3 (seed 1 in CI): the longest lock hold-off
+       is 8 cycles on each seed and the largest snoop answers are 19, 20 and
+       20 cycles. Before the line lock let the word through lookups of its
+       set (tree ``d14180c``), ``a_lock_bound`` fired in the round of RVWMO,
+       AMO and four snoops from *R* + 3, and with the assertion stop lifted
+       one round of each op and mode passed 12 cycles (up to 14), with four
+       snoops, with an eviction and with a fill into X's way. A victim left
+       in 37 of the 48 eviction rounds of seed 1, and in the others a snoop
+       had freed a way first. The run takes about 20 s
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,
