@@ -1145,8 +1145,9 @@ lands. The status column is updated whenever the test suite runs.
        response wait stands. A forced lookup that the lock sends back still
        sees the word written 2 cycles after the read's answer, so the snoop
        answer bound of 40 cycles is unchanged.
-     - ``lock_set_snoops`` (seeds 1 to 3), which failed before the change
-       and passes after it; ``a_lock_bound``, ``a_no_overlap_in_lock``,
+     - ``lock_set_snoops`` (seeds 1 to 3), ``lock_set_snoops_three`` and
+       ``lock_set_pressure`` (seeds 1 to 3 run, seed 1 in CI), which failed
+       before the change and pass after it; ``a_lock_bound``, ``a_no_overlap_in_lock``,
        ``a_amo_word_macro_refusal`` and the probe assertions
        ``a_atomic_word_refused_twice`` and ``a_lock_ends_after_refusal`` in
        every test. No test streams a way flush during a lock

@@ -83,8 +83,9 @@ written in SystemVerilog for the ASAP7 PDK.
   no fill beat reaches a write under way or a forced line read. The channel
   is held off in the same way while an AMO, LR or SC holds its line, so
   only beats accepted before that hold-off takes effect can delay the op's
-  line read and word write. The lock ends within 12 cycles unless lookups
-  of other lines of its set refuse the op's word (Known issues). The partly
+  line read and word write. The op's word goes through lookups and line
+  losses in its set, and only the two rows of one line read can refuse it,
+  so the lock ends within 12 cycles. The partly
   written store buffer entry takes its data macros ahead of loads,
   coherence reads and lookups of its set, so a write under way ends within
   5 cycles of its first word. Until a forced lookup is served the
@@ -199,6 +200,7 @@ whose RTL is that of this release, unless a row names another run.
 | largest snoop response with an SC line read beside a fill beat written into its way in the cycle the budget ends, one way enabled, three seeds | 40 cycles | 39 cycles on every seed (38 with the beat a cycle earlier or later, or with no fill) | `make test` (snoop_sc_read_fill) |
 | largest snoop response in the sweep aimed at the worst case of the specification (AMO line read behind fill beats and a held merge), both modes, seed 1 / 1,008 rounds | 40 cycles | 34 cycles under RVWMO and 31 under TSO over 48 rounds / 35 cycles in each mode over 1,008 rounds, no answer over 40 (tree 0849565); the 40-cycle case was not reached (dv/known_failing.txt) | `make test` (snoop_worst_answer, snoop_worst_answer_wide with SLOW=1) |
 | largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 93 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
+| longest response hold-off of one AMO or SC line lock, with snoops of other lines of its set, fills and evictions around the lock, both modes, seeds 1 to 3 | 12 cycles (the specification's Line lock) | 8 cycles on each seed (lock_set_snoops, 292 rounds a seed; lock_set_pressure, 196 rounds a seed) | `make test` (lock_set_snoops, lock_set_pressure) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 26 / 34 cycles after the last older store committed, its drain included | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 143 / 232 | `make test` (mdp_replay_count) |
@@ -239,30 +241,26 @@ dv/formal/known_failing.txt):
   and 7,748 s of processor time (tree a29ba2b), against 8,883 s on tree
   cdd5903 and 7,543 s on tree 8682881. The two-core time of this tree was
   not measured.
-- lock_set_snoops fails on seeds 1 to 3. An AMO or SC holds its line for
-  more than the 12 cycles of the specification (Line lock) when snoops of
-  other lines of its set are looked up during the lock, because each such
-  lookup and line loss refuses the op's word. With four snoops of S lines
-  of the set and a fill beat of the line's way in the lock's first cycle,
-  the response channel is held off for 16 cycles, and a_lock_bound fires
-  in the lock's 13th cycle. The snoop answers stay within 13 cycles, but
-  the 93-cycle wait of an L2 response in the specification's L2 rules
-  counts a lock of 12. The RTL is not changed yet, because keeping the
-  lock to 12 cycles means holding other snoops' lookups behind the op's
-  word, and the 40-cycle snoop answer would have to be counted again.
 - The 40-cycle snoop answer is proved only under the sequencer harness's
   limits on the waits around it (doc/verification.rst, Snoop answer waits).
   For a snoop alone those limits match the specification, and the
   specification's 40-cycle case of an AMO read behind fill beats and a
   held merge leaves no cycle to spare (the harness with one more cycle ends
-  in a counterexample). With two or four snoops held, the proofs still
-  assume an AMO write over by cycle *c* + 7, while lookups and line reads
-  of the other held snoops can refuse the word later (worked by hand to
-  cycle *c* + 11, answered by cycle 33), and no proof models a victim,
-  flush or atomics line read that waits for a store buffer write in its
-  way. These limits are checked in every simulation by a_snoop_bound and
-  the probe assertions a_store_write_by_limit, a_atomic_write_by_limit and
-  a_fill_wait_by_limit, not by a proof.
+  in a counterexample). With two or four snoops held, the proofs assume
+  that no atomic write of the line is reported from cycle *c* + 7 of any
+  held snoop of it, while the RTL reports it up to *c* + 7 whenever the
+  line lock sends a forced lookup back, and a line read of another held
+  snoop can keep it to *c* + 9 (*c* + 10) while that read keeps the port
+  busy. No proof bounds the end of the line lock from the spend, and none
+  models a victim, flush or atomics line read that waits for a store
+  buffer write in its way. These limits are checked in every simulation by
+  a_snoop_bound and the probe assertions a_store_write_by_limit,
+  a_atomic_write_by_limit, a_fill_wait_by_limit,
+  a_atomic_word_refused_twice and a_lock_ends_after_refusal, not by a
+  proof.
+- No test runs a way flush of the locked way during a line lock. Only
+  a_lock_bound, a_no_overlap_in_lock and a_atomic_word_refused_twice would
+  catch a fault there.
 
 Not built or not run:
 - Timing at full size was last measured on tree 9c64905, with the cache's
