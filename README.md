@@ -200,7 +200,7 @@ whose RTL is that of this release, unless a row names another run.
 | largest snoop response with an SC line read beside a fill beat written into its way in the cycle the budget ends, one way enabled, three seeds | 40 cycles | 39 cycles on every seed (38 with the beat a cycle earlier or later, or with no fill) | `make test` (snoop_sc_read_fill) |
 | largest snoop response in the sweep aimed at the worst case of the specification (AMO line read behind fill beats and a held merge), both modes, seed 1 / 1,008 rounds | 40 cycles | 34 cycles under RVWMO and 31 under TSO over 48 rounds / 35 cycles in each mode over 1,008 rounds, no answer over 40 (tree 0849565); the 40-cycle case was not reached (dv/known_failing.txt) | `make test` (snoop_worst_answer, snoop_worst_answer_wide with SLOW=1) |
 | largest wait of an L2 response held off by the L1, four-snoop stream on four LSUs | 93 cycles (the specification's L2 rule) | 65 cycles | `make test` (snoop_holdoff_stream_mh) |
-| longest response hold-off of one AMO or SC line lock, with snoops of other lines of its set, fills and evictions around the lock, both modes, seeds 1 to 3 | 12 cycles (the specification's Line lock) | 8 cycles on each seed (lock_set_snoops, 292 rounds a seed; lock_set_pressure, 196 rounds a seed) | `make test` (lock_set_snoops, lock_set_pressure) |
+| longest response hold-off of one AMO or SC line lock, with snoops of other lines of its set, fills and evictions around the lock, both modes, seeds 1 to 3 | 12 cycles (the specification's Line lock) | 8 cycles on each seed (lock_set_snoops, 292 rounds a seed; lock_set_pressure, 196 rounds a seed, seeds 2 and 3 run outside CI) | `make test` (lock_set_snoops, lock_set_pressure) |
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 26 / 34 cycles after the last older store committed, its drain included | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 143 / 232 | `make test` (mdp_replay_count) |
