@@ -1390,13 +1390,13 @@ net is buffered by the flow's placement repair.
      - 46 min on two to eight cores shared with test builds
      - ``0849565``
    * - ``sfl_dtlb``, ``dtlb16``
-     - 47,760
-     - 49,522, all routed
+     - 47,878
+     - 49,643, all routed
      - 0
-     - +39.4 ps / +960.5 ps
-     - +6.8 ps / +6.5 ps
-     - 55 min on two to eight cores shared with test builds
-     - ``07fa8e8``
+     - +28.8 ps / +964.6 ps
+     - +10.3 ps / +12.5 ps
+     - 55 min on four cores shared with test builds
+     - ``7937649``
    * - ``sfl_sb``, ``sb4``
      - 39,342
      - 39,534, all routed
@@ -1409,11 +1409,13 @@ net is buffered by the flow's placement repair.
 The RTL of these units in the trees named is that of this release. The
 MSHR run includes the release hold and the busy ways of a set under an
 ownership lookup, and the DTLB run the walk ID take-over, the line
-operation permission check and the drop of an unsent D update whose owner
-no longer needs it. Detailed routing of these units takes 9 to 14 GB of
-memory each, so the runs of ``sfl_mdp``, ``sfl_sq``, ``sfl_lq``,
-``sfl_dtlb`` and ``sfl_sb`` were taken through global routing side by side
-and then routed one at a time. The ORFS targets ``route`` and the final
+operation permission check, the drop of an unsent D update whose owner no
+longer needs it and the release of a walk ID picked from the table as the
+earlier pipes of the cycle leave it. The DTLB was laid out alone in one run
+of ``make pnr``. Detailed routing of these units takes 9 to 15 GB of
+memory each, so the runs of ``sfl_mdp``, ``sfl_sq``, ``sfl_lq`` and
+``sfl_sb`` were taken through global routing side by side and then routed
+one at a time. The ORFS targets ``route`` and the final
 report were started on the global routing result in the same work folder,
 and ``make pnr-check`` then timed and checked each one. The run times add
 the stages up to global routing and the resumed part. The runs of the

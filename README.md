@@ -209,7 +209,7 @@ whose RTL is that of this release, unless a row names another run.
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -165.6 ps / +964.9 ps, 161 of 88,223 endpoints fail at WC, all from the store buffer's drain offer, 924,128 cells (tree 9c64905, before the MSHR allocation and store buffer offer changes of this release); earlier: -65.3 ps (tree bbac5c7), +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,257.5 / +18.6 ps at WC and +1,557.9 / +21.6 ps at BC; `sfl_amo` +499.6 / +14.0 ps and +834.7 / +20.2 ps; `sfl_agu` +307.0 / +8.3 ps and +706.9 / +9.7 ps (tree b532c9a, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_mdp`, default build, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,879 nets routed, no DRC violation, +82.1 / +14.2 ps at WC and +567.2 / +16.9 ps at BC, 28,650 cells and 3 macros (tree b532c9a, whose MDP RTL is that of this release); before `rst_ni` was timed, tree bbac5c7 gave +74.3 / +16.7 ps and +575.3 / +17.7 ps | `make pnr PNR_TOP=sfl_mdp` |
-| layout of `sfl_dtlb` at 16 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,522 nets routed, no DRC violation, +39.4 / +6.8 ps at WC and +960.5 / +6.5 ps at BC, 47,760 cells (tree 07fa8e8, whose DTLB RTL is that of this release, with the walk ID take-over, the line operation permission check and the D update drop); before them and before `rst_ni` was timed, tree 6889f9f gave +44.1 / +9.9 ps and +985.4 / +11.7 ps | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
+| layout of `sfl_dtlb` at 16 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 49,643 nets routed, no DRC violation, +28.8 / +10.3 ps at WC and +964.6 / +12.5 ps at BC, 47,878 cells (tree 7937649, whose DTLB RTL is that of this release, with the walk ID release picked between the pipes of one cycle); before it, tree 07fa8e8 gave +39.4 / +6.8 ps and +960.5 / +6.5 ps | `make pnr PNR_TOP=sfl_dtlb PNR_BUILD=dtlb16` |
 | layout of `sfl_lq` at 8 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 37,690 nets routed, no DRC violation, +200.6 / +23.6 ps at WC and +666.4 / +20.1 ps at BC, 36,647 cells (tree 0849565, whose LQ RTL is that of this release); before `rst_ni` was timed, tree e962201 gave +187.0 / +15.1 ps and +674.5 / +16.2 ps | `make pnr PNR_TOP=sfl_lq PNR_BUILD=lq8` |
 | layout of `sfl_sb` at 4 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 39,534 nets routed, no DRC violation, +222.7 / +27.6 ps at WC and +968.8 / +25.9 ps at BC, 39,342 cells (tree 0849565, whose store buffer RTL is that of this release); before `rst_ni` was timed, tree 6f496b2 gave +210.4 / +31.4 ps and +997.4 / +20.5 ps | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
 | layout of `sfl_mshr` at 4 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 57,730 nets routed, no DRC violation, +101.4 / +32.9 ps at WC and +598.9 / +22.6 ps at BC, 56,704 cells (tree bf69f63, whose MSHR RTL is that of this release, with the release hold and busy way mends); before them and before `rst_ni` was timed, tree 1d5c5d6 gave +114.4 / +36.8 ps and +621.6 / +24.6 ps | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
@@ -316,9 +316,9 @@ Not built or not run:
   configuration controller, the atomics unit and the AGU (tree b532c9a),
   the MSHRs at 4 entries (tree bf69f63), the dependence predictor and the
   SQ at 12 entries (tree b532c9a), the LQ at 8 entries and the store buffer
-  at 4 entries (tree 0849565) and the DTLB at 16 entries (tree 07fa8e8),
+  at 4 entries (tree 0849565) and the DTLB at 16 entries (tree 7937649),
   each tree with the unit RTL of this release. Detailed routing takes 9 to
-  14 GB per unit, so the last five were routed one at a time from their
+  15 GB per unit, so four of them were routed one at a time from their
   global routing results (doc/implementation.rst). The SQ
   needed the large units' global routing setting, which holds back 70% of
   M2 and 60% of M3. Its first layout on tree 6ecc112, without it, was stopped in detailed
