@@ -19,6 +19,7 @@ GATE_PLUSARGS := $(patsubst -G%,+%,$(GATE_PARAMS))
 
 GATE_DIR := $(abspath $(BUILD)/gate/$(GATE_TOP)-$(GATE_BUILD))
 GATE_NETLIST ?= $(BUILD)/synth/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
+GATE_RECORD := $(dir $(GATE_NETLIST))netlist_source.txt
 GATE_PLATFORM := $(FLOW_HOME)/platforms/asap7
 GATE_LIBERTY := $(sort $(wildcard $(GATE_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*))
 GATE_CELL_MODELS := $(sort $(wildcard $(GATE_PLATFORM)/verilog/stdcell/asap7sc7p5t_*.v))
@@ -54,6 +55,15 @@ gate-tools:
 	fi
 	@[ -s $(GATE_NETLIST) ] || { echo "gate: FAILED, no netlist $(GATE_NETLIST), run make synth SYNTH_TOP=$(GATE_TOP) SYNTH_BUILD=$(GATE_BUILD) first" >&2; exit 1; }
 	@[ -f $(GATE_BUILD_LIST) ] || { echo "gate: FAILED, no build list $(GATE_BUILD_LIST)" >&2; exit 1; }
+	@[ -s $(GATE_RECORD) ] || { echo "gate: FAILED, no source record $(GATE_RECORD), so the unit and build of the netlist are not known" >&2; exit 1; }
+	@expected=$$(scripts/netlist_source.sh $(GATE_TOP) $(GATE_BUILD)); \
+	for field in top build sources; do \
+	  want=$$(awk -v field=$$field '$$1 == field { print $$2 }' <<< "$$expected"); \
+	  have=$$(awk -v field=$$field '$$1 == field { print $$2 }' $(GATE_RECORD)); \
+	  [ -n "$$want" ] && [ "$$want" = "$$have" ] || \
+	    { echo "gate: FAILED, the netlist has $$field '$$have' in $(GATE_RECORD), where $(GATE_TOP) of build $(GATE_BUILD) in this tree has '$$want'" >&2; exit 1; }; \
+	done; \
+	echo "gate: netlist of $(GATE_TOP), build $(GATE_BUILD), synthesized from tree $$(awk '$$1 == "tree" { print $$2 }' $(GATE_RECORD))"
 	@awk '!/^-F \.\.\/$(TOP)\.f$$/ && !/^-G[A-Z_]+=[0-9]+$$/ && !/^\+define\+[A-Z_]+=[0-9]+$$/ && NF { \
 	  print "gate: FAILED, line " FNR " of $(GATE_BUILD_LIST) is not a parameter or define: " $$0 > "/dev/stderr"; bad = 1 } \
 	  END { exit bad }' $(GATE_BUILD_LIST)

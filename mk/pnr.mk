@@ -40,6 +40,7 @@ pnr: pnr-tools
 	@mkdir -p $(PNR_DIR)
 	@git describe --always --dirty --abbrev=7 > $(PNR_DIR)/tree 2>/dev/null || echo unknown > $(PNR_DIR)/tree
 	@echo "pnr: $(PNR_TOP) from rtl/builds/$(PNR_BUILD).f of tree $$(cat $(PNR_DIR)/tree) in $(PNR_DIR)"
+	@scripts/netlist_source.sh $(PNR_TOP) $(PNR_BUILD) > $(PNR_DIR)/netlist_source.txt
 
 # Run the flow stage by stage
 	@date +%s > $(PNR_DIR)/start_time
@@ -59,6 +60,7 @@ pnr: pnr-tools
 	    echo "pnr: FAILED in $$stage, see $(PNR_DIR)/$$stage.log" >&2; exit 1; \
 	  fi; \
 	  echo "pnr: $$stage done in $$(( $$(date +%s) - start )) s"; \
+	  [ $$stage != synth ] || cp $(PNR_DIR)/netlist_source.txt $(PNR_RESULTS)/netlist_source.txt; \
 	done
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/start_time) )) > $(PNR_DIR)/run_seconds
 	@$(MAKE) --no-print-directory pnr-check PNR_TOP=$(PNR_TOP) PNR_BUILD=$(PNR_BUILD)

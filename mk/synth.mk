@@ -26,6 +26,9 @@ synth:
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_REPORTS)
 
+# Record the unit, build and sources, which make gate compares
+	@scripts/netlist_source.sh $(SYNTH_TOP) $(SYNTH_BUILD) > $(SYNTH_DIR)/netlist_source.txt
+
 # Synthesize
 	@echo "synth: Yosys on rtl/builds/$(SYNTH_BUILD).f, top $(SYNTH_TOP), log $(SYNTH_DIR)/synth.log"
 	@start=$$(date +%s); \
@@ -35,6 +38,7 @@ synth:
 	fi; \
 	echo "synth: synthesis done in $$(( $$(date +%s) - start )) s"
 	@[ -s $(SYNTH_RESULTS)/1_synth.odb ] || { echo "synth: FAILED, 1_synth.odb is missing" >&2; exit 1; }
+	@cp $(SYNTH_DIR)/netlist_source.txt $(SYNTH_RESULTS)/netlist_source.txt
 
 # Time both corners
 	@echo "synth: OpenSTA at corners WC and BC, log $(SYNTH_DIR)/timing.log"
