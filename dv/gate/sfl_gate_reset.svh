@@ -1,12 +1,17 @@
 // Reset from X check, shared by the unit benches
 
+`ifndef SFL_GATE_CHECK_CYCLES
+`define SFL_GATE_CHECK_CYCLES 32
+`endif
+
   localparam int RESET_CYCLES = 5;
-  localparam int CHECK_CYCLES = 32;
+  localparam int CHECK_CYCLES = `SFL_GATE_CHECK_CYCLES;
   localparam real HALF_PERIOD = 1.302;
 
   logic clk = 1'b0;
   logic rst_n = 1'bx;
   int   unknown_cycles = 0;
+  int   check_cycle = -1;
 
   always #(HALF_PERIOD) clk = ~clk;
 
@@ -64,6 +69,7 @@
     rst_n = 1'b1;
     $display("gate: reset released at %0t", $time);
     for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
+      check_cycle = cycle;
       if (check_controls(cycle) != 0) unknown_cycles++;
       @(negedge clk);
     end
@@ -74,7 +80,7 @@
       $display("gate: every control output known for %0d cycles after reset", CHECK_CYCLES);
       $display("TEST PASSED");
     end else begin
-      $display("gate: a control output was unknown in %0d of %0d cycles", unknown_cycles, CHECK_CYCLES);
+      $display("gate: a control output was unknown or wrong in %0d of %0d cycles", unknown_cycles, CHECK_CYCLES);
       $display("TEST FAILED");
     end
     $finish;
