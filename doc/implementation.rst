@@ -1715,10 +1715,36 @@ the unit at its build first and then run both checks:
 ``$(BUILD)/pnr/<unit>-<build>/results/asap7/<unit>/base``. Note that
 ``make synth`` empties ``$(BUILD)/synth``, so only the unit synthesized last
 has its netlist there. ``GATE_BUILD`` names the list in ``rtl/builds``. It
-defaults to the unit's layout build in the table below, and the netlist must
-have been synthesized from that list, because its sizes are built in. Each
-unit and build has its own work folder, ``$(BUILD)/gate/<unit>-<build>``.
-The targets are not part of CI.
+defaults to the unit's layout build in the table below. Each unit and build
+has its own work folder, ``$(BUILD)/gate/<unit>-<build>``. The targets are
+not part of CI.
+
+The netlist must have been synthesized from ``GATE_TOP`` and ``GATE_BUILD``,
+because its sizes are built in, and from the unit's RTL in your tree.
+``make synth`` and the synthesis step of ``make pnr`` therefore write
+``netlist_source.txt`` beside the netlist, with these lines:
+
+.. list-table:: Netlist source record
+   :header-rows: 1
+
+   * - line
+     - content
+   * - ``top``
+     - the synthesized unit
+   * - ``build``
+     - the build list in ``rtl/builds``
+   * - ``sources``
+     - a SHA-256 digest, cut to 16 digits, of the build list,
+       ``rtl/sfl_pkg.sv``, every file in ``rtl/common`` and every file in the
+       unit's folder (all of ``rtl`` for the LSU top)
+   * - ``tree``
+     - ``git describe --always --dirty`` at the start of the run
+
+``scripts/netlist_source.sh`` writes the record, and both checks compute it
+again from your tree with ``GATE_TOP`` and ``GATE_BUILD``. They fail when
+the record is missing, or when its ``top``, ``build`` or ``sources`` line
+differs. The ``tree`` line is only reported, so a netlist of an older tree
+passes when the unit's sources are unchanged since.
 
 .. list-table:: Gate-level checks
    :header-rows: 1
@@ -1730,7 +1756,9 @@ The targets are not part of CI.
      - Icarus Verilog with the PDK's own ASAP7 cell models and the macro
        simulation models, bench ``dv/gate/tb_reset_<unit>.sv``
      - Every flop and the reset start at X. After five cycles of reset,
-       every control output is known in each of the 32 cycles that follow.
+       every control output is known in each of the 32 cycles that follow
+       (650 for ``sfl_mdp``, whose outputs must also match the expected
+       predictions).
    * - ``make gate-test``
      - Verilator on the one-LSU bench built with the list's parameters and
        defines, with the netlist in place of the unit's RTL and every other
@@ -1764,7 +1792,8 @@ The targets are not part of CI.
      - ``lsu_split``
    * - ``sfl_mdp``
      - ``default``
-     - the valid bits of ``dep_o``
+     - the valid bits of ``dep_o``, and the whole of ``dep_o`` where a
+       dependence is expected
      - ``mdp_pair_trains``
    * - ``sfl_dtlb``
      - ``dtlb16``
@@ -1814,11 +1843,45 @@ their unknown bit count but do not fail the check. The LQ's
 ``prefetch_write_o`` is among them, because it is the bit of the entry that
 the op in E3 names, so it follows the X index of an idle op. With the E3
 payloads held at zero instead, a one-off run outside the check found it
-known in all 32 cycles. With the reset held at X instead of asserted, a
-one-off run of each bench failed in all 32 cycles, but for the ``sfl_mdp``
-bench. Its only control outputs, the valid bits of ``dep_o``, follow the
-idle dispatch valids without a reset, so it shows only that no X from the
-data inputs reaches them.
+known in all 32 cycles.
+
+The ``sfl_mdp`` bench drives lookups and training instead, because the
+valid bits of ``dep_o`` follow idle dispatch valids even without a reset.
+It must see exactly the predictions below, each one cycle after its
+dispatch:
+
+.. list-table:: Predictor reset check
+   :header-rows: 1
+
+   * - cycles after reset
+     - inputs
+     - expected ``dep_o``
+   * - 0 to 341
+     - three loads a cycle, which look up all 1,024 SSIT entries
+     - no dependence, because every SSIT entry is invalid
+   * - 343 to 598
+     - 64 trainings, one every 4 cycles, of a store in SSIT entry *s* and
+       a load in entry 512 + *s*, for *s* from 0 to 63
+     - no dependence
+   * - 599 to 620
+     - the 64 trained loads, three a cycle
+     - no dependence, because no store of the 64 sets has been dispatched
+       and every LFST entry is invalid
+   * - 622 to 644
+     - 8 times a store in slot 0 with its load in slot 1, and the load
+       alone in the next cycle
+     - both loads depend on that store, with the store's SQ pointer and
+       each load's LQ index
+
+Every field that the predictor does not read is X, and the kill and SQ
+events are idle.
+
+With the reset held at X instead of asserted, one-off runs outside the
+check failed. In earlier runs each bench but that of ``sfl_mdp`` failed in
+all 32 cycles. On the netlists below the ``sfl_cfg`` bench failed in all 32
+again, with 7 of its 8 control outputs unknown, and the ``sfl_mdp`` bench
+failed in 380 of its 650 cycles, which are exactly the cycles that follow
+a lookup.
 
 Pick another top-level test with ``GATE_TEST``. A unit without a reset bench
 or a listed test cannot be checked, and both targets fail for it.
