@@ -1913,24 +1913,35 @@ other than the top's file list, a ``-G`` parameter or a define.
    * - unit, build and netlist
      - ``make gate-reset``
      - ``make gate-test``
-   * - ``sfl_cfg``, default, 1,236 cells
+   * - ``sfl_cfg``, default, 1,236 cells, ``make synth`` of tree
+       ``278fe67``
      - passed, and no unknown bit on the two data outputs
-     - not run on this netlist
-   * - ``sfl_amo``, default, 5,479 cells
+     - ``cfg_smoke`` passed on seed 1 in 8,613 cycles (280 stores checked
+       against the reference model, final memory compared, two way flushes
+       with 128 and 86 WriteBacks, the first in 454 cycles, 67 snoops with a
+       largest answer of 27 cycles)
+   * - ``sfl_amo``, default, 5,479 cells, layout run of tree ``b532c9a``
      - passed. ``miss_req_o`` has 42 and ``word_wr_o`` 109 unknown bits,
        while their valid bits are 0.
      - not run on this netlist
-   * - ``sfl_agu``, default, 5,450 cells
+   * - ``sfl_agu``, default, 5,450 cells, ``make synth`` of tree
+       ``0cc119d``
      - passed. ``disp_uop_o`` has 333, ``e2_o`` 342, ``tag_rd_index_o`` 12,
        ``lq_info_idx_o`` 12 and ``sq_info_idx_o`` 6 unknown bits, while the
        valids that qualify them are 0.
-     - not run on this netlist
-   * - ``sfl_mdp``, default, 27,824 cells and 3 macros
-     - passed. ``dep_o`` has 39 unknown bits, while its valid bits are 0.
-     - ``mdp_pair_trains`` passed on seed 1 in 2,166 cycles (20 loads and
-       22 stores checked against the reference model, final memory
-       compared, one replay of the first pair and none after training)
-   * - ``sfl_dtlb``, dtlb16, 45,409 cells
+     - ``lsu_split`` passed on seed 1 in 4,903 cycles (1,675 loads and 1,325
+       stores checked against the reference model, final memory compared,
+       14 replays, 41 snoops with a largest answer of 27 cycles)
+   * - ``sfl_mdp``, default, 27,827 cells and 3 macros, ``make synth`` of
+       tree ``52b3ee5``
+     - passed, with every prediction as expected in all 650 cycles.
+       ``dep_o`` has 39 unknown bits at the end, while its valid bits are 0.
+     - not run on this netlist. On the netlist of the layout run of tree
+       ``b532c9a`` (27,824 cells), ``mdp_pair_trains`` passed on seed 1 in
+       2,166 cycles (20 loads and 22 stores checked against the reference
+       model, final memory compared, one replay of the first pair and none
+       after training)
+   * - ``sfl_dtlb``, dtlb16, 45,409 cells, layout run of tree ``07fa8e8``
      - passed. ``e3_o`` has 513 unknown bits, while its valid bits are 0.
      - not run on this netlist. On the netlist of tree ``66b18e2`` (45,783
        cells, before an unsent D update was dropped when its owner no
@@ -1939,22 +1950,29 @@ other than the top's file list, a ``-G`` parameter or a define.
        loads and 1,518 stores checked against the reference model, 89
        kills, final memory compared, 138 snoops with a largest answer of 27
        cycles), and the reset check passed as well
-   * - ``sfl_lq``, lq8, 35,337 cells
+   * - ``sfl_lq``, lq8, 35,337 cells, ``make synth`` of tree ``0cc119d``
      - passed. ``info_o`` has 70, ``prefetch_write_o`` 2, ``split_data_o``
        128 and ``mdp_train_sq_idx_o`` 6 unknown bits.
-     - not run
-   * - ``sfl_sb``, sb4, 39,817 cells
+     - ``lsu_random`` passed on seed 1 in 22,890 cycles with an LQ of 8
+       entries (2,793 loads and 2,265 stores checked against the reference
+       model, 209 kills, 22 replays, final memory compared, 403 snoops with a
+       largest answer of 27 cycles, 4 error responses from the L2 model)
+   * - ``sfl_sb``, sb4, 39,817 cells, ``make synth`` of tree ``0cc119d``
      - passed. ``own_req_o`` has 49, ``own_miss_req_o`` 45 and ``cbo_o`` 42
        unknown bits, while their valids are 0.
-     - not run
-   * - ``sfl_sq``, sq12, 42,823 cells
+     - ``lsu_random`` passed on seed 1 in 16,351 cycles with a store buffer
+       of 4 entries (1,595 loads and 1,261 stores checked against the
+       reference model, 152 kills, 67 replays, final memory compared, 332
+       snoops with a largest answer of 26 cycles, 7 error responses from the
+       L2 model)
+   * - ``sfl_sq``, sq12, 42,823 cells, layout run of tree ``b532c9a``
      - passed. ``info_o`` has 36, ``replay_o`` 64, ``st_done_o`` 73 and
        ``pc_read_o`` 64 unknown bits.
      - ``lsu_forward`` passed on seed 1 in 2,373 cycles with an SQ of 12
        entries (220 loads and 156 stores checked against the reference
        model, final memory compared, 116 snoops with a largest answer of
        27 cycles, SQ forwarding load-to-use of 4 cycles)
-   * - ``sfl_mshr``, mshr4, 52,997 cells
+   * - ``sfl_mshr``, mshr4, 52,997 cells, layout run of tree ``bf69f63``
      - passed. ``fill_wr_o`` has 256 and ``bus_err_line_o`` 42 unknown
        bits, while their valids are 0.
      - ``lsu_hit_miss`` passed on seed 1 in 1,301 cycles with 4 MSHRs (32
@@ -1963,19 +1981,23 @@ other than the top's file list, a ``-G`` parameter or a define.
        answer of 27 cycles)
 
 Every reset check passed with every control output known in all 32 cycles
-after reset. The netlists are those that the layout runs synthesized, from
-tree ``b532c9a`` for ``sfl_cfg``, ``sfl_amo``, ``sfl_agu``, ``sfl_mdp`` and
-``sfl_sq``, ``07fa8e8`` for ``sfl_dtlb``, ``bf69f63`` for ``sfl_mshr`` and
-``0849565`` for ``sfl_lq`` and ``sfl_sb``. The RTL of each of these units is
-the same in those trees as in this release. The cell counts are the ASAP7
-standard cell instances of the netlist. The benches of ``make gate-test``
-were built with ``SIM_OPT=-O0`` and one compile job beside the layout runs,
-which took 44 minutes for ``sfl_mdp``, 51 for ``sfl_sq`` and 30 each for
-``sfl_dtlb`` (on the ``66b18e2`` netlist) and ``sfl_mshr``. The first build of the ``sfl_mshr`` bench was stopped by
-the kernel's out-of-memory killer in Verilator at 5.4 GB, and the second
-passed. The tests of ``sfl_lq`` and ``sfl_sb`` have not been run.
+after reset (650 for ``sfl_mdp``). The RTL of each unit, its build list, the
+package and the common modules are the same in the tree of its netlist as
+in this release, and the netlists of ``sfl_cfg``, ``sfl_agu``, ``sfl_lq``,
+``sfl_sb`` and ``sfl_mdp`` carry a source record that matches this
+release. The layout runs predate the record, so
+``make gate`` takes their netlists only after a new layout run has written
+one. The cell counts are the ASAP7 standard cell instances of the netlist.
 
-An earlier release ran both checks of ``sfl_cfg``, ``sfl_amo`` and
-``sfl_agu`` on netlists of trees ``065b464`` and ``6ecc112``, where
-``cfg_smoke``, ``amo_ops`` and ``lsu_split`` passed on seed 1. The tests of
-those three units have not been run on the netlists above.
+The benches of ``make gate-test`` were built with ``SIM_OPT=-O0`` and
+``SIM_JOBS=1`` beside a layout run. ``make gate GATE_TOP=<unit>`` took
+1,364 s for ``sfl_cfg``, 1,195 s for ``sfl_agu``, 913 s for ``sfl_lq`` and
+1,157 s for ``sfl_sb``, nearly all of it in the bench build, and the tests
+themselves ran for 15, 9, 33 and 31 s. Earlier builds took 44 minutes for
+``sfl_mdp``, 51 for ``sfl_sq`` and 30 each for ``sfl_dtlb`` (on the
+``66b18e2`` netlist) and ``sfl_mshr``. The first build of the ``sfl_mshr``
+bench was stopped by the kernel's out-of-memory killer in Verilator at
+5.4 GB, and the second passed. The test of ``sfl_amo`` has not been run on
+its netlist of tree ``b532c9a``. An earlier release ran both checks of
+``sfl_amo`` on the netlists of trees ``065b464`` and ``6ecc112``, where
+``amo_ops`` passed on seed 1.
