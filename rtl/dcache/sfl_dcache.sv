@@ -94,6 +94,13 @@ module sfl_dcache
   logic                                       drain_hold_q;
   line_event_t                                merge_line;
   way_t                                       merge_way;
+  logic        [  NUM_WAYS-1:0]               fill_on_way;
+  logic        [  NUM_WAYS-1:0]               fill_on_group;
+  logic        [  NUM_WAYS-1:0]               coh_wants_way;
+  logic        [  NUM_WAYS-1:0]               coh_wants_group;
+  logic        [     BANKS-1:0]               merge_valid;
+  logic        [     BANKS-1:0][WayIdxW-1:0]  merge_group;
+  logic                                       merge_free;
 
   // Coherence port
   logic                                       coh_lookup_active;
@@ -131,6 +138,9 @@ module sfl_dcache
   set_idx_t    [SB_SNOOP_WAITS-1:0]           drain_stop_set;
   way_t        [SB_SNOOP_WAITS-1:0]           drain_stop_way;
   logic        [         BANKS-1:0]           drain_stopped;
+  logic        [         BANKS-1:0]           drain_stop_hit;
+  logic        [         BANKS-1:0]           blocked_if_open;
+  logic        [         BANKS-1:0]           blocked_if_new;
   logic        [         BANKS-1:0]           drain_under_way;
   logic        [         BANKS-1:0]           drain_in_lookup;
   logic                                       snoop_stop_any;
@@ -215,22 +225,11 @@ module sfl_dcache
     end
   end
 
-  // Take the AMO ready from the urgent accept, which no load holds back
-  logic [BANKS-1:0] urgent_accept;
-  logic [BANKS-1:0] load_yield;
+  // Build both accept ports apart from the data module's own accept. That
+  // one drives the macros and the merge registers, and its buffer tree would
+  // lie on the port path. The logic of this module reads drain_taken.
   logic [BANKS-1:0] drain_taken;
-  logic [BANKS-1:0] amo_bank;
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_amo_bank
-    assign amo_bank[bank] = amo_wr_i.valid && (amo_wr_i.word[BANK_W-1:0] == BANK_W'(bank));
-  end
-  assign amo_wr_ready_o = (amo_bank & urgent_accept) != '0;
-
-  // Build the accept port here from the urgent accept and the load yield,
-  // apart from the data module's own accept. That one drives the macros and
-  // the merge registers, and its buffer tree would lie on the port path. The
-  // logic of this module reads drain_taken.
-  assign drain_accept_o = amo_wr_i.valid ? '0 : (urgent_accept & ~load_yield);
-  assign drain_taken    = amo_wr_i.valid ? '0 : array_accept;
+  assign drain_taken = amo_wr_i.valid ? '0 : array_accept;
 
   // Find the lowest rank of the offer. While an entry is open, its words are
   // that rank: rank 0 of a new offer, or the first entry of refused words,
@@ -262,12 +261,19 @@ module sfl_dcache
     // Find a wait register on the word's set and way, and a snoop that stops
     // entries from starting
     always_comb begin
-      drain_stopped[bank] = snoop_stop_any && !drain_under_way[bank];
+      drain_stop_hit[bank] = 1'b0;
       for (int w = 0; w < SB_SNOOP_WAITS; w++) begin
         if (drain_stop_valid[w] && (drain_i.word[bank].line[SET_W-1:0] == drain_stop_set[w])
             && (drain_i.word[bank].way == drain_stop_way[w])) begin
-          drain_stopped[bank] = 1'b1;
+          drain_stop_hit[bank] = 1'b1;
         end
+      end
+    end
+
+    always_comb begin
+      drain_stopped[bank] = snoop_stop_any && !drain_under_way[bank];
+      if (drain_stop_hit[bank]) begin
+        drain_stopped[bank] = 1'b1;
       end
     end
 
@@ -290,6 +296,13 @@ module sfl_dcache
     // cycles while snoops keep coming.
     assign drain_blocked[bank] = !amo_wr_i.valid && ((drain_in_lookup[bank] && !drain_under_way[bank])
                                                      || drain_lost[bank] || drain_stopped[bank]);
+
+    // Give the accept port the block of a word both for a write under way
+    // and for one that is not. The port takes the under-way term last.
+    assign blocked_if_open[bank] = (line_lost_o[0].valid && in_lost_set && lost_open_line)
+                                   || drain_stop_hit[bank];
+    assign blocked_if_new[bank]  = drain_in_lookup[bank] || (line_lost_o[0].valid && in_lost_set)
+                                   || snoop_stop_any || drain_stop_hit[bank];
 
     set_idx_t word_set;
 
@@ -365,8 +378,13 @@ module sfl_dcache
     .drain_i        (array_wr),
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
-    .urgent_accept_o(urgent_accept),
-    .load_yield_o   (load_yield),
+    .fill_on_way_o  (fill_on_way),
+    .fill_on_group_o(fill_on_group),
+    .coh_wants_way_o(coh_wants_way),
+    .coh_wants_group_o(coh_wants_group),
+    .merge_valid_o  (merge_valid),
+    .merge_group_o  (merge_group),
+    .merge_free_o   (merge_free),
     .drain_blocked_i(drain_blocked),
     .drain_under_way_i(drain_under_way),
     .merge_line_o   (merge_line),
@@ -378,6 +396,30 @@ module sfl_dcache
     .load0_older_i  (load0_older),
     .load_conflict_o(load_conflict),
     .rdata_o        (rdata)
+  );
+
+  sfl_dcache_accept_port #(
+    .NUM_WAYS(NUM_WAYS)
+  ) u_accept_port (
+    .active_i         (active_q),
+    .drain_i          (drain_i),
+    .drain_hold_i     (drain_hold_q),
+    .under_way_i      (drain_under_way),
+    .blocked_if_open_i(blocked_if_open),
+    .blocked_if_new_i (blocked_if_new),
+    .amo_wr_i         (amo_wr_i),
+    .fill_on_way_i    (fill_on_way),
+    .fill_on_group_i  (fill_on_group),
+    .coh_wants_way_i  (coh_wants_way),
+    .coh_wants_group_i(coh_wants_group),
+    .merge_valid_i    (merge_valid),
+    .merge_group_i    (merge_group),
+    .merge_free_i     (merge_free),
+    .load_way_i       (load_way),
+    .load_bank_i      (load_bank),
+    .load_row_i       (load_row),
+    .drain_accept_o   (drain_accept_o),
+    .amo_wr_ready_o   (amo_wr_ready_o)
   );
 
   sfl_dcache_state #(
@@ -619,7 +661,8 @@ module sfl_dcache
   `SFL_ASSERT(a_victim_in_mask, victim_found_o |-> victim_eligible[victim_way_o[WayIdxW-1:0]])
   `SFL_ASSERT(a_line_lost_one_slot, !line_lost_o[1].valid)
   `SFL_ASSERT(a_accept_owned_line, (array_accept & ~drain_owned) == '0)
-  `SFL_ASSERT(a_amo_ready_written, amo_wr_ready_o |-> array_accept[amo_wr_i.word[BANK_W-1:0]])
+  `SFL_ASSERT(a_amo_ready_written,
+              amo_wr_ready_o == (amo_wr_i.valid && array_accept[amo_wr_i.word[BANK_W-1:0]]))
   `SFL_ASSERT(a_accept_port_taken, drain_accept_o == drain_taken)
 
   // Check that only the macros refuse the AMO word and that no lookup

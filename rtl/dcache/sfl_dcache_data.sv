@@ -17,8 +17,13 @@ module sfl_dcache_data
   input  drain_write_t                                drain_i,
   input  logic                                        drain_hold_i,
   output logic         [     BANKS-1:0]               drain_accept_o,
-  output logic         [     BANKS-1:0]               urgent_accept_o,
-  output logic         [     BANKS-1:0]               load_yield_o,
+  output logic         [  NUM_WAYS-1:0]               fill_on_way_o,
+  output logic         [  NUM_WAYS-1:0]               fill_on_group_o,
+  output logic         [  NUM_WAYS-1:0]               coh_wants_way_o,
+  output logic         [  NUM_WAYS-1:0]               coh_wants_group_o,
+  output logic         [     BANKS-1:0]               merge_valid_o,
+  output logic         [     BANKS-1:0][$clog2(NUM_WAYS)-1:0] merge_group_o,
+  output logic                                        merge_free_o,
   input  logic         [     BANKS-1:0]               drain_blocked_i,
   input  logic         [     BANKS-1:0]               drain_under_way_i,
   output line_event_t                                 merge_line_o,
@@ -61,6 +66,8 @@ module sfl_dcache_data
 
   // Drain request fields
   logic                                                      urgent;
+  logic       [     BANKS-1:0]                               urgent_accept;
+  logic       [     BANKS-1:0]                               load_yield;
   logic       [     BANKS-1:0]                               drain_full;
   logic       [     BANKS-1:0]                               drain_free;
   logic       [     BANKS-1:0]                               drain_partial;
@@ -277,7 +284,7 @@ module sfl_dcache_data
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_accept
     assign merge_take[bank] = drain_partial[bank] && merge_pick[bank] && merge_free;
-    assign urgent_accept_o[bank] = drain_free[bank] && ((word_waits[bank] & ~word_whole) == '0)
+    assign urgent_accept[bank] = drain_free[bank] && ((word_waits[bank] & ~word_whole) == '0)
                                    && (drain_full[bank] || merge_take[bank]);
   end
 
@@ -379,11 +386,9 @@ module sfl_dcache_data
   // Keep the words off the macros that loads read, unless the offer is
   // urgent or the word belongs to a write under way. A word that yields also
   // holds back the words that wait for it. The load ways come from the E3
-  // tag compare and the accept leaves the unit, so every other term is
-  // worked out first from the offer and the load's bank and row half, and
-  // the ways enter last. The load pipe sets a way only for a load that
-  // reads, so the ways need no hit test. The unit builds its accept port
-  // from urgent_accept_o and load_yield_o.
+  // tag compare, so every other term is worked out first from the offer and
+  // the load's bank and row half, and the ways enter last. The load pipe
+  // sets a way only for a load that reads, so the ways need no hit test.
   logic [LOAD_PIPES-1:0][  NUM_WAYS-1:0] load_meets;
   logic [     BANKS-1:0][LOAD_PIPES-1:0] word_held;
 
@@ -423,10 +428,19 @@ module sfl_dcache_data
     .load_way_i  (load_way_i),
     .load_meets_i(load_meets),
     .word_held_i (word_held),
-    .load_yield_o(load_yield_o)
+    .load_yield_o(load_yield)
   );
 
-  assign drain_accept_o = urgent_accept_o & ~load_yield_o;
+  assign drain_accept_o = urgent_accept & ~load_yield;
+
+  // Give the unit's accept ports the macro state of the offer
+  assign fill_on_way_o     = fill_on_way;
+  assign fill_on_group_o   = fill_on_group;
+  assign coh_wants_way_o   = coh_wants_way;
+  assign coh_wants_group_o = coh_wants_group;
+  assign merge_valid_o     = merge_valid_q;
+  assign merge_group_o     = merge_group;
+  assign merge_free_o      = merge_free;
 
   // Drive each macro from its highest requester
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -514,7 +528,7 @@ module sfl_dcache_data
   `SFL_ASSERT(a_drain_spares_loads, !urgent && !fill_valid_i && !coh_read_go_o && (merge_valid_q == '0)
                                     && (drain_under_way_i == '0)
                                     |-> ((load_conflict_o & ~load_lost_load) == '0))
-  `SFL_ASSERT(a_urgent_accept_whole, urgent |-> (drain_accept_o == urgent_accept_o))
+  `SFL_ASSERT(a_urgent_accept_whole, urgent |-> (drain_accept_o == urgent_accept))
   `SFL_ASSERT(a_coh_way_in_range, coh_read_i |-> (32'(coh_way_i) < NUM_WAYS))
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_0, load_way_i[0])
   `SFL_ASSERT_ONEHOT0(a_load_way_one_hot_1, load_way_i[1])
