@@ -94,13 +94,10 @@ module sfl_dcache
   logic                                       drain_hold_q;
   line_event_t                                merge_line;
   way_t                                       merge_way;
-  logic        [  NUM_WAYS-1:0]               fill_on_way;
-  logic        [  NUM_WAYS-1:0]               fill_on_group;
   logic        [  NUM_WAYS-1:0]               coh_wants_way;
   logic        [  NUM_WAYS-1:0]               coh_wants_group;
   logic        [     BANKS-1:0]               merge_valid;
   logic        [     BANKS-1:0][WayIdxW-1:0]  merge_group;
-  logic                                       merge_free;
 
   // Coherence port
   logic                                       coh_lookup_active;
@@ -378,13 +375,10 @@ module sfl_dcache
     .drain_i        (array_wr),
     .drain_hold_i   (drain_hold_q),
     .drain_accept_o (array_accept),
-    .fill_on_way_o  (fill_on_way),
-    .fill_on_group_o(fill_on_group),
     .coh_wants_way_o(coh_wants_way),
     .coh_wants_group_o(coh_wants_group),
     .merge_valid_o  (merge_valid),
     .merge_group_o  (merge_group),
-    .merge_free_o   (merge_free),
     .drain_blocked_i(drain_blocked),
     .drain_under_way_i(drain_under_way),
     .merge_line_o   (merge_line),
@@ -408,13 +402,13 @@ module sfl_dcache
     .blocked_if_open_i(blocked_if_open),
     .blocked_if_new_i (blocked_if_new),
     .amo_wr_i         (amo_wr_i),
-    .fill_on_way_i    (fill_on_way),
-    .fill_on_group_i  (fill_on_group),
+    .fill_valid_i     (fill_wr_valid_i),
+    .fill_way_i       (fill_wr_i.way),
+    .fill_beat_i      (fill_wr_i.beat),
     .coh_wants_way_i  (coh_wants_way),
     .coh_wants_group_i(coh_wants_group),
     .merge_valid_i    (merge_valid),
     .merge_group_i    (merge_group),
-    .merge_free_i     (merge_free),
     .load_way_i       (load_way),
     .load_bank_i      (load_bank),
     .load_row_i       (load_row),

@@ -11,13 +11,13 @@ module sfl_dcache_accept_port
   input  logic         [     BANKS-1:0]                         blocked_if_open_i,
   input  logic         [     BANKS-1:0]                         blocked_if_new_i,
   input  drain_word_t                                           amo_wr_i,
-  input  logic         [  NUM_WAYS-1:0]                         fill_on_way_i,
-  input  logic         [  NUM_WAYS-1:0]                         fill_on_group_i,
+  input  logic                                                  fill_valid_i,
+  input  way_t                                                  fill_way_i,
+  input  logic                                                  fill_beat_i,
   input  logic         [  NUM_WAYS-1:0]                         coh_wants_way_i,
   input  logic         [  NUM_WAYS-1:0]                         coh_wants_group_i,
   input  logic         [     BANKS-1:0]                         merge_valid_i,
   input  logic         [     BANKS-1:0][$clog2(NUM_WAYS)-1:0]   merge_group_i,
-  input  logic                                                  merge_free_i,
   input  logic         [LOAD_PIPES-1:0][          NUM_WAYS-1:0] load_way_i,
   input  bank_idx_t    [LOAD_PIPES-1:0]                         load_bank_i,
   input  bank_row_t    [LOAD_PIPES-1:0]                         load_row_i,
@@ -41,6 +41,10 @@ module sfl_dcache_accept_port
     end
   endfunction
 
+  logic [ NUM_WAYS-1:0]          fill_on_way;
+  logic [ NUM_WAYS-1:0]          fill_on_group;
+  logic [   WayIdxW-1:0]         fill_group;
+  logic                          merge_free;
   logic [BANKS-1:0][WayIdxW-1:0] word_group;
   logic [BANKS-1:0]              word_base;
   logic [BANKS-1:0]              free_if_open;
@@ -54,7 +58,27 @@ module sfl_dcache_accept_port
   logic [BANKS-1:0]              partial_below;
   logic [BANKS-1:0]              partial_beside;
   logic [          3:0]          rank_partial;
-  logic [BANKS-1:0]              word_accept;
+  logic [BANKS-1:0]              urgent_accept;
+
+  // Mark the fill beat's way and macro group here rather than take them from
+  // the data module, where they drive every macro and sit behind a deep
+  // buffer tree
+  assign fill_group = group_of(fill_way_i[WayIdxW-1:0], fill_beat_i);
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_fill
+    assign fill_on_way[way]   = fill_valid_i && (fill_way_i == way_t'(way));
+    assign fill_on_group[way] = fill_valid_i && (fill_group == WayIdxW'(way));
+  end
+
+  // Find whether every held merge goes in this cycle
+  always_comb begin
+    merge_free = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (merge_valid_i[bank] && fill_on_group[merge_group_i[bank]]) begin
+        merge_free = 1'b0;
+      end
+    end
+  end
 
   // Work out each word's macro state for both cases of a write under way.
   // The under-way term comes from the rank compares and the open line
@@ -68,7 +92,7 @@ module sfl_dcache_accept_port
     assign word_partial[bank] = drain_i.word[bank].valid && !word_full[bank];
 
     assign word_base[bank] = drain_i.word[bank].valid && active_i
-                             && !(fill_on_way_i[way_index] || fill_on_group_i[word_group[bank]])
+                             && !(fill_on_way[way_index] || fill_on_group[word_group[bank]])
                              && !(merge_valid_i[bank] && (merge_group_i[bank] == word_group[bank]));
     assign free_if_open[bank] = word_base[bank] && !blocked_if_open_i[bank];
     assign free_if_new[bank]  = word_base[bank] && !blocked_if_new_i[bank]
@@ -98,7 +122,7 @@ module sfl_dcache_accept_port
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       word_whole[bank] = word_free[bank] && drain_i.word[bank].last
-                         && (word_full[bank] || (merge_pick[bank] && merge_free_i));
+                         && (word_full[bank] || (merge_pick[bank] && merge_free));
     end
     for (int bank = 0; bank < BANKS; bank++) begin
       partial_below[bank]  = 1'b0;
@@ -128,49 +152,43 @@ module sfl_dcache_accept_port
     end
   end
 
-  // Mark the words whose macro a load reads. The read way enters last, in
-  // the load yield module, and the under-way term follows it.
-  logic [LOAD_PIPES-1:0][  NUM_WAYS-1:0] load_meets;
-  logic [     BANKS-1:0][LOAD_PIPES-1:0] load_in_bank;
-  logic [     BANKS-1:0]                 load_on_word;
-  logic [     BANKS-1:0]                 word_yields;
-  logic [     BANKS-1:0]                 word_goes;
-
-  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load_meets
-    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
-      assign load_meets[pipe][way] = !drain_i.urgent && !drain_hold_i
-          && (group_of(WayIdxW'(way), load_row_i[pipe][0]) == word_group[load_bank_i[pipe]]);
-    end
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_urgent
+    assign urgent_accept[bank] = word_free[bank] && ((word_waits[bank] & ~word_whole) == '0)
+                                 && (word_full[bank] || (word_partial[bank] && merge_pick[bank] && merge_free));
   end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_bank
+  // Find the words whose macro a load reads, each against its own group so
+  // that no select by the load's bank lies on the drain path. The read way
+  // comes from the tag compare and enters last.
+  logic [BANKS-1:0] load_on_word;
+  logic [BANKS-1:0] word_yields;
+  logic [BANKS-1:0] load_yield;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_on_word
+    logic [LOAD_PIPES-1:0] pipe_meets;
+
     for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
-      assign load_in_bank[bank][pipe] = load_bank_i[pipe] == bank_idx_t'(bank);
+      logic [NUM_WAYS-1:0] meets;
+
+      for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+        assign meets[way] = group_of(WayIdxW'(way), load_row_i[pipe][0]) == word_group[bank];
+      end
+
+      assign pipe_meets[pipe] = (load_bank_i[pipe] == bank_idx_t'(bank))
+                                && ((load_way_i[pipe] & meets) != '0);
     end
+
+    assign load_on_word[bank] = !drain_i.urgent && !drain_hold_i && (pipe_meets != '0);
+    assign word_yields[bank]  = load_on_word[bank] && !under_way_i[bank];
   end
 
-  sfl_dcache_load_yield #(
-    .NUM_WAYS(NUM_WAYS)
-  ) u_load_yield (
-    .load_way_i  (load_way_i),
-    .load_meets_i(load_meets),
-    .word_held_i (load_in_bank),
-    .load_yield_o(load_on_word)
-  );
-
-  // Accept a word that is free, that no load holds, and whose earlier words
-  // all go whole. A load on a word holds back that word and every word that
-  // waits for it, which is the data module's load yield.
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_accept
-    assign word_yields[bank] = load_on_word[bank] && !under_way_i[bank];
-    assign word_goes[bank]   = word_whole[bank] && !word_yields[bank];
-    assign word_accept[bank] = word_free[bank] && !word_yields[bank]
-                                 && ((word_waits[bank] & ~word_goes) == '0)
-                                 && (word_full[bank] || (word_partial[bank] && merge_pick[bank] && merge_free_i));
+  // Hold back a word on a load's macro and every word that waits for it
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_yield
+    assign load_yield[bank] = ((word_waits[bank] | (BANKS'(1) << bank)) & word_yields) != '0;
   end
 
   // Close the drain port while an AMO word is offered
-  assign drain_accept_o = amo_wr_i.valid ? '0 : word_accept;
+  assign drain_accept_o = amo_wr_i.valid ? '0 : (urgent_accept & ~load_yield);
 
   // Take the AMO word alone. No other word is written beside it, no rank
   // comes before it, and nothing blocks it but its macro, so the ready reads
@@ -187,9 +205,9 @@ module sfl_dcache_accept_port
   assign amo_group     = group_of(amo_way_index, amo_wr_i.word[WordIdxW-1]);
   assign amo_bank      = amo_wr_i.word[BANK_W-1:0];
   assign amo_full      = amo_wr_i.mask == '1;
-  assign amo_take      = amo_full || merge_free_i;
+  assign amo_take      = amo_full || merge_free;
   assign amo_free      = amo_wr_i.valid && active_i
-                         && !(fill_on_way_i[amo_way_index] || fill_on_group_i[amo_group])
+                         && !(fill_on_way[amo_way_index] || fill_on_group[amo_group])
                          && !(coh_wants_way_i[amo_way_index] || coh_wants_group_i[amo_group])
                          && !(merge_valid_i[amo_bank] && (merge_group_i[amo_bank] == amo_group));
   assign amo_whole     = amo_wr_i.last && amo_take;

@@ -17,13 +17,10 @@ module sfl_dcache_data
   input  drain_write_t                                drain_i,
   input  logic                                        drain_hold_i,
   output logic         [     BANKS-1:0]               drain_accept_o,
-  output logic         [  NUM_WAYS-1:0]               fill_on_way_o,
-  output logic         [  NUM_WAYS-1:0]               fill_on_group_o,
   output logic         [  NUM_WAYS-1:0]               coh_wants_way_o,
   output logic         [  NUM_WAYS-1:0]               coh_wants_group_o,
   output logic         [     BANKS-1:0]               merge_valid_o,
   output logic         [     BANKS-1:0][$clog2(NUM_WAYS)-1:0] merge_group_o,
-  output logic                                        merge_free_o,
   input  logic         [     BANKS-1:0]               drain_blocked_i,
   input  logic         [     BANKS-1:0]               drain_under_way_i,
   output line_event_t                                 merge_line_o,
@@ -433,14 +430,11 @@ module sfl_dcache_data
 
   assign drain_accept_o = urgent_accept & ~load_yield;
 
-  // Give the unit's accept ports the macro state of the offer
-  assign fill_on_way_o     = fill_on_way;
-  assign fill_on_group_o   = fill_on_group;
+  // Give the unit's accept ports the coherence reads and held merges
   assign coh_wants_way_o   = coh_wants_way;
   assign coh_wants_group_o = coh_wants_group;
   assign merge_valid_o     = merge_valid_q;
   assign merge_group_o     = merge_group;
-  assign merge_free_o      = merge_free;
 
   // Drive each macro from its highest requester
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
