@@ -1103,6 +1103,67 @@ logs of ``lsu_random`` (five seeds), ``lsu_macro_conflict``,
 ``d14180c`` line for line apart from the simulator's run times, so the
 throughput figures of the README are unchanged.
 
+The accept ports gain the most wire delay in the layout, so tree
+``f931373`` builds both of them in the module ``sfl_dcache_accept_port``.
+Synthesis flattens it into ``sfl_dcache``, where ABC maps each port
+together with the rank compares and the open line compare that feed it. The
+AMO ready is formed from the AMO word and the fills, coherence reads and
+held merges on its way and macro group alone, so no bit of ``drain_i``
+reaches it. The drain accept forms each word's free term both for a write
+under way and for one that is not, and the under-way term selects between
+them last. The port's load yield compares each word's macro group with the
+load's way directly, without a select by the load's bank, and the port
+decodes the fill beat itself rather than take it from the data module's
+buffer tree. The data module's own accept, which drives the macros, is
+unchanged, and ``a_accept_port_taken`` and ``a_amo_ready_written`` check in
+every test that the ports equal it. Nothing seen at a port changes. Yosys
+(``equiv_make``, ``equiv_struct``, ``equiv_simple -short -seq 2`` and
+``equiv_induct -seq 2``, with the macros as black boxes) proved every
+output and register of ``sfl_dcache`` equivalent to that of tree
+``fbbe93c`` at 4 and 8 ways. With the open entry's block term removed from
+the drain accept in a copy of the RTL, ``equiv_simple`` left the four bits
+of ``drain_accept_o`` unproven, and ``equiv_induct`` then stopped on a
+black-box macro.
+
+.. list-table:: Unit runs of ``sfl_dcache``, ``ways4``, before and after the accept port change
+   :header-rows: 1
+
+   * - figure
+     - tree ``fbbe93c``
+     - tree ``f931373``
+   * - cells
+     - 63,422 and 31 macros
+     - 64,067 and 31 macros
+   * - setup slack, WC
+     - +217.5 ps, no failing endpoint of 12,812
+     - +378.4 ps, no failing endpoint of 12,812
+   * - setup slack, BC
+     - +644.8 ps
+     - +728.4 ps
+   * - worst path to ``drain_accept_o``
+     - +242.5 ps, from ``drain_i``
+     - +446.8 ps, from ``e3_i``
+   * - worst path to ``amo_wr_ready_o``
+     - +217.5 ps, from ``drain_i``
+     - +637.9 ps, from ``amo_wr_i``
+   * - worst path from ``fill_wr_i``
+     - +520.7 ps, to ``amo_wr_ready_o``
+     - +478.7 ps, to ``drain_accept_o``
+   * - worst path between two other ports
+     - above +400 ps
+     - +378.4 ps, ``victim_set_i`` to ``victim_way_o``
+   * - worst path that ends at a flop
+     - +430.0 ps
+     - +461.1 ps
+
+The figures come from ``make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4``
+and ``report_checks`` on the same netlist. The paths from ``victim_set_i``
+to ``victim_way_o`` and from ``sq_fwd_i`` to ``ld_result_o`` (+384.5 ps)
+hold none of the accept logic. They were above +400 ps on tree ``fbbe93c``,
+and ABC maps the top module as one netlist. The 8-way build was not
+synthesized, and no layout has been run on this tree. ``lsu_throughput``
+and ``lsu_throughput_way0`` give the README's figures.
+
 To run synthesis without the hierarchical mode, set
 ``SYNTH_HIERARCHICAL=0`` on the command line. In the flat mode ABC receives
 the whole design as one netlist and did not finish within an hour.
