@@ -940,10 +940,13 @@ selected every field of the four words, so it drove a buffer tree of about
 180 ps ahead of the select. Two changes on tree ``f6e42e2`` shorten the
 path, and neither alters what is seen at a port:
 
-- The set of each drain word and the set of the AMO word are compared with
-  the coherence lookup and the lost line apart, and gates pick the results.
-  A mux is not used there, because Yosys (``opt_share``) moves a mux whose
-  inputs are compares with a shared operand ahead of the compares.
+- The set of each drain word and the set of the AMO word were compared
+  with the coherence lookup and the lost line apart, and gates picked the
+  results, because Yosys (``opt_share``) moves a mux whose inputs are
+  compares with a shared operand ahead of the compares. Since the AMO or
+  SC word goes through lookups and line losses of its set, only the drain
+  words are compared, and their block is cleared while an AMO word is
+  offered.
 - The line and data of each word are selected by the bank of the AMO word.
   The AMO valid selects only the narrow fields that the accept reads, so its
   fanout stays small. The words other than the AMO word keep the drain

@@ -609,8 +609,8 @@ are left out:
   take the line between the op's fill and its take, and the op then
   requests ownership again;
 * a merge write that waits for fill beats, and the refusals of the word by
-  lookups, line losses and line reads of its set (case WR-1 of the design
-  review), which the specification counts in the 12 cycles;
+  line reads on its way or macro group, which the specification counts in
+  the 12 cycles;
 * more than one fill of another set for each op, although the hold-off
   keeps any number of them out of the lock after its second cycle.
 
