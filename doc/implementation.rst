@@ -1977,10 +1977,15 @@ other than the top's file list, a ``-G`` parameter or a define.
        against the reference model, final memory compared, two way flushes
        with 128 and 86 WriteBacks, the first in 454 cycles, 67 snoops with a
        largest answer of 27 cycles)
-   * - ``sfl_amo``, default, 5,479 cells, layout run of tree ``b532c9a``
+   * - ``sfl_amo``, default, 5,479 cells, ``make synth`` of tree
+       ``edec340``
      - passed. ``miss_req_o`` has 42 and ``word_wr_o`` 109 unknown bits,
        while their valid bits are 0.
-     - not run on this netlist
+     - ``amo_ops`` passed on seed 1 in 5,863 cycles (144 AMO results in two
+       passes, the first in RVWMO and the second in TSO, 432 loads checked
+       and 448 stores, AMO writes included, committed to the reference
+       model, final memory compared, 16 snoops with a largest answer of 27
+       cycles)
    * - ``sfl_agu``, default, 5,450 cells, ``make synth`` of tree
        ``0cc119d``
      - passed. ``disp_uop_o`` has 333, ``e2_o`` 342, ``tag_rd_index_o`` 12,
@@ -1990,23 +1995,20 @@ other than the top's file list, a ``-G`` parameter or a define.
        stores checked against the reference model, final memory compared,
        14 replays, 41 snoops with a largest answer of 27 cycles)
    * - ``sfl_mdp``, default, 27,827 cells and 3 macros, ``make synth`` of
-       tree ``52b3ee5``
+       tree ``edec340``
      - passed, with every prediction as expected in all 650 cycles.
        ``dep_o`` has 39 unknown bits at the end, while its valid bits are 0.
-     - not run on this netlist. On the netlist of the layout run of tree
-       ``b532c9a`` (27,824 cells), ``mdp_pair_trains`` passed on seed 1 in
-       2,166 cycles (20 loads and 22 stores checked against the reference
-       model, final memory compared, one replay of the first pair and none
-       after training)
-   * - ``sfl_dtlb``, dtlb16, 45,409 cells, layout run of tree ``07fa8e8``
+     - ``mdp_pair_trains`` passed on seed 1 in 2,166 cycles (20 loads and
+       22 stores checked against the reference model, final memory
+       compared, one replay of the first pair and none after training)
+   * - ``sfl_dtlb``, dtlb16, 44,994 cells, ``make synth`` of tree
+       ``edec340``
      - passed. ``e3_o`` has 513 unknown bits, while its valid bits are 0.
-     - not run on this netlist. On the netlist of tree ``66b18e2`` (45,783
-       cells, before an unsent D update was dropped when its owner no
-       longer needs it), ``xl_sv39_pages`` passed on seed 1 in 8,479 cycles
-       with 16 DTLB entries (11 walks with at most 4 outstanding, 1,764
+     - ``xl_sv39_pages`` passed on seed 1 in 8,479 cycles with 16 DTLB
+       entries (11 walks with at most 4 outstanding, 11 A updates, 1,764
        loads and 1,518 stores checked against the reference model, 89
        kills, final memory compared, 138 snoops with a largest answer of 27
-       cycles), and the reset check passed as well
+       cycles)
    * - ``sfl_lq``, lq8, 35,337 cells, ``make synth`` of tree ``0cc119d``
      - passed. ``info_o`` has 70, ``prefetch_write_o`` 2, ``split_data_o``
        128 and ``mdp_train_sq_idx_o`` 6 unknown bits.
@@ -2040,21 +2042,22 @@ other than the top's file list, a ``-G`` parameter or a define.
 Every reset check passed with every control output known in all 32 cycles
 after reset (650 for ``sfl_mdp``). The RTL of each unit, its build list, the
 package and the common modules are the same in the tree of its netlist as
-in this release, and the netlists of ``sfl_cfg``, ``sfl_agu``, ``sfl_lq``,
-``sfl_sb`` and ``sfl_mdp`` carry a source record that matches this
-release. The layout runs predate the record, so
+in this release, and the netlists of ``sfl_cfg``, ``sfl_amo``, ``sfl_agu``,
+``sfl_mdp``, ``sfl_dtlb``, ``sfl_lq`` and ``sfl_sb`` carry a source record
+that matches this release. The layout runs predate the record, so
 ``make gate`` takes their netlists only after a new layout run has written
 one. The cell counts are the ASAP7 standard cell instances of the netlist.
 
 The benches of ``make gate-test`` were built with ``SIM_OPT=-O0`` and
-``SIM_JOBS=1`` beside a layout run. ``make gate GATE_TOP=<unit>`` took
-1,364 s for ``sfl_cfg``, 1,195 s for ``sfl_agu``, 913 s for ``sfl_lq`` and
-1,157 s for ``sfl_sb``, nearly all of it in the bench build, and the tests
-themselves ran for 15, 9, 33 and 31 s. Earlier builds took 44 minutes for
-``sfl_mdp``, 51 for ``sfl_sq`` and 30 each for ``sfl_dtlb`` (on the
-``66b18e2`` netlist) and ``sfl_mshr``. The first build of the ``sfl_mshr``
-bench was stopped by the kernel's out-of-memory killer in Verilator at
-5.4 GB, and the second passed. The test of ``sfl_amo`` has not been run on
-its netlist of tree ``b532c9a``. An earlier release ran both checks of
-``sfl_amo`` on the netlists of trees ``065b464`` and ``6ecc112``, where
-``amo_ops`` passed on seed 1.
+``SIM_JOBS=1``, most of them beside a layout run. ``make gate
+GATE_TOP=<unit>`` took 1,364 s for ``sfl_cfg``, 1,195 s for ``sfl_agu``, 913
+s for ``sfl_lq``, 1,157 s for ``sfl_sb``, 1,453 s for ``sfl_dtlb`` and 996 s
+for ``sfl_amo``, nearly all of it in the bench build, and the tests
+themselves ran for 15, 9, 33, 31, 19 and 10 s. The largest process of the
+``sfl_dtlb`` build took 5.1 GB, and that of ``sfl_amo`` 2.4 GB. ``make
+gate-test GATE_TOP=sfl_mdp`` took 991 s, with 4 s in the test. Its first
+build was stopped when the machine ran out of memory beside a layout run,
+and the second passed. Earlier builds took 51 minutes for ``sfl_sq`` and 30
+for ``sfl_mshr``. The first build of the ``sfl_mshr`` bench was stopped by
+the kernel's out-of-memory killer in Verilator at 5.4 GB, and the second
+passed.
