@@ -2024,7 +2024,7 @@ other than the top's file list, a ``-G`` parameter or a define.
        reference model, 152 kills, 67 replays, final memory compared, 332
        snoops with a largest answer of 26 cycles, 7 error responses from the
        L2 model)
-   * - ``sfl_sq``, sq12, 42,823 cells, layout run of tree ``b532c9a``
+   * - ``sfl_sq``, sq12, 42,823 cells, ``make synth`` of tree ``5cafb56``
      - passed. ``info_o`` has 36, ``replay_o`` 64, ``st_done_o`` 73 and
        ``pc_read_o`` 64 unknown bits.
      - ``lsu_forward`` passed on seed 1 in 2,373 cycles with an SQ of 12
