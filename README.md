@@ -230,12 +230,17 @@ dv/formal/known_failing.txt):
   store buffer offer of this release is built from registers and is
   322.5 ps shorter in its unit run, but the whole design has not been
   synthesized with it.
-- The cache at 4 ways misses its layout after two attempts. The first
-  failed in the floorplan (power grid channel between macros). The second,
-  at 30% utilization with a 5 um macro halo (tree 9c64905), was stopped at
-  the start of detailed routing with -143.2 ps of setup slack at WC on the
-  port paths from `e3_i` to `drain_accept_o` and -22.4 ps of hold slack at
-  WC into the data macros, after global routing with no overflow.
+- The cache at 4 ways has no passing layout after four attempts (`make pnr
+  PNR_TOP=sfl_dcache PNR_BUILD=ways4`, doc/implementation.rst). The first
+  failed in the floorplan and the second, on tree 9c64905, ended global
+  routing with -143.2 ps of setup slack at WC. The third, on tree d14180c
+  before this release's cache changes, ended global routing at -60.0 ps
+  (port paths from `drain_i` and `e3_i` to `amo_wr_ready_o` and
+  `drain_accept_o`). On the release RTL (tree 75c1ede) the fourth closed
+  setup after clock tree synthesis and ended global routing at -1.9 ps at
+  WC, on a data macro input, with hold met. Its detailed routing was
+  stopped by the kernel when its memory rose from 9.6 GB at 10% of the
+  first iteration to the machine's 24 GB, so no signoff figure exists.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below,
   an earlier tree). On three cores shared with layouts it took 50 minutes
   and 7,748 s of processor time (tree a29ba2b), against 8,883 s on tree
@@ -279,17 +284,14 @@ Not built or not run:
   meets both corners with +255.7 ps at WC and +671.8 ps at BC (53,554
   cells), and the AMO's answer has +363.2 ps (`make synth SYNTH_TOP=sfl_mshr
   SYNTH_BUILD=mshr4`).
-  `sfl_dcache` at 4 ways, with eight data macros per way (tree 4f68910),
-  meets both corners with +182.4 ps at WC and +629.2 ps at BC (62,489
-  cells), with every port timed against its 781 ps budget. The worst paths
-  from `e3_i`, `drain_i` and `amo_wr_i` have +307.3 ps, +182.4 ps and
-  +206.1 ps at WC, the last two to `amo_wr_ready_o`, and its paths that end
-  at flops have +442.5 ps or more (`make synth SYNTH_TOP=sfl_dcache
-  SYNTH_BUILD=ways4`). Tree 0849565 missed WC by -81.9 ps on 2 endpoints,
-  from a rank bit of `drain_i` to `drain_accept_o[3]`, before the accept
-  port was built apart from the accept that drives the macros. Tree
-  f6e42e2, with four macros per way, gave +173.4 ps. Its second layout
-  misses (above).
+  `sfl_dcache` at 4 ways (tree 75c1ede, the RTL of this release) meets
+  both corners with +378.4 ps at WC and +728.4 ps at BC (64,067 cells and
+  31 macros), with every port timed against its 781 ps budget. The load
+  yield takes the read way last, and the accept ports are built from the
+  raw offers in a module of their own, so the worst port paths from
+  `e3_i`, `drain_i` and `amo_wr_i` to the accept ports have +446.8 ps or
+  more (`make synth SYNTH_TOP=sfl_dcache SYNTH_BUILD=ways4`). Tree d14180c
+  had +182.4 ps, with +307.3 ps from `e3_i` and +182.4 ps from `drain_i`.
 - The worst-case snoop answer of the specification (cycle 37 when a store
   buffer entry sends the forced lookup back, 38 when an AMO or SC does, and
   40 when fill beats and a held merge in the op's way also delay the AMO or
@@ -329,7 +331,7 @@ Not built or not run:
   entries (tree 6889f9f) was stopped before detailed routing with -90.3 ps
   of setup slack at WC on the port paths to `amo_miss_rsp_o`, and the second
   passed after the allocation change (see doc/implementation.rst). The
-  cache at 4 ways did not pass in two attempts (above). The
+  cache at 4 ways has not passed (above). The
   store buffer, the DTLB and the LQ can be laid out only at sizes that no
   supported build uses (the sb4, dtlb16 and lq8 lists, 37,370, 45,381 and
   35,337 cells in their unit runs with +769.6, +251.1 and +455.2 ps of setup
