@@ -1681,6 +1681,28 @@ paths needs a drain accept that no longer waits for the load's way, for
 example one that refuses the drain word on any load of its bank, which
 costs drain bandwidth and was not made for this release.
 
+The third layout of the cache (tree ``d14180c``, before the load yield and
+accept port changes above) passed the floorplan and the power grid. Setup
+at WC was -182.3 ps after placement, -83.9 ps after clock tree synthesis
+and -60.0 ps after global routing, on five endpoints: ``amo_wr_ready_o``
+and ``drain_accept_o[0]`` from ``drain_i`` and ``drain_accept_o[2]`` and
+``[3]`` from ``e3_i``. Hold was met. Detailed routing was stopped by the
+kernel's out-of-memory killer at 10% of its first iteration, beside other
+jobs.
+
+The fourth layout (tree ``75c1ede``, the cache RTL of this release, with
+the load yield and the accept ports above) had -34.3 ps after placement,
+closed setup after clock tree synthesis and ended global routing at
+-1.9 ps at WC on a data macro's input, with 435 hold buffers and hold met.
+Detailed routing used 9.6 GB at 10% of its first iteration, then grew to
+the machine's 24 GB within a minute and was stopped by the kernel, with no
+other large job running. No signoff figure exists for the cache. Both runs
+used ``make pnr PNR_TOP=sfl_dcache PNR_BUILD=ways4`` on four and five
+cores.
+
+No layout of any unit used an ECO or a metal change, so no such script or
+patch exists.
+
 The first layout of the MSHRs at 4 entries (``make pnr PNR_TOP=sfl_mshr
 PNR_BUILD=mshr4``, tree ``6889f9f``) missed setup before detailed routing.
 The repair after clock tree synthesis left -73.5 ps at WC and the repair
