@@ -442,6 +442,11 @@ LOCK_BOUND_TESTS := lock_set_snoops_three lock_set_pressure
 TESTS += $(LOCK_BOUND_TESTS)
 $(foreach t,$(LOCK_BOUND_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
 
+# The longest line lock, and a line lock during a way flush of its way or of the other way of its macro groups
+LOCK_WORST_TESTS := lock_longest lock_way_flush
+TESTS += $(LOCK_WORST_TESTS)
+$(foreach t,$(LOCK_WORST_TESTS),$(eval BENCH_$(t) := dv/tests/lsu)$(eval TOP_$(t) := sfl_tb_top)$(eval ARGS_$(t) := +TEST=$(t)))
+
 # A store to the line of a store buffer entry committed around the cycle in
 # which that entry and another are picked together, with a snoop in the other
 # entry's set and a forced snoop of the joined line, on seeds 1 to 3

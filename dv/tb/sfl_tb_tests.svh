@@ -17,6 +17,7 @@ typedef class sfl_tb_holdoff_tests;
 typedef class sfl_tb_worst_tests;
 typedef class sfl_tb_lock_tests;
 typedef class sfl_tb_lock_bound_tests;
+typedef class sfl_tb_lock_worst_tests;
 typedef class sfl_tb_join_tests;
 typedef class sfl_tb_mshr_tests;
 typedef class sfl_tb_xlate_fault_tests;
@@ -187,6 +188,11 @@ class sfl_tb_tests;
         sfl_tb_lock_bound_tests extension = new(ports, lq_depth, sq_depth, name, seed);
         extension.ideal = ideal;
         extension.run_lock_bound();
+      end
+      "lock_longest", "lock_way_flush": begin
+        sfl_tb_lock_worst_tests extension = new(ports, lq_depth, sq_depth, name, seed);
+        extension.ideal = ideal;
+        extension.run_lock_worst();
       end
       "sb_join_at_pick": begin
         sfl_tb_join_tests extension = new(ports, lq_depth, sq_depth, name, seed);
@@ -1261,6 +1267,7 @@ endclass
 `include "sfl_tb_tests_worst.svh"
 `include "sfl_tb_tests_lock.svh"
 `include "sfl_tb_tests_lock_bound.svh"
+`include "sfl_tb_tests_lock_worst.svh"
 `include "sfl_tb_tests_join.svh"
 `include "sfl_tb_tests_mshr.svh"
 `include "sfl_tb_tests_xlate_faults.svh"
