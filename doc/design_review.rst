@@ -1150,7 +1150,9 @@ lands. The status column is updated whenever the test suite runs.
        before the change and pass after it; ``a_lock_bound``, ``a_no_overlap_in_lock``,
        ``a_amo_word_macro_refusal`` and the probe assertions
        ``a_atomic_word_refused_twice`` and ``a_lock_ends_after_refusal`` in
-       every test. No test streams a way flush during a lock
+       every test. ``lock_way_flush`` runs AMOs and SCs during way flushes
+       of the op's way and of the way that shares its macro groups, and
+       ``lock_longest`` sweeps around the specification's longest lock
      - fixed
    * - RH-1
      - Review of the release hold for unanswered snoops. A WriteBack or

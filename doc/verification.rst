@@ -1041,6 +1041,29 @@ and of the self-checks on the behavioral LSU.
        snoops, with an eviction and with a fill into X's way. A victim left
        in 37 of the 48 eviction rounds of seed 1, and in the others a snoop
        had freed a way first. The run takes about 20 s
+   * - ``lock_longest``
+     - One LSU, both modes, the AMO and the SC after an LR, 256 rounds
+       around the specification's longest lock: a fill beat written into
+       the op's macro group in the lock's first cycles and a snoop of an M
+       line in the op's way or in the way that shares its macro groups,
+       whose line read can refuse the word. The response hold-off of the
+       lock must stay within 12 cycles and every snoop answer within 40.
+       The test fails only on a rule broken, not when a case is not met.
+     - MG-3
+     - pass on seed 1: the 11-cycle case without a held merge (hold-off
+       from *R* + 2 to *R* + 11 after a first beat in *R*) was reached in 28
+       rounds, the 12-cycle case with a held merge was not, and the largest
+       snoop answer in the rounds was 12 cycles
+   * - ``lock_way_flush``
+     - One LSU, both modes, 65 rounds. A way flush of the op's way, or of
+       the way that shares its macro groups, streams line reads of several
+       dirty lines while an AMO or an SC after an LR to a line of that way
+       or of another way performs. The hold-off bound, the op's result and
+       memory against the reference model, the end of the flush and every
+       snoop answer within 40 cycles are checked.
+     - MG-3
+     - pass on seed 1: the longest lock hold-off was 8 cycles and the
+       largest snoop answer in the rounds 13 cycles
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,
@@ -4412,8 +4435,8 @@ not hold them. With counters added to a copy of the probe, seed 1 of
 (the two rows of one line read) and 2 and 8 refused once. The lock sent
 snoop lookups back 21 times in ``amo_snoop_lock``, 108 in
 ``snoop_sc_after_refusal`` and 40 in ``mh_atomics``, and the longest lock
-in the ten tests counted was 9 cycles. No test runs a way flush of the
-locked way during a lock.
+in the ten tests counted was 9 cycles. ``lock_way_flush`` runs the lock
+during way flushes, and its longest lock hold-off was 8 cycles.
 
 Where the table names no proof, the 40 cycles rest on reasoning and on the
 assertions in simulation. Note these gaps in particular:

@@ -263,9 +263,6 @@ dv/formal/known_failing.txt):
   a_atomic_write_by_limit, a_fill_wait_by_limit,
   a_atomic_word_refused_twice and a_lock_ends_after_refusal, not by a
   proof.
-- No test runs a way flush of the locked way during a line lock. Only
-  a_lock_bound, a_no_overlap_in_lock and a_atomic_word_refused_twice would
-  catch a fault there.
 
 Not built or not run:
 - Timing at full size was last measured on tree 9c64905, with the cache's
