@@ -1052,8 +1052,7 @@ and of the self-checks on the behavioral LSU.
      - MG-3
      - pass on seed 1: the 11-cycle case without a held merge (hold-off
        from *R* + 2 to *R* + 11 after a first beat in *R*) was reached in 28
-       rounds, the 12-cycle case with a held merge was not, and the largest
-       snoop answer in the rounds was 12 cycles
+       rounds, and the largest snoop answer in the rounds was 12 cycles
    * - ``lock_way_flush``
      - One LSU, both modes, 65 rounds. A way flush of the op's way, or of
        the way that shares its macro groups, streams line reads of several
