@@ -2031,7 +2031,8 @@ other than the top's file list, a ``-G`` parameter or a define.
        entries (220 loads and 156 stores checked against the reference
        model, final memory compared, 116 snoops with a largest answer of
        27 cycles, SQ forwarding load-to-use of 4 cycles)
-   * - ``sfl_mshr``, mshr4, 52,997 cells, layout run of tree ``bf69f63``
+   * - ``sfl_mshr``, mshr4, 52,997 cells, ``make synth`` of tree
+       ``5cafb56``
      - passed. ``fill_wr_o`` has 256 and ``bus_err_line_o`` 42 unknown
        bits, while their valids are 0.
      - ``lsu_hit_miss`` passed on seed 1 in 1,301 cycles with 4 MSHRs (32
@@ -2040,24 +2041,52 @@ other than the top's file list, a ``-G`` parameter or a define.
        answer of 27 cycles)
 
 Every reset check passed with every control output known in all 32 cycles
-after reset (650 for ``sfl_mdp``). The RTL of each unit, its build list, the
-package and the common modules are the same in the tree of its netlist as
-in this release, and the netlists of ``sfl_cfg``, ``sfl_amo``, ``sfl_agu``,
-``sfl_mdp``, ``sfl_dtlb``, ``sfl_lq`` and ``sfl_sb`` carry a source record
-that matches this release. The layout runs predate the record, so
-``make gate`` takes their netlists only after a new layout run has written
-one. The cell counts are the ASAP7 standard cell instances of the netlist.
+after reset (650 for ``sfl_mdp``). Every netlist in the table was
+synthesized by ``make synth`` and carries a source record that matches this
+release, so the RTL of each unit, its build list, the package and the
+common modules are the same in the tree of its netlist as here. The cell
+counts are the ASAP7 standard cell instances of the netlist.
 
 The benches of ``make gate-test`` were built with ``SIM_OPT=-O0`` and
-``SIM_JOBS=1``, most of them beside a layout run. ``make gate
-GATE_TOP=<unit>`` took 1,364 s for ``sfl_cfg``, 1,195 s for ``sfl_agu``, 913
-s for ``sfl_lq``, 1,157 s for ``sfl_sb``, 1,453 s for ``sfl_dtlb`` and 996 s
-for ``sfl_amo``, nearly all of it in the bench build, and the tests
-themselves ran for 15, 9, 33, 31, 19 and 10 s. The largest process of the
-``sfl_dtlb`` build took 5.1 GB, and that of ``sfl_amo`` 2.4 GB. ``make
-gate-test GATE_TOP=sfl_mdp`` took 991 s, with 4 s in the test. Its first
-build was stopped when the machine ran out of memory beside a layout run,
-and the second passed. Earlier builds took 51 minutes for ``sfl_sq`` and 30
-for ``sfl_mshr``. The first build of the ``sfl_mshr`` bench was stopped by
-the kernel's out-of-memory killer in Verilator at 5.4 GB, and the second
-passed.
+``SIM_JOBS=1``, most of them beside a layout run. The table gives the run
+time of ``make gate GATE_TOP=<unit>``, which is nearly all spent in the
+bench build, and that of the test alone.
+
+.. list-table:: Gate-level run times
+   :header-rows: 1
+
+   * - ``GATE_TOP``
+     - ``make gate``
+     - test
+   * - ``sfl_cfg``
+     - 1,364 s
+     - 15 s
+   * - ``sfl_amo``
+     - 996 s
+     - 10 s
+   * - ``sfl_agu``
+     - 1,195 s
+     - 9 s
+   * - ``sfl_mdp``
+     - 991 s (``make gate-test`` only)
+     - 4 s
+   * - ``sfl_dtlb``
+     - 1,453 s
+     - 19 s
+   * - ``sfl_lq``
+     - 913 s
+     - 33 s
+   * - ``sfl_sb``
+     - 1,157 s
+     - 31 s
+   * - ``sfl_sq``
+     - 1,028 s
+     - 4 s
+   * - ``sfl_mshr``
+     - 1,159 s
+     - 2 s
+
+The largest process of a bench build took 5.2 GiB for ``sfl_mshr``,
+4.9 GiB for ``sfl_dtlb``, 4.2 GiB for ``sfl_sq`` and 2.3 GiB for
+``sfl_amo``. The first build of the ``sfl_mdp`` bench was stopped when the
+machine ran out of memory beside a layout run, and the second passed.
