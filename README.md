@@ -214,7 +214,7 @@ whose RTL is that of this release, unless a row names another run.
 | layout of `sfl_sb` at 4 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 39,534 nets routed, no DRC violation, +222.7 / +27.6 ps at WC and +968.8 / +25.9 ps at BC, 39,342 cells (tree 0849565, whose store buffer RTL is that of this release); before `rst_ni` was timed, tree 6f496b2 gave +210.4 / +31.4 ps and +997.4 / +20.5 ps | `make pnr PNR_TOP=sfl_sb PNR_BUILD=sb4` |
 | layout of `sfl_mshr` at 4 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 57,730 nets routed, no DRC violation, +101.4 / +32.9 ps at WC and +598.9 / +22.6 ps at BC, 56,704 cells (tree bf69f63, whose MSHR RTL is that of this release, with the release hold and busy way mends); before them and before `rst_ni` was timed, tree 1d5c5d6 gave +114.4 / +36.8 ps and +621.6 / +24.6 ps | `make pnr PNR_TOP=sfl_mshr PNR_BUILD=mshr4` |
 | layout of `sfl_sq` at 12 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,862 nets routed, no DRC violation, +61.7 / +20.1 ps at WC and +596.3 / +18.7 ps at BC, 42,221 cells (tree b532c9a, whose SQ RTL is that of this release); before `rst_ni` was timed, tree d145031 gave +54.4 / +22.0 ps and +594.1 / +20.6 ps | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
-| gate-level reset from X, a netlist of every laid-out unit at its layout build | every control output known | known in all 32 cycles after reset for `sfl_cfg`, `sfl_amo`, `sfl_agu`, `sfl_dtlb` (dtlb16), `sfl_lq` (lq8), `sfl_sb` (sb4), `sfl_sq` (sq12) and `sfl_mshr` (mshr4), and for `sfl_mdp` every prediction as expected in 650 cycles of lookups and training, on netlists of `make synth` with a source record of this release's unit RTL (`sfl_mshr`: the netlist of its layout run, tree bf69f63, whose MSHR RTL is that of this release) | `make gate-reset GATE_TOP=<unit>` |
+| gate-level reset from X, a netlist of every laid-out unit at its layout build | every control output known | known in all 32 cycles after reset for `sfl_cfg`, `sfl_amo`, `sfl_agu`, `sfl_dtlb` (dtlb16), `sfl_lq` (lq8), `sfl_sb` (sb4), `sfl_sq` (sq12) and `sfl_mshr` (mshr4), and every prediction as expected in 650 cycles of lookups and training for `sfl_mdp`, on `make synth` netlists whose source record matches this release (trees 278fe67, 0cc119d, edec340 and 5cafb56) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, the same netlists | passes | cfg_smoke (`sfl_cfg`), amo_ops (`sfl_amo`), lsu_split (`sfl_agu`), mdp_pair_trains (`sfl_mdp`), xl_sv39_pages (`sfl_dtlb` at dtlb16), lsu_random (`sfl_lq` at lq8 and `sfl_sb` at sb4), lsu_forward (`sfl_sq` at sq12) and lsu_hit_miss (`sfl_mshr` at mshr4) pass on seed 1 (doc/implementation.rst) | `make gate-test GATE_TOP=<unit>` |
 | CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 2,999 s (50 minutes) on three cores (`taskset -c 5-7`) shared with layouts on the other five, 7,748 s of processor time (tree a29ba2b): every stage passed, with 369 tests passed and 4 known failures, 38 of 38 proofs, and 31 mutants killed, 2 proved equivalent and 2 waived of 35. The commits after that tree change documents, dv/known_failing.txt, a time limit of a test that runs only with `SLOW=1` and the folder of `make model`. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 2 to 124 s each and 386 s for the target, on a machine shared with layouts (tree 0849565); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
@@ -338,7 +338,9 @@ Not built or not run:
 - The gate-level checks run on unit netlists only, because the whole LSU's
   netlist is too large to simulate here. The reset check holds the valid
   and request inputs idle and drives X only on the data inputs, but for
-  `sfl_mdp`, whose bench drives lookups and training. No gate-level check
+  `sfl_mdp`, whose bench drives lookups and training. Each bench of `make
+  gate-test` takes 15 to 25 minutes to build, and the top-level tests ran
+  on seed 1 only. No gate-level check
   has been run for `sfl_dcache`, which has no passing layout. `make gate`
   takes a layout netlist only after a layout run that writes its source
   record, and the record leaves out the flow settings in syn/.
