@@ -204,8 +204,8 @@ whose RTL is that of this release, unless a row names another run.
 | mode switch after the last committed store drains, RVWMO to TSO / TSO to RVWMO | 150 cycles | at most 26 / 34 cycles after the last older store committed, its drain included | `make test` (cfg_mode_switch_time) |
 | one fully dirty way disabled, L2 at 30 cycles | 600 cycles | 432 cycles | `make test` (dr07_way_disable_dirty) |
 | replays of one random program, predictor on / off | none set | 143 / 232 | `make test` (mdp_replay_count) |
-| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 99.2% / 99.0% after exclusions (tree a29ba2b); 2 points listed as misses with their reasons | `make coverage` |
-| formal proofs | all proved | 38 of 38 tasks pass (tree a29ba2b): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match and order invariants, its answer bound with one, two and four snoops (four by k-induction of length 8, 605 s), its response hold-off rule and the data cache's writes under way (one snoop, two store buffer entries, two lines of one set, in ways that share no macro group and, in the partner tasks, in ways that share theirs); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks | `make formal` |
+| line / branch coverage of rtl/, and the bound cover points | 90% / 90%, every point hit or listed | 98.6% / 98.7% after exclusions (tree 5f52021); the group mapping of 5 to 7 ways in the data module and the accept port is among the misses, because the coverage library is built at 8 ways; 2 points listed as misses with their reasons | `make coverage` |
+| formal proofs | all proved | 38 of 38 tasks pass (tree 5f52021): unbounded proofs of the FIFO, arbiter, picks, LQ age and replay, configuration apply, SQ hand-off, atomics ownership, the snoop sequencer's slot match and order invariants, its answer bound with one, two and four snoops (four by k-induction of length 8, 605 s), its response hold-off rule and the data cache's writes under way (one snoop, two store buffer entries, two lines of one set, in ways that share no macro group and, in the partner tasks, in ways that share theirs); bounded proofs of the store buffer drain (2 entries, 12 steps), cache line ownership (4 ways, two lines, 10 steps) and the apply with the way mask changing (16 steps); cover checks | `make formal` |
 | setup slack at 384 MHz, slow / fast corner, full size | no negative slack | -165.6 ps / +964.9 ps, 161 of 88,223 endpoints fail at WC, all from the store buffer's drain offer, 924,128 cells (tree 9c64905, before the MSHR allocation and store buffer offer changes of this release); earlier: -65.3 ps (tree bbac5c7), +41.6 ps (tree 065b464), -277.1 ps (tree 11c9f94), -995 ps and -1,934 ps | `make synth` |
 | layout of `sfl_cfg`, `sfl_amo` and `sfl_agu`, default build, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every net routed, no DRC violation; `sfl_cfg` +1,257.5 / +18.6 ps at WC and +1,557.9 / +21.6 ps at BC; `sfl_amo` +499.6 / +14.0 ps and +834.7 / +20.2 ps; `sfl_agu` +307.0 / +8.3 ps and +706.9 / +9.7 ps (tree b532c9a, whose RTL of these units is that of this release) | `make pnr PNR_TOP=<unit>` |
 | layout of `sfl_mdp`, default build, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 28,879 nets routed, no DRC violation, +82.1 / +14.2 ps at WC and +567.2 / +16.9 ps at BC, 28,650 cells and 3 macros (tree b532c9a, whose MDP RTL is that of this release); before `rst_ni` was timed, tree bbac5c7 gave +74.3 / +16.7 ps and +575.3 / +17.7 ps | `make pnr PNR_TOP=sfl_mdp` |
@@ -216,7 +216,7 @@ whose RTL is that of this release, unless a row names another run.
 | layout of `sfl_sq` at 12 entries, `rst_ni` timed: unrouted nets, router DRC violations, setup / hold slack at WC and BC | none, none, no negative slack | every one of 42,862 nets routed, no DRC violation, +61.7 / +20.1 ps at WC and +596.3 / +18.7 ps at BC, 42,221 cells (tree b532c9a, whose SQ RTL is that of this release); before `rst_ni` was timed, tree d145031 gave +54.4 / +22.0 ps and +594.1 / +20.6 ps | `make pnr PNR_TOP=sfl_sq PNR_BUILD=sq12` |
 | gate-level reset from X, a netlist of every laid-out unit at its layout build | every control output known | known in all 32 cycles after reset for `sfl_cfg`, `sfl_amo`, `sfl_agu`, `sfl_dtlb` (dtlb16), `sfl_lq` (lq8), `sfl_sb` (sb4), `sfl_sq` (sq12) and `sfl_mshr` (mshr4), and every prediction as expected in 650 cycles of lookups and training for `sfl_mdp`, on `make synth` netlists whose source record matches this release (trees 278fe67, 0cc119d, edec340 and 5cafb56) | `make gate-reset GATE_TOP=<unit>` |
 | gate-level top-level test, the same netlists | passes | cfg_smoke (`sfl_cfg`), amo_ops (`sfl_amo`), lsu_split (`sfl_agu`), mdp_pair_trains (`sfl_mdp`), xl_sv39_pages (`sfl_dtlb` at dtlb16), lsu_random (`sfl_lq` at lq8 and `sfl_sb` at sb4), lsu_forward (`sfl_sq` at sq12) and lsu_hit_miss (`sfl_mshr` at mshr4) pass on seed 1 (doc/implementation.rst) | `make gate-test GATE_TOP=<unit>` |
-| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 2,999 s (50 minutes) on three cores (`taskset -c 5-7`) shared with layouts on the other five, 7,748 s of processor time (tree a29ba2b): every stage passed, with 369 tests passed and 4 known failures, 38 of 38 proofs, and 31 mutants killed, 2 proved equivalent and 2 waived of 35. The commits after that tree change documents, dv/known_failing.txt, a time limit of a test that runs only with `SLOW=1` and the folder of `make model`. 5,960 s on two cores (tree 6c43859, an earlier release) | `.ci/run` |
+| CI run time, `.ci/run` with all six stages | 30 minutes on eight cores, 75 on two | 1,243 s (21 minutes) on eight cores, 7,567 s of processor time (tree 5f52021), in a fresh clone with an empty HOME: every stage passed, with 387 tests passed and 1 known failure, 38 of 38 proofs, and 31 mutants killed, 2 proved equivalent and 2 waived of 35. The commits after that tree change documents only. 5,960 s on two cores (tree 6c43859, an earlier release); the two-core time of this tree was not measured | `.ci/run` |
 | protocol models | no error or deadlock, each within five minutes | 5 runs pass, 66,600 to 3,964,155 states, 2 to 124 s each and 386 s for the target, on a machine shared with layouts (tree 0849565); the pipeline runs keep one snoop outstanding, the two store buffer runs have no atomic ops, and the atomics run checks the line lock and its response hold-off with a store buffer of one entry (doc/protocol_model.rst) | `make model` |
 | litmus tests, forbidden outcomes | none | none seen in 2,500 iterations per form and mode of MP, SB, LB, IRIW, 2+2W and CoRR, plain, fenced and atomic, in RVWMO and TSO, all 120 shards passed, 6,702 s on a machine shared with layouts (tree 0849565; doc/verification.rst) | `make litmus` |
 
@@ -242,10 +242,10 @@ dv/formal/known_failing.txt):
   stopped by the kernel when its memory rose from 9.6 GB at 10% of the
   first iteration to the machine's 24 GB, so no signoff figure exists.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below,
-  an earlier tree). On three cores shared with layouts it took 50 minutes
-  and 7,748 s of processor time (tree a29ba2b), against 8,883 s on tree
-  cdd5903 and 7,543 s on tree 8682881. The two-core time of this tree was
-  not measured.
+  an earlier tree). On eight cores it took 21 minutes and 7,567 s of
+  processor time (tree 5f52021), against 7,748 s on tree a29ba2b and
+  8,883 s on tree cdd5903. The two-core time of this tree was not
+  measured.
 - The 40-cycle snoop answer is proved only under the sequencer harness's
   limits on the waits around it (doc/verification.rst, Snoop answer waits).
   For a snoop alone those limits match the specification, and the
