@@ -1052,7 +1052,12 @@ and of the self-checks on the behavioral LSU.
      - MG-3
      - pass on seed 1: the 11-cycle case without a held merge (hold-off
        from *R* + 2 to *R* + 11 after a first beat in *R*) was reached in 28
-       rounds, and the largest snoop answer in the rounds was 12 cycles
+       rounds, the longest hold-off was 10 cycles and the largest snoop
+       answer 12 cycles. The 12-cycle case with a held merge was not
+       reached, because the merge ended before the lock began in every
+       round. The test also passes, with the same figures, on the tree
+       before the word went through lookups, because its snoops are of
+       other sets
    * - ``lock_way_flush``
      - One LSU, both modes, 65 rounds. A way flush of the op's way, or of
        the way that shares its macro groups, streams line reads of several
@@ -1062,7 +1067,11 @@ and of the self-checks on the behavioral LSU.
        snoop answer within 40 cycles are checked.
      - MG-3
      - pass on seed 1: the longest lock hold-off was 8 cycles and the
-       largest snoop answer in the rounds 13 cycles
+       largest snoop answer in the rounds 13 cycles. It also passes on the
+       tree before the flush stopped overlapping its lookups during a lock,
+       with a longest hold-off of 10 cycles, because the flush writes back
+       a dirty line only every 3 to 4 cycles, so it does not catch that
+       fault
    * - ``snoop_holdoff_stream_mh``, ``_seed2``, ``_seed3``
      - Four-LSU bench, two rounds. Every hart first writes 40 lines of its
        own, so that it holds them in M, and then misses on 8 cold lines,

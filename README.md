@@ -241,6 +241,14 @@ dv/formal/known_failing.txt):
   WC, on a data macro input, with hold met. Its detailed routing was
   stopped by the kernel when its memory rose from 9.6 GB at 10% of the
   first iteration to the machine's 24 GB, so no signoff figure exists.
+- The lock tests measure the lock from the response hold-off at the L2
+  port. When a first fill beat is accepted in the lock's first cycle the
+  hold-off starts one cycle late, so a 13-cycle lock would show as 12 and
+  only a_lock_bound would catch it. No test reaches the specification's
+  12-cycle lock with a held merge (lock_longest reaches the 11-cycle case),
+  and lock_way_flush passes on the tree before the flush stopped
+  overlapping its lookups during a lock, so that mend rests on reasoning
+  and on a_no_overlap_in_lock.
 - `.ci/run` takes 99 minutes on two cores against the aim of 75 (below,
   an earlier tree). On eight cores it took 21 minutes and 7,567 s of
   processor time (tree 5f52021), against 7,748 s on tree a29ba2b and
