@@ -94,6 +94,19 @@ class sfl_tb_lock_tests extends sfl_tb_holdoff_tests;
     return text.len() == 0 ? "none" : text;
   endfunction
 
+  // Give the length of the lock's hold-off, from the first to the last cycle
+  // that only the lock explains, and fail a round whose channel opened inside it
+  function int unsigned hold_off_span(string tag, string label, longint unsigned lows[$],
+                                      longint unsigned lock_cycles[$], longint unsigned data_at);
+    int unsigned span = int'(lock_cycles[$] - lock_cycles[0]) + 1;
+    int unsigned low_count = 0;
+    foreach (lows[i]) if (lows[i] >= lock_cycles[0] && lows[i] <= lock_cycles[$]) low_count++;
+    if (low_count != span)
+      sfl_tb_log::error($sformatf("%s: %s: the channel opened between the lock's hold-off cycles %0d and %0d",
+                                  tag, label, int'(lock_cycles[0] - data_at), int'(lock_cycles[$] - data_at)));
+    return span;
+  endfunction
+
   // List beat cycles relative to a start, marking each first beat
   function string beat_list(longint unsigned cycles[$], bit lasts[$], longint unsigned from);
     string text = "";
@@ -222,7 +235,6 @@ class sfl_tb_lock_tests extends sfl_tb_holdoff_tests;
     bit snoop_hold;
     bit calibrate = count == 0;
     int unsigned span;
-    int unsigned low_count = 0;
     string key;
     string label;
     string result = "";
@@ -330,11 +342,7 @@ class sfl_tb_lock_tests extends sfl_tb_holdoff_tests;
                                  label, lows.size()));
     end else begin
       lock_first = lock_cycles[0];
-      span = int'(lock_cycles[$] - lock_first) + 1;
-      foreach (lows[i]) if (lows[i] >= lock_first && lows[i] <= lock_cycles[$]) low_count++;
-      if (low_count != span)
-        sfl_tb_log::error($sformatf("lock: %s: the channel opened between the lock's hold-off cycles %0d and %0d",
-                                    label, int'(lock_first - data_at), int'(lock_cycles[$] - data_at)));
+      span = hold_off_span("lock", label, lows, lock_cycles, data_at);
       if (calibrate) latency = int'(lock_first - data_at) - 1;
       spans[span]++;
       if (!largest_by.exists(key) || span > largest_by[key]) largest_by[key] = span;

@@ -214,7 +214,6 @@ class sfl_tb_lock_bound_tests extends sfl_tb_lock_tests;
     longint unsigned lock_first;
     string snoop_cycles = "";
     bit snoop_hold;
-    int unsigned low_count = 0;
     int unsigned largest;
     int unsigned round_data = 0;
     string label;
@@ -358,11 +357,7 @@ class sfl_tb_lock_bound_tests extends sfl_tb_lock_tests;
       sfl_tb_log::error($sformatf("lock bound: %s: no low l2_rsp_ready_o that only the lock explains, channel low in %0d cycles",
                                   label, lows.size()));
     end else begin
-      span = int'(lock_cycles[$] - lock_first) + 1;
-      foreach (lows[i]) if (lows[i] >= lock_first && lows[i] <= lock_cycles[$]) low_count++;
-      if (low_count != span)
-        sfl_tb_log::error($sformatf("lock bound: %s: the channel opened between the lock's hold-off cycles %0d and %0d",
-                                    label, int'(lock_first - data_at), int'(lock_cycles[$] - data_at)));
+      span = hold_off_span("lock bound", label, lows, lock_cycles, data_at);
       if (calibrate) latency = int'(lock_first - data_at) - 1;
       spans[span]++;
       if (span > largest_span) begin

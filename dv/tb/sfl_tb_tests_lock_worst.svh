@@ -204,7 +204,6 @@ class sfl_tb_lock_worst_tests extends sfl_tb_lock_bound_tests;
     bit snoop_hold;
     bit with_data = 0;
     bit first_beat_at_r = 0;
-    int unsigned low_count = 0;
     int lock_end;
     int answer = -1;
     string label;
@@ -317,11 +316,7 @@ class sfl_tb_lock_worst_tests extends sfl_tb_lock_bound_tests;
     end
     lock_first = lock_cycles[0];
     lock_last = lock_cycles[$];
-    span = int'(lock_last - lock_first) + 1;
-    foreach (lows[i]) if (lows[i] >= lock_first && lows[i] <= lock_last) low_count++;
-    if (low_count != span)
-      sfl_tb_log::error($sformatf("lock worst: %s: the channel opened between the lock's hold-off cycles %0d and %0d",
-                                  label, int'(lock_first), int'(lock_last)));
+    span = hold_off_span("lock worst", label, lows, lock_cycles, data_at);
     if (span > LOCK_LIMIT)
       sfl_tb_log::error($sformatf("lock worst: %s: the lock held the response channel off in cycles %0d to %0d, %0d cycles, limit %0d",
                                   label, int'(lock_first), int'(lock_last), span, LOCK_LIMIT));
